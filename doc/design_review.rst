@@ -1,0 +1,117 @@
+==============================
+Epicenter-L0CALO Design Review
+==============================
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+They worked concrete cases through it and reported the faults they could show. A second reading of
+the plan against the requirements added two more cases. The table below keeps each finding with its
+failing case, its severity, the fix taken into the design and the test or run that covers it.
+
+1. Findings
+===========
+
+The findings of both readings are listed in the following table. A test named as planned is not
+written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Orbit length 3564 is 12 more than a multiple of 32. With slots indexed by BX modulo 32, BX 0
+       of the next orbit lands in the slot of BX 3552 before that crossing is released, and the
+       epoch ring aliases the same way around a commit at BX 0.
+     - High
+     - Slots and the epoch ring are indexed by a free-running crossing sequence number. The slot
+       tag holds the full BX ID, and a read passes only on an exact match.
+     - ``test_lane_path.py::orbit_3564_wraps``, ``test_lane_path.py::short_orbit``; commit at BX 0
+       planned with the commit tests
+   * - 2
+     - A header with a bit error reads BX 100 while crossing 100 waits in the buffer. Its payload
+       overwrites the pending slot, and the CRC fails only after the release has read mixed rows.
+     - High
+     - The slot is invalidated when a header is accepted, before any payload is written. The BX
+       latency check also refuses such a header.
+     - ``test_lane_path.py::flipped_bx_header``, unit test of the receiver
+   * - 3
+     - One failover latch per lane, set at the left halo point, moves crossings still waiting for
+       the main release onto a spare that holds nothing for them, so up to sixteen good crossings
+       are zeroed.
+     - High
+     - Each read point keeps its own latch per logical lane, set by its own check.
+     - Planned with spare failover (not built)
+   * - 4
+     - A chip relays the corner tower from its right neighbour in its down halo. When that tower
+       came from a lane flagged degraded two chips away, the relay dropped the flag.
+     - High
+     - A halo frame's degraded bit is the OR of its source lanes' failed checks and their received
+       degraded bits.
+     - ``test_lane_path.py`` sender-degraded case on logical lane 17; chain test planned
+   * - 5
+     - A front end whose BCR offset is one too high sends every frame one crossing early. The frame
+       lands in the next crossing's slot and passes every check, so one column runs a crossing
+       behind without a flag.
+     - Medium
+     - Each physical lane has an expected latency. A header must carry the BX ID of its arrival
+       time minus that latency, otherwise it is counted and dropped.
+     - ``test_lane_path.py::bx_off_by_one``, ``test_lane_path.py::latency_step``
+   * - 6
+     - The ECAL maxima lane has one lane ID but feeds both the HCAL chip and the selector. With
+       erase on, a pion's ECAL cluster reaches the HCAL chip with ET 0.
+     - High
+     - In ECAL mode the candidate lane carries a second maxima frame, taken before erase, with its
+       own lane ID and frame type 7.
+     - ``test_cluster_path.py`` erase cases check both lanes; chain test planned
+   * - 7
+     - In 3x3 mode a saturated center forces the sum to 1023, and the fraction test
+       ``255 x 64 >= 32 x 1023`` then fails, so the highest showers are lost.
+     - High
+     - The fraction test uses the unsaturated 12-bit sum and a saturated center always passes.
+       Saturation applies only to the reported ET.
+     - ``test_cluster_path.py`` saturated-center and all-saturated cases
+   * - 8
+     - A crossing with a hadron, a photon and an electron above threshold cannot be sent with two
+       selector type slots.
+     - Medium
+     - Three type slots. Slots 0 and 1 go on the candidate lane and slot 2 on the maxima lane.
+     - Planned with the selector (not built)
+   * - 9
+     - The latest lane's last payload word arrives at phase 5 and waits nine cycles for a release
+       at phase 0 that whole-crossing delays cannot move, which breaks the 40-cycle budget.
+     - High
+     - A release-phase register rotates the read schedule, and the budget books the CRC word, the
+       receiver and the release spread.
+     - ``test_latency.py`` at every arrival phase 0 to 9
+   * - 10
+     - With H_DOWN equal to ALIGN the main release invalidates a slot before the down halo reads it,
+       and reads the epoch ring before the left point writes it.
+     - High
+     - H_LEFT <= H_DOWN < ALIGN is enforced, and a breaking write is refused.
+     - APB register tests (refused DELAY writes); commit test at H_DOWN = ALIGN - 1 planned
+   * - 11
+     - About 200,000 cells, with three units past 40,000, cannot be laid out in one pass.
+     - Medium
+     - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
+       at reduced size.
+     - Planned with ``make synth`` and ``make pnr``
+   * - 12
+     - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
+       3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,
+       so up to 32 crossings use old towers without a flag.
+     - High
+     - Slot valid bits are flops in the receiver. The main release check of a crossing clears its
+       slot, and a CRC word arriving after that check cannot set it again.
+     - ``test_lane_path.py::dead_lane_short_orbit``, unit test of the receiver (late CRC word)
+   * - 13
+     - Each HCAL tower has 2 x 2 ECAL towers in front, so the clusters of one HCAL block reach nine
+       ECAL blocks. Four routing slots per HCAL block miss the matching ECAL maximum of a cluster at
+       the block's edge, and its hadron ET is too low.
+     - High
+     - The routing table is indexed by HCAL block and by the quadrant of the HCAL address. The
+       clusters of one quadrant reach at most four ECAL blocks.
+     - Rule in the specification (section 15.2). Planned with the HCAL combiner (not built)

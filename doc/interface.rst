@@ -1,0 +1,767 @@
+==========================================
+Epicenter-L0CALO Interface Specification
+==========================================
+
+Epicenter-L0CALO is the Level-0 calorimeter trigger processor of the front-end crates. One netlist
+runs, per crossing, as an ECAL cluster chip, an HCAL cluster chip or the top-n selector. It takes 24
+link lanes of 32 bits per 400 MHz cycle, checks and aligns them, finds 2x2 or 3x3 clusters over
+16 x 32 towers plus the halo from its neighbours, tags photons and electrons, and sends one frame per
+25 ns crossing on each of four output lanes at a fixed latency. New settings are taken under beam
+through a two-bank commit, and every crossing is computed under exactly one configuration epoch.
+
+This document specifies what is seen at the ports and through the registers. It is complete enough
+to verify the block without reading the RTL. Where a feature is not built yet, section 15 says so.
+
+1. Clock, Reset and Ports
+=========================
+
+1.1 Clock and reset
+-------------------
+
+The block has one clock, ``clk``, at 400 MHz. A bunch crossing lasts ten cycles. ``rst_n`` is
+asynchronous and active low. Its assertion resets the whole block at once. Its release is
+synchronized inside the block, which leaves reset two cycles after the first rising edge of ``clk``
+that samples ``rst_n`` high.
+
+While the block is in reset, and during the two cycles of synchronization:
+
+* ``apb_pready`` is low, so no APB transfer completes and none is accepted;
+* the lane receivers ignore ``phy_data`` and ``phy_valid``;
+* ``out_data`` is zero and ``out_valid`` is low on every lane, and ``irq`` is low.
+
+A reset clears every register to the reset value given in section 12, clears every counter, status
+and slot valid bit, returns every receiver to hunt, and clears the BX timer (section 6). RAM contents
+are not cleared, and the block never releases data from a RAM entry that has not been written since
+reset. There is one clock domain, so the reset of that domain is the reset of the whole block.
+
+1.2 Ports
+---------
+
+The ports of ``epc_top`` are listed in the following table. All inputs are sampled on the rising
+edge of ``clk`` and all outputs change after it.
+
+===============  =========  =====  =====================================================================
+Port             Direction  Width  Function
+===============  =========  =====  =====================================================================
+``clk``          in         1      Core clock, 400 MHz
+``rst_n``        in         1      Asynchronous reset, active low
+``phy_data``     in         768    PHY words of the 24 physical lanes, lane ``p`` in bits ``32p+31:32p``
+``phy_valid``    in         24     Word valid per physical lane
+``bcr``          in         1      Bunch-counter reset, one-cycle pulse
+``apb_psel``     in         1      APB4 select
+``apb_penable``  in         1      APB4 enable
+``apb_pwrite``   in         1      APB4 write
+``apb_paddr``    in         16     APB4 byte address, bits 1:0 ignored
+``apb_pwdata``   in         32     APB4 write data
+``apb_pstrb``    in         4      APB4 byte strobes
+``apb_pprot``    in         3      APB4 protection, ignored
+``apb_prdata``   out        32     APB4 read data
+``apb_pready``   out        1      APB4 ready
+``apb_pslverr``  out        1      APB4 slave error
+``out_data``     out        128    Output lanes, lane ``i`` in bits ``32i+31:32i`` (section 10)
+``out_valid``    out        4      Output word valid per lane
+``irq``          out        1      Interrupt, active high, level
+===============  =========  =====  =====================================================================
+
+1.3 APB timing
+--------------
+
+The APB slave follows AMBA APB4. Every access has exactly one wait state, so ``apb_pready`` is low in
+the first cycle of the access phase and high in the second. A write takes effect at the end of the
+second access cycle. Read data are taken in the first access cycle and presented in the second.
+``apb_pslverr`` is valid with ``apb_pready`` high. A refused write (section 12.5) completes with
+``apb_pslverr`` high and changes nothing. A read of an unmapped address, or a write to a read-only
+register, also completes with ``apb_pslverr`` high and reads zero. Bytes whose strobe is low keep
+their old value, and a write is checked against the refusal rules with the merged value.
+
+2. Lane Frames
+==============
+
+2.1 Frame format
+----------------
+
+Every input and output lane carries one ten-word frame per crossing: a header, eight payload words
+and a CRC word. The header fields are given in the following table.
+
+=======  ==========  ==================================================================
+Bits     Field       Meaning
+=======  ==========  ==================================================================
+31:25    Marker      Always ``0x59``
+24:13    BX ID       Crossing number, 0 to ORBIT_LEN - 1
+12:8     Lane ID     Logical lane the frame is meant for at the receiving chip
+7:5      Type        Frame type (section 2.2)
+4        Degraded    Set when the sender computed the crossing from faulty data
+3:0      Epoch       Configuration epoch under which the sender computed the crossing
+=======  ==========  ==================================================================
+
+The CRC word holds the CRC in bits 15:0, with bits 31:16 zero. The CRC polynomial is
+x^16 + x^12 + x^5 + 1 (0x1021) with initial value 0xFFFF, no reflection and no final inversion. It
+is computed over the header and the eight payload words in order, each word shifted in from bit 31
+down to bit 0. Over the single word 0x00000000 it gives 0x84C0.
+
+2.2 Frame types
+---------------
+
+The frame types are listed in the following table.
+
+====  =================  ==============================================
+Type  Name               Payload
+====  =================  ==============================================
+0     Idle               All zero
+1     Tower              One tower column (section 3.1)
+2     Halo row           Row above and corner (section 3.2)
+3     Halo column        Column to the right (section 3.1)
+4     Preshower          Preshower and bi-pad bits (section 3.3)
+5     Maxima             Eight block maxima (section 3.4)
+6     Candidates         Selector candidates (section 3.5)
+7     Unerased maxima    Eight block maxima before erase (section 3.4)
+====  =================  ==============================================
+
+3. Payload Layouts
+==================
+
+3.1 Tower and halo column
+-------------------------
+
+A tower frame carries one column of 32 towers, each an 8-bit ET (10 MeV per count, 255 meaning
+saturated). Payload word ``w`` (1 to 8) holds rows ``4(w-1)`` to ``4(w-1)+3``, with the lowest row
+in bits 7:0. A halo column frame uses the same layout for column 16, which is column 0 of the chip
+to the right.
+
+3.2 Halo row
+------------
+
+A halo row frame carries row 32, which is row 0 of the chip above. Payload words 1 to 4 hold columns
+``4(w-1)`` to ``4(w-1)+3`` of that row, with the lowest column in bits 7:0. Bits 7:0 of word 5 hold
+the corner tower (16, 32), which is tower (0, 0) of the chip above and to the right. All other bits
+are zero when sent and ignored when received.
+
+3.3 Preshower and bi-pad
+------------------------
+
+Five preshower frames carry one preshower bit and one bi-pad bit for every cell of columns -1 to 17
+and rows 0 to 32. The five payloads, logical lane 18 first and word 1 first, form one 1280-bit
+vector in which word 1 of lane 18 is bits 31:0. Cell ``(c, r)`` has index ``n = 19r + c + 1``. Its
+preshower bit is vector bit ``2n`` and its bi-pad bit is vector bit ``2n + 1``. Bits 1254 to 1279
+are zero when sent and ignored when received.
+
+3.4 Maxima
+----------
+
+Payload word ``k`` of a maxima or unerased maxima frame carries block ``k - 1`` in the format given
+in the following table. Bits 31:18 are zero.
+
+=======  ========  ===================================================================
+Bits     Field     Meaning
+=======  ========  ===================================================================
+9:0      ET        Cluster ET, saturated at 1023
+15:10    Address   Position in the block, ``{row[2:0], column[2:0]}``
+17:16    Flags     Cluster mode: bit 16 photon, bit 17 electron. HCAL mode: section 9.4
+=======  ========  ===================================================================
+
+The 16 x 32 towers of a chip form eight blocks of 8 x 8. Tower ``(c, r)`` lies in block
+``2 * (r div 8) + (c div 8)`` at address ``{r mod 8, c mod 8}``.
+
+3.5 Candidates
+--------------
+
+A candidate word carries one selected particle in the format given in the following table.
+
+=======  ========  ===================================================================
+Bits     Field     Meaning
+=======  ========  ===================================================================
+6:0      BX        Bits 6:0 of the crossing's BX ID
+19:7     Address   ``{source lane[3:0], block[2:0], address[5:0]}``
+21:20    Type      0 photon, 1 electron, 2 hadron
+31:22    ET        Candidate ET
+=======  ========  ===================================================================
+
+Sixteen sources, eight blocks and 64 addresses take 13 bits, so the word carries the low seven bits
+of the BX ID. The frame header carries the full BX ID.
+
+4. Logical Lanes
+================
+
+4.1 Lane assignment
+-------------------
+
+Each logical lane has a fixed content per chip mode, given in the following table with the frame
+type that the release expects. Unused logical lanes are ignored and never degrade a crossing.
+
+=============  ========================  ========================  =======================
+Logical lane   ECAL mode (0)             HCAL mode (1)             Selector mode (2)
+=============  ========================  ========================  =======================
+0 to 15        Tower column, type 1      HCAL tower column, 1      Source maxima, type 5
+16             Halo row, type 2          Halo row, type 2          Unused
+17             Halo column, type 3       Halo column, type 3       Unused
+18 to 21       Preshower, type 4         Unerased ECAL maxima, 7   Unused
+22             Preshower, type 4         Unused                    Unused
+23             Unused                    Unused                    Unused
+=============  ========================  ========================  =======================
+
+4.2 Remap and enables
+---------------------
+
+The banked register REMAP names the physical lane of each logical lane. Any physical lane can feed
+any logical lane, and one physical lane can feed several. The banked register LANE_ENABLE turns a
+logical lane off. A disabled lane reads as zero and never degrades a crossing, which is how a halo
+lane is switched off at the calorimeter split.
+
+5. Crossing Timeline
+====================
+
+5.1 BX timer
+------------
+
+The block counts a phase from 0 to 9, a 12-bit BX ID that wraps from ORBIT_LEN - 1 to 0, and a
+free-running crossing sequence number modulo 32. The BX ID and the sequence number advance when the
+phase returns to 0.
+
+A ``bcr`` pulse in cycle ``t`` makes cycle ``t + 1`` phase 0 with BX ID BCR_OFFSET, and the sequence
+number advances. The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED). Any later BCR
+is a BCR error unless it arrives in phase 9 and BCR_OFFSET equals the BX ID that follows. A BCR
+error increments BCR_ERRORS, sets IRQ_STATUS.BCR_ERROR and marks as degraded every crossing read by
+any read point during the 32 schedule crossings that begin after it (section 5.3). The timeline is
+restarted by every BCR, so the frames in flight on the output lanes at a BCR error may be cut short.
+
+5.2 Read points
+---------------
+
+The delay buffers are read at three read points, each a programmed number of whole crossings behind
+the local BX ID. The read points and their consumers are listed in the following table.
+
+==============  ===============  =======================================================
+Read point      Delay (DELAY)    Consumer
+==============  ===============  =======================================================
+Left halo       H_LEFT           Halo left lane, commit evaluation and epoch entry
+Down halo       H_DOWN           Halo down lane
+Main release    ALIGN            Cluster path and selector path
+==============  ===============  =======================================================
+
+The delays must satisfy H_LEFT <= H_DOWN < ALIGN <= 31. A write to DELAY that breaks this is refused.
+
+5.3 Release phase and schedule
+------------------------------
+
+RELEASE_PHASE (0 to 9) rotates the read schedule within the crossing, so that the alignment delay can
+be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE) mod 10``. A schedule
+crossing runs from offset 0 to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
+schedule crossing ``b`` the read points read the crossings ``(b - H_LEFT)``, ``(b - H_DOWN)`` and
+``(b - ALIGN)``, modulo ORBIT_LEN.
+
+Each read point samples the slot valid bit of the crossing it reads in one cycle of the schedule
+crossing, its check cycle, given in the following table. A frame is released by a read point only if
+its CRC word reached the pins at least five cycles before the check cycle.
+
+==============  ============
+Read point      Check offset
+==============  ============
+Main release    0
+Left halo       1
+Down halo       8
+==============  ============
+
+6. Lane Receiver
+================
+
+6.1 Frame sync
+--------------
+
+Every physical lane has its own receiver, which is in one of three states, shown in LANE_STATUS.
+
+* Hunt. A valid word whose bits 31:25 equal the marker starts a candidate frame, and the receiver
+  goes to confirm.
+* Confirm. The candidate frame must have ``phy_valid`` high on all ten words and a good CRC. The word
+  ten cycles after the candidate header must be valid with the marker, and that second frame must
+  also have a good CRC. The receiver is then locked from the next cycle. Any failure returns it to
+  hunt in the next cycle, and no other candidate is considered while confirming.
+* Locked. Frames follow every ten cycles. A header position whose word is not valid or does not carry
+  the marker is a missed marker, and its frame is dropped. Four consecutive missed markers return the
+  receiver to hunt, increment CNT_LOCK_LOSS and set IRQ_STATUS.LOCK_LOSS. A good marker clears the
+  count of misses.
+
+A lane in hunt or confirm is in realignment and writes nothing, so the first frame written after a
+loss of lock is the third frame with a good marker. Writing 1 to LANE_CTRL.FORCE_HUNT returns the
+lane to hunt in the next cycle and drops the frame in progress without counting.
+
+6.2 Header checks
+-----------------
+
+A locked lane checks the header of every frame with a good marker against two rules.
+
+* BX latency. LANE_LATENCY gives the lane's expected latency as ``q`` crossings and ``r`` cycles.
+  If the header reaches the pins in a cycle with local BX ID ``x`` and phase ``f``, it must carry the
+  BX ID ``(x - q - (f < r ? 1 : 0)) mod ORBIT_LEN``. LANE_STATUS shows, for the last header seen
+  while confirming or locked, the local phase ``f`` and the distance ``(x - BX ID) mod ORBIT_LEN``.
+  Its bits 31:16 have the layout of LANE_LATENCY with a 12-bit crossing field, so software can copy
+  them into LANE_LATENCY when the distance is below 64.
+* Window. Two cycles after the header reaches the pins, the distance ``d = (BX ID - m) mod ORBIT_LEN``
+  from the crossing ``m`` that the main release point is reading in that cycle's schedule crossing
+  must be 1 to 31. A frame outside this window is too late for its release or too early for the
+  buffer.
+
+A frame that fails either rule is not written and increments CNT_BX once. A frame that passes both
+is accepted into the slot that the main release point will read for its BX ID.
+
+6.3 Slot validity
+-----------------
+
+Each physical lane has 32 slots. A slot becomes valid only when the CRC word of the frame accepted
+into it passes. Acceptance of a header invalidates the slot before any payload is written, so a
+release never reads a slot that holds parts of two frames. A slot is invalidated again at the main
+release check of the crossing it holds, whatever the state of the lane, and a CRC word that arrives
+after that check does not make it valid. A slot is therefore never released twice, and a dead lane's
+old slots never match a later crossing with the same BX ID and sequence number.
+
+A frame with a good marker whose CRC fails, or during which ``phy_valid`` dropped, increments CNT_CRC,
+whether or not its header passed the checks. A frame that fails both its header checks and its CRC
+increments both counters. All counters saturate at 0xFFFF.
+
+7. Release and Degraded Crossings
+=================================
+
+7.1 Release checks
+------------------
+
+At each read point and for each logical lane ``l``, the data of the physical lane ``p = REMAP[l]``
+pass only if all of these hold:
+
+* the slot of the crossing being read is valid at the check cycle;
+* the slot holds exactly the BX ID being read;
+* the frame's lane ID equals ``l``;
+* the frame's type is the one expected for ``l`` in the chip mode (section 4.1).
+
+Otherwise the lane's words are released as zero. Configuration (REMAP, LANE_ENABLE, MODE) is taken
+from the bank of the crossing's epoch.
+
+7.2 Degraded bit
+----------------
+
+A crossing read by a point is degraded if any used and enabled logical lane that the point consumes
+fails its checks, or passes with the sender's degraded bit set, or if the read falls within the 32
+schedule crossings after a BCR error. The main release consumes every used lane of the mode. The left
+halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
+ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
+kept. A crossing whose PID LUT read has a parity error is also degraded (section 9.3).
+
+The degraded bit of a crossing is carried to every frame that the crossing produces. Idle frames are
+never degraded.
+
+8. Tower Image and Clusters
+===========================
+
+8.1 Tower image
+---------------
+
+The chip owns columns 0 to 15 and rows 0 to 31. With the halo it sees column 16 from logical lane 17,
+row 32 from logical lane 16 and the corner (16, 32) from word 5 of logical lane 16. Every tower
+``(c, r)`` with ``c`` 0 to 15 and ``r`` 0 to 31 has two banked mask bits, join-right and join-up, in
+the ADJ registers. Towers beyond row 32 or column 16, and towers at row -1 or column -1, are never
+used.
+
+8.2 2x2 clusters
+----------------
+
+In 2x2 mode (MODE.CLUSTER_3X3 = 0) every tower ``(c, r)`` of the chip anchors one cluster, whose sum is
+
+    ``T(c, r) + JR * T(c+1, r) + JU * T(c, r+1) + JR * JU * T(c+1, r+1)``
+
+where ``JR`` and ``JU`` are the join-right and join-up bits of ``(c, r)``. The cluster ET is 1023 if
+any included tower is 255, and the sum otherwise. Every anchor is a candidate. Because a cluster
+belongs to the chip that holds its lower-left tower, a shower across a chip boundary yields its
+full maximum exactly once.
+
+8.3 3x3 clusters
+----------------
+
+In 3x3 mode the candidate is the center tower ``(c, r)``. Its neighbours are included by the links
+given in the following table, where ``JR(x, y)`` and ``JU(x, y)`` are the mask bits of tower
+``(x, y)`` and the bits of row -1 are zero.
+
+===============  ===================  ========================================
+Neighbour        Tower                Included when
+===============  ===================  ========================================
+Right            (c+1, r)             JR(c, r)
+Left             (c-1, r)             JR(c-1, r)
+Up               (c, r+1)             JU(c, r)
+Down             (c, r-1)             JU(c, r-1)
+Up-right         (c+1, r+1)           JR(c, r) and JU(c, r)
+Up-left          (c-1, r+1)           JR(c-1, r) and JU(c-1, r)
+Down-right       (c+1, r-1)           JR(c, r-1) and JU(c, r-1)
+Down-left        (c-1, r-1)           JR(c-1, r-1) and JU(c-1, r-1)
+===============  ===================  ========================================
+
+The raw sum is the 12-bit sum of the center and its included neighbours. The reported ET is 1023 if
+any included tower, the center among them, is 255, and the smaller of the raw sum and 1023 otherwise.
+A center qualifies only if all of these hold:
+
+* ``c >= 1`` and ``r >= 1``, because the chip does not receive the column to its left or the row below;
+* it is greater than every included neighbour that precedes it in the row-major address order (down-left,
+  down, down-right, left) and not less than every included neighbour that follows it (right, up-left,
+  up, up-right), so a plateau gives one maximum;
+* ``64 * center >= FRACTION * raw sum``, or the center is 255, which always passes.
+
+8.4 Block maxima
+----------------
+
+Each block reports the highest ET among its qualified candidates, with ties going to the lower
+address. A block with no qualified candidate reports ET 0 at address 0. In 2x2 mode every candidate
+qualifies, so a block of zeros also reports ET 0 at address 0.
+
+9. Particle ID
+==============
+
+9.1 Cells of a maximum
+----------------------
+
+The particle ID of a maximum looks at the four cells of one 2x2 cluster, the anchor ``(a, b)``,
+``(a+1, b)``, ``(a, b+1)`` and ``(a+1, b+1)``, numbered 0 to 3 in that order. In 2x2 mode the anchor is
+the maximum's own tower. In 3x3 mode it is the anchor of the highest of the four 2x2 clusters that
+contain the center, ``(c-1, r-1)``, ``(c, r-1)``, ``(c-1, r)`` and ``(c, r)``, ties going to the first
+in that order, where the 2x2 ETs are formed with the masks as in section 8.2.
+
+9.2 Electron match and LUT
+--------------------------
+
+For each cell ``i`` the preshower bit ``ps_i`` is taken from the preshower image, and the match bit is
+
+    ``m_i = ps_i AND (bp(cell) OR bp(cell shifted one column to the bending side))``
+
+where the bending side is column +1 when MODE.MAGNET_POLARITY is 0 and column -1 when it is 1. The
+LUT address is ``{m_3, m_2, m_1, m_0, ps_3, ps_2, ps_1, ps_0}``. The 256-entry LUT of the crossing's
+bank returns two flags, photon and electron, which go to bits 16 and 17 of the maxima word. A
+maximum with ET 0 gets flags 0 and makes no LUT read.
+
+9.3 LUT parity
+--------------
+
+Every LUT entry carries one parity bit, written by the block, which makes the parity of the entry's
+two flags and the parity bit even. A PID LUT read whose parity fails returns flags 0, marks the
+crossing degraded and records the LUT, bank and address in PARITY_STATUS with IRQ_STATUS.PARITY set.
+CONTROL.PARITY_INJECT makes the next LUT write store inverted parity in every entry it writes, to
+test this path.
+
+9.4 Erase and HCAL flags
+------------------------
+
+When MODE.ERASE is set in ECAL mode, a maximum with neither flag is sent on the maxima lane with ET 0,
+its address kept and flags 0. The unerased maxima frame carries every maximum as found. In HCAL mode
+the flags are zero until the HCAL combiner is built (section 15), and erase does not apply.
+
+10. Output Lanes
+================
+
+10.1 Lane contents
+------------------
+
+The four output lanes and their content per mode are given in the following table. Every lane sends
+one frame per crossing with its own lane ID from OUT_LANE_ID.
+
+=====  ============  ===============================  ==========================  ====================
+Lane   Name          ECAL mode                        HCAL mode                   Selector mode
+=====  ============  ===============================  ==========================  ====================
+0      Maxima        Maxima after erase, type 5       HCAL block maxima, type 5   Type slot 2, type 6
+1      Halo down     Halo row, type 2                 Halo row, type 2            Idle
+2      Halo left     Halo column, type 3              Halo column, type 3         Idle
+3      Candidates    Unerased maxima, type 7          Idle                        Type slots 0 and 1
+=====  ============  ===============================  ==========================  ====================
+
+The halo left frame carries column 0 of this chip, rows 0 to 31, for the chip to the left. The halo
+down frame carries row 0 of this chip, columns 0 to 15, and as its corner the tower (16, 0) received
+on logical lane 17, for the chip below. Halo frames carry the BX ID, epoch and degraded bit of the
+crossing read at their point.
+
+10.2 Frame timing
+-----------------
+
+After reset each output lane sends zero words with ``out_valid`` low until its first frame is due.
+From then on it sends frames back to back with ``out_valid`` high. The header of the maxima and
+candidate frames of a crossing leaves 32 cycles after the main release check of that crossing. The
+headers of the halo frames leave 14 cycles after the start (offset 0) of the schedule crossing that
+reads them. These delays are the same for every crossing, mode and occupancy.
+
+11. Latency
+===========
+
+The latency of the block is counted from the last payload word of the latest input lane at the pins
+to the header of the crossing's maxima frame at the output pins, excluding the programmed alignment
+delay. The alignment delay is the time that ALIGN and RELEASE_PHASE add beyond the earliest release
+that the frames allow, so the latency is measured at the minimum alignment setting, for which the
+main release check falls exactly five cycles after the CRC word of the latest lane. The budget is
+given in the following table.
+
+================================================  ======
+Stage                                             Cycles
+================================================  ======
+CRC word after the last payload word              1
+Receiver pipeline to slot valid (section 5.3)     5
+Main release check to the maxima frame header     32
+Total                                             38
+Limit                                             40
+================================================  ======
+
+The main release check to the header includes the release of the eight words and the slowest mode
+path, the selector, which the other modes are matched to.
+
+12. Register Map
+================
+
+12.1 Address space
+------------------
+
+The APB address space is divided into the regions given in the following table. All registers are
+32 bits wide and word aligned.
+
+===============  =========================================================
+Addresses        Region
+===============  =========================================================
+0x0000-0x00FF    Global control, setup and status (section 12.2)
+0x0100-0x03FF    Per physical lane, 0x20 bytes per lane (section 12.3)
+0x1000-0x13FF    Banked configuration, shadow bank view, read-write
+0x2000-0x23FF    Banked configuration, active bank view, read-only
+0x4000-0x47FF    HCAL match LUT, shadow bank view (section 12.6)
+0x6000-0x67FF    HCAL match LUT, active bank view
+===============  =========================================================
+
+The access types are RO (read-only), RW (read-write), W1P (writing 1 makes a one-cycle pulse, reads 0),
+W1C (writing 1 clears the bit) and WC (any write clears the register).
+
+12.2 Global registers
+---------------------
+
+The global registers are listed in the following table.
+
+=======  ================  ======  ===========  =================================================================
+Offset   Name              Access  Reset        Fields
+=======  ================  ======  ===========  =================================================================
+0x000    ID                RO      0x45504330   Block identifier
+0x004    VERSION           RO      0x00010000   Register map version
+0x008    CONTROL           W1P     0            0 ARM, 1 DISARM, 2 PARITY_INJECT, 3 FAILOVER_CLEAR, 4 COUNTER_CLEAR
+0x00C    STATUS            RO      see below    0 ARMED, 1 SHADOW_FREE, 2 ACTIVE_BANK, 3 BX_SYNCED, 7:4 EPOCH,
+                                                11:8 OUT_EPOCH, 12 PARITY_INJECT pending
+0x010    COMMIT_BX         RW      0            11:0 BX ID at which an armed commit fires
+0x014    ORBIT_LEN         RW      3564         11:0 orbit length, 64 to 4095
+0x018    BCR_OFFSET        RW      0            11:0 BX ID loaded by BCR
+0x01C    DELAY             RW      0x00040201   4:0 H_LEFT, 12:8 H_DOWN, 20:16 ALIGN, 27:24 RELEASE_PHASE
+0x020    IRQ_STATUS        W1C     0            0 PARITY, 1 BCR_ERROR, 2 LOCK_LOSS, 3 COMMIT
+0x024    IRQ_ENABLE        RW      0            3:0 enables, bit for bit with IRQ_STATUS
+0x028    PARITY_STATUS     W1C     0            0 VALID, 3:1 LUT (0 PID, 1 to 4 HCAL slot 0 to 3), 4 bank,
+                                                15:8 address. Writing 1 to bit 0 clears the register
+0x02C    BCR_ERRORS        WC      0            15:0 BCR errors, saturating
+0x040    SPY_CTRL          RW      0            Spy and inject control (section 15)
+0x044    SPY_TRIGGER_BX    RW      0            11:0 trigger BX ID
+0x048    SPY_POST          RW      0            7:0 cycles captured after the trigger
+0x04C    SPY_INJECT        RW      0            23:0 physical lanes replaced by playback
+0x050    SPY_ADDR          RW      0            Spy RAM and row for staging access
+0x054    SPY_STATUS        RO      0            Capture state
+0x060    SPY_DATA0-7       RW      0            Staging register, eight words
+0x080    MON_CTRL          W1P     0            0 SNAPSHOT
+0x084    MON_THRESHOLD     RW      0            7:0 tower ET counted as occupied
+0x0A0    MON_COUNT0-7      RO      0            Occupancy count per block, snapshot
+=======  ================  ======  ===========  =================================================================
+
+STATUS resets to 0x00000002 (shadow bank free, bank 0 active, epoch 0). OUT_EPOCH is the epoch of the
+last maxima frame sent. The interrupt ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
+set. COUNTER_CLEAR clears every per-lane counter and BCR_ERRORS.
+
+12.3 Per-lane registers
+-----------------------
+
+Physical lane ``p`` has the registers given in the following table at ``0x100 + 0x20 * p``.
+
+=======  ===============  ======  =====  ==================================================================
+Offset   Name             Access  Reset  Fields
+=======  ===============  ======  =====  ==================================================================
+0x00     LANE_LATENCY     RW      0      3:0 cycles ``r`` (0 to 9), 9:4 crossings ``q`` (0 to 63)
+0x04     LANE_CTRL        W1P     0      0 FORCE_HUNT
+0x08     LANE_STATUS      RO      0      1:0 sync (0 hunt, 1 confirm, 2 locked), 19:16 observed phase,
+                                         31:20 observed distance in crossings
+0x0C     CNT_CRC          WC      0      15:0 CRC errors
+0x10     CNT_BX           WC      0      15:0 BX latency and window errors
+0x14     CNT_LOCK_LOSS    WC      0      15:0 losses of lock
+0x18     CNT_FAILOVER     WC      0      15:0 failovers to the spare
+=======  ===============  ======  =====  ==================================================================
+
+12.4 Banked registers
+---------------------
+
+Every banked register exists in two banks. Its offset is added to 0x1000 to reach the shadow bank,
+which software writes, and to 0x2000 to read the active bank. Both banks reset to the values given in
+the following table.
+
+===========  ===============  ===========  ================================================================
+Offset       Name             Reset        Fields
+===========  ===============  ===========  ================================================================
+0x000        MODE             0            1:0 chip mode (0 ECAL, 1 HCAL, 2 selector), 2 CLUSTER_3X3,
+                                           3 ERASE, 4 MAGNET_POLARITY, 5 FAILOVER_EN
+0x004        FRACTION         0            5:0 3x3 fraction in 64ths
+0x008        LANE_ENABLE      0            23:0 one bit per logical lane
+0x00C        SPARE            0x17         4:0 physical spare lane, 8 SPARE_EN
+0x010        OUT_LANE_ID      0            4:0 maxima, 12:8 halo down, 20:16 halo left, 28:24 candidates
+0x014        SOURCE_KIND      0            15:0 selector source kind per lane (0 ECAL, 1 HCAL)
+0x020-0x028  SEL_SLOT0-2      0            9:0 MIN_ET, 17:16 type (0 photon, 1 electron, 2 hadron),
+                                           22:20 COUNT (0 to 4)
+0x080-0x0DC  REMAP0-23        ``l``        4:0 physical lane of logical lane ``l``
+0x100-0x17C  ROUTE0-31        0            HCAL routing, word ``4B + Q`` for block ``B`` and quadrant ``Q``,
+                                           byte ``s`` for slot ``s``: 5 valid, 4:0 ECAL maximum index
+0x200-0x27C  ADJ0-31          0xFFFFFFFF   Row ``r``: 15:0 join-right of columns 0 to 15, 31:16 join-up
+0x300-0x33C  PID_LUT0-15      0            Entries ``16i`` to ``16i+15``, entry ``16i + j`` in bits
+                                           ``2j+1:2j`` (bit ``2j`` photon)
+===========  ===============  ===========  ================================================================
+
+12.5 Refused writes
+-------------------
+
+The writes given in the following table complete with ``apb_pslverr`` high and change nothing.
+
+================================  =============================================================================
+Register                          Refused when
+================================  =============================================================================
+Shadow bank, any register         ARMED is set, or the shadow bank is still in use (SHADOW_FREE is 0)
+Active bank view, any register    Always (read-only)
+CONTROL with ARM set              SHADOW_FREE is 0
+COMMIT_BX                         Value >= ORBIT_LEN, or ARMED is set
+ORBIT_LEN                         Value < 64, value <= BCR_OFFSET, value <= COMMIT_BX, or ARMED is set
+BCR_OFFSET                        Value >= ORBIT_LEN
+DELAY                             Not H_LEFT <= H_DOWN < ALIGN, or RELEASE_PHASE > 9
+LANE_LATENCY                      Cycles field > 9
+MODE                              Chip mode 3
+SPARE, REMAP                      Lane > 23
+SEL_SLOT                          Type 3, or COUNT > 4
+Read-only registers               Always
+================================  =============================================================================
+
+12.6 HCAL match LUT window
+--------------------------
+
+The HCAL match LUT has four slots of 128 rows per bank. Row ``{HCAL address[5:0], ECAL address[5]}``
+of slot ``s`` is at ``base + 0x200 * s + 4 * row``. Its 32 bits are the match bits for ECAL address
+bits 4:0. The window is not built yet (section 15).
+
+12.7 Unbuilt regions
+--------------------
+
+Accesses to the spy, monitor and HCAL match LUT registers complete with ``apb_pslverr`` high until
+those units are built (section 15).
+
+13. Commit and Epoch
+====================
+
+13.1 Commit sequence
+--------------------
+
+Software writes the shadow bank, writes COMMIT_BX and writes CONTROL.ARM. While ARMED is set the
+shadow bank is frozen. In every schedule crossing the block compares the BX ID of the crossing at the
+left halo point with COMMIT_BX, in the cycle at offset 0. If ARMED is set and they are equal, the
+commit fires: the epoch counter increments, ARMED clears and IRQ_STATUS.COMMIT is set. The epoch is
+four bits and wraps, and its bit 0 names the active bank.
+
+The crossing whose BX ID equals COMMIT_BX and every later crossing are computed with the new bank.
+Every earlier crossing, including those still in the delay buffer, is computed with the old bank.
+Each crossing's epoch is recorded when it passes the left halo point and is carried with it to every
+frame it produces, so no crossing is computed from mixed settings.
+
+After the commit the old bank, now the shadow bank, stays in use until the first maxima frame of the
+new epoch has been sent, which means that every crossing of the old epoch has left. SHADOW_FREE is 0
+during that time, and writes to the shadow bank are refused. A commit that has not fired stays armed
+and is shown in STATUS. CONTROL.DISARM cancels it.
+
+13.2 Requests that meet
+-----------------------
+
+The outcome of requests that meet on one register or resource is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - ARM write completing in the cycle at offset 0
+     - The comparison in that cycle uses the old ARMED state, so the commit can fire from the next schedule crossing on
+   * - DISARM write completing in the cycle the commit fires
+     - The commit fires and the DISARM has no effect
+   * - Shadow write while armed or in use
+     - Refused (section 12.5)
+   * - Active view read in the cycle the commit fires
+     - The read shows the bank active in the first access cycle
+   * - Counter write (clear) in the cycle of a count
+     - The counter reads 0 afterwards and the event is lost
+   * - IRQ_STATUS clear in the cycle of a new event
+     - The bit stays set
+   * - PARITY_STATUS clear in the cycle of a new error
+     - The new error is recorded
+   * - PID LUT write against a pipeline read
+     - Never the same bank, because the shadow bank is written only while no crossing uses it
+   * - HCAL LUT access against a pipeline read
+     - The APB access waits for one of the two free cycles of the crossing (section 15)
+   * - Setup write (ORBIT_LEN, BCR_OFFSET, DELAY, LANE_LATENCY) under traffic
+     - Takes effect at once. Crossings in flight may be degraded or lost, and the order of effects is free
+
+14. Error Cases
+===============
+
+Every error that affects a crossing marks it degraded, and the degraded bit travels with the crossing
+to every frame it produces. The cases are listed in the following table.
+
+===============================================  ======================================  ==================
+Case                                             Effect on data                          Counter
+===============================================  ======================================  ==================
+CRC error or ``phy_valid`` drop in a frame        Lane zeroed, crossing degraded          CNT_CRC
+Header BX ID fails the latency or window check    Lane zeroed, crossing degraded          CNT_BX
+Lane in realignment (hunt or confirm)             Lane zeroed, crossing degraded          CNT_LOCK_LOSS
+Missed marker while locked                        Lane zeroed, crossing degraded          None
+Wrong lane ID or frame type in the tag            Lane zeroed, crossing degraded          None
+Frame arrived too late for a read point           Lane zeroed at that point, degraded     None
+Sender's degraded bit set                         Data kept, crossing degraded            None
+Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
+BCR error                                         Timeline restarted, 32 crossings        BCR_ERRORS
+                                                  degraded
+Disabled or unused lane                           Zero data, not degraded                 None
+===============================================  ======================================  ==================
+
+15. Features Not Yet Built
+==========================
+
+The units listed here have their registers in the map and their rules fixed, but no logic yet. Their
+banked registers (SPARE, SOURCE_KIND, SEL_SLOT, ROUTE, MODE.FAILOVER_EN) read and write normally.
+
+15.1 Spare failover
+-------------------
+
+When MODE.FAILOVER_EN is set and a logical lane's primary frame fails its checks at a read point
+while the spare's frame for the same BX ID passes them with that logical lane's ID, the spare's frame
+is used. Each read point keeps its own latch per logical lane, so every point switches at the same
+BX ID. A latched point keeps reading the spare until CONTROL.FAILOVER_CLEAR. A failover increments
+CNT_FAILOVER of the primary lane. A lane failed over to the spare costs at most four crossings, all
+degraded.
+
+15.2 HCAL combiner
+------------------
+
+In HCAL mode the 32 ECAL maxima of logical lanes 18 to 21 have index ``8 * (lane - 18) + block``. A
+maximum of HCAL block ``B`` at address ``a`` lies in quadrant ``Q = {a[5], a[2]}``. A 2x2 HCAL cluster
+in one quadrant reaches at most four ECAL blocks, so ROUTE word ``4B + Q`` names four slots, each one
+ECAL maximum or none. ECAL maximum ``e`` in slot ``s`` matches if bit ``e.address[4:0]`` of row
+``{a, e.address[5]}`` of LUT slot ``s`` in the crossing's bank is set. The combined ET is the HCAL ET
+plus the highest matching ECAL ET, saturated at 1023, and flag bit 16 reports that ECAL energy was
+added. Until this is built, HCAL maxima carry flags 0 and no ECAL energy.
+
+15.3 Top-n selector
+-------------------
+
+In selector mode the 128 maxima of logical lanes 0 to 15 are typed by SOURCE_KIND and their flags (an
+HCAL source gives hadrons, an ECAL maximum with the electron flag an electron, with only the photon
+flag a photon, and with neither no type). For each type slot, the eligible inputs are those of the
+slot's type with ET above MIN_ET. The slot selects the COUNT highest, ties going to the lower address
+``(lane, block, address)``, or all of them if fewer are eligible, and sends them in descending ET in
+its four words, unused words zero. Slots 0 and 1 go to words 1 to 4 and 5 to 8 of the candidate lane,
+and slot 2 to words 1 to 4 of the maxima lane. Until this is built, both lanes send idle frames in
+selector mode.
+
+15.4 Spy, inject and monitor
+----------------------------
+
+The spy captures the PHY words of all lanes and the output words, 256 cycles deep, around a trigger
+BX ID, and can replay a pattern in place of chosen lanes. The monitor counts, per block, the towers at
+or above MON_THRESHOLD. Until these are built their registers are refused.

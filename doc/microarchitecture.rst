@@ -1,0 +1,213 @@
+=====================================
+Epicenter-L0CALO Microarchitecture
+=====================================
+
+This document gives the unit boundaries of ``epc_top``, the timing contract of every stream between
+units and the internal rules that the ports of the block do not show. The behaviour at the pins is
+specified in the interface specification, which decides wherever the two appear to differ. Widths,
+field positions and the timing constants named here are defined once in ``rtl/include/epc_defs.vh``
+and ``rtl/include/epc_regs.vh``.
+
+1. Conventions
+==============
+
+1.1 Buses and banks
+-------------------
+
+A bus that carries one value per lane, tower or entry holds item ``i`` at ``[i*W +: W]``. A banked
+configuration output of ``epc_cfg`` carries both banks, bank ``b`` at ``[b*W +: W]``, and every
+consumer selects the bank with bit 0 of the epoch of the crossing in its own stage. Tower ``(c, r)``
+of a 16 x 32 table is item ``r*16 + c``.
+
+1.2 Schedule offset
+-------------------
+
+``epc_bx_timer`` counts the crossing phase (0 to 9) and the schedule offset
+``bxt_offset = (phase - RELEASE_PHASE) mod 10``. A schedule crossing runs from offset 0 to offset 9.
+The BX ID and sequence number of each read point (``bxt_left_*``, ``bxt_down_*``, ``bxt_main_*``)
+change on the clock edge that enters offset 0 and hold through offset 9. Every unit derives its
+timing from ``bxt_offset`` or from the valid strobes of its input stream.
+
+2. Timing contract
+==================
+
+2.1 Read schedule
+-----------------
+
+Every physical delay buffer is read by the same fixed schedule in every schedule crossing, so the
+read ports never conflict. The schedule is given in the following table, with offsets counted from
+the release phase.
+
+=============  ==============  ================  ============  =====================
+Read point     Tag RAM read    Valid bit sample  Data rows     Stream word 1 offset
+=============  ==============  ================  ============  =====================
+Main release   9 (previous)    0                 0, 2, 4, 6    3 (``EPC_MAIN_W1_OFS``)
+Left halo      0               1                 1, 3, 5, 7    4 (``EPC_LEFT_W1_OFS``)
+Down halo      7               8                 8             10 (``EPC_DOWN_W1_OFS``)
+=============  ==============  ================  ============  =====================
+
+Data row ``j`` of a slot holds payload words ``2j+1`` (bits 31:0) and ``2j+2`` (bits 63:32). The
+slot of a crossing with sequence number ``s`` occupies rows ``4s`` to ``4s+3``. The main stream
+presents payload word ``w`` at offset ``w + 2`` and the left stream at offset ``w + 3``, one word
+per cycle. The down stream presents word 1 of every tower lane and of logical lane 17 in one cycle,
+at offset 10, which is offset 0 of the next schedule crossing.
+
+2.2 Receiver latencies
+----------------------
+
+The receiver must meet two fixed delays, because the release checks are timed against them.
+
+* A frame whose CRC word is at the pins in cycle ``t`` has its slot valid bit set by the clock edge
+  at the end of cycle ``t + 4``, so it is seen by a valid sample in cycle ``t + 5``
+  (``EPC_RX_VALID_LAT``). Payload rows are written no later than the valid bit.
+* The window check and the setting of the slot's pending bit for a header at the pins in cycle
+  ``t`` are made in cycle ``t + 2`` (``EPC_RX_WINDOW_LAT``) against the main release crossing that
+  is current in that cycle.
+
+2.3 Result and frame timing
+---------------------------
+
+Output frames leave at fixed offsets from the schedule crossing that read their data, given in the
+following table. Each producer presents a complete payload with a one-cycle valid strobe two cycles
+before the header, and the framer starts the frame exactly two cycles after the strobe.
+
+===============================  ==============  ==================
+Frame                            Payload strobe  Header at the pins
+===============================  ==============  ==================
+Maxima and candidates            30              32 (``EPC_K_MAIN``)
+Halo left                        12              14 (``EPC_K_LEFT``)
+Halo down                        12              14 (``EPC_K_DOWN``)
+===============================  ==============  ==================
+
+The main result strobe is generated in ``epc_pid`` by delaying the first word of the main stream
+(offset 3) by 27 cycles, so the result leaves at the same offset in every mode however deep the
+cluster path is. The cluster path must finish its last block pair before that strobe, which a
+checker asserts.
+
+3. Units
+========
+
+3.1 Reset synchronizer (``epc_reset_sync``)
+-------------------------------------------
+
+Two flops synchronize the release of ``rst_n``. Assertion is asynchronous. Every unit is reset by
+the synchronized reset.
+
+3.2 Configuration and commit (``epc_cfg``)
+------------------------------------------
+
+``epc_cfg`` holds the APB4 slave, the setup, control and status registers, both banks of every
+banked register, mask and LUT, the commit controller, the epoch counter and the 32-entry epoch ring.
+The epoch rules are the following.
+
+* In the cycle at offset 0 the commit fires if ARM is set and ``bxt_left_bx`` equals COMMIT_BX. The
+  epoch counter then increments and ARM clears, both on the edge that ends offset 0.
+* The ring entry ``bxt_left_seq`` is written on that same edge with the epoch after the commit.
+* ``cfg_left_epoch`` is registered on that edge and holds from offset 1 to offset 0 of the next
+  schedule crossing. ``cfg_main_epoch`` is the ring entry ``bxt_main_seq``, registered on the edge
+  that ends offset 0, and holds over the same cycles. ``cfg_down_epoch`` is the ring entry
+  ``bxt_down_seq``, registered on the edge that ends offset 1, and holds from offset 2 to offset 1.
+* The shadow bank is bank ``~epoch[0]``. It is busy from the commit until ``frm_out_epoch`` equals
+  the epoch counter, which happens when the first maxima frame of the new epoch has left the
+  framer, because the maxima lane is the last user of every crossing.
+
+The PID LUT is held in flops with one even-parity bit per entry over its two flags. Entry ``e`` of
+bank ``b`` is ``cfg_pid_lut[(b*256 + e)*3 +: 3]`` as ``{parity, electron, photon}``.
+
+3.3 BX timer (``epc_bx_timer``)
+-------------------------------
+
+The timer keeps the phase, the BX counter (wrapping at ORBIT_LEN), the free-running 5-bit sequence
+counter and the schedule offset, and loads the point values on entering offset 0. The point of a
+read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 32``, where ``bx``
+and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
+schedule crossings that start after a BCR error.
+
+3.4 Lane receiver (``epc_lane_rx``)
+-----------------------------------
+
+One receiver per physical lane does frame sync, the 32-bit parallel CRC-16, the header checks and
+the counters, and writes its own delay buffer and tag RAM. The slot valid and pending bits are
+flops in the receiver, 32 of each.
+
+* On header acceptance (cycle ``t + 2``) the tag RAM row of the slot is written with the header
+  fields, the slot's valid bit is cleared and its pending bit is set.
+* When the CRC word passes, the valid bit is set only if the pending bit is still set. The pending
+  bit is cleared with it in every case.
+* In the cycle at offset 0 (``EPC_OFS_MAIN_CHECK``) the valid and pending bits of slot
+  ``bxt_main_seq`` are cleared. This clear wins over a set in the same cycle, so a CRC word that
+  arrives after the main release of its slot can never validate the slot again.
+
+The tag word holds the BX ID in bits 11:0, the lane ID in bits 16:12, the frame type in bits
+19:17, the sender's degraded bit in bit 20 and the sender's epoch in bits 24:21.
+
+3.5 Delay buffers, remap and release (``epc_align``)
+----------------------------------------------------
+
+``epc_align`` holds the 24 data RAMs (128 x 64, one read and one write port) and the 24 tag RAMs
+(32 x 46) behind ``epc_ram_1r1w``, and runs the schedule of section 2.1. For each read point and
+each logical lane ``l`` it takes the physical lane ``p = REMAP[l]`` of the point's bank and passes
+the data only if the sampled valid bit of ``p`` is set and the tag holds the point's BX ID, lane
+ID ``l`` and the frame type expected for ``l`` in the point's chip mode. Failed lanes are zeroed.
+The point's degraded bit is the OR, over the logical lanes that are used in the mode and enabled,
+of a failed check or a set sender's degraded bit, ORed with ``bxt_disturbed``. The left point uses
+logical lane 0 and the down point logical lanes 0 to 15 and 17. Disabled or unused lanes read zero.
+
+Failover to the spare is not built yet. It will add per-point, per-logical-lane latches in front of
+the remap mux.
+
+3.6 Halo transmitter (``epc_halo_tx``)
+--------------------------------------
+
+The left payload is the eight words of logical lane 0 in order, with frame type halo column. The
+down payload is byte 0 of word 1 of logical lanes 0 to 15 packed four columns to a word into words
+1 to 4 (lowest column in the lowest byte), byte 0 of word 1 of logical lane 17 in bits 7:0 of word
+5, and zero in words 6 to 8, with frame type halo row. In selector mode both lanes send idle frames.
+
+3.7 Tower image (``epc_tower``)
+-------------------------------
+
+The tower unit delays the main stream by one word and presents, for row group ``k`` (rows ``4k`` to
+``4k+3``), the six rows ``4k-1`` to ``4k+4`` of columns 0 to 16 in ``twr_rows`` (row slot ``j`` holds
+row ``4k-1+j``, tower ``(c, 4k-1+j)`` at ``[(j*17 + c)*8 +: 8]``). Row -1 reads as zero. Row 32 and
+its corner come from logical lane 16 (words 1 to 4 hold row 32, columns 0 to 15, word 5 bits 7:0
+hold the corner) and are held from the halo lane's early words. Column 16 comes from logical lane
+17. The masks of rows ``4k-1`` to ``4k+3`` are presented the same way, with row -1 cleared.
+
+The preshower image covers columns -1 to 17 and rows 0 to 32. Cell ``(c, r)`` has index
+``n = r*19 + c + 1``, its preshower bit is bit ``2n`` and its bi-pad bit is bit ``2n+1`` of the
+1280-bit vector formed by logical lanes 18 to 22, words 1 to 8, in that order (lane 18 word 1 is
+bits 31:0). ``twr_ps_valid`` pulses when a crossing's image is complete, and the image holds until
+the next pulse.
+
+3.8 Cluster former (``epc_cluster``)
+------------------------------------
+
+For each row group the cluster former computes 64 candidates, candidate ``(c, 4k+i)`` at index
+``i*16 + c``. In 2x2 mode the candidate is the masked 2x2 sum anchored at the tower, every candidate
+is qualified and its quadrant code is 3. In 3x3 mode the candidate is the masked 3x3 sum around the
+tower, qualified by the local-maximum and fraction rules, and its quadrant code names the anchor of
+the highest of the four 2x2 clusters containing the center (0 for ``(c-1, r-1)``, 1 for
+``(c, r-1)``, 2 for ``(c-1, r)``, 3 for ``(c, r)``, ties to the lower code).
+
+3.9 Maximum finder (``epc_maxfind``)
+------------------------------------
+
+The maximum finder reduces each block's 64 candidates to the highest qualified sum, ties to the
+lower address, and presents blocks ``2p`` and ``2p+1`` together once row group ``2p+1`` is done.
+A block without a qualified candidate reports ET 0, address 0 and quadrant code 3.
+
+3.10 Particle ID (``epc_pid``)
+------------------------------
+
+The PID unit looks up the flags of up to two maxima per cycle, applies erase and holds the
+complete crossing result until its strobe at offset 30. A maximum with ET 0 gets flags 0 and makes
+no LUT read. In HCAL and selector mode the flags are zero and no LUT read is made.
+
+3.11 Output framer (``epc_out_framer``)
+---------------------------------------
+
+The framer builds the four output lanes from the result and halo payloads, fills in the lane ID of
+the crossing's bank, generates the CRC word and sends zero words with ``out_valid`` low until the
+first frame of each lane is due. ``frm_out_epoch`` is the epoch of the last maxima-lane frame whose
+CRC word has been sent.

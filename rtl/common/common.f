@@ -1,0 +1,3 @@
+rtl/common/epc_reset_sync.v
+rtl/common/epc_crc16_d32.v
+rtl/common/epc_ram_1r1w.v

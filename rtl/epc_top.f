@@ -1,0 +1,9 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/cfg/cfg.f
+-f rtl/rx/rx.f
+-f rtl/align/align.f
+-f rtl/cluster/cluster.f
+-f rtl/pid/pid.f
+-f rtl/out/out.f
+rtl/epc_top.v

@@ -1,0 +1,534 @@
+// ============================================================================
+// epc_top.v : Epicenter-L0CALO trigger processor top level
+// ============================================================================
+
+module epc_top (
+    input  wire         clk,
+    input  wire         rst_n,
+    // link PHY lanes
+    input  wire [767:0] phy_data,
+    input  wire [ 23:0] phy_valid,
+    input  wire         bcr,
+    // APB4 slave
+    input  wire         apb_psel,
+    input  wire         apb_penable,
+    input  wire         apb_pwrite,
+    input  wire [ 15:0] apb_paddr,
+    input  wire [ 31:0] apb_pwdata,
+    input  wire [  3:0] apb_pstrb,
+    input  wire [  2:0] apb_pprot,
+    output wire [ 31:0] apb_prdata,
+    output wire         apb_pready,
+    output wire         apb_pslverr,
+    // output lanes
+    output wire [127:0] out_data,
+    output wire [  3:0] out_valid,
+    output wire         irq
+);
+
+  `include "epc_defs.vh"
+
+  localparam integer NL = EPC_NUM_LANES;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  wire rst_sync_n;
+
+  epc_reset_sync u_reset_sync (
+      .clk    (clk),
+      .rst_n_i(rst_n),
+      .rst_n_o(rst_sync_n)
+  );
+
+  // --------------------------------------------------------------------------
+  // Configuration outputs
+  // --------------------------------------------------------------------------
+  wire [                  11:0] cfg_orbit_len;
+  wire [                  11:0] cfg_bcr_offset;
+  wire [                   4:0] cfg_h_left;
+  wire [                   4:0] cfg_h_down;
+  wire [                   4:0] cfg_align;
+  wire [                   3:0] cfg_release_phase;
+  wire [       NL*EPC_LAT_W-1:0] cfg_lane_latency;
+  wire [                NL-1:0] cfg_force_hunt;
+  wire [              NL*4-1:0] cfg_cnt_clear;
+  wire                          cfg_failover_clear;
+
+  wire [                   3:0] cfg_chip_mode;
+  wire [                   1:0] cfg_cluster3;
+  wire [                   1:0] cfg_erase;
+  wire [                   1:0] cfg_polarity;
+  wire [                   1:0] cfg_failover_en;
+  wire [                  11:0] cfg_fraction;
+  wire [              2*NL-1:0] cfg_lane_enable;
+  wire [                   9:0] cfg_spare_lane;
+  wire [                   1:0] cfg_spare_en;
+  wire [                  39:0] cfg_out_lane_id;
+  wire [                  31:0] cfg_source_kind;
+  wire [                  89:0] cfg_sel_slot;
+  wire [            2*NL*5-1:0] cfg_remap;
+  wire [             2*768-1:0] cfg_route;
+  wire [                1023:0] cfg_join_right;
+  wire [                1023:0] cfg_join_up;
+  wire [                1535:0] cfg_pid_lut;
+
+  wire [                   3:0] cfg_left_epoch;
+  wire [                   3:0] cfg_down_epoch;
+  wire [                   3:0] cfg_main_epoch;
+
+  // --------------------------------------------------------------------------
+  // Crossing timeline
+  // --------------------------------------------------------------------------
+  wire [                   3:0] bxt_phase;
+  wire [                  11:0] bxt_bx;
+  wire [                   3:0] bxt_offset;
+  wire [                  11:0] bxt_left_bx;
+  wire [                   4:0] bxt_left_seq;
+  wire [                  11:0] bxt_down_bx;
+  wire [                   4:0] bxt_down_seq;
+  wire [                  11:0] bxt_main_bx;
+  wire [                   4:0] bxt_main_seq;
+  wire                          bxt_disturbed;
+  wire                          bxt_bcr_error;
+  wire                          bxt_synced;
+
+  epc_bx_timer u_bx_timer (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .bcr_i              (bcr),
+      .cfg_orbit_len_i    (cfg_orbit_len),
+      .cfg_bcr_offset_i   (cfg_bcr_offset),
+      .cfg_h_left_i       (cfg_h_left),
+      .cfg_h_down_i       (cfg_h_down),
+      .cfg_align_i        (cfg_align),
+      .cfg_release_phase_i(cfg_release_phase),
+      .bxt_phase_o        (bxt_phase),
+      .bxt_bx_o           (bxt_bx),
+      .bxt_offset_o       (bxt_offset),
+      .bxt_left_bx_o      (bxt_left_bx),
+      .bxt_left_seq_o     (bxt_left_seq),
+      .bxt_down_bx_o      (bxt_down_bx),
+      .bxt_down_seq_o     (bxt_down_seq),
+      .bxt_main_bx_o      (bxt_main_bx),
+      .bxt_main_seq_o     (bxt_main_seq),
+      .bxt_disturbed_o    (bxt_disturbed),
+      .bxt_bcr_error_o    (bxt_bcr_error),
+      .bxt_synced_o       (bxt_synced)
+  );
+
+  // --------------------------------------------------------------------------
+  // Lane receivers
+  // --------------------------------------------------------------------------
+  wire [               NL-1:0] rx_buf_we;
+  wire [  NL*EPC_BUF_ADDR_W-1:0] rx_buf_waddr;
+  wire [       NL*EPC_BUF_W-1:0] rx_buf_wdata;
+  wire [               NL-1:0] rx_tag_we;
+  wire [  NL*EPC_TAG_ADDR_W-1:0] rx_tag_waddr;
+  wire [       NL*EPC_TAG_W-1:0] rx_tag_wdata;
+  wire [       NL*EPC_SLOTS-1:0] rx_slot_valid;
+  wire [               NL*2-1:0] rx_sync_state;
+  wire [       NL*EPC_LAT_W-1:0] rx_last_latency;
+  wire [       NL*EPC_CNT_W-1:0] rx_cnt_crc;
+  wire [       NL*EPC_CNT_W-1:0] rx_cnt_bx;
+  wire [       NL*EPC_CNT_W-1:0] rx_cnt_lock;
+  wire [               NL-1:0] rx_lock_loss;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_rx
+      epc_lane_rx u_lane_rx (
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .phy_data_i       (phy_data[lane*EPC_WORD_W+:EPC_WORD_W]),
+          .phy_valid_i      (phy_valid[lane]),
+          .bxt_bx_i         (bxt_bx),
+          .bxt_phase_i      (bxt_phase),
+          .bxt_offset_i     (bxt_offset),
+          .bxt_main_bx_i    (bxt_main_bx),
+          .bxt_main_seq_i   (bxt_main_seq),
+          .cfg_orbit_len_i  (cfg_orbit_len),
+          .cfg_latency_i    (cfg_lane_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
+          .cfg_force_hunt_i (cfg_force_hunt[lane]),
+          .cfg_cnt_clear_i  (cfg_cnt_clear[lane*4+:3]),
+          .rx_buf_we_o      (rx_buf_we[lane]),
+          .rx_buf_waddr_o   (rx_buf_waddr[lane*EPC_BUF_ADDR_W+:EPC_BUF_ADDR_W]),
+          .rx_buf_wdata_o   (rx_buf_wdata[lane*EPC_BUF_W+:EPC_BUF_W]),
+          .rx_tag_we_o      (rx_tag_we[lane]),
+          .rx_tag_waddr_o   (rx_tag_waddr[lane*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
+          .rx_tag_wdata_o   (rx_tag_wdata[lane*EPC_TAG_W+:EPC_TAG_W]),
+          .rx_slot_valid_o  (rx_slot_valid[lane*EPC_SLOTS+:EPC_SLOTS]),
+          .rx_sync_state_o  (rx_sync_state[lane*2+:2]),
+          .rx_last_latency_o(rx_last_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
+          .rx_cnt_crc_o     (rx_cnt_crc[lane*EPC_CNT_W+:EPC_CNT_W]),
+          .rx_cnt_bx_o      (rx_cnt_bx[lane*EPC_CNT_W+:EPC_CNT_W]),
+          .rx_cnt_lock_o    (rx_cnt_lock[lane*EPC_CNT_W+:EPC_CNT_W]),
+          .rx_lock_loss_o   (rx_lock_loss[lane])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Delay buffers, remap and release
+  // --------------------------------------------------------------------------
+  wire                  aln_main_valid;
+  wire [           2:0] aln_main_idx;
+  wire [NL*EPC_WORD_W-1:0] aln_main_data;
+  wire [          11:0] aln_main_bx;
+  wire [           3:0] aln_main_epoch;
+  wire                  aln_main_degraded;
+  wire                  aln_left_valid;
+  wire [           2:0] aln_left_idx;
+  wire [          31:0] aln_left_data;
+  wire [          11:0] aln_left_bx;
+  wire [           3:0] aln_left_epoch;
+  wire                  aln_left_degraded;
+  wire                  aln_down_valid;
+  wire [       17*32-1:0] aln_down_data;
+  wire [          11:0] aln_down_bx;
+  wire [           3:0] aln_down_epoch;
+  wire                  aln_down_degraded;
+
+  epc_align u_align (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .rx_buf_we_i       (rx_buf_we),
+      .rx_buf_waddr_i    (rx_buf_waddr),
+      .rx_buf_wdata_i    (rx_buf_wdata),
+      .rx_tag_we_i       (rx_tag_we),
+      .rx_tag_waddr_i    (rx_tag_waddr),
+      .rx_tag_wdata_i    (rx_tag_wdata),
+      .rx_slot_valid_i   (rx_slot_valid),
+      .bxt_offset_i      (bxt_offset),
+      .bxt_left_bx_i     (bxt_left_bx),
+      .bxt_left_seq_i    (bxt_left_seq),
+      .bxt_down_bx_i     (bxt_down_bx),
+      .bxt_down_seq_i    (bxt_down_seq),
+      .bxt_main_bx_i     (bxt_main_bx),
+      .bxt_main_seq_i    (bxt_main_seq),
+      .bxt_disturbed_i   (bxt_disturbed),
+      .cfg_left_epoch_i  (cfg_left_epoch),
+      .cfg_down_epoch_i  (cfg_down_epoch),
+      .cfg_main_epoch_i  (cfg_main_epoch),
+      .cfg_chip_mode_i   (cfg_chip_mode),
+      .cfg_lane_enable_i (cfg_lane_enable),
+      .cfg_remap_i       (cfg_remap),
+      .aln_main_valid_o  (aln_main_valid),
+      .aln_main_idx_o    (aln_main_idx),
+      .aln_main_data_o   (aln_main_data),
+      .aln_main_bx_o     (aln_main_bx),
+      .aln_main_epoch_o  (aln_main_epoch),
+      .aln_main_degraded_o(aln_main_degraded),
+      .aln_left_valid_o  (aln_left_valid),
+      .aln_left_idx_o    (aln_left_idx),
+      .aln_left_data_o   (aln_left_data),
+      .aln_left_bx_o     (aln_left_bx),
+      .aln_left_epoch_o  (aln_left_epoch),
+      .aln_left_degraded_o(aln_left_degraded),
+      .aln_down_valid_o  (aln_down_valid),
+      .aln_down_data_o   (aln_down_data),
+      .aln_down_bx_o     (aln_down_bx),
+      .aln_down_epoch_o  (aln_down_epoch),
+      .aln_down_degraded_o(aln_down_degraded)
+  );
+
+  // --------------------------------------------------------------------------
+  // Halo transmitter
+  // --------------------------------------------------------------------------
+  wire         hal_left_valid;
+  wire [255:0] hal_left_payload;
+  wire [  2:0] hal_left_type;
+  wire [ 11:0] hal_left_bx;
+  wire [  3:0] hal_left_epoch;
+  wire         hal_left_degraded;
+  wire         hal_down_valid;
+  wire [255:0] hal_down_payload;
+  wire [  2:0] hal_down_type;
+  wire [ 11:0] hal_down_bx;
+  wire [  3:0] hal_down_epoch;
+  wire         hal_down_degraded;
+
+  epc_halo_tx u_halo_tx (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .aln_left_valid_i   (aln_left_valid),
+      .aln_left_idx_i     (aln_left_idx),
+      .aln_left_data_i    (aln_left_data),
+      .aln_left_bx_i      (aln_left_bx),
+      .aln_left_epoch_i   (aln_left_epoch),
+      .aln_left_degraded_i(aln_left_degraded),
+      .aln_down_valid_i   (aln_down_valid),
+      .aln_down_data_i    (aln_down_data),
+      .aln_down_bx_i      (aln_down_bx),
+      .aln_down_epoch_i   (aln_down_epoch),
+      .aln_down_degraded_i(aln_down_degraded),
+      .cfg_chip_mode_i    (cfg_chip_mode),
+      .hal_left_valid_o   (hal_left_valid),
+      .hal_left_payload_o (hal_left_payload),
+      .hal_left_type_o    (hal_left_type),
+      .hal_left_bx_o      (hal_left_bx),
+      .hal_left_epoch_o   (hal_left_epoch),
+      .hal_left_degraded_o(hal_left_degraded),
+      .hal_down_valid_o   (hal_down_valid),
+      .hal_down_payload_o (hal_down_payload),
+      .hal_down_type_o    (hal_down_type),
+      .hal_down_bx_o      (hal_down_bx),
+      .hal_down_epoch_o   (hal_down_epoch),
+      .hal_down_degraded_o(hal_down_degraded)
+  );
+
+  // --------------------------------------------------------------------------
+  // Tower image
+  // --------------------------------------------------------------------------
+  wire                      twr_valid;
+  wire [               2:0] twr_idx;
+  wire [       6*17*8-1:0] twr_rows;
+  wire [         5*16-1:0] twr_join_right;
+  wire [         5*16-1:0] twr_join_up;
+  wire [              11:0] twr_bx;
+  wire [               3:0] twr_epoch;
+  wire                      twr_degraded;
+  wire                      twr_ps_valid;
+  wire [  EPC_PS_CELLS-1:0] twr_ps;
+  wire [  EPC_PS_CELLS-1:0] twr_bp;
+  wire [              11:0] twr_ps_bx;
+
+  epc_tower u_tower (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .aln_main_valid_i  (aln_main_valid),
+      .aln_main_idx_i    (aln_main_idx),
+      .aln_main_data_i   (aln_main_data),
+      .aln_main_bx_i     (aln_main_bx),
+      .aln_main_epoch_i  (aln_main_epoch),
+      .aln_main_degraded_i(aln_main_degraded),
+      .cfg_join_right_i  (cfg_join_right),
+      .cfg_join_up_i     (cfg_join_up),
+      .twr_valid_o       (twr_valid),
+      .twr_idx_o         (twr_idx),
+      .twr_rows_o        (twr_rows),
+      .twr_join_right_o  (twr_join_right),
+      .twr_join_up_o     (twr_join_up),
+      .twr_bx_o          (twr_bx),
+      .twr_epoch_o       (twr_epoch),
+      .twr_degraded_o    (twr_degraded),
+      .twr_ps_valid_o    (twr_ps_valid),
+      .twr_ps_o          (twr_ps),
+      .twr_bp_o          (twr_bp),
+      .twr_ps_bx_o       (twr_ps_bx)
+  );
+
+  // --------------------------------------------------------------------------
+  // Cluster former and maximum finder
+  // --------------------------------------------------------------------------
+  wire             clu_valid;
+  wire [      2:0] clu_idx;
+  wire [64*10-1:0] clu_et;
+  wire [     63:0] clu_qual;
+  wire [ 64*2-1:0] clu_quad;
+  wire [     11:0] clu_bx;
+  wire [      3:0] clu_epoch;
+  wire             clu_degraded;
+
+  epc_cluster u_cluster (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .twr_valid_i     (twr_valid),
+      .twr_idx_i       (twr_idx),
+      .twr_rows_i      (twr_rows),
+      .twr_join_right_i(twr_join_right),
+      .twr_join_up_i   (twr_join_up),
+      .twr_bx_i        (twr_bx),
+      .twr_epoch_i     (twr_epoch),
+      .twr_degraded_i  (twr_degraded),
+      .cfg_cluster3_i  (cfg_cluster3),
+      .cfg_fraction_i  (cfg_fraction),
+      .clu_valid_o     (clu_valid),
+      .clu_idx_o       (clu_idx),
+      .clu_et_o        (clu_et),
+      .clu_qual_o      (clu_qual),
+      .clu_quad_o      (clu_quad),
+      .clu_bx_o        (clu_bx),
+      .clu_epoch_o     (clu_epoch),
+      .clu_degraded_o  (clu_degraded)
+  );
+
+  wire        mxf_valid;
+  wire [ 1:0] mxf_pair;
+  wire [19:0] mxf_et;
+  wire [11:0] mxf_addr;
+  wire [ 3:0] mxf_quad;
+  wire [11:0] mxf_bx;
+  wire [ 3:0] mxf_epoch;
+  wire        mxf_degraded;
+
+  epc_maxfind u_maxfind (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .clu_valid_i   (clu_valid),
+      .clu_idx_i     (clu_idx),
+      .clu_et_i      (clu_et),
+      .clu_qual_i    (clu_qual),
+      .clu_quad_i    (clu_quad),
+      .clu_bx_i      (clu_bx),
+      .clu_epoch_i   (clu_epoch),
+      .clu_degraded_i(clu_degraded),
+      .mxf_valid_o   (mxf_valid),
+      .mxf_pair_o    (mxf_pair),
+      .mxf_et_o      (mxf_et),
+      .mxf_addr_o    (mxf_addr),
+      .mxf_quad_o    (mxf_quad),
+      .mxf_bx_o      (mxf_bx),
+      .mxf_epoch_o   (mxf_epoch),
+      .mxf_degraded_o(mxf_degraded)
+  );
+
+  // --------------------------------------------------------------------------
+  // Particle ID and crossing result
+  // --------------------------------------------------------------------------
+  wire         main_first_word = aln_main_valid & (aln_main_idx == 3'd0);
+  wire         pid_valid;
+  wire [255:0] pid_max_payload;
+  wire [255:0] pid_unerased_payload;
+  wire [ 11:0] pid_bx;
+  wire [  3:0] pid_epoch;
+  wire         pid_degraded;
+  wire         pid_parity_err;
+  wire         pid_parity_bank;
+  wire [  7:0] pid_parity_addr;
+
+  epc_pid u_pid (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .main_first_i          (main_first_word),
+      .mxf_valid_i           (mxf_valid),
+      .mxf_pair_i            (mxf_pair),
+      .mxf_et_i              (mxf_et),
+      .mxf_addr_i            (mxf_addr),
+      .mxf_quad_i            (mxf_quad),
+      .mxf_bx_i              (mxf_bx),
+      .mxf_epoch_i           (mxf_epoch),
+      .mxf_degraded_i        (mxf_degraded),
+      .twr_ps_valid_i        (twr_ps_valid),
+      .twr_ps_i              (twr_ps),
+      .twr_bp_i              (twr_bp),
+      .twr_ps_bx_i           (twr_ps_bx),
+      .cfg_chip_mode_i       (cfg_chip_mode),
+      .cfg_erase_i           (cfg_erase),
+      .cfg_polarity_i        (cfg_polarity),
+      .cfg_pid_lut_i         (cfg_pid_lut),
+      .pid_valid_o           (pid_valid),
+      .pid_max_payload_o     (pid_max_payload),
+      .pid_unerased_payload_o(pid_unerased_payload),
+      .pid_bx_o              (pid_bx),
+      .pid_epoch_o           (pid_epoch),
+      .pid_degraded_o        (pid_degraded),
+      .pid_parity_err_o      (pid_parity_err),
+      .pid_parity_bank_o     (pid_parity_bank),
+      .pid_parity_addr_o     (pid_parity_addr)
+  );
+
+  // --------------------------------------------------------------------------
+  // Output framer
+  // --------------------------------------------------------------------------
+  wire [3:0] frm_out_epoch;
+
+  epc_out_framer u_out_framer (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .res_valid_i            (pid_valid),
+      .res_max_payload_i      (pid_max_payload),
+      .res_unerased_payload_i (pid_unerased_payload),
+      .res_bx_i               (pid_bx),
+      .res_epoch_i            (pid_epoch),
+      .res_degraded_i         (pid_degraded),
+      .hal_left_valid_i       (hal_left_valid),
+      .hal_left_payload_i     (hal_left_payload),
+      .hal_left_type_i        (hal_left_type),
+      .hal_left_bx_i          (hal_left_bx),
+      .hal_left_epoch_i       (hal_left_epoch),
+      .hal_left_degraded_i    (hal_left_degraded),
+      .hal_down_valid_i       (hal_down_valid),
+      .hal_down_payload_i     (hal_down_payload),
+      .hal_down_type_i        (hal_down_type),
+      .hal_down_bx_i          (hal_down_bx),
+      .hal_down_epoch_i       (hal_down_epoch),
+      .hal_down_degraded_i    (hal_down_degraded),
+      .cfg_chip_mode_i        (cfg_chip_mode),
+      .cfg_out_lane_id_i      (cfg_out_lane_id),
+      .out_data_o             (out_data),
+      .out_valid_o            (out_valid),
+      .frm_out_epoch_o        (frm_out_epoch)
+  );
+
+  // --------------------------------------------------------------------------
+  // Configuration and commit
+  // --------------------------------------------------------------------------
+  // Failover is not built yet, so its counters read zero.
+  wire [NL*EPC_CNT_W-1:0] aln_cnt_failover = {NL * EPC_CNT_W{1'b0}};
+
+  epc_cfg u_cfg (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .apb_psel_i          (apb_psel),
+      .apb_penable_i       (apb_penable),
+      .apb_pwrite_i        (apb_pwrite),
+      .apb_paddr_i         (apb_paddr),
+      .apb_pwdata_i        (apb_pwdata),
+      .apb_pstrb_i         (apb_pstrb),
+      .apb_pprot_i         (apb_pprot),
+      .apb_prdata_o        (apb_prdata),
+      .apb_pready_o        (apb_pready),
+      .apb_pslverr_o       (apb_pslverr),
+      .irq_o               (irq),
+      .cfg_orbit_len_o     (cfg_orbit_len),
+      .cfg_bcr_offset_o    (cfg_bcr_offset),
+      .cfg_h_left_o        (cfg_h_left),
+      .cfg_h_down_o        (cfg_h_down),
+      .cfg_align_o         (cfg_align),
+      .cfg_release_phase_o (cfg_release_phase),
+      .cfg_lane_latency_o  (cfg_lane_latency),
+      .cfg_force_hunt_o    (cfg_force_hunt),
+      .cfg_cnt_clear_o     (cfg_cnt_clear),
+      .cfg_failover_clear_o(cfg_failover_clear),
+      .cfg_chip_mode_o     (cfg_chip_mode),
+      .cfg_cluster3_o      (cfg_cluster3),
+      .cfg_erase_o         (cfg_erase),
+      .cfg_polarity_o      (cfg_polarity),
+      .cfg_failover_en_o   (cfg_failover_en),
+      .cfg_fraction_o      (cfg_fraction),
+      .cfg_lane_enable_o   (cfg_lane_enable),
+      .cfg_spare_lane_o    (cfg_spare_lane),
+      .cfg_spare_en_o      (cfg_spare_en),
+      .cfg_out_lane_id_o   (cfg_out_lane_id),
+      .cfg_source_kind_o   (cfg_source_kind),
+      .cfg_sel_slot_o      (cfg_sel_slot),
+      .cfg_remap_o         (cfg_remap),
+      .cfg_route_o         (cfg_route),
+      .cfg_join_right_o    (cfg_join_right),
+      .cfg_join_up_o       (cfg_join_up),
+      .cfg_pid_lut_o       (cfg_pid_lut),
+      .bxt_offset_i        (bxt_offset),
+      .bxt_left_bx_i       (bxt_left_bx),
+      .bxt_left_seq_i      (bxt_left_seq),
+      .bxt_down_seq_i      (bxt_down_seq),
+      .bxt_main_seq_i      (bxt_main_seq),
+      .bxt_bcr_error_i     (bxt_bcr_error),
+      .bxt_synced_i        (bxt_synced),
+      .cfg_left_epoch_o    (cfg_left_epoch),
+      .cfg_down_epoch_o    (cfg_down_epoch),
+      .cfg_main_epoch_o    (cfg_main_epoch),
+      .frm_out_epoch_i     (frm_out_epoch),
+      .rx_sync_state_i     (rx_sync_state),
+      .rx_last_latency_i   (rx_last_latency),
+      .rx_cnt_crc_i        (rx_cnt_crc),
+      .rx_cnt_bx_i         (rx_cnt_bx),
+      .rx_cnt_lock_i       (rx_cnt_lock),
+      .rx_lock_loss_i      (rx_lock_loss),
+      .aln_cnt_failover_i  (aln_cnt_failover),
+      .pid_parity_err_i    (pid_parity_err),
+      .pid_parity_bank_i   (pid_parity_bank),
+      .pid_parity_addr_i   (pid_parity_addr)
+  );
+
+endmodule

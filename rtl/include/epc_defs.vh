@@ -1,0 +1,171 @@
+// ============================================================================
+// epc_defs.vh : shared widths, frame fields and timing
+// ============================================================================
+
+// ---------------------------------------------------------------------------
+// Lanes and words
+// ---------------------------------------------------------------------------
+localparam integer EPC_NUM_LANES      = 24;
+localparam integer EPC_LANE_IDX_W     = 5;
+localparam integer EPC_WORD_W         = 32;
+localparam integer EPC_FRAME_WORDS    = 10;
+localparam integer EPC_PAYLOAD_WORDS  = 8;
+localparam integer EPC_WORD_IDX_W     = 3;
+localparam integer EPC_NUM_OUT_LANES  = 4;
+
+// output lane order on out_data_o
+localparam integer EPC_OUT_MAXIMA     = 0;
+localparam integer EPC_OUT_HALO_DOWN  = 1;
+localparam integer EPC_OUT_HALO_LEFT  = 2;
+localparam integer EPC_OUT_CAND       = 3;
+
+// ---------------------------------------------------------------------------
+// Crossing timeline
+// ---------------------------------------------------------------------------
+localparam integer EPC_PHASES         = 10;
+localparam integer EPC_PHASE_W        = 4;
+localparam integer EPC_BX_W           = 12;
+localparam integer EPC_SEQ_W          = 5;
+localparam integer EPC_SLOTS          = 32;
+localparam integer EPC_DELAY_W        = 5;
+localparam integer EPC_ORBIT_MIN      = 64;
+localparam integer EPC_BCR_DISTURB    = 32;
+
+// ---------------------------------------------------------------------------
+// Frame header
+// ---------------------------------------------------------------------------
+localparam integer EPC_HDR_MARKER_LSB = 25;
+localparam integer EPC_HDR_MARKER_W   = 7;
+localparam integer EPC_HDR_BX_LSB     = 13;
+localparam integer EPC_HDR_LANE_LSB   = 8;
+localparam integer EPC_HDR_TYPE_LSB   = 5;
+localparam integer EPC_HDR_TYPE_W     = 3;
+localparam integer EPC_HDR_DEGR_BIT   = 4;
+localparam integer EPC_HDR_EPOCH_LSB  = 0;
+localparam integer EPC_EPOCH_W        = 4;
+localparam [6:0]   EPC_MARKER         = 7'h59;
+
+// frame types
+localparam [2:0]   EPC_FT_IDLE        = 3'd0;
+localparam [2:0]   EPC_FT_TOWER       = 3'd1;
+localparam [2:0]   EPC_FT_HALO_ROW    = 3'd2;
+localparam [2:0]   EPC_FT_HALO_COL    = 3'd3;
+localparam [2:0]   EPC_FT_PSBP        = 3'd4;
+localparam [2:0]   EPC_FT_MAXIMA      = 3'd5;
+localparam [2:0]   EPC_FT_CAND        = 3'd6;
+localparam [2:0]   EPC_FT_UNERASED    = 3'd7;
+
+// CRC-16, x^16+x^12+x^5+1, MSB first, no reflection, no final xor
+localparam [15:0]  EPC_CRC_POLY       = 16'h1021;
+localparam [15:0]  EPC_CRC_INIT       = 16'hFFFF;
+
+// ---------------------------------------------------------------------------
+// Chip modes and logical lanes
+// ---------------------------------------------------------------------------
+localparam [1:0]   EPC_MODE_ECAL      = 2'd0;
+localparam [1:0]   EPC_MODE_HCAL      = 2'd1;
+localparam [1:0]   EPC_MODE_SEL       = 2'd2;
+
+localparam integer EPC_LL_TOWER0      = 0;
+localparam integer EPC_LL_HALO_ROW    = 16;
+localparam integer EPC_LL_HALO_COL    = 17;
+localparam integer EPC_LL_PSBP0       = 18;
+localparam integer EPC_NUM_PSBP       = 5;
+localparam integer EPC_LL_ECALMAX0    = 18;
+localparam integer EPC_NUM_ECALMAX    = 4;
+localparam integer EPC_NUM_SOURCES    = 16;
+
+// ---------------------------------------------------------------------------
+// Tower image
+// ---------------------------------------------------------------------------
+localparam integer EPC_COLS           = 16;
+localparam integer EPC_ROWS           = 32;
+localparam integer EPC_HALO_COLS      = 17;
+localparam integer EPC_ET_W           = 8;
+localparam [7:0]   EPC_ET_SAT         = 8'd255;
+localparam integer EPC_ROWS_PER_WORD  = 4;
+localparam integer EPC_PS_COLS        = 19;
+localparam integer EPC_PS_ROWS        = 33;
+localparam integer EPC_PS_CELLS       = 627;
+localparam integer EPC_CANDS_PER_WORD = 64;
+
+// ---------------------------------------------------------------------------
+// Clusters and maxima
+// ---------------------------------------------------------------------------
+localparam integer EPC_SUM_W          = 10;
+localparam integer EPC_RAW3_W         = 12;
+localparam [9:0]   EPC_SUM_SAT        = 10'd1023;
+localparam integer EPC_FRAC_W         = 6;
+localparam integer EPC_NUM_BLOCKS     = 8;
+localparam integer EPC_BLOCK_DIM      = 8;
+localparam integer EPC_ADDR_W         = 6;
+localparam integer EPC_FLAG_W         = 2;
+localparam integer EPC_QUAD_W         = 2;
+
+// maxima word fields
+localparam integer EPC_MAX_ET_LSB     = 0;
+localparam integer EPC_MAX_ADDR_LSB   = 10;
+localparam integer EPC_MAX_FLAG_LSB   = 16;
+localparam integer EPC_MAX_WORD_W     = 18;
+
+// candidate word fields
+localparam integer EPC_CAND_ET_LSB    = 22;
+localparam integer EPC_CAND_TYPE_LSB  = 20;
+localparam integer EPC_CAND_ADDR_LSB  = 7;
+localparam integer EPC_CAND_ADDR_W    = 13;
+localparam integer EPC_CAND_BX_W      = 7;
+
+// particle types for the selector
+localparam [1:0]   EPC_PT_PHOTON      = 2'd0;
+localparam [1:0]   EPC_PT_ELECTRON    = 2'd1;
+localparam [1:0]   EPC_PT_HADRON      = 2'd2;
+
+// flag bits
+localparam integer EPC_FLAG_PHOTON    = 0;
+localparam integer EPC_FLAG_ELECTRON  = 1;
+
+// ---------------------------------------------------------------------------
+// Delay buffers
+// ---------------------------------------------------------------------------
+localparam integer EPC_BUF_DEPTH      = 128;
+localparam integer EPC_BUF_ADDR_W     = 7;
+localparam integer EPC_BUF_W          = 64;
+localparam integer EPC_TAG_DEPTH      = 32;
+localparam integer EPC_TAG_ADDR_W     = 5;
+localparam integer EPC_TAG_W          = 46;
+// tag word fields
+localparam integer EPC_TAG_BX_LSB     = 0;
+localparam integer EPC_TAG_LANE_LSB   = 12;
+localparam integer EPC_TAG_TYPE_LSB   = 17;
+localparam integer EPC_TAG_DEGR_BIT   = 20;
+localparam integer EPC_TAG_EPOCH_LSB  = 21;
+
+// ---------------------------------------------------------------------------
+// Read schedule, offsets counted from the release phase
+// ---------------------------------------------------------------------------
+localparam integer EPC_OFS_MAIN_CHECK = 0;
+localparam integer EPC_OFS_LEFT_CHECK = 1;
+localparam integer EPC_OFS_DOWN_CHECK = 8;
+// receiver: CRC word at the pins to slot valid usable by a check
+localparam integer EPC_RX_VALID_LAT   = 5;
+// receiver: header at the pins to the window check
+localparam integer EPC_RX_WINDOW_LAT  = 2;
+// stream timing, offsets from the schedule crossing that reads it
+localparam integer EPC_MAIN_W1_OFS    = 3;
+localparam integer EPC_LEFT_W1_OFS    = 4;
+localparam integer EPC_DOWN_W1_OFS    = 10;
+localparam integer EPC_RES_OFS        = 30;
+localparam integer EPC_K_MAIN         = 32;
+localparam integer EPC_K_LEFT         = 6;
+localparam integer EPC_K_DOWN         = 12;
+
+// ---------------------------------------------------------------------------
+// Counters
+// ---------------------------------------------------------------------------
+localparam integer EPC_CNT_W          = 16;
+localparam integer EPC_LAT_W          = 16;
+localparam integer EPC_LAT_CROSS_W    = 6;
+localparam integer EPC_SYNC_HUNT      = 0;
+localparam integer EPC_SYNC_CONFIRM   = 1;
+localparam integer EPC_SYNC_LOCKED    = 2;
+localparam integer EPC_LOCK_MISSES    = 4;
