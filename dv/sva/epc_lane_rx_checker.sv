@@ -1,0 +1,161 @@
+// ============================================================================
+// epc_lane_rx_checker.sv : lane receiver assertions
+// ============================================================================
+
+module epc_lane_rx_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] bxt_offset_i,
+    input logic [ 4:0] bxt_main_seq_i,
+    input logic [ 2:0] cfg_cnt_clear_i,
+    input logic        rx_buf_we_o,
+    input logic [ 6:0] rx_buf_waddr_o,
+    input logic        rx_tag_we_o,
+    input logic [ 4:0] rx_tag_waddr_o,
+    input logic [31:0] rx_slot_valid_o,
+    input logic [31:0] rx_pending_q,
+    input logic [ 1:0] rx_sync_state_o,
+    input logic [15:0] rx_cnt_crc_o,
+    input logic [15:0] rx_cnt_bx_o,
+    input logic [15:0] rx_cnt_lock_o,
+    input logic        rx_lock_loss_o
+);
+
+  localparam logic [1:0] SYNC_HUNT = 2'd0;
+  localparam logic [1:0] SYNC_LOCKED = 2'd2;
+  localparam logic [1:0] SYNC_ILLEGAL = 2'd3;
+  localparam logic [3:0] MAIN_CHECK = 4'd0;
+  localparam int FRAME_CYCLES = 10;
+
+  // --------------------------------------------------------------------------
+  // Sync state
+  // --------------------------------------------------------------------------
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_sync_state_o != SYNC_ILLEGAL);
+
+  a_lock_loss_hunt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_lock_loss_o |-> rx_sync_state_o == SYNC_HUNT);
+
+  a_writes_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_buf_we_o || rx_tag_we_o |-> rx_sync_state_o == SYNC_LOCKED);
+
+  // --------------------------------------------------------------------------
+  // Slot bookkeeping
+  // --------------------------------------------------------------------------
+  a_tag_not_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_tag_we_o && bxt_offset_i == MAIN_CHECK |-> rx_tag_waddr_o != bxt_main_seq_i);
+
+  a_buf_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_buf_we_o |-> rx_pending_q[rx_buf_waddr_o[6:2]]);
+
+  // payload rows of a frame in order, without gaps
+  a_buf_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_buf_we_o && rx_buf_waddr_o[1:0] != 2'd0
+      |-> $past(
+      rx_buf_we_o, 2
+  ) && $past(
+      rx_buf_waddr_o, 2
+  ) == rx_buf_waddr_o - 7'd1);
+
+  a_valid_rise_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_slot_valid_o & ~$past(
+      rx_slot_valid_o
+  ) & ~$past(
+      rx_pending_q
+  )) == '0);
+
+  a_valid_pending_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_slot_valid_o & rx_pending_q) == '0);
+
+  a_main_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bxt_offset_i == MAIN_CHECK
+      |=> !rx_slot_valid_o[$past(
+      bxt_main_seq_i
+  )] && !rx_pending_q[$past(
+      bxt_main_seq_i
+  )]);
+
+  // at most one header accepted per frame period
+  int unsigned tag_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_gap <= FRAME_CYCLES;
+    end else if (rx_tag_we_o) begin
+      tag_gap <= 1;
+    end else if (tag_gap < FRAME_CYCLES) begin
+      tag_gap <= tag_gap + 1;
+    end
+  end
+
+  a_tag_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_tag_we_o |-> tag_gap >= FRAME_CYCLES);
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+  a_cnt_crc_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clear_i[0] |=> rx_cnt_crc_o == '0);
+
+  a_cnt_crc_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cfg_cnt_clear_i[0]
+      |=> rx_cnt_crc_o == $past(
+      rx_cnt_crc_o
+  ) || rx_cnt_crc_o == $past(
+      rx_cnt_crc_o
+  ) + 16'd1);
+
+  a_cnt_bx_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clear_i[1] |=> rx_cnt_bx_o == '0);
+
+  a_cnt_bx_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_cnt_clear_i[1] |=> rx_cnt_bx_o == $past(
+      rx_cnt_bx_o
+  ) || rx_cnt_bx_o == $past(
+      rx_cnt_bx_o
+  ) + 16'd1);
+
+  a_cnt_lock_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clear_i[2] |=> rx_cnt_lock_o == '0);
+
+  a_cnt_lock_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cfg_cnt_clear_i[2]
+      |=> rx_cnt_lock_o == $past(
+      rx_cnt_lock_o
+  ) || rx_cnt_lock_o == $past(
+      rx_cnt_lock_o
+  ) + 16'd1);
+
+  a_cnt_lock_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_cnt_lock_o != $past(
+      rx_cnt_lock_o
+  ) && rx_cnt_lock_o != '0 |-> rx_lock_loss_o);
+
+endmodule
+
+bind epc_lane_rx epc_lane_rx_checker u_lane_rx_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bxt_offset_i   (bxt_offset_i),
+    .bxt_main_seq_i (bxt_main_seq_i),
+    .cfg_cnt_clear_i(cfg_cnt_clear_i),
+    .rx_buf_we_o    (rx_buf_we_o),
+    .rx_buf_waddr_o (rx_buf_waddr_o),
+    .rx_tag_we_o    (rx_tag_we_o),
+    .rx_tag_waddr_o (rx_tag_waddr_o),
+    .rx_slot_valid_o(rx_slot_valid_o),
+    .rx_pending_q   (rx_pending_q),
+    .rx_sync_state_o(rx_sync_state_o),
+    .rx_cnt_crc_o   (rx_cnt_crc_o),
+    .rx_cnt_bx_o    (rx_cnt_bx_o),
+    .rx_cnt_lock_o  (rx_cnt_lock_o),
+    .rx_lock_loss_o (rx_lock_loss_o)
+);

@@ -1,0 +1,2 @@
+rtl/rx/epc_rx_counter.v
+rtl/rx/epc_lane_rx.v
