@@ -97,7 +97,8 @@ Bits     Field       Meaning
 The CRC word holds the CRC in bits 15:0, with bits 31:16 zero. The CRC polynomial is
 x^16 + x^12 + x^5 + 1 (0x1021) with initial value 0xFFFF, no reflection and no final inversion. It
 is computed over the header and the eight payload words in order, each word shifted in from bit 31
-down to bit 0. Over the single word 0x00000000 it gives 0x84C0.
+down to bit 0. Over the single word 0x00000000 it gives 0x84C0. A receiver takes a CRC word as good
+only if bits 31:16 are zero and bits 15:0 equal the CRC.
 
 2.2 Frame types
 ---------------
@@ -141,7 +142,7 @@ are zero when sent and ignored when received.
 
 Five preshower frames carry one preshower bit and one bi-pad bit for every cell of columns -1 to 17
 and rows 0 to 32. The five payloads, logical lane 18 first and word 1 first, form one 1280-bit
-vector in which word 1 of lane 18 is bits 31:0. Cell ``(c, r)`` has index ``n = 19r + c + 1``. Its
+vector in which word ``w`` of logical lane ``18 + k`` is bits ``256k + 32(w-1) + 31`` to ``256k + 32(w-1)``. Cell ``(c, r)`` has index ``n = 19r + c + 1``. Its
 preshower bit is vector bit ``2n`` and its bi-pad bit is vector bit ``2n + 1``. Bits 1254 to 1279
 are zero when sent and ignored when received.
 

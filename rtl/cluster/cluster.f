@@ -1,0 +1,2 @@
+rtl/cluster/epc_tower.v
+rtl/cluster/epc_cluster.v
