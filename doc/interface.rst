@@ -141,10 +141,10 @@ are zero when sent and ignored when received.
 ------------------------
 
 Five preshower frames carry one preshower bit and one bi-pad bit for every cell of columns -1 to 17
-and rows 0 to 32. The five payloads, logical lane 18 first and word 1 first, form one 1280-bit
-vector in which word ``w`` of logical lane ``18 + k`` is bits ``256k + 32(w-1) + 31`` to ``256k + 32(w-1)``. Cell ``(c, r)`` has index ``n = 19r + c + 1``. Its
-preshower bit is vector bit ``2n`` and its bi-pad bit is vector bit ``2n + 1``. Bits 1254 to 1279
-are zero when sent and ignored when received.
+and rows 0 to 32. The five payloads form one 1280-bit vector, in which word ``w`` of logical lane
+``18 + k`` holds bits ``256k + 32(w-1) + 31`` down to ``256k + 32(w-1)``. Cell ``(c, r)`` has index
+``n = 19r + c + 1``. Its preshower bit is vector bit ``2n`` and its bi-pad bit is vector bit
+``2n + 1``. Bits 1254 to 1279 are zero when sent and ignored when received.
 
 3.4 Maxima
 ----------
