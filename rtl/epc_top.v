@@ -52,26 +52,32 @@ module epc_top (
   wire [                   3:0] cfg_release_phase;
   wire [       NL*EPC_LAT_W-1:0] cfg_lane_latency;
   wire [                NL-1:0] cfg_force_hunt;
-  wire [              NL*4-1:0] cfg_cnt_clear;
-  wire                          cfg_failover_clear;
 
   wire [                   3:0] cfg_chip_mode;
   wire [                   1:0] cfg_cluster3;
   wire [                   1:0] cfg_erase;
   wire [                   1:0] cfg_polarity;
-  wire [                   1:0] cfg_failover_en;
   wire [                  11:0] cfg_fraction;
   wire [              2*NL-1:0] cfg_lane_enable;
-  wire [                   9:0] cfg_spare_lane;
-  wire [                   1:0] cfg_spare_en;
   wire [                  39:0] cfg_out_lane_id;
-  wire [                  31:0] cfg_source_kind;
-  wire [                  89:0] cfg_sel_slot;
   wire [            2*NL*5-1:0] cfg_remap;
-  wire [             2*768-1:0] cfg_route;
   wire [                1023:0] cfg_join_right;
   wire [                1023:0] cfg_join_up;
   wire [                1535:0] cfg_pid_lut;
+
+  // Failover, selector and HCAL combiner settings have no consumer until
+  // those units are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          cfg_failover_clear;
+  wire [                   1:0] cfg_failover_en;
+  wire [                   9:0] cfg_spare_lane;
+  wire [                   1:0] cfg_spare_en;
+  wire [                  31:0] cfg_source_kind;
+  wire [                  89:0] cfg_sel_slot;
+  wire [             2*768-1:0] cfg_route;
+  // Bit 3 of each lane's clear pulses is the failover counter's.
+  wire [              NL*4-1:0] cfg_cnt_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [                   3:0] cfg_left_epoch;
   wire [                   3:0] cfg_down_epoch;
