@@ -525,7 +525,8 @@ Addresses        Region
 ===============  =========================================================
 
 The access types are RO (read-only), RW (read-write), W1P (writing 1 makes a one-cycle pulse, reads 0),
-W1C (writing 1 clears the bit) and WC (any write clears the register).
+W1C (writing 1 clears the bit) and WC (any write clears the register). Bits that are not listed as
+a field are not stored and read as zero.
 
 12.2 Global registers
 ---------------------
@@ -682,6 +683,10 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The comparison in that cycle uses the old ARMED state, so the commit can fire from the next schedule crossing on
    * - DISARM write completing in the cycle the commit fires
      - The commit fires and the DISARM has no effect
+   * - ARM write completing in the cycle the commit fires
+     - Refused, because the shadow bank has just come into use
+   * - ARM and DISARM set in one write
+     - DISARM wins and nothing stays armed
    * - Shadow write while armed or in use
      - Refused (section 12.5)
    * - Active view read in the cycle the commit fires

@@ -43,7 +43,7 @@ localparam [15:0] EPC_LANE_CTRL          = 16'h0004;
 localparam [15:0] EPC_LANE_STATUS        = 16'h0008;
 localparam [15:0] EPC_LANE_CNT_CRC       = 16'h000C;
 localparam [15:0] EPC_LANE_CNT_BX        = 16'h0010;
-localparam [15:0] EPC_LANE_CNT_LOCK      = 16'h0014;
+localparam [15:0] EPC_LANE_CNT_LOCK_LOSS = 16'h0014;
 localparam [15:0] EPC_LANE_CNT_FAILOVER  = 16'h0018;
 
 // ---------------------------------------------------------------------------

@@ -1,0 +1,98 @@
+// ============================================================================
+// epc_apb_checker.sv : APB4 handshake checks on epc_cfg
+// ============================================================================
+
+module epc_apb_checker (
+    input logic        clk,
+    // Assertions sample the reset that the design uses asynchronously.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic        rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic [ 2:0] pprot,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire setup_phase = psel && !penable;
+  wire access_phase = psel && penable;
+  wire in_transfer = psel && !(penable && pready);
+
+  // --------------------------------------------------------------------------
+  // Requester side
+  // --------------------------------------------------------------------------
+  a_enable_needs_select :
+  assert property (penable |-> psel)
+  else $error("penable without psel");
+
+  a_setup_then_access :
+  assert property (setup_phase |=> access_phase)
+  else $error("setup phase not followed by access phase");
+
+  a_access_held :
+  assert property (access_phase && !pready |=> access_phase)
+  else $error("access phase abandoned before pready");
+
+  a_enable_drops :
+  assert property (access_phase && pready |=> !penable)
+  else $error("penable held after the last access cycle");
+
+  a_control_stable :
+  assert property (in_transfer |=> $stable(paddr) && $stable(pwrite) && $stable(pprot))
+  else $error("address or control changed during a transfer");
+
+  a_write_data_stable :
+  assert property (in_transfer && pwrite |=> $stable(pwdata) && $stable(pstrb))
+  else $error("write data or strobes changed during a transfer");
+
+  // --------------------------------------------------------------------------
+  // Completer side
+  // --------------------------------------------------------------------------
+  a_one_wait_state :
+  assert property (setup_phase |=> !pready ##1 pready)
+  else $error("access did not take exactly one wait state");
+
+  a_ready_in_access :
+  assert property (pready |-> access_phase)
+  else $error("pready outside the access phase");
+
+  a_error_with_ready :
+  assert property (pslverr |-> pready)
+  else $error("pslverr without pready");
+
+  a_error_reads_zero :
+  assert property (pready && pslverr && !pwrite |-> prdata == 32'd0)
+  else $error("refused read returned nonzero data");
+
+  // checked in reset as well
+  a_ready_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !pready)
+  else $error("pready high in reset");
+
+endmodule
+
+bind epc_cfg epc_apb_checker u_apb_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (apb_psel_i),
+    .penable(apb_penable_i),
+    .pwrite (apb_pwrite_i),
+    .paddr  (apb_paddr_i),
+    .pwdata (apb_pwdata_i),
+    .pstrb  (apb_pstrb_i),
+    .pprot  (apb_pprot_i),
+    .prdata (apb_prdata_o),
+    .pready (apb_pready_o),
+    .pslverr(apb_pslverr_o)
+);

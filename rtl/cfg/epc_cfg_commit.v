@@ -1,0 +1,92 @@
+// ============================================================================
+// epc_cfg_commit.v : commit controller, epoch counter and ring
+// ============================================================================
+
+module epc_cfg_commit (
+    input  wire        clk,
+    input  wire        rst_n,
+    // control pulses and setup
+    input  wire        cfg_arm_i,
+    input  wire        cfg_disarm_i,
+    input  wire [11:0] cfg_commit_bx_i,
+    // crossing timeline
+    input  wire [ 3:0] bxt_offset_i,
+    input  wire [11:0] bxt_left_bx_i,
+    input  wire [ 4:0] bxt_left_seq_i,
+    input  wire [ 4:0] bxt_down_seq_i,
+    input  wire [ 4:0] bxt_main_seq_i,
+    input  wire [ 3:0] frm_out_epoch_i,
+    // commit state
+    output reg         cfg_armed_o,
+    output reg         cfg_shadow_free_o,
+    output reg  [ 3:0] cfg_epoch_o,
+    output wire        cfg_commit_fire_o,
+    // epoch of each read point
+    output reg  [ 3:0] cfg_left_epoch_o,
+    output reg  [ 3:0] cfg_down_epoch_o,
+    output reg  [ 3:0] cfg_main_epoch_o
+);
+
+  `include "epc_defs.vh"
+
+  localparam [EPC_PHASE_W-1:0] OFS_ENTRY = 4'd0;
+  localparam [EPC_PHASE_W-1:0] OFS_DOWN_READ = 4'd1;
+
+  // --------------------------------------------------------------------------
+  // Commit and epoch
+  // --------------------------------------------------------------------------
+  wire cfg_at_entry = (bxt_offset_i == OFS_ENTRY);
+  wire [EPC_EPOCH_W-1:0] cfg_epoch_step = {{(EPC_EPOCH_W - 1) {1'b0}}, cfg_commit_fire_o};
+  wire [EPC_EPOCH_W-1:0] cfg_epoch_d = cfg_epoch_o + cfg_epoch_step;
+
+  assign cfg_commit_fire_o = cfg_at_entry & cfg_armed_o & (bxt_left_bx_i == cfg_commit_bx_i);
+
+  // A firing commit beats a DISARM in the same cycle, and DISARM beats ARM.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_armed_o <= 1'b0;
+    end else if (cfg_commit_fire_o || cfg_disarm_i) begin
+      cfg_armed_o <= 1'b0;
+    end else if (cfg_arm_i) begin
+      cfg_armed_o <= 1'b1;
+    end
+  end
+
+  // The old bank is busy until the framer has sent a maxima frame of the
+  // current epoch, because the maxima lane is the last user of a crossing.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_epoch_o       <= {EPC_EPOCH_W{1'b0}};
+      cfg_shadow_free_o <= 1'b1;
+    end else begin
+      cfg_epoch_o       <= cfg_epoch_d;
+      cfg_shadow_free_o <= (frm_out_epoch_i == cfg_epoch_d);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Epoch ring
+  // --------------------------------------------------------------------------
+  reg [EPC_SLOTS*EPC_EPOCH_W-1:0] cfg_ring_q;
+
+  // H_LEFT <= H_DOWN < ALIGN, so the main point never reads the entry written
+  // in the same cycle, and the down point reads one cycle after the write.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_ring_q       <= {EPC_SLOTS * EPC_EPOCH_W{1'b0}};
+      cfg_left_epoch_o <= {EPC_EPOCH_W{1'b0}};
+      cfg_main_epoch_o <= {EPC_EPOCH_W{1'b0}};
+      cfg_down_epoch_o <= {EPC_EPOCH_W{1'b0}};
+    end else begin
+      if (cfg_at_entry) begin
+        cfg_ring_q[bxt_left_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W] <= cfg_epoch_d;
+        cfg_left_epoch_o <= cfg_epoch_d;
+        cfg_main_epoch_o <= cfg_ring_q[bxt_main_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W];
+      end
+      if (bxt_offset_i == OFS_DOWN_READ) begin
+        cfg_down_epoch_o <= cfg_ring_q[bxt_down_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W];
+      end
+    end
+  end
+
+endmodule
