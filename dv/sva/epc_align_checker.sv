@@ -1,0 +1,347 @@
+// ============================================================================
+// epc_align_checker.sv : release schedule and halo strobe assertions
+// ============================================================================
+
+module epc_align_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] offset,
+    input logic [ 4:0] left_seq,
+    input logic [ 4:0] down_seq,
+    input logic [ 4:0] main_seq,
+    input logic        buf_re,
+    input logic [ 6:0] buf_raddr,
+    input logic        tag_re,
+    input logic [ 4:0] tag_raddr,
+    input logic        main_valid,
+    input logic [ 2:0] main_idx,
+    input logic [11:0] main_bx,
+    input logic [ 3:0] main_epoch,
+    input logic        main_degraded,
+    input logic        left_valid,
+    input logic [ 2:0] left_idx,
+    input logic [11:0] left_bx,
+    input logic [ 3:0] left_epoch,
+    input logic        left_degraded,
+    input logic        down_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // --------------------------------------------------------------------------
+  // Steady timeline
+  // --------------------------------------------------------------------------
+  // A BCR or a delay change restarts the schedule. The stream shape checks
+  // wait two schedule crossings after either.
+  localparam int SETTLE = 20;
+
+  logic [3:0] offset_prev_q;
+  logic [4:0] main_seq_prev_q;
+  logic [4:0] steady_count_q;
+  logic       restart;
+  logic       steady;
+
+  assign restart = offset != ((offset_prev_q == 4'd9) ? 4'd0 : offset_prev_q + 4'd1) ||
+                   (offset == 4'd0 && main_seq != main_seq_prev_q + 5'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_prev_q   <= 4'd9;
+      main_seq_prev_q <= '0;
+      steady_count_q  <= '0;
+    end else begin
+      offset_prev_q <= offset;
+      if (offset == 4'd0) main_seq_prev_q <= main_seq;
+      if (restart) steady_count_q <= '0;
+      else if (steady_count_q != 5'(SETTLE)) steady_count_q <= steady_count_q + 5'd1;
+    end
+  end
+
+  assign steady = (steady_count_q == 5'(SETTLE)) && !restart;
+
+  // --------------------------------------------------------------------------
+  // Read ports
+  // --------------------------------------------------------------------------
+  // Rows: main at 0, 2, 4, 6, left at 1, 3, 5, 7, down at 8. Tags: main at 9
+  // for the next crossing, left at 0, down at 7.
+  function automatic logic [6:0] row_of(logic [3:0] ofs, logic [4:0] main, logic [4:0] left,
+                                        logic [4:0] down);
+    if (ofs == 4'd8) return {down, 2'd0};
+    if (ofs[0]) return {left, ofs[2:1]};
+    return {main, ofs[2:1]};
+  endfunction
+
+  a_buf_read_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_re == (offset <= 4'd8));
+
+  a_buf_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_re |-> buf_raddr == row_of(
+      offset, main_seq, left_seq, down_seq
+  ));
+
+  a_tag_read_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_re == (offset == 4'd9 || offset == 4'd0 || offset == 4'd7));
+
+  a_tag_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_re |-> tag_raddr == ((offset == 4'd9) ? main_seq + 5'd1 :
+                               (offset == 4'd0) ? left_seq : down_seq));
+
+  // the tag of a slot is read in the cycle before its first row
+  a_main_tag_first :
+  assert property (@(posedge clk) disable iff (!rst_n) steady && offset == 4'd0 |-> $past(
+      tag_re
+  ) && $past(
+      tag_raddr
+  ) == buf_raddr[6:2]);
+
+  a_left_tag_first :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd1 && $past(
+      offset
+  ) == 4'd0 |-> $past(
+      tag_re
+  ) && $past(
+      tag_raddr
+  ) == buf_raddr[6:2]);
+
+  a_down_tag_first :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd8 && $past(
+      offset
+  ) == 4'd7 |-> $past(
+      tag_re
+  ) && $past(
+      tag_raddr
+  ) == buf_raddr[6:2]);
+
+  // --------------------------------------------------------------------------
+  // Streams
+  // --------------------------------------------------------------------------
+  a_main_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !steady) $rose(
+      main_valid
+  ) |-> main_valid [* 8] ##1 !main_valid [* 2] ##1 main_valid);
+
+  a_main_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady |-> main_valid == (offset >= 4'd3 || offset == 4'd0));
+
+  a_main_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && main_valid && offset == 4'd3 |-> main_idx == 3'd0);
+
+  a_main_index :
+  assert property (@(posedge clk) disable iff (!rst_n) main_valid && $past(
+      main_valid
+  ) && main_idx != 3'd0 |-> main_idx == $past(
+      main_idx
+  ) + 3'd1);
+
+  a_main_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && main_valid && main_idx != 3'd0
+      |-> $stable(
+      main_bx
+  ) && $stable(
+      main_epoch
+  ) && $stable(
+      main_degraded
+  ));
+
+  a_left_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !steady) $rose(
+      left_valid
+  ) |-> left_valid [* 8] ##1 !left_valid [* 2] ##1 left_valid);
+
+  a_left_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady |-> left_valid == (offset >= 4'd4 || offset <= 4'd1));
+
+  a_left_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && left_valid && offset == 4'd4 |-> left_idx == 3'd0);
+
+  a_left_index :
+  assert property (@(posedge clk) disable iff (!rst_n) left_valid && $past(
+      left_valid
+  ) && left_idx != 3'd0 |-> left_idx == $past(
+      left_idx
+  ) + 3'd1);
+
+  a_left_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady && left_valid && left_idx != 3'd0
+      |-> $stable(
+      left_bx
+  ) && $stable(
+      left_epoch
+  ) && $stable(
+      left_degraded
+  ));
+
+  a_down_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> down_valid == (offset == 4'd0));
+
+endmodule
+
+// The halo transmitter checker shares this file with the release checker.
+/* verilator lint_off DECLFILENAME */
+module epc_halo_tx_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         left_in_valid,
+    input logic [  2:0] left_in_idx,
+    input logic         down_in_valid,
+    input logic         left_valid,
+    input logic [255:0] left_payload,
+    input logic [  2:0] left_type,
+    input logic [ 11:0] left_bx,
+    input logic [  3:0] left_epoch,
+    input logic         left_degraded,
+    input logic         down_valid,
+    input logic [255:0] down_payload,
+    input logic [  2:0] down_type,
+    input logic [ 11:0] down_bx,
+    input logic [  3:0] down_epoch,
+    input logic         down_degraded
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // --------------------------------------------------------------------------
+  // Steady input streams
+  // --------------------------------------------------------------------------
+  // Strobes are due every ten cycles only while the input streams are. Any
+  // stream start off that beat holds the period checks off for 30 cycles.
+  localparam int SETTLE = 30;
+
+  logic [3:0] left_gap_q;
+  logic [3:0] down_gap_q;
+  logic [4:0] settle_q;
+  logic       left_start;
+  logic       left_irregular;
+  logic       down_irregular;
+
+  assign left_start = left_in_valid && left_in_idx == 3'd0;
+  assign left_irregular = left_start ? (left_gap_q != 4'd9) : (left_gap_q == 4'd9);
+  assign down_irregular = down_in_valid ? (down_gap_q != 4'd9) : (down_gap_q == 4'd9);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_gap_q <= 4'd0;
+      down_gap_q <= 4'd0;
+      settle_q   <= 5'(SETTLE);
+    end else begin
+      left_gap_q <= (left_start || left_gap_q == 4'd9) ? 4'd0 : left_gap_q + 4'd1;
+      down_gap_q <= (down_in_valid || down_gap_q == 4'd9) ? 4'd0 : down_gap_q + 4'd1;
+      if (left_irregular || down_irregular) settle_q <= 5'(SETTLE);
+      else if (settle_q != 5'd0) settle_q <= settle_q - 5'd1;
+    end
+  end
+
+  // out of reset for one and for two cycles
+  logic [1:0] running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 2'b00;
+    else running_q <= {running_q[0], 1'b1};
+  end
+
+  logic unsteady;
+  assign unsteady = left_irregular || down_irregular || settle_q != 5'd0;
+
+  // --------------------------------------------------------------------------
+  // Strobes
+  // --------------------------------------------------------------------------
+  a_left_after_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n) left_valid == $past(
+      left_in_valid && left_in_idx == 3'd7
+  ) || !running_q[0]);
+
+  a_down_two_after_word :
+  assert property (@(posedge clk) disable iff (!rst_n) down_valid == $past(
+      down_in_valid, 2
+  ) || !running_q[1]);
+
+  a_left_period :
+  assert property (@(posedge clk) disable iff (!rst_n || unsteady)
+      left_valid |=> !left_valid [* 9] ##1 left_valid);
+
+  a_down_period :
+  assert property (@(posedge clk) disable iff (!rst_n || unsteady)
+      down_valid |=> !down_valid [* 9] ##1 down_valid);
+
+  a_left_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !left_valid && running_q[0] |-> $stable(
+      left_payload
+  ) && $stable(
+      left_type
+  ) && $stable(
+      left_bx
+  ) && $stable(
+      left_epoch
+  ) && $stable(
+      left_degraded
+  ));
+
+  a_down_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !down_valid && running_q[0] |-> $stable(
+      down_payload
+  ) && $stable(
+      down_type
+  ) && $stable(
+      down_bx
+  ) && $stable(
+      down_epoch
+  ) && $stable(
+      down_degraded
+  ));
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind epc_align epc_align_checker u_align_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .offset       (bxt_offset_i),
+    .left_seq     (bxt_left_seq_i),
+    .down_seq     (bxt_down_seq_i),
+    .main_seq     (bxt_main_seq_i),
+    .buf_re       (aln_buf_re),
+    .buf_raddr    (aln_buf_raddr),
+    .tag_re       (aln_tag_re),
+    .tag_raddr    (aln_tag_raddr),
+    .main_valid   (aln_main_valid_o),
+    .main_idx     (aln_main_idx_o),
+    .main_bx      (aln_main_bx_o),
+    .main_epoch   (aln_main_epoch_o),
+    .main_degraded(aln_main_degraded_o),
+    .left_valid   (aln_left_valid_o),
+    .left_idx     (aln_left_idx_o),
+    .left_bx      (aln_left_bx_o),
+    .left_epoch   (aln_left_epoch_o),
+    .left_degraded(aln_left_degraded_o),
+    .down_valid   (aln_down_valid_o)
+);
+
+bind epc_halo_tx epc_halo_tx_checker u_halo_tx_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .left_in_valid(aln_left_valid_i),
+    .left_in_idx  (aln_left_idx_i),
+    .down_in_valid(aln_down_valid_i),
+    .left_valid   (hal_left_valid_o),
+    .left_payload (hal_left_payload_o),
+    .left_type    (hal_left_type_o),
+    .left_bx      (hal_left_bx_o),
+    .left_epoch   (hal_left_epoch_o),
+    .left_degraded(hal_left_degraded_o),
+    .down_valid   (hal_down_valid_o),
+    .down_payload (hal_down_payload_o),
+    .down_type    (hal_down_type_o),
+    .down_bx      (hal_down_bx_o),
+    .down_epoch   (hal_down_epoch_o),
+    .down_degraded(hal_down_degraded_o)
+);

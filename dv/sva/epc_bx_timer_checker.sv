@@ -1,0 +1,210 @@
+// ============================================================================
+// epc_bx_timer_checker.sv : BX timer timeline assertions
+// ============================================================================
+
+module epc_bx_timer_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bcr_i,
+    input logic [11:0] cfg_orbit_len_i,
+    input logic [11:0] cfg_bcr_offset_i,
+    input logic [ 4:0] cfg_h_left_i,
+    input logic [ 4:0] cfg_h_down_i,
+    input logic [ 4:0] cfg_align_i,
+    input logic [ 3:0] cfg_release_phase_i,
+    input logic [ 3:0] phase,
+    input logic [11:0] bx,
+    input logic [ 4:0] seq,
+    input logic [ 3:0] offset,
+    input logic [11:0] left_bx,
+    input logic [ 4:0] left_seq,
+    input logic [11:0] down_bx,
+    input logic [ 4:0] down_seq,
+    input logic [11:0] main_bx,
+    input logic [ 4:0] main_seq,
+    input logic        disturbed,
+    input logic        bcr_error,
+    input logic        synced
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // --------------------------------------------------------------------------
+  // Reference arithmetic
+  // --------------------------------------------------------------------------
+  function automatic logic [11:0] point_bx(logic [11:0] local_bx, logic [4:0] delay,
+                                           logic [11:0] orbit);
+    int diff;
+    diff = int'(local_bx) - int'(delay);
+    while (diff < 0) diff = diff + int'(orbit);
+    return 12'(diff);
+  endfunction
+
+  function automatic logic [11:0] bx_after(logic [11:0] local_bx, logic [11:0] orbit);
+    return (int'(local_bx) + 1 >= int'(orbit)) ? 12'd0 : local_bx + 12'd1;
+  endfunction
+
+  function automatic logic [3:0] next_of(logic [3:0] value);
+    return (value == 4'd9) ? 4'd0 : value + 4'd1;
+  endfunction
+
+  // high from the second cycle after reset, kept off rst_n's data path
+  logic running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  logic setup_stable;
+  assign setup_stable = $stable(
+      cfg_orbit_len_i
+  ) && $stable(
+      cfg_h_left_i
+  ) && $stable(
+      cfg_h_down_i
+  ) && $stable(
+      cfg_align_i
+  ) && $stable(
+      cfg_release_phase_i
+  );
+
+  // --------------------------------------------------------------------------
+  // Phase, BX and sequence
+  // --------------------------------------------------------------------------
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase < 4'd10);
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i |=> phase == next_of($past(phase)));
+
+  a_bcr_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) bcr_i |=> phase == 4'd0 && bx == $past(
+      cfg_bcr_offset_i
+  ) && seq == $past(
+      seq
+  ) + 5'd1);
+
+  a_bx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i && phase != 4'd9 |=> $stable(
+      bx
+  ) && $stable(
+      seq
+  ));
+
+  a_bx_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i && phase == 4'd9 && $stable(
+      cfg_orbit_len_i
+  ) |=> bx == bx_after(
+      $past(bx), $past(cfg_orbit_len_i)
+  ) && seq == $past(
+      seq
+  ) + 5'd1);
+
+  // --------------------------------------------------------------------------
+  // Schedule offset
+  // --------------------------------------------------------------------------
+  a_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_release_phase_i < 4'd10 |-> offset < 4'd10);
+
+  a_offset_step :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && !bcr_i && $stable(
+      cfg_release_phase_i
+  ) |=> offset == next_of(
+      $past(offset)
+  ));
+
+  a_offset_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && $stable(
+      cfg_release_phase_i
+  ) && cfg_release_phase_i < 4'd10 |-> offset ==
+      4'((int'(phase) + 10 - int'(cfg_release_phase_i)) % 10));
+
+  // --------------------------------------------------------------------------
+  // Read points
+  // --------------------------------------------------------------------------
+  a_points :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset == 4'd0 && running_q && setup_stable
+      |-> left_bx == point_bx(
+      bx, cfg_h_left_i, cfg_orbit_len_i
+  ) && down_bx == point_bx(
+      bx, cfg_h_down_i, cfg_orbit_len_i
+  ) && main_bx == point_bx(
+      bx, cfg_align_i, cfg_orbit_len_i
+  ) && left_seq == seq - cfg_h_left_i && down_seq == seq - cfg_h_down_i &&
+      main_seq == seq - cfg_align_i);
+
+  a_points_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) offset != 4'd0 |-> $stable(
+      left_bx
+  ) && $stable(
+      down_bx
+  ) && $stable(
+      main_bx
+  ) && $stable(
+      left_seq
+  ) && $stable(
+      down_seq
+  ) && $stable(
+      main_seq
+  ));
+
+  // --------------------------------------------------------------------------
+  // BCR errors
+  // --------------------------------------------------------------------------
+  a_synced_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) synced |=> synced);
+
+  a_synced_by_bcr :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(synced) |-> $past(bcr_i));
+
+  a_bcr_error_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) bcr_error |-> $past(
+      bcr_i && synced
+  ) && !$past(
+      phase == 4'd9 && bx_after(bx, cfg_orbit_len_i) == cfg_bcr_offset_i
+  ));
+
+  a_bcr_error_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcr_i && synced && !(phase == 4'd9 && bx_after(
+      bx, cfg_orbit_len_i
+  ) == cfg_bcr_offset_i) |=> bcr_error);
+
+  a_disturbed_on_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(disturbed) |-> offset == 4'd0);
+
+  a_disturbed_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcr_error && !bcr_i && cfg_release_phase_i < 4'd10
+      |-> ##[0:9] (offset == 4'd0 && disturbed));
+
+endmodule
+
+bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .bcr_i              (bcr_i),
+    .cfg_orbit_len_i    (cfg_orbit_len_i),
+    .cfg_bcr_offset_i   (cfg_bcr_offset_i),
+    .cfg_h_left_i       (cfg_h_left_i),
+    .cfg_h_down_i       (cfg_h_down_i),
+    .cfg_align_i        (cfg_align_i),
+    .cfg_release_phase_i(cfg_release_phase_i),
+    .phase              (bxt_phase_o),
+    .bx                 (bxt_bx_o),
+    .seq                (bxt_seq_q),
+    .offset             (bxt_offset_o),
+    .left_bx            (bxt_left_bx_o),
+    .left_seq           (bxt_left_seq_o),
+    .down_bx            (bxt_down_bx_o),
+    .down_seq           (bxt_down_seq_o),
+    .main_bx            (bxt_main_bx_o),
+    .main_seq           (bxt_main_seq_o),
+    .disturbed          (bxt_disturbed_o),
+    .bcr_error          (bxt_bcr_error_o),
+    .synced             (bxt_synced_o)
+);

@@ -1,0 +1,480 @@
+// ============================================================================
+// epc_align.v : delay buffers, lane remap and crossing release
+// ============================================================================
+
+module epc_align (
+    input  wire          clk,
+    input  wire          rst_n,
+    // receiver write ports
+    input  wire [  23:0] rx_buf_we_i,
+    input  wire [ 167:0] rx_buf_waddr_i,
+    input  wire [1535:0] rx_buf_wdata_i,
+    input  wire [  23:0] rx_tag_we_i,
+    input  wire [ 119:0] rx_tag_waddr_i,
+    input  wire [1103:0] rx_tag_wdata_i,
+    input  wire [ 767:0] rx_slot_valid_i,
+    // crossing timeline
+    input  wire [   3:0] bxt_offset_i,
+    input  wire [  11:0] bxt_left_bx_i,
+    input  wire [   4:0] bxt_left_seq_i,
+    input  wire [  11:0] bxt_down_bx_i,
+    input  wire [   4:0] bxt_down_seq_i,
+    input  wire [  11:0] bxt_main_bx_i,
+    input  wire [   4:0] bxt_main_seq_i,
+    input  wire          bxt_disturbed_i,
+    // configuration
+    input  wire [   3:0] cfg_left_epoch_i,
+    input  wire [   3:0] cfg_down_epoch_i,
+    input  wire [   3:0] cfg_main_epoch_i,
+    input  wire [   3:0] cfg_chip_mode_i,
+    input  wire [  47:0] cfg_lane_enable_i,
+    input  wire [ 239:0] cfg_remap_i,
+    // main release stream
+    output wire          aln_main_valid_o,
+    output wire [   2:0] aln_main_idx_o,
+    output wire [ 767:0] aln_main_data_o,
+    output wire [  11:0] aln_main_bx_o,
+    output wire [   3:0] aln_main_epoch_o,
+    output wire          aln_main_degraded_o,
+    // left-halo stream
+    output wire          aln_left_valid_o,
+    output wire [   2:0] aln_left_idx_o,
+    output wire [  31:0] aln_left_data_o,
+    output wire [  11:0] aln_left_bx_o,
+    output wire [   3:0] aln_left_epoch_o,
+    output wire          aln_left_degraded_o,
+    // down-halo word
+    output wire          aln_down_valid_o,
+    output wire [ 543:0] aln_down_data_o,
+    output wire [  11:0] aln_down_bx_o,
+    output wire [   3:0] aln_down_epoch_o,
+    output wire          aln_down_degraded_o
+);
+
+  `include "epc_defs.vh"
+
+  localparam integer NL = EPC_NUM_LANES;
+  localparam integer SEL_W = EPC_LANE_IDX_W;
+  localparam integer REMAP_W = NL * SEL_W;
+  localparam integer ROW_W = EPC_BUF_W;
+  localparam integer HALF_W = EPC_WORD_W;
+  localparam integer MODE_W = 2;
+  localparam integer ROW_SEL_W = EPC_BUF_ADDR_W - EPC_TAG_ADDR_W;
+
+  // per physical lane check word
+  localparam integer CHK_DEGR = 0;
+  localparam integer CHK_TYPE_LSB = 1;
+  localparam integer CHK_LANE_LSB = CHK_TYPE_LSB + EPC_HDR_TYPE_W;
+  localparam integer CHK_OK = CHK_LANE_LSB + SEL_W;
+  localparam integer CHK_W = CHK_OK + 1;
+
+  // schedule offsets
+  localparam integer MAIN_TAG_INT = (EPC_OFS_MAIN_CHECK + EPC_PHASES - 1) % EPC_PHASES;
+  localparam integer LEFT_TAG_INT = EPC_OFS_LEFT_CHECK - 1;
+  localparam integer DOWN_TAG_INT = EPC_OFS_DOWN_CHECK - 1;
+  localparam integer MAIN_SELECT_INT = EPC_OFS_MAIN_CHECK + 1;
+  localparam integer LEFT_SELECT_INT = EPC_OFS_LEFT_CHECK + 1;
+  localparam integer DOWN_SELECT_INT = EPC_OFS_DOWN_CHECK + 1;
+  localparam integer MAIN_START_INT = EPC_MAIN_W1_OFS - 1;
+  localparam integer LEFT_START_INT = EPC_LEFT_W1_OFS - 1;
+
+  localparam [EPC_PHASE_W-1:0] OFS_MAIN_TAG = MAIN_TAG_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_LEFT_TAG = LEFT_TAG_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_DOWN_TAG = DOWN_TAG_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_LEFT_CHECK = EPC_OFS_LEFT_CHECK[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_DOWN_CHECK = EPC_OFS_DOWN_CHECK[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_MAIN_SELECT = MAIN_SELECT_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_LEFT_SELECT = LEFT_SELECT_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_DOWN_SELECT = DOWN_SELECT_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_MAIN_START = MAIN_START_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_LEFT_START = LEFT_START_INT[EPC_PHASE_W-1:0];
+
+  // logical lanes consumed by the down halo: tower columns and the right halo
+  localparam integer DOWN_MASK_INT = (1 << EPC_LL_HALO_COL) | ((1 << EPC_COLS) - 1);
+  localparam [NL-1:0] DOWN_MASK = DOWN_MASK_INT[NL-1:0];
+
+  localparam [EPC_WORD_IDX_W-1:0] IDX_FIRST = {EPC_WORD_IDX_W{1'b0}};
+  localparam [EPC_WORD_IDX_W-1:0] IDX_LAST = {EPC_WORD_IDX_W{1'b1}};
+
+  // used flag and frame type of a logical lane in a chip mode
+  function [EPC_HDR_TYPE_W:0] lane_expect;
+    input integer logical;
+    input [MODE_W-1:0] mode;
+    begin
+      lane_expect = {1'b0, EPC_FT_IDLE};
+      if (mode == EPC_MODE_SEL) begin
+        if (logical < EPC_NUM_SOURCES) lane_expect = {1'b1, EPC_FT_MAXIMA};
+      end else if (logical < EPC_LL_HALO_ROW) begin
+        lane_expect = {1'b1, EPC_FT_TOWER};
+      end else if (logical == EPC_LL_HALO_ROW) begin
+        lane_expect = {1'b1, EPC_FT_HALO_ROW};
+      end else if (logical == EPC_LL_HALO_COL) begin
+        lane_expect = {1'b1, EPC_FT_HALO_COL};
+      end else if (mode == EPC_MODE_HCAL) begin
+        if (logical >= EPC_LL_ECALMAX0 && logical < EPC_LL_ECALMAX0 + EPC_NUM_ECALMAX) begin
+          lane_expect = {1'b1, EPC_FT_UNERASED};
+        end
+      end else if (logical >= EPC_LL_PSBP0 && logical < EPC_LL_PSBP0 + EPC_NUM_PSBP) begin
+        lane_expect = {1'b1, EPC_FT_PSBP};
+      end
+    end
+  endfunction
+
+  wire [EPC_PHASE_W-1:0] aln_offset = bxt_offset_i;
+
+  // --------------------------------------------------------------------------
+  // Read schedule
+  // --------------------------------------------------------------------------
+  // Rows alternate main (even offsets) and left (odd offsets) from offset 0
+  // to 7, and offset 8 reads the first row of the down point.
+  wire aln_at_down_row = (aln_offset == OFS_DOWN_CHECK);
+  wire aln_buf_re = (aln_offset <= OFS_DOWN_CHECK);
+  wire [EPC_SEQ_W-1:0] aln_buf_seq = aln_at_down_row ? bxt_down_seq_i :
+                                     aln_offset[0] ? bxt_left_seq_i : bxt_main_seq_i;
+  wire [ROW_SEL_W-1:0] aln_buf_row = aln_at_down_row ? {ROW_SEL_W{1'b0}} : aln_offset[2:1];
+  wire [EPC_BUF_ADDR_W-1:0] aln_buf_raddr = {aln_buf_seq, aln_buf_row};
+
+  // The main tag is read in the last cycle of the previous schedule crossing.
+  wire aln_tag_re = (aln_offset == OFS_MAIN_TAG) | (aln_offset == OFS_LEFT_TAG) |
+                    (aln_offset == OFS_DOWN_TAG);
+  wire [EPC_TAG_ADDR_W-1:0] aln_tag_raddr = (aln_offset == OFS_MAIN_TAG) ? bxt_main_seq_i + 1'b1 :
+                                            (aln_offset == OFS_LEFT_TAG) ? bxt_left_seq_i :
+                                            bxt_down_seq_i;
+
+  // --------------------------------------------------------------------------
+  // Delay and tag RAMs
+  // --------------------------------------------------------------------------
+  wire [NL*ROW_W-1:0] aln_buf_rdata;
+  // The sender's epoch and the spare tag bits are kept in the RAM but not checked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NL*EPC_TAG_W-1:0] aln_tag_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_ram
+      epc_ram_1r1w #(
+          .DEPTH (EPC_BUF_DEPTH),
+          .WIDTH (ROW_W),
+          .ADDR_W(EPC_BUF_ADDR_W)
+      ) u_buf_ram (
+          .clk    (clk),
+          .we_i   (rx_buf_we_i[lane]),
+          .waddr_i(rx_buf_waddr_i[lane*EPC_BUF_ADDR_W+:EPC_BUF_ADDR_W]),
+          .wdata_i(rx_buf_wdata_i[lane*ROW_W+:ROW_W]),
+          .re_i   (aln_buf_re),
+          .raddr_i(aln_buf_raddr),
+          .rdata_o(aln_buf_rdata[lane*ROW_W+:ROW_W])
+      );
+
+      epc_ram_1r1w #(
+          .DEPTH (EPC_TAG_DEPTH),
+          .WIDTH (EPC_TAG_W),
+          .ADDR_W(EPC_TAG_ADDR_W)
+      ) u_tag_ram (
+          .clk    (clk),
+          .we_i   (rx_tag_we_i[lane]),
+          .waddr_i(rx_tag_waddr_i[lane*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
+          .wdata_i(rx_tag_wdata_i[lane*EPC_TAG_W+:EPC_TAG_W]),
+          .re_i   (aln_tag_re),
+          .raddr_i(aln_tag_raddr),
+          .rdata_o(aln_tag_rdata[lane*EPC_TAG_W+:EPC_TAG_W])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Physical lane checks
+  // --------------------------------------------------------------------------
+  // One set of 24 checks serves the three points: main at offset 0, left at
+  // offset 1 and down at offset 8, each in the cycle its tag arrives.
+  reg aln_tag_re_q;
+  reg [EPC_TAG_ADDR_W-1:0] aln_tag_raddr_q;
+  reg [NL*CHK_W-1:0] aln_chk_q;
+  wire [NL*CHK_W-1:0] aln_chk;
+
+  wire [EPC_BX_W-1:0] aln_check_bx = (aln_offset == OFS_LEFT_CHECK) ? bxt_left_bx_i :
+                                     (aln_offset == OFS_DOWN_CHECK) ? bxt_down_bx_i :
+                                     bxt_main_bx_i;
+  wire [EPC_SEQ_W-1:0] aln_check_seq = (aln_offset == OFS_LEFT_CHECK) ? bxt_left_seq_i :
+                                       (aln_offset == OFS_DOWN_CHECK) ? bxt_down_seq_i :
+                                       bxt_main_seq_i;
+
+  // A BCR can restart the schedule between a tag read and its check, so a tag
+  // read from any other slot than the one checked never passes.
+  wire aln_tag_fresh = aln_tag_re_q & (aln_tag_raddr_q == aln_check_seq);
+
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_chk
+      wire [EPC_SLOTS-1:0] slots = rx_slot_valid_i[lane*EPC_SLOTS+:EPC_SLOTS];
+      wire [EPC_TAG_W-1:0] tag = aln_tag_rdata[lane*EPC_TAG_W+:EPC_TAG_W];
+      wire                 bx_match = (tag[EPC_TAG_BX_LSB+:EPC_BX_W] == aln_check_bx);
+
+      assign aln_chk[lane*CHK_W+:CHK_W] = {
+        slots[aln_check_seq] & aln_tag_fresh & bx_match,
+        tag[EPC_TAG_LANE_LSB+:SEL_W],
+        tag[EPC_TAG_TYPE_LSB+:EPC_HDR_TYPE_W],
+        tag[EPC_TAG_DEGR_BIT]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aln_tag_re_q    <= 1'b0;
+      aln_tag_raddr_q <= {EPC_TAG_ADDR_W{1'b0}};
+      aln_chk_q       <= {NL * CHK_W{1'b0}};
+    end else begin
+      aln_tag_re_q    <= aln_tag_re;
+      aln_tag_raddr_q <= aln_tag_raddr;
+      aln_chk_q       <= aln_chk;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bank of each use
+  // --------------------------------------------------------------------------
+  wire aln_at_main_select = (aln_offset == OFS_MAIN_SELECT);
+  wire aln_at_left_select = (aln_offset == OFS_LEFT_SELECT);
+  wire aln_at_down_select = (aln_offset == OFS_DOWN_SELECT);
+
+  wire aln_check_bank = aln_at_left_select ? cfg_left_epoch_i[0] :
+                        aln_at_down_select ? cfg_down_epoch_i[0] : cfg_main_epoch_i[0];
+  wire aln_data_bank = aln_at_down_select ? cfg_down_epoch_i[0] : cfg_main_epoch_i[0];
+  wire aln_left_bank = cfg_left_epoch_i[0];
+
+  wire [REMAP_W-1:0] aln_remap0 = cfg_remap_i[0+:REMAP_W];
+  wire [REMAP_W-1:0] aln_remap1 = cfg_remap_i[REMAP_W+:REMAP_W];
+
+  wire [MODE_W-1:0] aln_check_mode = aln_check_bank ? cfg_chip_mode_i[MODE_W+:MODE_W] :
+                                                      cfg_chip_mode_i[0+:MODE_W];
+  wire [NL-1:0] aln_check_enable = aln_check_bank ? cfg_lane_enable_i[NL+:NL] :
+                                                    cfg_lane_enable_i[0+:NL];
+  wire aln_check_sel_mode = (aln_check_mode == EPC_MODE_SEL);
+
+  // Physical lane of every logical lane. Spare failover will place its per
+  // point, per logical lane latches on these selects.
+  wire [REMAP_W-1:0] aln_check_select = aln_check_bank ? aln_remap1 : aln_remap0;
+  wire [REMAP_W-1:0] aln_data_select = aln_data_bank ? aln_remap1 : aln_remap0;
+  wire [SEL_W-1:0] aln_left_select = aln_left_bank ? aln_remap1[0+:SEL_W] : aln_remap0[0+:SEL_W];
+
+  // --------------------------------------------------------------------------
+  // Logical lane checks
+  // --------------------------------------------------------------------------
+  wire [NL*CHK_W-1:0] aln_check;
+  wire [NL-1:0] aln_keep;
+  wire [NL-1:0] aln_bad;
+
+  epc_align_xbar #(
+      .IN_LANES (NL),
+      .OUT_LANES(NL),
+      .WIDTH    (CHK_W),
+      .SELECT_W (SEL_W)
+  ) u_check_xbar (
+      .data_i  (aln_chk_q),
+      .select_i(aln_check_select),
+      .data_o  (aln_check)
+  );
+
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
+      localparam [SEL_W-1:0] LANE_CODE = lane;
+
+      wire [CHK_W-1:0] chk = aln_check[lane*CHK_W+:CHK_W];
+      wire [EPC_HDR_TYPE_W:0] expected = lane_expect(lane, aln_check_mode);
+      wire pass = chk[CHK_OK] & (chk[CHK_LANE_LSB+:SEL_W] == LANE_CODE) &
+                  (chk[CHK_TYPE_LSB+:EPC_HDR_TYPE_W] == expected[EPC_HDR_TYPE_W-1:0]);
+      wire live = expected[EPC_HDR_TYPE_W] & aln_check_enable[lane];
+
+      assign aln_keep[lane] = live & pass;
+      assign aln_bad[lane]  = live & (~pass | chk[CHK_DEGR]);
+    end
+  endgenerate
+
+  wire aln_main_bad = |aln_bad;
+  wire aln_left_bad = aln_bad[EPC_LL_TOWER0] & ~aln_check_sel_mode;
+  wire aln_down_bad = (|(aln_bad & DOWN_MASK)) & ~aln_check_sel_mode;
+
+  // --------------------------------------------------------------------------
+  // Main and down data crossbar
+  // --------------------------------------------------------------------------
+  // Main rows arrive at odd offsets. Their low words cross at once and their
+  // high words a cycle later, and the down row crosses at offset 9.
+  reg [NL*HALF_W-1:0] aln_main_high_q;
+  reg [NL*HALF_W-1:0] aln_xbar_q;
+  reg [NL*HALF_W-1:0] aln_main_data_q;
+  reg [NL-1:0] aln_main_keep_q;
+  wire [NL*HALF_W-1:0] aln_buf_high;
+  wire [NL*HALF_W-1:0] aln_xbar_in;
+  wire [NL*HALF_W-1:0] aln_xbar_out;
+  wire [NL*HALF_W-1:0] aln_xbar_kept;
+  wire [NL-1:0] aln_xbar_keep = (aln_at_main_select | aln_at_down_select) ?
+                                aln_keep : aln_main_keep_q;
+
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_half
+      wire [HALF_W-1:0] low = aln_buf_rdata[lane*ROW_W+:HALF_W];
+      assign aln_buf_high[lane*HALF_W+:HALF_W] = aln_buf_rdata[lane*ROW_W+HALF_W+:HALF_W];
+      assign aln_xbar_in[lane*HALF_W+:HALF_W] =
+          aln_offset[0] ? low : aln_main_high_q[lane*HALF_W+:HALF_W];
+      assign aln_xbar_kept[lane*HALF_W+:HALF_W] =
+          aln_xbar_out[lane*HALF_W+:HALF_W] & {HALF_W{aln_xbar_keep[lane]}};
+    end
+  endgenerate
+
+  epc_align_xbar #(
+      .IN_LANES (NL),
+      .OUT_LANES(NL),
+      .WIDTH    (HALF_W),
+      .SELECT_W (SEL_W)
+  ) u_data_xbar (
+      .data_i  (aln_xbar_in),
+      .select_i(aln_data_select),
+      .data_o  (aln_xbar_out)
+  );
+
+  always @(posedge clk) begin
+    aln_main_high_q <= aln_buf_high;
+    aln_xbar_q      <= aln_xbar_kept;
+    aln_main_data_q <= aln_xbar_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Left-halo lane
+  // --------------------------------------------------------------------------
+  // Left rows arrive at offsets 2, 4, 6 and 8 and leave a word per cycle.
+  reg  [ ROW_W-1:0] aln_left_row_q;
+  reg  [HALF_W-1:0] aln_left_data_q;
+  reg               aln_left_keep_q;
+  wire [ ROW_W-1:0] aln_left_row;
+  wire              aln_left_load = ~aln_offset[0] & (aln_offset != {EPC_PHASE_W{1'b0}});
+  wire              aln_left_keep = aln_at_left_select ? aln_keep[EPC_LL_TOWER0] : aln_left_keep_q;
+
+  epc_align_xbar #(
+      .IN_LANES (NL),
+      .OUT_LANES(1),
+      .WIDTH    (ROW_W),
+      .SELECT_W (SEL_W)
+  ) u_left_xbar (
+      .data_i  (aln_buf_rdata),
+      .select_i(aln_left_select),
+      .data_o  (aln_left_row)
+  );
+
+  always @(posedge clk) begin
+    if (aln_left_load) begin
+      aln_left_row_q <= aln_left_row & {ROW_W{aln_left_keep}};
+    end
+    aln_left_data_q <= aln_offset[0] ? aln_left_row_q[0+:HALF_W] : aln_left_row_q[HALF_W+:HALF_W];
+  end
+
+  // --------------------------------------------------------------------------
+  // Stream control
+  // --------------------------------------------------------------------------
+  reg                      aln_main_valid_q;
+  reg [EPC_WORD_IDX_W-1:0] aln_main_idx_q;
+  reg [      EPC_BX_W-1:0] aln_main_bx_q;
+  reg [   EPC_EPOCH_W-1:0] aln_main_epoch_q;
+  reg                      aln_main_degraded_q;
+  reg                      aln_left_valid_q;
+  reg [EPC_WORD_IDX_W-1:0] aln_left_idx_q;
+  reg [      EPC_BX_W-1:0] aln_left_bx_q;
+  reg [   EPC_EPOCH_W-1:0] aln_left_epoch_q;
+  reg                      aln_left_degraded_q;
+  reg                      aln_down_valid_q;
+  reg [      EPC_BX_W-1:0] aln_down_bx_q;
+  reg [   EPC_EPOCH_W-1:0] aln_down_epoch_q;
+  reg                      aln_down_degraded_q;
+
+  // point results
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aln_main_keep_q     <= {NL{1'b0}};
+      aln_main_bx_q       <= {EPC_BX_W{1'b0}};
+      aln_main_epoch_q    <= {EPC_EPOCH_W{1'b0}};
+      aln_main_degraded_q <= 1'b0;
+      aln_left_keep_q     <= 1'b0;
+      aln_left_bx_q       <= {EPC_BX_W{1'b0}};
+      aln_left_epoch_q    <= {EPC_EPOCH_W{1'b0}};
+      aln_left_degraded_q <= 1'b0;
+      aln_down_bx_q       <= {EPC_BX_W{1'b0}};
+      aln_down_epoch_q    <= {EPC_EPOCH_W{1'b0}};
+      aln_down_degraded_q <= 1'b0;
+    end else begin
+      if (aln_at_main_select) begin
+        aln_main_keep_q     <= aln_keep;
+        aln_main_bx_q       <= bxt_main_bx_i;
+        aln_main_epoch_q    <= cfg_main_epoch_i;
+        aln_main_degraded_q <= bxt_disturbed_i | aln_main_bad;
+      end
+      if (aln_at_left_select) begin
+        aln_left_keep_q     <= aln_keep[EPC_LL_TOWER0];
+        aln_left_bx_q       <= bxt_left_bx_i;
+        aln_left_epoch_q    <= cfg_left_epoch_i;
+        aln_left_degraded_q <= bxt_disturbed_i | aln_left_bad;
+      end
+      if (aln_at_down_select) begin
+        aln_down_bx_q       <= bxt_down_bx_i;
+        aln_down_epoch_q    <= cfg_down_epoch_i;
+        aln_down_degraded_q <= bxt_disturbed_i | aln_down_bad;
+      end
+    end
+  end
+
+  // Each stream runs eight words from its start offset. A schedule restarted
+  // by a BCR cuts the running stream short instead of skipping word indices.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aln_main_valid_q <= 1'b0;
+      aln_main_idx_q   <= IDX_FIRST;
+      aln_left_valid_q <= 1'b0;
+      aln_left_idx_q   <= IDX_FIRST;
+      aln_down_valid_q <= 1'b0;
+    end else begin
+      if (aln_offset == OFS_MAIN_START) begin
+        aln_main_valid_q <= 1'b1;
+        aln_main_idx_q   <= IDX_FIRST;
+      end else if (aln_main_valid_q) begin
+        aln_main_valid_q <= (aln_main_idx_q != IDX_LAST);
+        aln_main_idx_q   <= aln_main_idx_q + 1'b1;
+      end
+
+      if (aln_offset == OFS_LEFT_START) begin
+        aln_left_valid_q <= 1'b1;
+        aln_left_idx_q   <= IDX_FIRST;
+      end else if (aln_left_valid_q) begin
+        aln_left_valid_q <= (aln_left_idx_q != IDX_LAST);
+        aln_left_idx_q   <= aln_left_idx_q + 1'b1;
+      end
+
+      aln_down_valid_q <= aln_at_down_select;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign aln_main_valid_o = aln_main_valid_q;
+  assign aln_main_idx_o = aln_main_idx_q;
+  assign aln_main_data_o = aln_main_data_q;
+  assign aln_main_bx_o = aln_main_bx_q;
+  assign aln_main_epoch_o = aln_main_epoch_q;
+  assign aln_main_degraded_o = aln_main_degraded_q;
+
+  assign aln_left_valid_o = aln_left_valid_q;
+  assign aln_left_idx_o = aln_left_idx_q;
+  assign aln_left_data_o = aln_left_data_q;
+  assign aln_left_bx_o = aln_left_bx_q;
+  assign aln_left_epoch_o = aln_left_epoch_q;
+  assign aln_left_degraded_o = aln_left_degraded_q;
+
+  // the down word is read straight from the crossbar register at offset 10
+  assign aln_down_valid_o = aln_down_valid_q;
+  assign aln_down_data_o = {
+    aln_xbar_q[EPC_LL_HALO_COL*HALF_W+:HALF_W], aln_xbar_q[0+:EPC_COLS*HALF_W]
+  };
+  assign aln_down_bx_o = aln_down_bx_q;
+  assign aln_down_epoch_o = aln_down_epoch_q;
+  assign aln_down_degraded_o = aln_down_degraded_q;
+
+endmodule

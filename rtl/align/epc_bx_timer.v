@@ -1,0 +1,181 @@
+// ============================================================================
+// epc_bx_timer.v : crossing phase, local BX and read points
+// ============================================================================
+
+module epc_bx_timer (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        bcr_i,
+    // setup
+    input  wire [11:0] cfg_orbit_len_i,
+    input  wire [11:0] cfg_bcr_offset_i,
+    input  wire [ 4:0] cfg_h_left_i,
+    input  wire [ 4:0] cfg_h_down_i,
+    input  wire [ 4:0] cfg_align_i,
+    input  wire [ 3:0] cfg_release_phase_i,
+    // local time
+    output wire [ 3:0] bxt_phase_o,
+    output wire [11:0] bxt_bx_o,
+    output wire [ 3:0] bxt_offset_o,
+    // read points
+    output wire [11:0] bxt_left_bx_o,
+    output wire [ 4:0] bxt_left_seq_o,
+    output wire [11:0] bxt_down_bx_o,
+    output wire [ 4:0] bxt_down_seq_o,
+    output wire [11:0] bxt_main_bx_o,
+    output wire [ 4:0] bxt_main_seq_o,
+    // status
+    output wire        bxt_disturbed_o,
+    output wire        bxt_bcr_error_o,
+    output wire        bxt_synced_o
+);
+
+  `include "epc_defs.vh"
+
+  localparam integer BXE_W = EPC_BX_W + 1;
+  localparam integer DISTURB_W = 6;
+  localparam integer PHASE_LAST_INT = EPC_PHASES - 1;
+
+  localparam [EPC_PHASE_W-1:0] PHASE_ZERO = {EPC_PHASE_W{1'b0}};
+  localparam [EPC_PHASE_W-1:0] PHASE_LAST = PHASE_LAST_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] PHASE_COUNT = EPC_PHASES[EPC_PHASE_W-1:0];
+  localparam [DISTURB_W-1:0] DISTURB_COUNT = EPC_BCR_DISTURB[DISTURB_W-1:0];
+
+  reg [EPC_PHASE_W-1:0] bxt_phase_q;
+  reg [EPC_PHASE_W-1:0] bxt_offset_q;
+  reg [EPC_BX_W-1:0] bxt_bx_q;
+  reg [EPC_BX_W-1:0] bxt_bx_succ_q;
+  reg [EPC_SEQ_W-1:0] bxt_seq_q;
+  reg bxt_synced_q;
+  reg bxt_bcr_error_q;
+  reg bxt_disturbed_q;
+  reg [DISTURB_W-1:0] bxt_disturb_count_q;
+  reg [EPC_BX_W-1:0] bxt_left_bx_q;
+  reg [EPC_BX_W-1:0] bxt_down_bx_q;
+  reg [EPC_BX_W-1:0] bxt_main_bx_q;
+  reg [EPC_SEQ_W-1:0] bxt_left_seq_q;
+  reg [EPC_SEQ_W-1:0] bxt_down_seq_q;
+  reg [EPC_SEQ_W-1:0] bxt_main_seq_q;
+
+  // --------------------------------------------------------------------------
+  // Next phase, BX and sequence
+  // --------------------------------------------------------------------------
+  wire bxt_phase_last = (bxt_phase_q == PHASE_LAST);
+  wire bxt_phase_enter = bcr_i | bxt_phase_last;
+
+  wire [EPC_PHASE_W-1:0] bxt_phase_d = bxt_phase_enter ? PHASE_ZERO : bxt_phase_q + 1'b1;
+  wire [EPC_BX_W-1:0] bxt_bx_d = bcr_i ? cfg_bcr_offset_i :
+                                bxt_phase_last ? bxt_bx_succ_q : bxt_bx_q;
+  wire [EPC_SEQ_W-1:0] bxt_seq_d = bxt_phase_enter ? bxt_seq_q + 1'b1 : bxt_seq_q;
+
+  // The successor is registered a cycle after the BX changes. It is used only
+  // at phase 9, long after the last change, which keeps the wrap compare off
+  // the point subtraction path.
+  wire [BXE_W-1:0] bxt_bx_plus = {1'b0, bxt_bx_q} + 1'b1;
+  wire bxt_bx_wrap = (bxt_bx_plus >= {1'b0, cfg_orbit_len_i});
+  wire [EPC_BX_W-1:0] bxt_bx_succ = bxt_bx_wrap ? {EPC_BX_W{1'b0}} : bxt_bx_plus[EPC_BX_W-1:0];
+
+  // schedule offset by compare and add
+  wire [EPC_PHASE_W-1:0] bxt_offset_d = (bxt_phase_d >= cfg_release_phase_i) ?
+                                        bxt_phase_d - cfg_release_phase_i :
+                                        bxt_phase_d + PHASE_COUNT - cfg_release_phase_i;
+  wire bxt_offset_enter = (bxt_offset_d == PHASE_ZERO);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_phase_q   <= PHASE_ZERO;
+      bxt_offset_q  <= PHASE_ZERO;
+      bxt_bx_q      <= {EPC_BX_W{1'b0}};
+      bxt_bx_succ_q <= {{(EPC_BX_W - 1) {1'b0}}, 1'b1};
+      bxt_seq_q     <= {EPC_SEQ_W{1'b0}};
+    end else begin
+      bxt_phase_q   <= bxt_phase_d;
+      bxt_offset_q  <= bxt_offset_d;
+      bxt_bx_q      <= bxt_bx_d;
+      bxt_bx_succ_q <= bxt_bx_succ;
+      bxt_seq_q     <= bxt_seq_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // BCR check and disturbed crossings
+  // --------------------------------------------------------------------------
+  wire                 bxt_bcr_natural = bxt_phase_last & (bxt_bx_succ_q == cfg_bcr_offset_i);
+  wire                 bxt_bcr_error = bcr_i & bxt_synced_q & ~bxt_bcr_natural;
+
+  wire [DISTURB_W-1:0] bxt_disturb_count = bxt_bcr_error ? DISTURB_COUNT : bxt_disturb_count_q;
+  wire                 bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_synced_q        <= 1'b0;
+      bxt_bcr_error_q     <= 1'b0;
+      bxt_disturbed_q     <= 1'b0;
+      bxt_disturb_count_q <= {DISTURB_W{1'b0}};
+    end else begin
+      bxt_synced_q    <= bxt_synced_q | bcr_i;
+      bxt_bcr_error_q <= bxt_bcr_error;
+      if (bxt_offset_enter) begin
+        bxt_disturbed_q     <= bxt_disturb_pending;
+        bxt_disturb_count_q <= bxt_disturb_count - {{(DISTURB_W - 1) {1'b0}}, bxt_disturb_pending};
+      end else begin
+        bxt_disturb_count_q <= bxt_disturb_count;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read points
+  // --------------------------------------------------------------------------
+  // The BX of the offset-0 cycle is chosen first, then each point subtracts
+  // its delay and adds the orbit length back when the difference is negative.
+  function [EPC_BX_W-1:0] point_bx;
+    input [EPC_BX_W-1:0] bx;
+    input [EPC_DELAY_W-1:0] delay;
+    input [EPC_BX_W-1:0] orbit;
+    reg [BXE_W-1:0] diff;
+    begin
+      diff = {1'b0, bx} - {{(BXE_W - EPC_DELAY_W) {1'b0}}, delay};
+      point_bx = diff[EPC_BX_W] ? diff[EPC_BX_W-1:0] + orbit : diff[EPC_BX_W-1:0];
+    end
+  endfunction
+
+  wire [EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_d, cfg_h_left_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_d, cfg_h_down_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_d, cfg_align_i, cfg_orbit_len_i);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_left_bx_q  <= {EPC_BX_W{1'b0}};
+      bxt_down_bx_q  <= {EPC_BX_W{1'b0}};
+      bxt_main_bx_q  <= {EPC_BX_W{1'b0}};
+      bxt_left_seq_q <= {EPC_SEQ_W{1'b0}};
+      bxt_down_seq_q <= {EPC_SEQ_W{1'b0}};
+      bxt_main_seq_q <= {EPC_SEQ_W{1'b0}};
+    end else if (bxt_offset_enter) begin
+      bxt_left_bx_q  <= bxt_left_bx_d;
+      bxt_down_bx_q  <= bxt_down_bx_d;
+      bxt_main_bx_q  <= bxt_main_bx_d;
+      bxt_left_seq_q <= bxt_seq_d - cfg_h_left_i;
+      bxt_down_seq_q <= bxt_seq_d - cfg_h_down_i;
+      bxt_main_seq_q <= bxt_seq_d - cfg_align_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign bxt_phase_o     = bxt_phase_q;
+  assign bxt_bx_o        = bxt_bx_q;
+  assign bxt_offset_o    = bxt_offset_q;
+  assign bxt_left_bx_o   = bxt_left_bx_q;
+  assign bxt_left_seq_o  = bxt_left_seq_q;
+  assign bxt_down_bx_o   = bxt_down_bx_q;
+  assign bxt_down_seq_o  = bxt_down_seq_q;
+  assign bxt_main_bx_o   = bxt_main_bx_q;
+  assign bxt_main_seq_o  = bxt_main_seq_q;
+  assign bxt_disturbed_o = bxt_disturbed_q;
+  assign bxt_bcr_error_o = bxt_bcr_error_q;
+  assign bxt_synced_o    = bxt_synced_q;
+
+endmodule
