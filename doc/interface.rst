@@ -218,12 +218,16 @@ The block counts a phase from 0 to 9, a 12-bit BX ID that wraps from ORBIT_LEN -
 free-running crossing sequence number modulo 32. The BX ID and the sequence number advance when the
 phase returns to 0.
 
-A ``bcr`` pulse in cycle ``t`` makes cycle ``t + 1`` phase 0 with BX ID BCR_OFFSET, and the sequence
-number advances. The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED). Any later BCR
-is a BCR error unless it arrives in phase 9 and BCR_OFFSET equals the BX ID that follows. A BCR
-error increments BCR_ERRORS, sets IRQ_STATUS.BCR_ERROR and marks as degraded every crossing read by
-any read point during the 32 schedule crossings that begin after it (section 5.3). The timeline is
-restarted by every BCR, so the frames in flight on the output lanes at a BCR error may be cut short.
+After reset the timer starts at phase 0 and BX ID 0, and the block computes and sends frames as usual
+before any BCR. A ``bcr`` pulse in cycle ``t`` makes cycle ``t + 1`` phase 0 with BX ID BCR_OFFSET, and
+the sequence number advances. A BCR that arrives in phase 9 while BCR_OFFSET equals the BX ID that
+follows changes nothing. Any other BCR moves the timeline and cuts the crossings in flight, so the
+block marks as degraded every crossing read by any read point during the 32 schedule crossings that
+begin after it (section 5.3), and every frame other than idle frames whose header leaves in cycles
+``t + 4`` to ``t + 41``. Frames in flight on the output lanes at that moment may be cut short.
+
+The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED). A BCR that moves the timeline
+after that is a BCR error, which increments BCR_ERRORS and sets IRQ_STATUS.BCR_ERROR.
 
 5.2 Read points
 ---------------
@@ -346,7 +350,8 @@ ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's 
 kept. A crossing whose PID LUT read has a parity error is also degraded (section 9.3).
 
 The degraded bit of a crossing is carried to every frame that the crossing produces. Idle frames are
-never degraded.
+never degraded. An idle frame carries the BX ID and epoch of its crossing, the lane ID of its output
+lane, type 0 and a zero payload.
 
 8. Tower Image and Clusters
 ===========================
@@ -407,7 +412,9 @@ A center qualifies only if all of these hold:
 
 Each block reports the highest ET among its qualified candidates, with ties going to the lower
 address. A block with no qualified candidate reports ET 0 at address 0. In 2x2 mode every candidate
-qualifies, so a block of zeros also reports ET 0 at address 0.
+qualifies, so a block of zeros also reports ET 0 at address 0. In 3x3 mode a center of ET 0 can
+qualify when no neighbour that precedes it is included, and the block then reports ET 0 at that
+center's address. MODE.CLUSTER_3X3 applies in ECAL and HCAL mode alike.
 
 9. Particle ID
 ==============
@@ -439,6 +446,9 @@ maximum with ET 0 gets flags 0 and makes no LUT read.
 Every LUT entry carries one parity bit, written by the block, which makes the parity of the entry's
 two flags and the parity bit even. A PID LUT read whose parity fails returns flags 0, marks the
 crossing degraded and records the LUT, bank and address in PARITY_STATUS with IRQ_STATUS.PARITY set.
+PARITY_STATUS keeps the first error until it is cleared. When two reads fail in the same cycle, the
+one of the lower block is recorded. Status and interrupt are set before the maxima frame of the
+crossing leaves. A maximum whose read failed has flags 0, so erase applies to it.
 CONTROL.PARITY_INJECT makes the next LUT write store inverted parity in every entry it writes, to
 test this path.
 
@@ -446,7 +456,8 @@ test this path.
 ------------------------
 
 When MODE.ERASE is set in ECAL mode, a maximum with neither flag is sent on the maxima lane with ET 0,
-its address kept and flags 0. The unerased maxima frame carries every maximum as found. In HCAL mode
+its address kept and flags 0. The unerased maxima frame carries every maximum as found, with its
+flags. In HCAL mode
 the flags are zero until the HCAL combiner is built (section 15), and erase does not apply.
 
 10. Output Lanes
@@ -721,8 +732,8 @@ Wrong lane ID or frame type in the tag            Lane zeroed, crossing degraded
 Frame arrived too late for a read point           Lane zeroed at that point, degraded     None
 Sender's degraded bit set                         Data kept, crossing degraded            None
 Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
-BCR error                                         Timeline restarted, 32 crossings        BCR_ERRORS
-                                                  degraded
+BCR moving the timeline                           Timeline restarted, crossings in        BCR_ERRORS after
+                                                  flight and 32 more degraded             the first BCR
 Disabled or unused lane                           Zero data, not degraded                 None
 ===============================================  ======================================  ==================
 

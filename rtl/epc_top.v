@@ -96,6 +96,7 @@ module epc_top (
   wire [                  11:0] bxt_main_bx;
   wire [                   4:0] bxt_main_seq;
   wire                          bxt_disturbed;
+  wire                          bxt_restart;
   wire                          bxt_bcr_error;
   wire                          bxt_synced;
 
@@ -119,6 +120,7 @@ module epc_top (
       .bxt_main_bx_o      (bxt_main_bx),
       .bxt_main_seq_o     (bxt_main_seq),
       .bxt_disturbed_o    (bxt_disturbed),
+      .bxt_restart_o      (bxt_restart),
       .bxt_bcr_error_o    (bxt_bcr_error),
       .bxt_synced_o       (bxt_synced)
   );
@@ -462,6 +464,7 @@ module epc_top (
       .hal_down_degraded_i    (hal_down_degraded),
       .cfg_chip_mode_i        (cfg_chip_mode),
       .cfg_out_lane_id_i      (cfg_out_lane_id),
+      .bxt_restart_i          (bxt_restart),
       .out_data_o             (out_data),
       .out_valid_o            (out_valid),
       .frm_out_epoch_o        (frm_out_epoch)

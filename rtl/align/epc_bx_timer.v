@@ -26,6 +26,7 @@ module epc_bx_timer (
     output wire [ 4:0] bxt_main_seq_o,
     // status
     output wire        bxt_disturbed_o,
+    output wire        bxt_restart_o,
     output wire        bxt_bcr_error_o,
     output wire        bxt_synced_o
 );
@@ -48,6 +49,7 @@ module epc_bx_timer (
   reg [EPC_SEQ_W-1:0] bxt_seq_q;
   reg bxt_synced_q;
   reg bxt_bcr_error_q;
+  reg bxt_restart_q;
   reg bxt_disturbed_q;
   reg [DISTURB_W-1:0] bxt_disturb_count_q;
   reg [EPC_BX_W-1:0] bxt_left_bx_q;
@@ -100,21 +102,27 @@ module epc_bx_timer (
   // --------------------------------------------------------------------------
   // BCR check and disturbed crossings
   // --------------------------------------------------------------------------
+  // Any BCR that moves the timeline cuts the crossings in flight, so the first
+  // BCR after reset marks crossings disturbed as well, without counting as an
+  // error.
   wire                 bxt_bcr_natural = bxt_phase_last & (bxt_bx_succ_q == cfg_bcr_offset_i);
-  wire                 bxt_bcr_error = bcr_i & bxt_synced_q & ~bxt_bcr_natural;
+  wire                 bxt_bcr_jump = bcr_i & ~bxt_bcr_natural;
+  wire                 bxt_bcr_error = bxt_bcr_jump & bxt_synced_q;
 
-  wire [DISTURB_W-1:0] bxt_disturb_count = bxt_bcr_error ? DISTURB_COUNT : bxt_disturb_count_q;
+  wire [DISTURB_W-1:0] bxt_disturb_count = bxt_bcr_jump ? DISTURB_COUNT : bxt_disturb_count_q;
   wire                 bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bxt_synced_q        <= 1'b0;
       bxt_bcr_error_q     <= 1'b0;
+      bxt_restart_q       <= 1'b0;
       bxt_disturbed_q     <= 1'b0;
       bxt_disturb_count_q <= {DISTURB_W{1'b0}};
     end else begin
       bxt_synced_q    <= bxt_synced_q | bcr_i;
       bxt_bcr_error_q <= bxt_bcr_error;
+      bxt_restart_q   <= bxt_bcr_jump;
       if (bxt_offset_enter) begin
         bxt_disturbed_q     <= bxt_disturb_pending;
         bxt_disturb_count_q <= bxt_disturb_count - {{(DISTURB_W - 1) {1'b0}}, bxt_disturb_pending};
@@ -175,6 +183,7 @@ module epc_bx_timer (
   assign bxt_main_bx_o   = bxt_main_bx_q;
   assign bxt_main_seq_o  = bxt_main_seq_q;
   assign bxt_disturbed_o = bxt_disturbed_q;
+  assign bxt_restart_o   = bxt_restart_q;
   assign bxt_bcr_error_o = bxt_bcr_error_q;
   assign bxt_synced_o    = bxt_synced_q;
 

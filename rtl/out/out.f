@@ -1,0 +1,1 @@
+rtl/out/epc_out_framer.v

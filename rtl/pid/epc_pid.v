@@ -1,0 +1,365 @@
+// ============================================================================
+// epc_pid.v : photon and electron flags, erase and crossing result
+// ============================================================================
+
+module epc_pid (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          main_first_i,
+    input  wire          mxf_valid_i,
+    input  wire [   1:0] mxf_pair_i,
+    input  wire [  19:0] mxf_et_i,
+    input  wire [  11:0] mxf_addr_i,
+    input  wire [   3:0] mxf_quad_i,
+    input  wire [  11:0] mxf_bx_i,
+    input  wire [   3:0] mxf_epoch_i,
+    input  wire          mxf_degraded_i,
+    input  wire          twr_ps_valid_i,
+    input  wire [ 626:0] twr_ps_i,
+    input  wire [ 626:0] twr_bp_i,
+    // The image BX is compared with the maxima BX by the bound checker only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  11:0] twr_ps_bx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [   3:0] cfg_chip_mode_i,
+    input  wire [   1:0] cfg_erase_i,
+    input  wire [   1:0] cfg_polarity_i,
+    input  wire [1535:0] cfg_pid_lut_i,
+    output reg           pid_valid_o,
+    output wire [ 255:0] pid_max_payload_o,
+    output wire [ 255:0] pid_unerased_payload_o,
+    output reg  [  11:0] pid_bx_o,
+    output reg  [   3:0] pid_epoch_o,
+    output reg           pid_degraded_o,
+    output reg           pid_parity_err_o,
+    output reg           pid_parity_bank_o,
+    output reg  [   7:0] pid_parity_addr_o
+);
+
+  `include "epc_defs.vh"
+
+  localparam integer PAIR_BLOCKS = 2;
+  localparam integer CELLS = 4;
+  localparam integer LUT_ADDR_W = 8;
+  localparam integer LUT_ENTRY_W = 3;
+  localparam integer LUT_PARITY_BIT = 2;
+  localparam integer BLOCK_ROW_W = 3;
+
+  // result fields kept per block
+  localparam integer RES_W = EPC_MAX_WORD_W + 1;
+  localparam integer RES_ERASE_BIT = EPC_MAX_WORD_W;
+
+  // The image is padded by one row below (y = -1) and one column on the left
+  // (x = -2), so cells outside the preshower plane read as zero.
+  localparam integer PAD_COLS = EPC_PS_COLS + 1;
+  localparam integer PAD_ROWS = EPC_PS_ROWS + 1;
+  localparam integer PAD_CELLS = PAD_COLS * PAD_ROWS;
+  localparam integer WIN_ROWS = EPC_BLOCK_DIM + 2;
+
+  // result strobe, main stream word 1 to the result
+  localparam integer STROBE_DELAY = EPC_RES_OFS - EPC_MAIN_W1_OFS;
+
+  integer                    blk;
+  integer                    row;
+  integer                    col;
+  integer                    pos;
+
+  // --------------------------------------------------------------------------
+  // Preshower image latch
+  // --------------------------------------------------------------------------
+  reg     [EPC_PS_CELLS-1:0] pid_ps_q;
+  reg     [EPC_PS_CELLS-1:0] pid_bp_q;
+
+  always @(posedge clk) begin
+    if (twr_ps_valid_i) begin
+      pid_ps_q <= twr_ps_i;
+      pid_bp_q <= twr_bp_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: block pair in
+  // --------------------------------------------------------------------------
+  reg                              pid_valid_s1;
+  reg [                       1:0] pid_pair_s1;
+  reg [ PAIR_BLOCKS*EPC_SUM_W-1:0] pid_et_s1;
+  reg [PAIR_BLOCKS*EPC_ADDR_W-1:0] pid_addr_s1;
+  reg [PAIR_BLOCKS*EPC_QUAD_W-1:0] pid_quad_s1;
+  reg [              EPC_BX_W-1:0] pid_bx_s1;
+  reg [           EPC_EPOCH_W-1:0] pid_epoch_s1;
+  reg                              pid_degraded_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pid_valid_s1 <= 1'b0;
+      pid_pair_s1  <= 2'd0;
+    end else begin
+      pid_valid_s1 <= mxf_valid_i;
+      if (mxf_valid_i) pid_pair_s1 <= mxf_pair_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mxf_valid_i) begin
+      pid_et_s1       <= mxf_et_i;
+      pid_addr_s1     <= mxf_addr_i;
+      pid_quad_s1     <= mxf_quad_i;
+      pid_bx_s1       <= mxf_bx_i;
+      pid_epoch_s1    <= mxf_epoch_i;
+      pid_degraded_s1 <= mxf_degraded_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cell gather and electron match
+  // --------------------------------------------------------------------------
+  wire                              pid_bank_s1 = pid_epoch_s1[0];
+  wire [                       1:0] pid_mode_s1 = cfg_chip_mode_i[pid_bank_s1*2+:2];
+  wire                              pid_bend_left_s1 = cfg_polarity_i[pid_bank_s1];
+
+  reg  [             PAD_CELLS-1:0] pid_pad_ps_s1;
+  reg  [             PAD_CELLS-1:0] pid_pad_bp_s1;
+  reg  [     WIN_ROWS*PAD_COLS-1:0] pid_win_ps_s1;
+  reg  [     WIN_ROWS*PAD_COLS-1:0] pid_win_bp_s1;
+  reg  [            2*PAD_COLS-1:0] pid_rows_ps_s1;
+  reg  [            2*PAD_COLS-1:0] pid_rows_bp_s1;
+  reg  [              PAD_COLS-1:0] pid_low_ps_s1;
+  reg  [              PAD_COLS-1:0] pid_low_bp_s1;
+  reg  [              PAD_COLS-1:0] pid_high_ps_s1;
+  reg  [              PAD_COLS-1:0] pid_high_bp_s1;
+  reg  [                       7:0] pid_near_ps_s1;
+  reg  [                       7:0] pid_near_bp_s1;
+  reg  [             BLOCK_ROW_W:0] pid_win_row_s1;
+  reg  [                       4:0] pid_win_col_s1;
+  reg  [                 CELLS-1:0] pid_cell_ps_s1;
+  reg  [                 CELLS-1:0] pid_cell_match_s1;
+  reg  [PAIR_BLOCKS*LUT_ADDR_W-1:0] pid_lut_addr_s1;
+  reg  [           PAIR_BLOCKS-1:0] pid_lookup_s1;
+
+  always @* begin
+    for (row = 0; row < PAD_ROWS; row = row + 1) begin
+      for (col = 0; col < PAD_COLS; col = col + 1) begin
+        if (row == 0 || col == 0) begin
+          pid_pad_ps_s1[row*PAD_COLS+col] = 1'b0;
+          pid_pad_bp_s1[row*PAD_COLS+col] = 1'b0;
+        end else begin
+          pid_pad_ps_s1[row*PAD_COLS+col] = pid_ps_q[(row-1)*EPC_PS_COLS+col-1];
+          pid_pad_bp_s1[row*PAD_COLS+col] = pid_bp_q[(row-1)*EPC_PS_COLS+col-1];
+        end
+      end
+    end
+
+    // rows 8p-1 to 8p+8 cover every cell of block row p
+    pid_win_ps_s1 = pid_pad_ps_s1[pid_pair_s1*EPC_BLOCK_DIM*PAD_COLS+:WIN_ROWS*PAD_COLS];
+    pid_win_bp_s1 = pid_pad_bp_s1[pid_pair_s1*EPC_BLOCK_DIM*PAD_COLS+:WIN_ROWS*PAD_COLS];
+
+    for (blk = 0; blk < PAIR_BLOCKS; blk = blk + 1) begin
+      // anchor row in the window, and the column left of the anchor
+      pid_win_row_s1 = {1'b0, pid_addr_s1[blk*EPC_ADDR_W+BLOCK_ROW_W+:BLOCK_ROW_W]} +
+          {3'd0, pid_quad_s1[blk*EPC_QUAD_W+1]};
+      pid_win_col_s1 = {1'b0, blk[0], pid_addr_s1[blk*EPC_ADDR_W+:BLOCK_ROW_W]} +
+          {4'd0, pid_quad_s1[blk*EPC_QUAD_W]};
+
+      pid_rows_ps_s1 = pid_win_ps_s1[pid_win_row_s1*PAD_COLS+:2*PAD_COLS];
+      pid_rows_bp_s1 = pid_win_bp_s1[pid_win_row_s1*PAD_COLS+:2*PAD_COLS];
+      {pid_high_ps_s1, pid_low_ps_s1} = pid_rows_ps_s1;
+      {pid_high_bp_s1, pid_low_bp_s1} = pid_rows_bp_s1;
+      pid_near_ps_s1 = {pid_high_ps_s1[pid_win_col_s1+:4], pid_low_ps_s1[pid_win_col_s1+:4]};
+      pid_near_bp_s1 = {pid_high_bp_s1[pid_win_col_s1+:4], pid_low_bp_s1[pid_win_col_s1+:4]};
+
+      // cell i sits at column 1 + i[0] and row i[1] of the 4 x 2 neighbourhood
+      for (pos = 0; pos < CELLS; pos = pos + 1) begin
+        pid_cell_ps_s1[pos] = pid_near_ps_s1[pos[1]*4+1+pos[0]];
+        pid_cell_match_s1[pos] = pid_near_ps_s1[pos[1]*4+1+pos[0]] &
+            (pid_near_bp_s1[pos[1]*4+1+pos[0]] |
+             (pid_bend_left_s1 ? pid_near_bp_s1[pos[1]*4+pos[0]] :
+                                 pid_near_bp_s1[pos[1]*4+2+pos[0]]));
+      end
+
+      pid_lut_addr_s1[blk*LUT_ADDR_W+:LUT_ADDR_W] = {pid_cell_match_s1, pid_cell_ps_s1};
+      pid_lookup_s1[blk] = pid_mode_s1 == EPC_MODE_ECAL &&
+          pid_et_s1[blk*EPC_SUM_W+:EPC_SUM_W] != {EPC_SUM_W{1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: LUT read, parity and erase
+  // --------------------------------------------------------------------------
+  reg                              pid_valid_s2;
+  reg [                       1:0] pid_pair_s2;
+  reg [ PAIR_BLOCKS*EPC_SUM_W-1:0] pid_et_s2;
+  reg [PAIR_BLOCKS*EPC_ADDR_W-1:0] pid_addr_s2;
+  reg [PAIR_BLOCKS*LUT_ADDR_W-1:0] pid_lut_addr_s2;
+  reg [           PAIR_BLOCKS-1:0] pid_lookup_s2;
+  reg [              EPC_BX_W-1:0] pid_bx_s2;
+  reg [           EPC_EPOCH_W-1:0] pid_epoch_s2;
+  reg                              pid_degraded_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pid_valid_s2  <= 1'b0;
+      pid_pair_s2   <= 2'd0;
+      pid_lookup_s2 <= {PAIR_BLOCKS{1'b0}};
+    end else begin
+      pid_valid_s2 <= pid_valid_s1;
+      if (pid_valid_s1) begin
+        pid_pair_s2   <= pid_pair_s1;
+        pid_lookup_s2 <= pid_lookup_s1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pid_valid_s1) begin
+      pid_et_s2       <= pid_et_s1;
+      pid_addr_s2     <= pid_addr_s1;
+      pid_lut_addr_s2 <= pid_lut_addr_s1;
+      pid_bx_s2       <= pid_bx_s1;
+      pid_epoch_s2    <= pid_epoch_s1;
+      pid_degraded_s2 <= pid_degraded_s1;
+    end
+  end
+
+  wire                         pid_bank_s2 = pid_epoch_s2[0];
+  wire                         pid_ecal_s2 = cfg_chip_mode_i[pid_bank_s2*2+:2] == EPC_MODE_ECAL;
+  wire                         pid_erase_en_s2 = pid_ecal_s2 & cfg_erase_i[pid_bank_s2];
+
+  reg  [      LUT_ENTRY_W-1:0] pid_entry_s2;
+  reg  [       EPC_FLAG_W-1:0] pid_flags_s2;
+  reg  [      PAIR_BLOCKS-1:0] pid_par_err_s2;
+  reg  [PAIR_BLOCKS*RES_W-1:0] pid_res_s2;
+
+  always @* begin
+    for (blk = 0; blk < PAIR_BLOCKS; blk = blk + 1) begin
+      pid_entry_s2 = cfg_pid_lut_i[{
+        pid_bank_s2, pid_lut_addr_s2[blk*LUT_ADDR_W+:LUT_ADDR_W]
+      }*LUT_ENTRY_W+:LUT_ENTRY_W];
+
+      pid_par_err_s2[blk] = pid_lookup_s2[blk] &
+          (pid_entry_s2[LUT_PARITY_BIT] != ^pid_entry_s2[EPC_FLAG_W-1:0]);
+      if (pid_lookup_s2[blk] && !pid_par_err_s2[blk]) pid_flags_s2 = pid_entry_s2[EPC_FLAG_W-1:0];
+      else pid_flags_s2 = {EPC_FLAG_W{1'b0}};
+
+      pid_res_s2[blk*RES_W+:RES_W] = {
+        pid_erase_en_s2 && pid_flags_s2 == {EPC_FLAG_W{1'b0}},
+        pid_flags_s2,
+        pid_addr_s2[blk*EPC_ADDR_W+:EPC_ADDR_W],
+        pid_et_s2[blk*EPC_SUM_W+:EPC_SUM_W]
+      };
+    end
+  end
+
+  // parity report, lower block first
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pid_parity_err_o  <= 1'b0;
+      pid_parity_bank_o <= 1'b0;
+      pid_parity_addr_o <= {LUT_ADDR_W{1'b0}};
+    end else begin
+      pid_parity_err_o <= pid_valid_s2 && pid_par_err_s2 != {PAIR_BLOCKS{1'b0}};
+      if (pid_valid_s2 && pid_par_err_s2 != {PAIR_BLOCKS{1'b0}}) begin
+        pid_parity_bank_o <= pid_bank_s2;
+        pid_parity_addr_o <= pid_par_err_s2[0] ? pid_lut_addr_s2[0+:LUT_ADDR_W] :
+            pid_lut_addr_s2[LUT_ADDR_W+:LUT_ADDR_W];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Crossing assembly
+  // --------------------------------------------------------------------------
+  // The next crossing's first pairs arrive before this crossing's strobe, so
+  // the last pair moves the whole crossing into its own completed register.
+  reg  [EPC_NUM_BLOCKS*RES_W-1:0] pid_work_q;
+  reg  [EPC_NUM_BLOCKS*RES_W-1:0] pid_work_next_s2;
+  reg                             pid_work_degraded_q;
+  wire                            pid_work_degraded_next_s2;
+  wire                            pid_last_pair_s2 = pid_valid_s2 && pid_pair_s2 == 2'd3;
+
+  assign pid_work_degraded_next_s2 = pid_degraded_s2 | (|pid_par_err_s2) |
+      (pid_work_degraded_q & (pid_pair_s2 != 2'd0));
+
+  always @* begin
+    pid_work_next_s2 = pid_work_q;
+    pid_work_next_s2[pid_pair_s2*PAIR_BLOCKS*RES_W+:PAIR_BLOCKS*RES_W] = pid_res_s2;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pid_work_degraded_q <= 1'b0;
+    else if (pid_valid_s2) pid_work_degraded_q <= pid_work_degraded_next_s2;
+  end
+
+  always @(posedge clk) begin
+    if (pid_valid_s2) pid_work_q <= pid_work_next_s2;
+  end
+
+  reg [EPC_NUM_BLOCKS*RES_W-1:0] pid_done_q;
+  reg [            EPC_BX_W-1:0] pid_done_bx_q;
+  reg [         EPC_EPOCH_W-1:0] pid_done_epoch_q;
+  reg                            pid_done_degraded_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pid_done_q          <= {EPC_NUM_BLOCKS * RES_W{1'b0}};
+      pid_done_bx_q       <= {EPC_BX_W{1'b0}};
+      pid_done_epoch_q    <= {EPC_EPOCH_W{1'b0}};
+      pid_done_degraded_q <= 1'b0;
+    end else if (pid_last_pair_s2) begin
+      pid_done_q          <= pid_work_next_s2;
+      pid_done_bx_q       <= pid_bx_s2;
+      pid_done_epoch_q    <= pid_epoch_s2;
+      pid_done_degraded_q <= pid_work_degraded_next_s2;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Result strobe
+  // --------------------------------------------------------------------------
+  reg  [STROBE_DELAY-2:0] pid_first_dly_q;
+  wire                    pid_strobe_next = pid_first_dly_q[STROBE_DELAY-2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pid_first_dly_q <= {(STROBE_DELAY - 1) {1'b0}};
+    else pid_first_dly_q <= {pid_first_dly_q[STROBE_DELAY-3:0], main_first_i};
+  end
+
+  reg [EPC_NUM_BLOCKS*RES_W-1:0] pid_out_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pid_valid_o    <= 1'b0;
+      pid_out_q      <= {EPC_NUM_BLOCKS * RES_W{1'b0}};
+      pid_bx_o       <= {EPC_BX_W{1'b0}};
+      pid_epoch_o    <= {EPC_EPOCH_W{1'b0}};
+      pid_degraded_o <= 1'b0;
+    end else begin
+      pid_valid_o <= pid_strobe_next;
+      if (pid_strobe_next) begin
+        pid_out_q      <= pid_done_q;
+        pid_bx_o       <= pid_done_bx_q;
+        pid_epoch_o    <= pid_done_epoch_q;
+        pid_degraded_o <= pid_done_degraded_q;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Maxima words
+  // --------------------------------------------------------------------------
+  genvar word;
+  generate
+    for (word = 0; word < EPC_NUM_BLOCKS; word = word + 1) begin : g_word
+      wire [RES_W-1:0] res = pid_out_q[word*RES_W+:RES_W];
+
+      assign pid_unerased_payload_o[word*EPC_WORD_W+:EPC_WORD_W] = {
+        {(EPC_WORD_W - EPC_MAX_WORD_W) {1'b0}}, res[EPC_MAX_WORD_W-1:0]
+      };
+      assign pid_max_payload_o[word*EPC_WORD_W+:EPC_WORD_W] = {
+        {(EPC_WORD_W - EPC_MAX_WORD_W) {1'b0}},
+        res[EPC_MAX_WORD_W-1:EPC_MAX_ET_LSB+EPC_SUM_W],
+        res[RES_ERASE_BIT] ? {EPC_SUM_W{1'b0}} : res[EPC_MAX_ET_LSB+:EPC_SUM_W]
+      };
+    end
+  endgenerate
+
+endmodule

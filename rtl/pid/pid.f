@@ -1,0 +1,2 @@
+rtl/pid/epc_maxfind.v
+rtl/pid/epc_pid.v
