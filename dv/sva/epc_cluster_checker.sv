@@ -47,28 +47,36 @@ module epc_tower_checker (
 
   // input stream order
   a_in_first :
-  assert property (@(posedge clk) disable iff (!active_q)
-      $rose(aln_main_valid_i) |-> aln_main_idx_i == 3'd0);
+  assert property (@(posedge clk) disable iff (!active_q) $rose(
+      aln_main_valid_i
+  ) |-> aln_main_idx_i == 3'd0);
 
+  // A BCR that moves the timeline may cut a stream short or start the next
+  // one at once, so a word is followed by its successor, by a new first word
+  // or by an idle cycle, never by a skipped index.
   a_in_next :
   assert property (@(posedge clk) disable iff (!active_q)
       aln_main_valid_i && aln_main_idx_i != LAST_IDX
-      |=> aln_main_valid_i && aln_main_idx_i == $past(aln_main_idx_i) + 3'd1);
+      |=> !aln_main_valid_i || aln_main_idx_i == 3'd0 || aln_main_idx_i == $past(
+      aln_main_idx_i
+  ) + 3'd1);
 
-  // The last group is emitted in the cycle after word 8, which must be idle.
+  // The last group is emitted in the cycle after word 8, which is idle or
+  // the first word of a restarted stream.
   a_in_gap :
   assert property (@(posedge clk) disable iff (!active_q)
-      twr_last_q |-> !aln_main_valid_i);
+      twr_last_q |-> !aln_main_valid_i || aln_main_idx_i == 3'd0);
 
   // output groups
   a_out_first :
-  assert property (@(posedge clk) disable iff (!active_q)
-      $rose(twr_valid_o) |-> twr_idx_o == 3'd0);
+  assert property (@(posedge clk) disable iff (!active_q) $rose(twr_valid_o) |-> twr_idx_o == 3'd0);
 
   a_out_next :
   assert property (@(posedge clk) disable iff (!active_q)
       twr_valid_o && twr_idx_o != LAST_IDX
-      |=> twr_valid_o && twr_idx_o == $past(twr_idx_o) + 3'd1);
+      |=> twr_valid_o && twr_idx_o == $past(
+      twr_idx_o
+  ) + 3'd1);
 
   a_out_end :
   assert property (@(posedge clk) disable iff (!active_q)
@@ -77,7 +85,13 @@ module epc_tower_checker (
   a_out_meta :
   assert property (@(posedge clk) disable iff (!active_q)
       twr_valid_o && twr_idx_o != 3'd0
-      |-> $stable(twr_bx_o) && $stable(twr_epoch_o) && $stable(twr_degraded_o));
+      |-> $stable(
+      twr_bx_o
+  ) && $stable(
+      twr_epoch_o
+  ) && $stable(
+      twr_degraded_o
+  ));
 
   a_row_below_zero :
   assert property (@(posedge clk) disable iff (!active_q)
@@ -91,11 +105,18 @@ module epc_tower_checker (
 
   a_ps_per_crossing :
   assert property (@(posedge clk) disable iff (!active_q)
-      twr_valid_o && twr_idx_o == LAST_IDX |-> $past(twr_ps_valid_o));
+      twr_valid_o && twr_idx_o == LAST_IDX |-> $past(
+      twr_ps_valid_o
+  ));
 
   a_ps_hold :
-  assert property (@(posedge clk) disable iff (!active_q)
-      !twr_ps_valid_o |-> $stable(twr_ps_o) && $stable(twr_bp_o) && $stable(twr_ps_bx_o));
+  assert property (@(posedge clk) disable iff (!active_q) !twr_ps_valid_o |-> $stable(
+      twr_ps_o
+  ) && $stable(
+      twr_bp_o
+  ) && $stable(
+      twr_ps_bx_o
+  ));
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -125,13 +146,13 @@ module epc_cluster_checker (
     input logic         clu_degraded_o
 );
 
-  localparam int          LATENCY  = 4;
-  localparam int          CANDS    = 64;
-  localparam int          COLS     = 16;
-  localparam logic [ 2:0] LAST_IDX = 3'd7;
-  localparam logic [ 9:0] SUM_SAT  = 10'd1023;
-  localparam logic [ 9:0] SUM2_MAX = 10'd1016;
-  localparam logic [11:0] RAW_SAT  = 12'd1023;
+  localparam int LATENCY = 4;
+  localparam int CANDS = 64;
+  localparam int COLS = 16;
+  localparam logic [2:0] LAST_IDX = 3'd7;
+  localparam logic [9:0] SUM_SAT = 10'd1023;
+  localparam logic [9:0] SUM2_MAX = 10'd1016;
+  localparam logic [11:0] RAW_SAT = 12'd1023;
 
   // Checks run from the first cycle after reset, and the latency checks
   // wait until the pipeline holds only inputs from after reset.
@@ -153,13 +174,14 @@ module epc_cluster_checker (
 
   // output groups
   a_out_first :
-  assert property (@(posedge clk) disable iff (!active)
-      $rose(clu_valid_o) |-> clu_idx_o == 3'd0);
+  assert property (@(posedge clk) disable iff (!active) $rose(clu_valid_o) |-> clu_idx_o == 3'd0);
 
   a_out_next :
   assert property (@(posedge clk) disable iff (!active)
       clu_valid_o && clu_idx_o != LAST_IDX
-      |=> clu_valid_o && clu_idx_o == $past(clu_idx_o) + 3'd1);
+      |=> clu_valid_o && clu_idx_o == $past(
+      clu_idx_o
+  ) + 3'd1);
 
   a_out_end :
   assert property (@(posedge clk) disable iff (!active)
@@ -168,20 +190,33 @@ module epc_cluster_checker (
   a_out_meta :
   assert property (@(posedge clk) disable iff (!active)
       clu_valid_o && clu_idx_o != 3'd0
-      |-> $stable(clu_bx_o) && $stable(clu_epoch_o) && $stable(clu_degraded_o));
+      |-> $stable(
+      clu_bx_o
+  ) && $stable(
+      clu_epoch_o
+  ) && $stable(
+      clu_degraded_o
+  ));
 
   // fixed latency
   a_latency_valid :
   assert property (@(posedge clk) disable iff (!active)
-      settle_q == 3'(LATENCY) |-> clu_valid_o == $past(twr_valid_i, LATENCY));
+      settle_q == 3'(LATENCY) |-> clu_valid_o == $past(
+      twr_valid_i, LATENCY
+  ));
 
   a_latency_group :
   assert property (@(posedge clk) disable iff (!active)
       settle_q == 3'(LATENCY) && clu_valid_o
-      |-> clu_idx_o == $past(twr_idx_i, LATENCY)
-          && clu_bx_o == $past(twr_bx_i, LATENCY)
-          && clu_epoch_o == $past(twr_epoch_i, LATENCY)
-          && clu_degraded_o == $past(twr_degraded_i, LATENCY));
+      |-> clu_idx_o == $past(
+      twr_idx_i, LATENCY
+  ) && clu_bx_o == $past(
+      twr_bx_i, LATENCY
+  ) && clu_epoch_o == $past(
+      twr_epoch_i, LATENCY
+  ) && clu_degraded_o == $past(
+      twr_degraded_i, LATENCY
+  ));
 
   // 2x2 mode, every candidate qualified with quadrant 3
   a_sum2_flags :

@@ -1,0 +1,308 @@
+# ============================================================================
+# sim.py : Verilator model builds and cocotb runs
+# ============================================================================
+"""Build Verilator models and run cocotb test modules against them.
+
+Models are built once by ``make models`` before pytest starts, so parallel
+pytest workers only run simulations. Every pytest function that runs a cocotb
+module calls :func:`run`, which fails when the model has not been built.
+
+    python dv/sim.py [--build DIR] [--jobs N] top [UNIT ...]
+
+builds ``epc_top`` with every checker in dv/sva/, and each named unit from
+dv/unit/<unit>/sim.f, whose ``--top-module`` line names its top level.
+"""
+
+from __future__ import annotations
+
+import argparse
+import json
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+DV           = Path(__file__).resolve().parent
+ROOT         = DV.parent
+TOP          = "epc_top"
+TOP_LIST     = ROOT / "rtl" / "epc_top.f"
+WAIVERS      = [ROOT / "rtl" / "lint" / "waivers.vlt", ROOT / "rtl" / "lint" / "checkers.vlt"]
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+SEED         = 1
+
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
+
+# ----------------------------------------------------------------------------
+# Simulator options
+# ----------------------------------------------------------------------------
+# Warnings do not stop a model build because make lint already fails on them.
+BUILD_ARGS = [
+    "--assert",
+    "--x-initial", "unique",
+    "--x-assign", "unique",
+    "-Wno-fatal",
+]
+# Verilator's make takes these as command-line overrides. Run-once code keeps
+# the default -O0, which saves most of the compile time.
+MAKE_OVERRIDES = "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+TIMESCALE      = ("1ns", "1ps")
+RUN_PLUSARGS   = ["+verilator+rand+reset+2"]
+
+
+def build_root() -> Path:
+    """Build folder, from EPC_BUILD or build/ in the repository."""
+    return Path(os.environ.get("EPC_BUILD", ROOT / "build")).resolve()
+
+
+def model_dir(toplevel: str, build_dir=None) -> Path:
+    """Folder of the Verilator model of ``toplevel``."""
+    return Path(build_dir).resolve() if build_dir else build_root() / "sim" / toplevel
+
+
+# ----------------------------------------------------------------------------
+# File lists
+# ----------------------------------------------------------------------------
+class FileList:
+    """Sources, include folders, defines and top module of a .f file."""
+
+    def __init__(self):
+        self.sources = []
+        self.includes = []
+        self.defines = {}
+        self.toplevel = None
+
+    def read(self, path: Path, base: Path = ROOT) -> "FileList":
+        path = Path(path)
+        tokens = []
+        for line in path.read_text().splitlines():
+            line = line.split("//")[0].split("#")[0].strip()
+            tokens.extend(line.split())
+
+        position = 0
+        while position < len(tokens):
+            token = tokens[position]
+            position += 1
+            if token.startswith("+incdir+"):
+                self.includes += [base / item for item in token[8:].split("+") if item]
+            elif token.startswith("+define+"):
+                for item in token[8:].split("+"):
+                    name, _, value = item.partition("=")
+                    self.defines[name] = value or 1
+            elif token in ("-f", "-F", "--top-module", "--top"):
+                if position >= len(tokens):
+                    raise ValueError(f"{path}: {token} without an argument")
+                argument = tokens[position]
+                position += 1
+                if token == "-f":
+                    self.read(base / argument, base)
+                elif token == "-F":
+                    nested = (path.parent / argument).resolve()
+                    self.read(nested, nested.parent)
+                else:
+                    self.toplevel = argument
+            elif token.startswith("-") or token.startswith("+"):
+                raise ValueError(f"{path}: option {token} is not supported in a file list")
+            else:
+                source = base / token
+                if not source.is_file():
+                    raise FileNotFoundError(f"{path}: {source} does not exist")
+                self.sources.append(source)
+        return self
+
+
+def read_file_list(path, base: Path = ROOT) -> FileList:
+    """Parse a Verilator-style .f file. Relative paths of -f are taken from ``base``."""
+    return FileList().read(Path(path), base)
+
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
+          jobs: int | None = None) -> Path:
+    """Build the Verilator model of ``toplevel`` and return its folder.
+
+    Sources come from ``file_list`` (a .f file) followed by ``extra`` files
+    (checkers, wrappers). The build log is written to build.log in the folder.
+    """
+    from cocotb_tools import runner as cocotb_runner
+
+    files = read_file_list(file_list) if file_list else FileList()
+    sources = [*WAIVERS, *files.sources, *(Path(item).resolve() for item in extra)]
+    all_defines = {**files.defines, **(defines or {})}
+    folder = model_dir(toplevel, build_dir)
+    folder.mkdir(parents=True, exist_ok=True)
+    stamp = folder / "model.json"
+    stamp.unlink(missing_ok=True)
+
+    # the runner caps its C++ make at four jobs unless told otherwise
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs or os.cpu_count() or 1
+    simulator = cocotb_runner.get_runner("verilator")
+    log = folder / "build.log"
+    make_flags = os.environ.get("MAKEFLAGS")
+    os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MAKE_OVERRIDES}".strip()
+    try:
+        simulator.build(sources=sources, includes=files.includes, defines=all_defines,
+                        hdl_toplevel=toplevel, build_dir=folder, build_args=BUILD_ARGS,
+                        timescale=TIMESCALE, log_file=log)
+    except (RuntimeError, SystemExit) as error:
+        tail = "\n".join(log.read_text(errors="replace").splitlines()[-60:]) if log.exists() else ""
+        raise RuntimeError(f"model build of {toplevel} failed ({error}), log {log}:\n{tail}") from None
+    finally:
+        if make_flags is None:
+            del os.environ["MAKEFLAGS"]
+        else:
+            os.environ["MAKEFLAGS"] = make_flags
+
+    warnings = sum(1 for line in log.read_text(errors="replace").splitlines()
+                   if line.startswith("%Warning"))
+    stamp.write_text(json.dumps({"toplevel": toplevel,
+                                 "sources": [str(source) for source in sources],
+                                 "defines": {key: str(value) for key, value in all_defines.items()},
+                                 "warnings": warnings}, indent=1))
+    print(f"built {toplevel} in {folder}, {warnings} Verilator warnings")
+    return folder
+
+
+def build_top(jobs: int | None = None) -> Path:
+    """Top level with every bound checker of dv/sva/."""
+    checkers = sorted((DV / "sva").glob("*.sv"))
+    return build(TOP, TOP_LIST, extra=checkers, jobs=jobs)
+
+
+def build_unit(unit: str, jobs: int | None = None) -> Path:
+    """Unit testbench model described by dv/unit/<unit>/sim.f."""
+    file_list = DV / "unit" / unit / "sim.f"
+    files = read_file_list(file_list)
+    if not files.toplevel:
+        raise ValueError(f"{file_list} has no --top-module line")
+    return build(files.toplevel, file_list, jobs=jobs)
+
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+def _results(path: Path) -> tuple:
+    """(tests run, failure texts) from a results file. Skipped tests do not count."""
+    tests, failures = 0, []
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        if case.find("skipped") is not None:
+            continue
+        tests += 1
+        for problem in [*case.findall("failure"), *case.findall("error")]:
+            lines = (problem.text or "").strip().splitlines()
+            message = problem.get("message") or (lines[-1] if lines else "failed")
+            failures.append(f"{case.get('name')}: {message}")
+    return tests, failures
+
+
+def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=None,
+        plusargs=(), extra_env=None) -> Path:
+    """Run a cocotb test module on a built model and check its results.
+
+    ``test_module`` is a module name or the path of its file (pass
+    ``__file__``). ``testcase`` selects one or more cocotb tests by name.
+    Fails unless the results file lists at least one test and no failure.
+    Returns the results file.
+    """
+    from cocotb_tools import runner as cocotb_runner
+
+    folder = model_dir(toplevel, build_dir)
+    if not (folder / "model.json").is_file() or not (folder / toplevel).is_file():
+        raise AssertionError(f"no model of {toplevel} in {folder}, run make models first")
+
+    module_path = Path(str(test_module))
+    if module_path.suffix == ".py":
+        module = module_path.stem
+        module_folder = str(module_path.resolve().parent)
+        if module_folder not in sys.path:
+            sys.path.insert(0, module_folder)
+    else:
+        module = str(test_module)
+
+    cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
+    label = "-".join([module, *cases, f"s{seed}"])
+    run_dir = build_root() / "run" / toplevel / label
+    run_dir.mkdir(parents=True, exist_ok=True)
+    results = run_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    log = run_dir / "sim.log"
+
+    # Verilator takes a seed of 0 as a request for a random one
+    verilator_seed = seed % 0x7FFF_FFFF or 1
+    simulator = cocotb_runner.get_runner("verilator")
+    exit_note = ""
+    try:
+        simulator.test(test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
+                       build_dir=folder,
+                       test_dir=run_dir, testcase=cases or None, seed=seed,
+                       plusargs=[*RUN_PLUSARGS, f"+verilator+seed+{verilator_seed}", *plusargs],
+                       extra_env=dict(extra_env or {}), results_xml=str(results),
+                       log_file=log)
+    except SystemExit as error:
+        exit_note = f", simulator exit {error.code}"
+    except RuntimeError as error:
+        exit_note = f", {error}"
+
+    def tail() -> str:
+        lines = log.read_text(errors="replace").splitlines() if log.exists() else []
+        return "\n".join(lines[-80:])
+
+    if not results.is_file():
+        raise AssertionError(f"{label}: no results file{exit_note}, log {log}:\n{tail()}")
+    tests, failures = _results(results)
+    if tests == 0:
+        raise AssertionError(f"{label}: no cocotb test ran{exit_note}, log {log}")
+    if failures or exit_note:
+        raise AssertionError(f"{label}: {len(failures)} of {tests} failed{exit_note}: "
+                             + "; ".join(failures) + f"\nlog {log}:\n{tail()}")
+    return results
+
+
+# ----------------------------------------------------------------------------
+# Known issues
+# ----------------------------------------------------------------------------
+def known_issues() -> list:
+    """Lines of the known-issues list. Fails when the list does not exist."""
+    if not KNOWN_ISSUES.is_file():
+        raise FileNotFoundError(f"known-issues list {KNOWN_ISSUES} does not exist")
+    return [line.strip() for line in KNOWN_ISSUES.read_text().splitlines() if line.strip()]
+
+
+def known_issue(reason: str):
+    """Non-strict xfail mark whose reason must be a line of the known-issues list."""
+    import pytest
+    return pytest.mark.xfail(reason=reason, strict=False)
+
+
+# ----------------------------------------------------------------------------
+# Command line
+# ----------------------------------------------------------------------------
+def main() -> int:
+    parser = argparse.ArgumentParser(description="Build Verilator models for the tests.")
+    parser.add_argument("--build", help="build folder, default build/ in the repository")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="C++ compile jobs")
+    parser.add_argument("models", nargs="+", help="top, or the name of a folder in dv/unit")
+    arguments = parser.parse_args()
+    if arguments.build:
+        os.environ["EPC_BUILD"] = str(Path(arguments.build).resolve())
+
+    failed = []
+    for name in arguments.models:
+        try:
+            if name == "top":
+                build_top(arguments.jobs)
+            else:
+                build_unit(name, arguments.jobs)
+        except (OSError, ValueError, RuntimeError) as error:
+            print(f"error: {error}", file=sys.stderr)
+            failed.append(name)
+    if failed:
+        print(f"error: model builds failed: {' '.join(failed)}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

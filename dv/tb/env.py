@@ -1,0 +1,324 @@
+# ============================================================================
+# env.py : top-level testbench environment
+# ============================================================================
+"""Clock, reset, BCR, APB access, serializers and output monitors of epc_top.
+
+Cycle n is the clock period that follows the n-th rising edge counted by the
+environment. Inputs written for cycle n are sampled by the DUT at edge n + 1,
+and outputs read in cycle n are those the DUT presents after edge n. A BCR
+driven in cycle t makes cycle t + 1 phase 0 of the next crossing.
+"""
+
+from __future__ import annotations
+
+import heapq
+import logging
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+
+from model import frames
+from model.frames import OutLane
+from tb import regs
+from tb.monitor import LaneMonitor
+from tb.serializer import Serializer
+
+CLOCK_PERIOD_PS = 2500
+PHASES = frames.PHASES
+
+# ----------------------------------------------------------------------------
+# Reset values and output timing of the interface specification
+# ----------------------------------------------------------------------------
+RESET_ORBIT_LEN  = 3564
+RESET_BCR_OFFSET = 0
+MAIN_TO_HEADER   = 32
+HALO_TO_HEADER   = 14
+RESET_RELEASE    = 2
+
+
+@dataclass
+class Delay:
+    """Read point delays in crossings and the release phase (DELAY register)."""
+
+    h_left: int = 1
+    h_down: int = 2
+    align: int = 4
+    phase: int = 0
+
+    def pack(self) -> int:
+        return self.h_left | self.h_down << 8 | self.align << 16 | self.phase << 24
+
+
+# ----------------------------------------------------------------------------
+# Crossing timeline
+# ----------------------------------------------------------------------------
+class Timeline:
+    """Crossing numbers, start cycles and BX IDs as set by BCR pulses.
+
+    Crossing 0 starts in the cycle after the first BCR. A later BCR starts a
+    new segment: the crossing in progress is cut short and the next crossing
+    number starts in the cycle after the BCR with BX ID equal to the offset.
+    """
+
+    def __init__(self, orbit: int = RESET_ORBIT_LEN, offset: int = RESET_BCR_OFFSET):
+        self.orbit = orbit
+        self.offset = offset
+        self.segments = []
+
+    @property
+    def synced(self) -> bool:
+        return bool(self.segments)
+
+    def restart(self, bcr_cycle: int) -> int:
+        """Record a BCR driven in ``bcr_cycle``. Returns the first new crossing."""
+        first = 0 if not self.segments else self.locate(bcr_cycle)[0] + 1
+        self.segments = [segment for segment in self.segments if segment[0] < first]
+        self.segments.append((first, bcr_cycle + 1, self.offset))
+        return first
+
+    def _segment(self, crossing: int):
+        if not self.segments:
+            raise RuntimeError("the timeline has no BCR yet")
+        chosen = self.segments[0]
+        for segment in self.segments:
+            if crossing >= segment[0]:
+                chosen = segment
+        return chosen
+
+    def start(self, crossing: int) -> int:
+        """Cycle of phase 0 of ``crossing``."""
+        first, cycle, _ = self._segment(crossing)
+        return cycle + PHASES * (crossing - first)
+
+    def bx(self, crossing: int) -> int:
+        first, _, offset = self._segment(crossing)
+        return (offset + crossing - first) % self.orbit
+
+    def locate(self, cycle: int) -> tuple:
+        """(crossing, phase) of a cycle."""
+        if not self.segments:
+            raise RuntimeError("the timeline has no BCR yet")
+        for first, start, _ in reversed(self.segments):
+            if cycle >= start:
+                break
+        return first + (cycle - start) // PHASES, (cycle - start) % PHASES
+
+
+# ----------------------------------------------------------------------------
+# Environment
+# ----------------------------------------------------------------------------
+class Env:
+    """Testbench around epc_top. Call ``await env.start()`` first."""
+
+    def __init__(self, dut, seed: int = 1, cycle_limit: int = 1_000_000):
+        self.dut = dut
+        self.seed = seed
+        self.cycle_limit = cycle_limit
+        self.cycle = 0
+        self.timeline = Timeline()
+        self.delay = Delay()
+        self.serializer = Serializer(dut, self.timeline, seed)
+        self.monitors = [LaneMonitor(lane.value, lane.name.lower()) for lane in OutLane]
+        self.apb = None
+        self.last_bcr = None
+        self.reset_release = None
+        self._bcr_request = None
+        self._bcr_high = False
+        self._samplers = []
+        self._waiters = []
+
+    # ------------------------------------------------------------------------
+    # Start, clock and per-cycle work
+    # ------------------------------------------------------------------------
+    async def start(self):
+        """Drive every input, assert reset and start the clock and per-cycle driver."""
+        dut = self.dut
+        dut.bcr.value = 0
+        dut.phy_data.value = 0
+        dut.phy_valid.value = 0
+        bus = ApbBus.from_prefix(dut, "apb")
+        self.apb = ApbMaster(bus, dut.clk, seednum=self.seed)
+        self.apb.return_int = True
+        self.apb.log.setLevel(logging.WARNING)
+
+        # rst_n may start low from random initial state, so it is raised
+        # first to give the asynchronous reset a falling edge
+        dut.rst_n.value = 1
+        await Timer(CLOCK_PERIOD_PS // 2, unit="ps")
+        dut.rst_n.value = 0
+        await Timer(CLOCK_PERIOD_PS // 2, unit="ps")
+
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        cocotb.start_soon(self._tick())
+        await RisingEdge(dut.clk)
+
+    def add_sampler(self, sampler):
+        """``sampler(cycle)`` runs every cycle after the outputs settle."""
+        self._samplers.append(sampler)
+
+    async def _tick(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            if cycle > self.cycle_limit:
+                raise RuntimeError(f"test still running after {self.cycle_limit} cycles")
+            while self._waiters and self._waiters[0][0] <= cycle:
+                heapq.heappop(self._waiters)[2].set()
+
+            # drive
+            if self._bcr_high:
+                dut.bcr.value = 0
+                self._bcr_high = False
+            if self._bcr_request is not None:
+                dut.bcr.value = 1
+                self._bcr_high = True
+                self._on_bcr(cycle)
+                self._bcr_request.set()
+                self._bcr_request = None
+            self.serializer.drive(cycle)
+
+            # sample
+            await ReadOnly()
+            valid = dut.out_valid.value.to_unsigned()
+            data = dut.out_data.value.to_unsigned()
+            for monitor in self.monitors:
+                monitor.sample(cycle, (valid >> monitor.lane) & 1,
+                               (data >> (32 * monitor.lane)) & frames.WORD_MASK)
+            for sampler in self._samplers:
+                sampler(cycle)
+
+    async def cycles(self, count: int = 1):
+        """Wait ``count`` rising edges."""
+        await self.until(self.cycle + count)
+
+    async def until(self, cycle: int):
+        """Wait for the rising edge that starts ``cycle``."""
+        if cycle <= self.cycle:
+            return
+        event = Event()
+        heapq.heappush(self._waiters, (cycle, id(event), event))
+        await event.wait()
+
+    # ------------------------------------------------------------------------
+    # Reset and BCR
+    # ------------------------------------------------------------------------
+    async def reset(self, cycles: int = 4):
+        """Hold rst_n low for ``cycles`` edges, then wait until the block leaves reset."""
+        self.dut.rst_n.value = 0
+        for monitor in self.monitors:
+            monitor.reset()
+        await self.cycles(cycles)
+        self.dut.rst_n.value = 1
+        await self.cycles(1 + RESET_RELEASE)
+        self.reset_release = self.cycle
+
+    async def bcr(self) -> int:
+        """Pulse bcr for one cycle. Returns the cycle it was driven in."""
+        self._bcr_request = Event()
+        await self._bcr_request.wait()
+        return self.last_bcr
+
+    def _on_bcr(self, cycle: int):
+        self.last_bcr = cycle
+        self.timeline.restart(cycle)
+        settle = cycle + 1 + self.delay.phase + MAIN_TO_HEADER + PHASES
+        for monitor in self.monitors:
+            monitor.resync(settle)
+
+    # ------------------------------------------------------------------------
+    # APB
+    # ------------------------------------------------------------------------
+    async def read(self, address: int, error: bool = False) -> int:
+        """APB read. PSLVERR must equal ``error`` or the test fails."""
+        return await self.apb.read(address, error_expected=error)
+
+    async def write(self, address: int, value: int, error: bool = False,
+                    strobe: int = 0xF) -> bool:
+        """APB write. PSLVERR must equal ``error`` or the test fails. Returns PSLVERR."""
+        await self.apb.write(address, value & frames.WORD_MASK, strb=strobe,
+                             error_expected=error)
+        return bool(int(self.dut.apb_pslverr.value))
+
+    async def access(self, address: int, value: int | None = None, strobe: int = 0xF) -> tuple:
+        """Unchecked read (``value`` None) or write. Returns (read data or None, PSLVERR)."""
+        # The host checks PSLVERR only when it knows the signal, so it is
+        # hidden for this transfer and sampled here as the transfer completes.
+        self.apb.pslverr_present = False
+        try:
+            if value is None:
+                data = await self.apb.read(address)
+            else:
+                await self.apb.write(address, value & frames.WORD_MASK, strb=strobe)
+                data = None
+            error = bool(int(self.dut.apb_pslverr.value))
+        finally:
+            self.apb.pslverr_present = True
+        return data, error
+
+    # ------------------------------------------------------------------------
+    # Timing setup
+    # ------------------------------------------------------------------------
+    @property
+    def regs(self) -> regs.Regs:
+        """Register header names (tb.regs)."""
+        return regs.load()
+
+    async def set_delay(self, delay: Delay, error: bool = False):
+        """Write DELAY. The expected output timing follows unless refused."""
+        await self.write(self.regs.REG_DELAY, delay.pack(), error)
+        if not error:
+            self.delay = delay
+
+    async def set_orbit(self, length: int | None = None, offset: int | None = None):
+        """Write ORBIT_LEN and BCR_OFFSET. Change them only before a BCR."""
+        if length is not None:
+            await self.write(self.regs.REG_ORBIT_LEN, length)
+            self.timeline.orbit = length
+        if offset is not None:
+            await self.write(self.regs.REG_BCR_OFFSET, offset)
+            self.timeline.offset = offset
+
+    def lane_address(self, lane: int, offset: int) -> int:
+        """Address of a per-lane register of physical lane ``lane``."""
+        return self.regs.REG_LANE_BASE + self.regs.REG_LANE_STRIDE * lane + offset
+
+    async def set_lane_latency(self, lane: int, cycles: int):
+        """Serializer latency and the matching LANE_LATENCY of a physical lane."""
+        self.serializer.setup(lane, latency=cycles, active=self.serializer.lanes[lane].active)
+        await self.write(self.lane_address(lane, self.regs.LANE_LATENCY),
+                         (cycles // PHASES) << 4 | cycles % PHASES)
+
+    # ------------------------------------------------------------------------
+    # Expected output timing
+    # ------------------------------------------------------------------------
+    def read_delay(self, out_lane: int) -> int:
+        """Crossings between a crossing and the schedule crossing that reads it."""
+        if out_lane == OutLane.HALO_LEFT:
+            return self.delay.h_left
+        if out_lane == OutLane.HALO_DOWN:
+            return self.delay.h_down
+        return self.delay.align
+
+    def header_cycle(self, out_lane: int, crossing: int) -> int:
+        """Cycle in which the header for ``crossing`` leaves on an output lane."""
+        schedule = self.timeline.start(crossing + self.read_delay(out_lane)) + self.delay.phase
+        if out_lane in (OutLane.HALO_LEFT, OutLane.HALO_DOWN):
+            return schedule + HALO_TO_HEADER
+        return schedule + MAIN_TO_HEADER
+
+    def crossing_at(self, out_lane: int, header_cycle: int) -> int:
+        """Crossing whose header is due on an output lane in ``header_cycle``."""
+        lag = HALO_TO_HEADER if out_lane in (OutLane.HALO_LEFT, OutLane.HALO_DOWN) \
+            else MAIN_TO_HEADER
+        crossing, phase = self.timeline.locate(header_cycle - lag - self.delay.phase)
+        if phase:
+            raise ValueError(f"no header is due on lane {out_lane} in cycle {header_cycle}")
+        return crossing - self.read_delay(out_lane)
+
+    def monitor_errors(self) -> list:
+        return [error for monitor in self.monitors for error in monitor.errors]
