@@ -97,7 +97,7 @@ module epc_align (
   localparam [EPC_WORD_IDX_W-1:0] IDX_LAST = {EPC_WORD_IDX_W{1'b1}};
 
   // used flag and frame type of a logical lane in a chip mode
-  function [EPC_HDR_TYPE_W:0] lane_expect;
+  function automatic [EPC_HDR_TYPE_W:0] lane_expect;
     input integer logical;
     input [MODE_W-1:0] mode;
     begin

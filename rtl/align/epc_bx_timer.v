@@ -137,7 +137,7 @@ module epc_bx_timer (
   // --------------------------------------------------------------------------
   // The BX of the offset-0 cycle is chosen first, then each point subtracts
   // its delay and adds the orbit length back when the difference is negative.
-  function [EPC_BX_W-1:0] point_bx;
+  function automatic [EPC_BX_W-1:0] point_bx;
     input [EPC_BX_W-1:0] bx;
     input [EPC_DELAY_W-1:0] delay;
     input [EPC_BX_W-1:0] orbit;

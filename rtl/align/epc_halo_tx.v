@@ -50,7 +50,7 @@ module epc_halo_tx (
 
   localparam [EPC_WORD_IDX_W-1:0] IDX_LAST = {EPC_WORD_IDX_W{1'b1}};
 
-  function is_selector;
+  function automatic is_selector;
     input [2*MODE_W-1:0] modes;
     input bank;
     begin

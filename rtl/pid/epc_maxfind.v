@@ -43,7 +43,7 @@ module epc_maxfind (
   localparam [EPC_QUAD_W-1:0] QUAD_NONE = 2'd3;
 
   // the lower-addressed entry keeps a tie
-  function [ENT_W-1:0] pick;
+  function automatic [ENT_W-1:0] pick;
     input [ENT_W-1:0] lower;
     input [ENT_W-1:0] upper;
     begin
@@ -131,16 +131,17 @@ module epc_maxfind (
   reg                        mxf_even_degraded_q;
   reg [BLOCK_COLS*ENT_W-1:0] mxf_best_s1;
   reg [      BLOCK_COLS-1:0] mxf_upper_win_s1;
-  reg [           ENT_W-1:0] mxf_lower_s1;
-  reg [           ENT_W-1:0] mxf_upper_s1;
+  reg [BLOCK_COLS*ENT_W-1:0] mxf_lower_s1;
+  reg [BLOCK_COLS*ENT_W-1:0] mxf_upper_s1;
 
   always @* begin
     for (blk = 0; blk < BLOCK_COLS; blk = blk + 1) begin
-      mxf_lower_s1 = pick(mxf_part_s1[(blk*PARTIALS+0)*ENT_W+:ENT_W],
-                          mxf_part_s1[(blk*PARTIALS+1)*ENT_W+:ENT_W]);
-      mxf_upper_s1 = pick(mxf_part_s1[(blk*PARTIALS+2)*ENT_W+:ENT_W],
-                          mxf_part_s1[(blk*PARTIALS+3)*ENT_W+:ENT_W]);
-      mxf_group_best_s1[blk*ENT_W+:ENT_W] = pick(mxf_lower_s1, mxf_upper_s1);
+      mxf_lower_s1[blk*ENT_W+:ENT_W] = pick(mxf_part_s1[(blk*PARTIALS+0)*ENT_W+:ENT_W],
+                                            mxf_part_s1[(blk*PARTIALS+1)*ENT_W+:ENT_W]);
+      mxf_upper_s1[blk*ENT_W+:ENT_W] = pick(mxf_part_s1[(blk*PARTIALS+2)*ENT_W+:ENT_W],
+                                            mxf_part_s1[(blk*PARTIALS+3)*ENT_W+:ENT_W]);
+      mxf_group_best_s1[blk*ENT_W+:ENT_W] =
+          pick(mxf_lower_s1[blk*ENT_W+:ENT_W], mxf_upper_s1[blk*ENT_W+:ENT_W]);
 
       // the even group holds the lower four rows, so it keeps a tie
       mxf_upper_win_s1[blk] = mxf_group_best_s1[blk*ENT_W+KEY_LSB+:KEY_W] >
