@@ -221,13 +221,15 @@ phase returns to 0.
 After reset the timer starts at phase 0 and BX ID 0, and the block computes and sends frames as usual
 before any BCR. A ``bcr`` pulse in cycle ``t`` makes cycle ``t + 1`` phase 0 with BX ID BCR_OFFSET, and
 the sequence number advances. A BCR that arrives in phase 9 while BCR_OFFSET equals the BX ID that
-follows changes nothing. Any other BCR moves the timeline and cuts the crossings in flight, so the
-block marks as degraded every crossing read by any read point during the 32 schedule crossings that
-begin after it (section 5.3), and every frame other than idle frames whose header leaves in cycles
-``t + 4`` to ``t + 41``. Frames in flight on the output lanes at that moment may be cut short.
+follows changes nothing. Any other BCR moves the timeline and cuts the crossings whose read has
+begun, so the block marks as degraded every maxima and candidate frame whose header leaves in cycles
+``t + 3`` to ``t + 32`` and every halo frame whose header leaves in cycles ``t + 3`` to ``t + 14``,
+idle frames excepted. Frames in flight on the output lanes at that moment may be cut short.
 
 The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED). A BCR that moves the timeline
-after that is a BCR error, which increments BCR_ERRORS and sets IRQ_STATUS.BCR_ERROR.
+after that is a BCR error. It increments BCR_ERRORS, sets IRQ_STATUS.BCR_ERROR and marks as
+degraded every crossing read by any read point during the 32 schedule crossings that begin after it
+(section 5.3), because the senders' crossings no longer line up with the local ones.
 
 5.2 Read points
 ---------------
@@ -732,8 +734,10 @@ Wrong lane ID or frame type in the tag            Lane zeroed, crossing degraded
 Frame arrived too late for a read point           Lane zeroed at that point, degraded     None
 Sender's degraded bit set                         Data kept, crossing degraded            None
 Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
-BCR moving the timeline                           Timeline restarted, crossings in        BCR_ERRORS after
-                                                  flight and 32 more degraded             the first BCR
+BCR moving the timeline                           Timeline restarted, crossings in        None
+                                                  flight degraded
+BCR error (after the first BCR)                   As above, and 32 more crossings         BCR_ERRORS
+                                                  degraded
 Disabled or unused lane                           Zero data, not degraded                 None
 ===============================================  ======================================  ==================
 

@@ -75,9 +75,17 @@ module epc_apb_checker (
   assert property (pready && pslverr && !pwrite |-> prdata == 32'd0)
   else $error("refused read returned nonzero data");
 
-  // checked in reset as well
+  // Checked in reset as well, from the second edge on. A reset that is low
+  // from time 0 has no falling edge in simulation, so the flops keep their
+  // random initial state until the first clock edge applies it.
+  logic edge_seen_q;
+
+  initial edge_seen_q = 1'b0;
+
+  always @(posedge clk) edge_seen_q <= 1'b1;
+
   a_ready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !pready)
+  assert property (disable iff (!edge_seen_q) !rst_n |-> !pready)
   else $error("pready high in reset");
 
 endmodule

@@ -3,6 +3,55 @@
 // ============================================================================
 
 // ----------------------------------------------------------------------------
+// Stream regularity
+// ----------------------------------------------------------------------------
+// A BCR that moves the timeline cuts a stream short or starts the next one
+// early. Order checks downstream of such a cut are held off until the stream
+// has run regularly for HOLD cycles, because the crossings in flight are
+// flagged degraded and carry no defined content.
+/* verilator lint_off DECLFILENAME */
+module epc_stream_watch #(
+    parameter int HOLD = 40
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       valid,
+    input  logic [2:0] idx,
+    output logic       steady
+);
+
+  logic       mid_q;
+  logic [2:0] idx_q;
+  logic [3:0] gap_q;
+  logic [5:0] hold_q;
+
+  wire first = valid && idx == 3'd0;
+  wire cut = mid_q && !(valid && idx == idx_q + 3'd1);
+  wire early = first && gap_q != 4'd9;
+  wire irregular = cut || early || (valid && !first && !mid_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_q  <= 1'b0;
+      idx_q  <= 3'd0;
+      gap_q  <= 4'd15;
+      hold_q <= 6'(HOLD);
+    end else begin
+      mid_q <= valid && idx != 3'd7;
+      idx_q <= idx;
+      if (first) gap_q <= 4'd0;
+      else if (gap_q != 4'd15) gap_q <= gap_q + 4'd1;
+      if (irregular) hold_q <= 6'(HOLD);
+      else if (hold_q != 6'd0) hold_q <= hold_q - 6'd1;
+    end
+  end
+
+  assign steady = hold_q == 6'd0 && !irregular;
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+// ----------------------------------------------------------------------------
 // Tower image
 // ----------------------------------------------------------------------------
 // Both checkers of the cluster path live in this file.
@@ -45,6 +94,16 @@ module epc_tower_checker (
     end
   end
 
+  logic steady;
+
+  epc_stream_watch u_watch (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .valid (aln_main_valid_i),
+      .idx   (aln_main_idx_i),
+      .steady(steady)
+  );
+
   // input stream order
   a_in_first :
   assert property (@(posedge clk) disable iff (!active_q) $rose(
@@ -69,21 +128,21 @@ module epc_tower_checker (
 
   // output groups
   a_out_first :
-  assert property (@(posedge clk) disable iff (!active_q) $rose(twr_valid_o) |-> twr_idx_o == 3'd0);
+  assert property (@(posedge clk) disable iff (!active_q || !steady) $rose(twr_valid_o) |-> twr_idx_o == 3'd0);
 
   a_out_next :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!active_q || !steady)
       twr_valid_o && twr_idx_o != LAST_IDX
       |=> twr_valid_o && twr_idx_o == $past(
       twr_idx_o
   ) + 3'd1);
 
   a_out_end :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!active_q || !steady)
       twr_valid_o && twr_idx_o == LAST_IDX |=> !twr_valid_o);
 
   a_out_meta :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!active_q || !steady)
       twr_valid_o && twr_idx_o != 3'd0
       |-> $stable(
       twr_bx_o
@@ -100,11 +159,11 @@ module epc_tower_checker (
 
   // preshower image, one pulse per crossing
   a_ps_with_group :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!active_q || !steady)
       twr_ps_valid_o |-> twr_valid_o && twr_idx_o == 3'd6 && twr_ps_bx_o == twr_bx_o);
 
   a_ps_per_crossing :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!active_q || !steady)
       twr_valid_o && twr_idx_o == LAST_IDX |-> $past(
       twr_ps_valid_o
   ));
@@ -169,26 +228,36 @@ module epc_cluster_checker (
     end
   end
 
+  logic steady;
+
+  epc_stream_watch u_watch (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .valid (twr_valid_i),
+      .idx   (twr_idx_i),
+      .steady(steady)
+  );
+
   // mode of the crossing on the outputs
   wire mode3_o = cfg_cluster3_i[clu_epoch_o[0]];
 
   // output groups
   a_out_first :
-  assert property (@(posedge clk) disable iff (!active) $rose(clu_valid_o) |-> clu_idx_o == 3'd0);
+  assert property (@(posedge clk) disable iff (!active || !steady) $rose(clu_valid_o) |-> clu_idx_o == 3'd0);
 
   a_out_next :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!active || !steady)
       clu_valid_o && clu_idx_o != LAST_IDX
       |=> clu_valid_o && clu_idx_o == $past(
       clu_idx_o
   ) + 3'd1);
 
   a_out_end :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!active || !steady)
       clu_valid_o && clu_idx_o == LAST_IDX |=> !clu_valid_o);
 
   a_out_meta :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!active || !steady)
       clu_valid_o && clu_idx_o != 3'd0
       |-> $stable(
       clu_bx_o
@@ -200,13 +269,13 @@ module epc_cluster_checker (
 
   // fixed latency
   a_latency_valid :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!active || !steady)
       settle_q == 3'(LATENCY) |-> clu_valid_o == $past(
       twr_valid_i, LATENCY
   ));
 
   a_latency_group :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!active || !steady)
       settle_q == 3'(LATENCY) && clu_valid_o
       |-> clu_idx_o == $past(
       twr_idx_i, LATENCY

@@ -102,14 +102,14 @@ module epc_bx_timer (
   // --------------------------------------------------------------------------
   // BCR check and disturbed crossings
   // --------------------------------------------------------------------------
-  // Any BCR that moves the timeline cuts the crossings in flight, so the first
-  // BCR after reset marks crossings disturbed as well, without counting as an
-  // error.
+  // Any BCR that moves the timeline cuts the crossings in flight, which the
+  // framer flags. Only a jump after the first BCR is an error that disturbs
+  // the crossings that follow.
   wire                 bxt_bcr_natural = bxt_phase_last & (bxt_bx_succ_q == cfg_bcr_offset_i);
   wire                 bxt_bcr_jump = bcr_i & ~bxt_bcr_natural;
   wire                 bxt_bcr_error = bxt_bcr_jump & bxt_synced_q;
 
-  wire [DISTURB_W-1:0] bxt_disturb_count = bxt_bcr_jump ? DISTURB_COUNT : bxt_disturb_count_q;
+  wire [DISTURB_W-1:0] bxt_disturb_count = bxt_bcr_error ? DISTURB_COUNT : bxt_disturb_count_q;
   wire                 bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin

@@ -30,7 +30,6 @@ localparam integer EPC_SLOTS          = 32;
 localparam integer EPC_DELAY_W        = 5;
 localparam integer EPC_ORBIT_MIN      = 64;
 localparam integer EPC_BCR_DISTURB    = 32;
-localparam integer EPC_RESTART_FLAG   = 38;
 
 // ---------------------------------------------------------------------------
 // Frame header

@@ -48,22 +48,37 @@ module epc_out_framer (
   // --------------------------------------------------------------------------
   // Timeline restart window
   // --------------------------------------------------------------------------
-  // A BCR that moves the timeline cuts the crossings still in the cluster and
-  // halo paths, so every frame started within the window is flagged.
-  localparam integer RESTART_W = 6;
-  localparam [RESTART_W-1:0] RESTART_CYCLES = EPC_RESTART_FLAG[RESTART_W-1:0];
+  // A BCR that moves the timeline cuts the crossings whose read had begun, so
+  // their frames are flagged. Halo payloads of those crossings come within
+  // RESTART_HALO cycles of the restart pulse and result payloads within
+  // RESTART_MAIN cycles.
+  localparam integer RESTART_W = 5;
+  localparam integer HALO_STROBE = EPC_K_LEFT - 2;
+  localparam integer MAIN_LAST = EPC_RES_OFS - 1;
+  localparam integer HALO_LAST = MAIN_LAST - HALO_STROBE + 2;
+  localparam [RESTART_W-1:0] RESTART_MAIN = MAIN_LAST[RESTART_W-1:0];
+  localparam [RESTART_W-1:0] RESTART_HALO = HALO_LAST[RESTART_W-1:0];
 
-  reg [RESTART_W-1:0] frm_restart_q;
-  wire frm_restart_active = (frm_restart_q != {RESTART_W{1'b0}});
+  reg  [RESTART_W-1:0] frm_restart_q;
+  wire                 frm_restart_main = bxt_restart_i | (frm_restart_q != {RESTART_W{1'b0}});
+  wire                 frm_restart_halo = bxt_restart_i | (frm_restart_q >= RESTART_HALO);
+  reg  [       NL-1:0] frm_restart_lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frm_restart_q <= {RESTART_W{1'b0}};
     end else if (bxt_restart_i) begin
-      frm_restart_q <= RESTART_CYCLES;
-    end else if (frm_restart_active) begin
+      frm_restart_q <= RESTART_MAIN;
+    end else if (frm_restart_q != {RESTART_W{1'b0}}) begin
       frm_restart_q <= frm_restart_q - 1'b1;
     end
+  end
+
+  always @* begin
+    frm_restart_lane[EPC_OUT_MAXIMA]    = frm_restart_main;
+    frm_restart_lane[EPC_OUT_HALO_DOWN] = frm_restart_halo;
+    frm_restart_lane[EPC_OUT_HALO_LEFT] = frm_restart_halo;
+    frm_restart_lane[EPC_OUT_CAND]      = frm_restart_main;
   end
 
   // --------------------------------------------------------------------------
@@ -123,7 +138,7 @@ module epc_out_framer (
       if (frm_lane_type == EPC_FT_IDLE) begin
         frm_payload[lane*PAYLOAD_W+:PAYLOAD_W] = {PAYLOAD_W{1'b0}};
         frm_degraded[lane] = 1'b0;
-      end else if (frm_restart_active) begin
+      end else if (frm_restart_lane[lane]) begin
         frm_degraded[lane] = 1'b1;
       end
       frm_frame[lane*FRAME_W+:FRAME_W] = {
