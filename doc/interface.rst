@@ -30,7 +30,7 @@ While the block is in reset, and during the two cycles of synchronization:
 * ``out_data`` is zero and ``out_valid`` is low on every lane, and ``irq`` is low.
 
 A reset clears every register to the reset value given in section 12, clears every counter, status
-and slot valid bit, returns every receiver to hunt, and clears the BX timer (section 6). RAM contents
+and slot valid bit, returns every receiver to hunt, and clears the BX timer (section 5.1). RAM contents
 are not cleared, and the block never releases data from a RAM entry that has not been written since
 reset. There is one clock domain, so the reset of that domain is the reset of the whole block.
 
@@ -320,8 +320,9 @@ release check of the crossing it holds, whatever the state of the lane, and a CR
 after that check does not make it valid. A slot is therefore never released twice, and a dead lane's
 old slots never match a later crossing with the same BX ID and sequence number.
 
-A frame with a good marker whose CRC fails, or during which ``phy_valid`` dropped, increments CNT_CRC,
-whether or not its header passed the checks. A frame that fails both its header checks and its CRC
+A frame of a locked lane with a good marker whose CRC fails, or during which ``phy_valid`` dropped,
+increments CNT_CRC, whether or not its header passed the checks. Frames seen in hunt or confirm are
+never counted. A frame that fails both its header checks and its CRC
 increments both counters. All counters saturate at 0xFFFF.
 
 7. Release and Degraded Crossings

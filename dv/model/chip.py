@@ -1,0 +1,233 @@
+# ============================================================================
+# chip.py : expected output lanes from the words at the pins
+# ============================================================================
+"""Composition of the lane path and the cluster path.
+
+The model takes what the block sees at its pins, cycle by cycle, and
+returns every output frame with the cycle in which its header must leave.
+Banked settings are given per epoch, and the epoch of every crossing
+follows from the commits.
+"""
+
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional, Sequence
+
+from . import cluster
+from .config import BankConfig, SetupConfig
+from .lanepath import (CHECK_OFFSET, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA, FT_UNERASED,
+                       MODE_ECAL, MODE_SELECTOR, NUM_LANES, OUT_AFTER_CHECK, PAYLOAD_WORDS, SLOTS,
+                       Release, Timeline, build_frame, release, run_receiver)
+
+OUT_MAXIMA, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_CAND = 0, 1, 2, 3
+NUM_OUT_LANES = 4
+EPOCH_MASK = 0xF
+
+
+@dataclass
+class Commit:
+    """An armed commit: ARM completes in ``arm_cycle``, fires at ``commit_bx``."""
+
+    arm_cycle: int
+    commit_bx: int
+    disarm_cycle: Optional[int] = None
+
+
+@dataclass
+class OutFrame:
+    lane: int
+    header_cycle: int
+    words: List[int]
+    bx: int
+    frame_type: int
+    degraded: bool
+    epoch: int
+    release: Optional[Release] = None
+
+
+@dataclass
+class ChipResult:
+    timeline: Timeline
+    traces: list
+    releases: Dict[str, List[Release]] = field(default_factory=dict)
+    frames: List[List[OutFrame]] = field(default_factory=list)
+    commit_cycles: List[int] = field(default_factory=list)
+
+    def frame_at(self, lane: int, header_cycle: int) -> Optional[OutFrame]:
+        for frame in self.frames[lane]:
+            if frame.header_cycle == header_cycle:
+                return frame
+        return None
+
+
+def down_payload(lanes: Sequence[Sequence[int]]) -> List[int]:
+    """Row 0 of the chip and the relayed corner (16, 0)."""
+    words = []
+    for word in range(4):
+        value = 0
+        for index in range(4):
+            value |= (lanes[4 * word + index][0] & 0xFF) << (8 * index)
+        words.append(value)
+    words.append(lanes[17][0] & 0xFF)
+    return words + [0] * (PAYLOAD_WORDS - len(words))
+
+
+class ChipModel:
+    """Expected behaviour of one chip from reset release on.
+
+    ``banks`` maps an epoch to the banked settings that crossings of that
+    epoch use. Epoch 0 defaults to the reset values.
+    """
+
+    def __init__(self, setup: SetupConfig, banks: Optional[Dict[int, BankConfig]] = None,
+                 commits: Sequence[Commit] = ()):
+        self.setup = setup
+        self.banks = dict(banks or {})
+        self.banks.setdefault(0, BankConfig())
+        self.commits = list(commits)
+        self._results = {}
+
+    def bank(self, epoch: int) -> BankConfig:
+        return self.banks[epoch]
+
+    # ------------------------------------------------------------------------
+    # Epochs
+    # ------------------------------------------------------------------------
+    def _epochs(self, timeline: Timeline):
+        """Epoch of the crossing read by each point, per check cycle."""
+        epoch = 0
+        ring = [0] * SLOTS
+        pending = sorted(self.commits, key=lambda c: c.arm_cycle)
+        armed: Optional[Commit] = None
+        fired: List[int] = []
+        by_point = {name: {} for name in CHECK_OFFSET}
+
+        for t in range(timeline.cycles):
+            offset = timeline.offset[t]
+            if offset == 0:
+                # an ARM completing in this cycle is seen from the next one
+                while pending and pending[0].arm_cycle < t and armed is None:
+                    armed = pending.pop(0)
+                if armed is not None and armed.disarm_cycle is not None \
+                        and armed.disarm_cycle < t:
+                    armed = None
+                if armed is not None and timeline.left_bx[t] == armed.commit_bx:
+                    epoch = (epoch + 1) & EPOCH_MASK
+                    armed = None
+                    fired.append(t)
+                ring[timeline.left_seq[t]] = epoch
+                by_point["main"][t] = ring[timeline.main_seq[t]]
+            if offset == CHECK_OFFSET["left"]:
+                by_point["left"][t] = ring[timeline.left_seq[t]]
+            if offset == CHECK_OFFSET["down"]:
+                by_point["down"][t] = ring[timeline.down_seq[t]]
+        return by_point, fired
+
+    # ------------------------------------------------------------------------
+    # Run
+    # ------------------------------------------------------------------------
+    def run(self, words: Sequence[Sequence[int]], valid: Sequence[Sequence[int]],
+            bcr: Sequence[int] = (), force_hunt: Optional[Dict[int, Sequence[int]]] = None,
+            keep_valid: bool = False) -> ChipResult:
+        """``words[t][p]`` and ``valid[t][p]`` are the PHY inputs of cycle ``t``."""
+        cycles = len(words)
+        timeline = Timeline(self.setup, cycles, bcr)
+        force_hunt = force_hunt or {}
+
+        traces = []
+        for lane in range(NUM_LANES):
+            lane_words = [int(row[lane]) for row in words]
+            lane_valid = [int(row[lane]) for row in valid]
+            traces.append(run_receiver(timeline, lane_words, lane_valid,
+                                       self.setup.lane_latency[lane],
+                                       force_hunt=force_hunt.get(lane, ()),
+                                       keep_valid=keep_valid))
+
+        epochs, fired = self._epochs(timeline)
+        result = ChipResult(timeline=timeline, traces=traces, commit_cycles=fired,
+                            frames=[[] for _ in range(NUM_OUT_LANES)])
+        for name in CHECK_OFFSET:
+            result.releases[name] = []
+            for t in sorted(epochs[name]):
+                bx, _ = timeline.point(name, t)
+                epoch = epochs[name][t]
+                rel = release(name, t, bx, epoch, self.bank(epoch), traces,
+                              timeline.disturbed[t])
+                result.releases[name].append(rel)
+                self._frames(result, rel)
+
+        for lane_frames in result.frames:
+            lane_frames.sort(key=lambda f: f.header_cycle)
+        return result
+
+    def _frames(self, result: ChipResult, rel: Release) -> None:
+        bank = rel.bank
+        mode = bank.chip_mode
+        header = rel.check_cycle + OUT_AFTER_CHECK[rel.point]
+
+        def emit(lane: int, frame_type: int, payload: Sequence[int], degraded: bool):
+            if frame_type == FT_IDLE:
+                payload, degraded = [0] * PAYLOAD_WORDS, False
+            words = build_frame(rel.bx, bank.out_lane_id[lane], frame_type, payload,
+                                int(degraded), rel.epoch)
+            result.frames[lane].append(OutFrame(lane=lane, header_cycle=header, words=words,
+                                                bx=rel.bx, frame_type=frame_type,
+                                                degraded=degraded, epoch=rel.epoch,
+                                                release=rel))
+
+        if rel.point == "left":
+            if mode == MODE_SELECTOR:
+                emit(OUT_HALO_LEFT, FT_IDLE, [], False)
+            else:
+                emit(OUT_HALO_LEFT, FT_HALO_COL, rel.lanes[0], rel.degraded)
+            return
+        if rel.point == "down":
+            if mode == MODE_SELECTOR:
+                emit(OUT_HALO_DOWN, FT_IDLE, [], False)
+            else:
+                emit(OUT_HALO_DOWN, FT_HALO_ROW, down_payload(rel.lanes), rel.degraded)
+            return
+
+        if mode == MODE_SELECTOR:
+            # the top-n selector is not built, both lanes are idle
+            emit(OUT_MAXIMA, FT_IDLE, [], False)
+            emit(OUT_CAND, FT_IDLE, [], False)
+            return
+
+        key = (id(bank), tuple(tuple(words) for words in rel.lanes))
+        if key not in self._results:
+            self._results[key] = cluster.crossing_result(rel.lanes, bank)
+        outcome = self._results[key]
+        degraded = rel.degraded or outcome.parity_error
+        emit(OUT_MAXIMA, FT_MAXIMA, outcome.max_words, degraded)
+        if mode == MODE_ECAL:
+            emit(OUT_CAND, FT_UNERASED, outcome.unerased_words, degraded)
+        else:
+            emit(OUT_CAND, FT_IDLE, [], False)
+
+
+def expected_stream(frames: Sequence[OutFrame], start: int, stop: int) -> Dict[int, int]:
+    """Word per cycle of one output lane for headers in ``[start, stop)``."""
+    stream = {}
+    for frame in frames:
+        if start <= frame.header_cycle < stop:
+            for index, word in enumerate(frame.words):
+                stream[frame.header_cycle + index] = word
+    return stream
+
+
+
+def place_frames(cycles: int, frames) -> tuple:
+    """PHY words and valid bits from ``(lane, header cycle, words, valid)`` entries.
+
+    ``valid`` may be None for a frame sent whole. Later entries overwrite
+    earlier ones word by word.
+    """
+    words = [[0] * NUM_LANES for _ in range(cycles)]
+    valid = [[0] * NUM_LANES for _ in range(cycles)]
+    for lane, start, frame_words, frame_valid in frames:
+        for index, word in enumerate(frame_words):
+            t = start + index
+            if 0 <= t < cycles:
+                words[t][lane] = word & 0xFFFFFFFF
+                valid[t][lane] = 1 if frame_valid is None else int(frame_valid[index])
+    return words, valid

@@ -1,0 +1,508 @@
+# ============================================================================
+# lanepath.py : lane receivers, delay slots and release
+# ============================================================================
+"""Cycle model of the lane path at the pins.
+
+A cycle index ``t`` names one clock period. Input words present in cycle
+``t`` are sampled at its closing edge, and state written by that edge is
+seen from cycle ``t + 1`` on. The model follows the timer, the receiver
+and the release rules of the interface specification, sections 5 to 7.
+"""
+
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional, Sequence
+
+from .config import BankConfig, SetupConfig
+
+# ----------------------------------------------------------------------------
+# Constants
+# ----------------------------------------------------------------------------
+NUM_LANES = 24
+SLOTS = 32
+PHASES = 10
+PAYLOAD_WORDS = 8
+MARKER = 0x59
+CNT_MAX = 0xFFFF
+LOCK_MISSES = 4
+BCR_DISTURB = 32
+
+HUNT, CONFIRM, LOCKED = 0, 1, 2
+
+# word positions while confirming, counted from the candidate header
+CRC_POS = PHASES - 1
+SECOND_HEADER_POS = PHASES
+SECOND_CRC_POS = 2 * PHASES - 1
+
+CRC_POLY = 0x1021
+CRC_INIT = 0xFFFF
+
+# check offsets and receiver delays
+CHECK_OFFSET = {"main": 0, "left": 1, "down": 8}
+RX_VALID_LAT = 5
+RX_WINDOW_LAT = 2
+
+# output header, cycles after the check cycle of its read point
+OUT_AFTER_CHECK = {"main": 32, "left": 14 - 1, "down": 14 - 8}
+
+MODE_ECAL, MODE_HCAL, MODE_SELECTOR = 0, 1, 2
+
+FT_IDLE, FT_TOWER, FT_HALO_ROW, FT_HALO_COL = 0, 1, 2, 3
+FT_PSBP, FT_MAXIMA, FT_CAND, FT_UNERASED = 4, 5, 6, 7
+
+
+def expected_types(mode: int) -> List[Optional[int]]:
+    """Frame type per logical lane, None where the lane is unused."""
+    types: List[Optional[int]] = [None] * NUM_LANES
+    if mode in (MODE_ECAL, MODE_HCAL):
+        for lane in range(16):
+            types[lane] = FT_TOWER
+        types[16] = FT_HALO_ROW
+        types[17] = FT_HALO_COL
+        if mode == MODE_ECAL:
+            for lane in range(18, 23):
+                types[lane] = FT_PSBP
+        else:
+            for lane in range(18, 22):
+                types[lane] = FT_UNERASED
+    elif mode == MODE_SELECTOR:
+        for lane in range(16):
+            types[lane] = FT_MAXIMA
+    return types
+
+
+def consumed_lanes(point: str, mode: int) -> List[int]:
+    """Logical lanes whose checks decide a read point's degraded bit."""
+    types = expected_types(mode)
+    if point == "main":
+        return [lane for lane in range(NUM_LANES) if types[lane] is not None]
+    if mode == MODE_SELECTOR:
+        return []
+    if point == "left":
+        return [0]
+    return list(range(16)) + [17]
+
+
+# ----------------------------------------------------------------------------
+# CRC-16, table driven for speed
+# ----------------------------------------------------------------------------
+def _crc_table() -> List[int]:
+    table = []
+    for byte in range(256):
+        crc = byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ CRC_POLY) if crc & 0x8000 else (crc << 1)
+            crc &= 0xFFFF
+        table.append(crc)
+    return table
+
+
+_CRC_TABLE = _crc_table()
+
+
+def _crc_byte(crc: int, byte: int) -> int:
+    return ((crc << 8) & 0xFFFF) ^ _CRC_TABLE[((crc >> 8) ^ byte) & 0xFF]
+
+
+# Sixteen bits shifted in replace the whole register, so one lookup of the
+# register XOR the half word does it.
+_CRC_TABLE16 = [_crc_byte(_crc_byte(0, value >> 8), value & 0xFF) for value in range(1 << 16)]
+
+
+def crc_word(crc: int, word: int) -> int:
+    """Shift one 32-bit word into the CRC, bit 31 first."""
+    crc = _CRC_TABLE16[crc ^ ((word >> 16) & 0xFFFF)]
+    return _CRC_TABLE16[crc ^ (word & 0xFFFF)]
+
+
+def frame_crc(words: Sequence[int]) -> int:
+    table = _CRC_TABLE16
+    crc = CRC_INIT
+    for word in words:
+        crc = table[table[crc ^ ((word >> 16) & 0xFFFF)] ^ (word & 0xFFFF)]
+    return crc
+
+
+def header_word(bx: int, lane: int, frame_type: int, degraded: int = 0, epoch: int = 0,
+                marker: int = MARKER) -> int:
+    return (((marker & 0x7F) << 25) | ((bx & 0xFFF) << 13) | ((lane & 0x1F) << 8)
+            | ((frame_type & 0x7) << 5) | ((degraded & 1) << 4) | (epoch & 0xF))
+
+
+def build_frame(bx: int, lane: int, frame_type: int, payload: Sequence[int],
+                degraded: int = 0, epoch: int = 0) -> List[int]:
+    words = [header_word(bx, lane, frame_type, degraded, epoch)]
+    words += [int(word) & 0xFFFFFFFF for word in payload]
+    assert len(words) == 1 + PAYLOAD_WORDS
+    return words + [frame_crc(words)]
+
+
+def latency_register(cycles: int) -> int:
+    """LANE_LATENCY value for a latency given in cycles."""
+    crossings, rest = divmod(cycles, PHASES)
+    assert 0 <= crossings < 64
+    return (crossings << 4) | rest
+
+
+# ----------------------------------------------------------------------------
+# BX timer
+# ----------------------------------------------------------------------------
+class Timeline:
+    """Timer state per cycle, counted from the first cycle out of reset.
+
+    The timer starts at phase 0, BX 0 and sequence 0. The read point values
+    load in every cycle at schedule offset 0 and hold until the next one.
+    """
+
+    def __init__(self, setup: SetupConfig, cycles: int, bcr: Sequence[int] = ()):
+        self.setup = setup
+        self.cycles = cycles
+        orbit = setup.orbit_len
+        bcr_set = set(bcr)
+
+        self.phase = [0] * cycles
+        self.bx = [0] * cycles
+        self.seq = [0] * cycles
+        self.offset = [0] * cycles
+        self.main_bx = [0] * cycles
+        self.main_seq = [0] * cycles
+        self.left_bx = [0] * cycles
+        self.left_seq = [0] * cycles
+        self.down_bx = [0] * cycles
+        self.down_seq = [0] * cycles
+        self.disturbed = [False] * cycles
+        self.bcr_errors: List[int] = []
+        self.synced_at: Optional[int] = None
+
+        phase = bx = seq = 0
+        points = (0, 0, 0, 0, 0, 0)
+        disturb_left = 0
+        disturbed = False
+        for t in range(cycles):
+            if t > 0:
+                if (t - 1) in bcr_set:
+                    phase, bx, seq = 0, setup.bcr_offset, (seq + 1) % SLOTS
+                elif phase == PHASES - 1:
+                    phase, bx, seq = 0, (bx + 1) % orbit, (seq + 1) % SLOTS
+                else:
+                    phase += 1
+
+            offset = (phase - setup.release_phase) % PHASES
+            if offset == 0:
+                points = ((bx - setup.align) % orbit, (seq - setup.align) % SLOTS,
+                          (bx - setup.h_left) % orbit, (seq - setup.h_left) % SLOTS,
+                          (bx - setup.h_down) % orbit, (seq - setup.h_down) % SLOTS)
+                disturbed = disturb_left > 0
+                if disturbed:
+                    disturb_left -= 1
+
+            self.phase[t], self.bx[t], self.seq[t], self.offset[t] = phase, bx, seq, offset
+            (self.main_bx[t], self.main_seq[t], self.left_bx[t], self.left_seq[t],
+             self.down_bx[t], self.down_seq[t]) = points
+            self.disturbed[t] = disturbed
+
+            # the first BCR after reset synchronizes, a later one must match the orbit
+            if t in bcr_set:
+                if self.synced_at is None:
+                    self.synced_at = t
+                elif not (phase == PHASES - 1 and setup.bcr_offset == (bx + 1) % orbit):
+                    self.bcr_errors.append(t)
+                    disturb_left = BCR_DISTURB
+
+    def point(self, name: str, t: int):
+        """(BX, sequence) that a read point reads in cycle ``t``."""
+        if name == "main":
+            return self.main_bx[t], self.main_seq[t]
+        if name == "left":
+            return self.left_bx[t], self.left_seq[t]
+        return self.down_bx[t], self.down_seq[t]
+
+    def check_cycles(self, name: str, start: int = 0) -> List[int]:
+        ofs = CHECK_OFFSET[name]
+        return [t for t in range(start, self.cycles) if self.offset[t] == ofs]
+
+
+# ----------------------------------------------------------------------------
+# Receiver
+# ----------------------------------------------------------------------------
+@dataclass
+class Tag:
+    bx: int
+    lane: int
+    frame_type: int
+    degraded: int
+    epoch: int
+
+    def word(self) -> int:
+        return ((self.bx & 0xFFF) | ((self.lane & 0x1F) << 12) | ((self.frame_type & 7) << 17)
+                | ((self.degraded & 1) << 20) | ((self.epoch & 0xF) << 21))
+
+
+@dataclass
+class Frame:
+    """A frame with a good marker seen by a locked receiver."""
+
+    header_cycle: int
+    bx: int
+    tag: Tag
+    payload: List[int]
+    latency_ok: bool
+    distance: int
+    accepted: bool
+    slot: int
+    crc_good: Optional[bool] = None
+
+
+@dataclass
+class Sample:
+    valid: bool
+    tag: Optional[Tag]
+    payload: Optional[List[int]]
+
+
+@dataclass
+class ReceiverTrace:
+    """Everything a receiver did, in the order seen at its write ports."""
+
+    state: List[int]
+    frames: List[Frame] = field(default_factory=list)
+    tag_writes: List[tuple] = field(default_factory=list)       # (cycle, slot, tag word)
+    valid_sets: List[tuple] = field(default_factory=list)       # (cycle seen, slot)
+    crc_events: List[int] = field(default_factory=list)
+    bx_events: List[int] = field(default_factory=list)
+    lock_events: List[int] = field(default_factory=list)
+    status_updates: List[tuple] = field(default_factory=list)   # (cycle, phase, distance)
+    samples: Dict[str, Dict[int, Sample]] = field(default_factory=dict)
+    slot_valid: Optional[List[int]] = None                      # bit mask per cycle
+
+
+# A CRC word is good only when it equals the CRC with bits 31:16 zero, as sent.
+def run_receiver(timeline: Timeline, words: Sequence[int], valid: Sequence[int],
+                 latency: int, force_hunt: Sequence[int] = (), keep_valid: bool = False,
+                 latency_changes: Optional[Dict[int, int]] = None) -> ReceiverTrace:
+    """Run one physical lane over the whole timeline.
+
+    ``latency`` is the LANE_LATENCY setting in cycles, ``latency_changes``
+    maps a cycle to a new setting from that cycle on. ``keep_valid`` records
+    the slot valid bits of every cycle.
+    """
+    cycles = timeline.cycles
+    orbit = timeline.setup.orbit_len
+    words = [int(word) & 0xFFFFFFFF for word in words]
+    valid = [1 if flag else 0 for flag in valid]
+    tl_phase, tl_bx, tl_offset = timeline.phase, timeline.bx, timeline.offset
+    tl_main_bx, tl_main_seq = timeline.main_bx, timeline.main_seq
+    check_at = {CHECK_OFFSET[name]: name for name in ("main", "left", "down")}
+    seq_of = {"main": timeline.main_seq, "left": timeline.left_seq, "down": timeline.down_seq}
+    main_check = CHECK_OFFSET["main"]
+    forced = set(force_hunt)
+    changes = latency_changes or {}
+
+    trace = ReceiverTrace(state=[HUNT] * cycles)
+    trace.samples = {name: {} for name in check_at.values()}
+    states = trace.state
+    if keep_valid:
+        trace.slot_valid = [0] * cycles
+
+    slot_valid = [False] * SLOTS
+    slot_pending = [False] * SLOTS
+    slot_tag: List[Optional[Tag]] = [None] * SLOTS
+    slot_payload: List[Optional[List[int]]] = [None] * SLOTS
+    edges: Dict[int, list] = {}
+
+    state = HUNT
+    origin = 0
+    misses = 0
+    frame: Optional[Frame] = None
+    lat_q, lat_r = divmod(latency, PHASES)
+
+    for t in range(cycles):
+        states[t] = state
+        if t in changes:
+            lat_q, lat_r = divmod(changes[t], PHASES)
+
+        # release samples see the state left by the previous edge
+        offset = tl_offset[t]
+        name = check_at.get(offset)
+        if name is not None:
+            seq = seq_of[name][t]
+            trace.samples[name][t] = Sample(slot_valid[seq], slot_tag[seq], slot_payload[seq])
+        if keep_valid:
+            trace.slot_valid[t] = sum(1 << slot for slot in range(SLOTS) if slot_valid[slot])
+
+        word = words[t]
+        present = valid[t]
+        marked = present and (word >> 25) == MARKER
+        next_state = state
+
+        if state == HUNT:
+            if marked:
+                next_state, origin = CONFIRM, t
+
+        elif state == CONFIRM:
+            position = t - origin
+            if position == SECOND_HEADER_POS:
+                if marked:
+                    trace.status_updates.append(
+                        (t, tl_phase[t], (tl_bx[t] - ((word >> 13) & 0xFFF)) % orbit))
+                else:
+                    next_state = HUNT
+            elif position == CRC_POS or position == SECOND_CRC_POS:
+                if not present or word != frame_crc(words[t - CRC_POS:t]):
+                    next_state = HUNT
+                elif position == SECOND_CRC_POS:
+                    next_state, origin, misses = LOCKED, t + 1, 0
+            elif not present:
+                next_state = HUNT
+
+        else:
+            position = (t - origin) % PHASES
+            if position == 0:
+                frame = None
+                if marked:
+                    misses = 0
+                    frame = _header(trace, timeline, t, word, words, lat_q, lat_r, orbit,
+                                    tl_phase, tl_bx, tl_main_bx, tl_main_seq)
+                    if frame.accepted:
+                        edges.setdefault(t + RX_WINDOW_LAT, []).append(("accept", frame))
+                    elif t + RX_WINDOW_LAT < cycles:
+                        trace.bx_events.append(t + RX_WINDOW_LAT)
+                else:
+                    misses += 1
+                    if misses == LOCK_MISSES:
+                        next_state = HUNT
+                        trace.lock_events.append(t)
+            elif position == CRC_POS and frame is not None:
+                start = t - CRC_POS
+                good = (all(valid[start:t + 1])
+                        and word == frame_crc(words[start:t]))
+                frame.crc_good = good
+                if not good:
+                    trace.crc_events.append(t)
+                if frame.accepted:
+                    edges.setdefault(t + RX_VALID_LAT - 1, []).append(
+                        ("pass" if good else "fail", frame))
+                frame = None
+
+        # a forced hunt drops the frame in progress without counting it
+        if t in forced:
+            next_state = HUNT
+            if frame is not None and state == LOCKED:
+                for cycle in range(t, t + RX_VALID_LAT + 1):
+                    if cycle in edges:
+                        edges[cycle] = [e for e in edges[cycle] if e[1] is not frame]
+                frame = None
+        if next_state != LOCKED:
+            frame = None
+        state = next_state
+
+        # edge at the end of the cycle, the main clear last so that it wins
+        for kind, event_frame in edges.pop(t, ()):
+            slot = event_frame.slot
+            if kind == "accept":
+                slot_valid[slot] = False
+                slot_pending[slot] = True
+                slot_tag[slot] = event_frame.tag
+                slot_payload[slot] = event_frame.payload
+                trace.tag_writes.append((t, slot, event_frame.tag.word()))
+            elif kind == "pass":
+                if slot_pending[slot]:
+                    slot_valid[slot] = True
+                    trace.valid_sets.append((t + 1, slot))
+                slot_pending[slot] = False
+            else:
+                slot_pending[slot] = False
+        if offset == main_check:
+            slot = tl_main_seq[t]
+            slot_valid[slot] = False
+            slot_pending[slot] = False
+
+    return trace
+
+
+def _header(trace, timeline, t, word, words, lat_q, lat_r, orbit,
+            tl_phase, tl_bx, tl_main_bx, tl_main_seq) -> Frame:
+    """Header checks of a locked lane (latency at the pins, window two cycles later)."""
+    bx = (word >> 13) & 0xFFF
+    tag = Tag(bx=bx, lane=(word >> 8) & 0x1F, frame_type=(word >> 5) & 7,
+              degraded=(word >> 4) & 1, epoch=word & 0xF)
+    phase, local_bx = tl_phase[t], tl_bx[t]
+    expected = (local_bx - lat_q - (1 if phase < lat_r else 0)) % orbit
+    latency_ok = bx == expected
+    trace.status_updates.append((t, phase, (local_bx - bx) % orbit))
+
+    check = t + RX_WINDOW_LAT
+    if check < timeline.cycles:
+        distance = (bx - tl_main_bx[check]) % orbit
+        slot = (tl_main_seq[check] + distance) % SLOTS
+    else:
+        distance, slot = 0, 0
+    accepted = latency_ok and 1 <= distance <= SLOTS - 1
+    payload = [int(w) & 0xFFFFFFFF for w in words[t + 1:t + 1 + PAYLOAD_WORDS]]
+    payload += [0] * (PAYLOAD_WORDS - len(payload))
+    frame = Frame(header_cycle=t, bx=bx, tag=tag, payload=payload, latency_ok=latency_ok,
+                  distance=distance, accepted=accepted, slot=slot)
+    trace.frames.append(frame)
+    return frame
+
+
+def counter_value(events: Sequence[int], clears: Sequence[int], t: int) -> int:
+    """Saturating counter value after the edge of cycle ``t``.
+
+    A clear in the cycle of an event wins and the event is lost.
+    """
+    last_clear = max((c for c in clears if c <= t), default=-1)
+    count = sum(1 for e in events if last_clear < e <= t)
+    return min(count, CNT_MAX)
+
+
+def status_value(trace: ReceiverTrace, t: int) -> Optional[int]:
+    """LANE_STATUS bits 31:16 from the last header at or before cycle ``t``."""
+    last = None
+    for cycle, phase, distance in trace.status_updates:
+        if cycle > t:
+            break
+        last = (distance << 4) | phase
+    return last
+
+
+# ----------------------------------------------------------------------------
+# Release
+# ----------------------------------------------------------------------------
+@dataclass
+class Release:
+    """What one read point released for one crossing."""
+
+    point: str
+    check_cycle: int
+    bx: int
+    epoch: int
+    bank: BankConfig
+    lanes: List[List[int]]
+    passed: List[bool]
+    degraded: bool
+
+
+def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
+            traces: Sequence[ReceiverTrace], disturbed: bool) -> Release:
+    """Apply the release checks of one read point to the sampled slots."""
+    types = expected_types(bank.chip_mode)
+    consumed = set(consumed_lanes(point, bank.chip_mode))
+    lanes = [[0] * PAYLOAD_WORDS for _ in range(NUM_LANES)]
+    passed = [False] * NUM_LANES
+    degraded = disturbed
+
+    for lane in range(NUM_LANES):
+        if types[lane] is None or not (bank.lane_enable >> lane) & 1:
+            continue
+        sample = traces[bank.remap[lane]].samples[point].get(check_cycle)
+        ok = (sample is not None and sample.valid and sample.tag is not None
+              and sample.tag.bx == bx and sample.tag.lane == lane
+              and sample.tag.frame_type == types[lane])
+        passed[lane] = ok
+        if ok:
+            lanes[lane] = list(sample.payload)
+        if lane in consumed and (not ok or sample.tag.degraded):
+            degraded = True
+
+    return Release(point=point, check_cycle=check_cycle, bx=bx, epoch=epoch, bank=bank,
+                   lanes=lanes, passed=passed, degraded=degraded)

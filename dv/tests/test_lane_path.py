@@ -1,0 +1,940 @@
+# ============================================================================
+# test_lane_path.py : lane receivers, delay buffers and release at the pins
+# ============================================================================
+import random
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional, Sequence
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import sim
+from model import frames, showers
+from model.chip import ChipModel, Commit
+from model.config import BankConfig, SetupConfig
+from model.frames import Frame, Mode
+from model.lanepath import (CHECK_OFFSET, NUM_LANES, PHASES, RX_VALID_LAT, consumed_lanes,
+                            counter_value, expected_types, latency_register)
+from tb.env import Delay, Env
+from tb.serializer import Fault
+
+ECAL_LANES = [lane for lane, kind in enumerate(expected_types(Mode.ECAL)) if kind is not None]
+DOWN_LANES = consumed_lanes("down", Mode.ECAL)
+MAIN_TO_HEADER = 32
+ID_VALUE = 0x45504330
+CRC_POSITION = frames.FRAME_WORDS - 1
+POOL = 37
+SETTLE = 80
+RESET_SYNC = 2
+
+
+async def at_cycle(env: Env, cycle: int):
+    """Return in the ReadOnly phase of ``cycle``, after the environment counted it."""
+    while True:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if env.cycle >= cycle:
+            assert env.cycle == cycle, f"cycle {env.cycle} passed {cycle}"
+            return
+
+
+# ----------------------------------------------------------------------------
+# Run plan
+# ----------------------------------------------------------------------------
+@dataclass
+class Plan:
+    """Settings of one run. Latencies are per physical lane, in cycles."""
+
+    seed: int
+    crossings: int = 60
+    orbit: int = 3564
+    bcr_offset: int = 100
+    delay: Delay = field(default_factory=Delay)
+    latencies: List[int] = field(default_factory=lambda: [0] * NUM_LANES)
+    remap: List[int] = field(default_factory=lambda: list(range(NUM_LANES)))
+    out_lane_id: List[int] = field(default_factory=lambda: [1, 2, 3, 4])
+    pid_lut: Optional[List[int]] = None
+    pool: int = POOL
+    stamp_rows: bool = False
+
+
+def delays_for(latencies: Sequence[int], remap: Sequence[int], phase: int,
+               slack: int = 0) -> Delay:
+    """Smallest read delays that release every lane at every point, plus slack."""
+    def need(lanes, check):
+        worst = max(latencies[remap[lane]] for lane in lanes)
+        return max(0, -(-(worst + CRC_POSITION + RX_VALID_LAT - check - phase) // PHASES))
+
+    h_left = need([0], CHECK_OFFSET["left"]) + slack
+    h_down = max(h_left, need(DOWN_LANES, CHECK_OFFSET["down"]) + slack)
+    align = max(h_down + 1, need(ECAL_LANES, CHECK_OFFSET["main"]) + slack)
+    return Delay(h_left=h_left, h_down=h_down, align=align, phase=phase)
+
+
+def random_plan(seed: int, **changes) -> Plan:
+    rng = random.Random(seed)
+    physical = list(range(NUM_LANES))
+    rng.shuffle(physical)
+    remap = physical[:]
+    latencies = [rng.randrange(0, 36) for _ in range(NUM_LANES)]
+    phase = rng.randrange(PHASES)
+    plan = Plan(seed=seed, latencies=latencies, remap=remap,
+                delay=delays_for(latencies, remap, phase, slack=rng.randrange(3)),
+                out_lane_id=rng.sample(range(32), 4),
+                pid_lut=[rng.randrange(4) for _ in range(256)])
+    for name, value in changes.items():
+        setattr(plan, name, value)
+    return plan
+
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+class LanePath:
+    """One chip in ECAL mode, its serializers and a record of its input pins."""
+
+    def __init__(self, dut, plan: Plan, env: Optional[Env] = None):
+        self.dut = dut
+        self.plan = plan
+        self.env = env or Env(dut, seed=plan.seed)
+        self.regs = None
+        self.base = 0
+        self.images = {}
+        self.rng = np.random.default_rng(plan.seed)
+        self.logical_of = {plan.remap[lane]: lane for lane in ECAL_LANES}
+        self.sender_degraded = set()
+        self.pins = {}
+        self.origin = None
+        self.bcr_cycles = []
+        self.arm_cycle = None
+        self.commit_crossing = None
+        self.result = None
+        self.counters = {}
+        self.status = {}
+        self.skip_windows = []
+        self.compared = {}
+
+    # ------------------------------------------------------------------------
+    # Payloads
+    # ------------------------------------------------------------------------
+    def payloads(self, crossing: int) -> List[List[int]]:
+        key = crossing % self.plan.pool if not self.plan.stamp_rows else crossing
+        if key not in self.images:
+            towers = showers.shower_image(self.rng)
+            if self.plan.stamp_rows:
+                # row 0 names the crossing, so data left over from another crossing shows
+                for column in range(showers.IMAGE_COLS):
+                    towers[0, column] = 1 + (crossing * 7 + column) % 200
+            preshower, bipad = showers.preshower_bits(self.rng, towers)
+            self.images[key] = showers.crossing_payloads(towers, preshower, bipad)
+        return self.images[key]
+
+    def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
+        logical = self.logical_of.get(lane)
+        if logical is None:
+            return None
+        crossing -= self.base
+        degraded = 1 if (lane, crossing) in self.sender_degraded else 0
+        return Frame(bx=bx, lane_id=logical, ftype=expected_types(Mode.ECAL)[logical],
+                     degraded=degraded, payload=self.payloads(crossing)[logical])
+
+    # ------------------------------------------------------------------------
+    # Pins
+    # ------------------------------------------------------------------------
+    def _sample(self, cycle: int):
+        dut = self.dut
+        self.pins[cycle] = (dut.phy_data.value.to_unsigned(), dut.phy_valid.value.to_unsigned(),
+                            int(dut.bcr.value), int(dut.rst_n.value),
+                            dut.out_data.value.to_unsigned(), dut.out_valid.value.to_unsigned())
+
+    def model_cycle(self, cycle: int) -> int:
+        return cycle - self.origin
+
+    def env_cycle(self, cycle: int) -> int:
+        return cycle + self.origin
+
+    # ------------------------------------------------------------------------
+    # Configuration
+    # ------------------------------------------------------------------------
+    async def start(self):
+        env = self.env
+        await env.start()
+        env.add_sampler(self._sample)
+        await env.reset()
+        self.regs = env.regs
+        await self.configure()
+
+    async def follow(self, previous: "LanePath", reset: bool = True):
+        """Start behind an earlier run on the same environment."""
+        env = self.env
+        env.serializer.stop()
+        await env.cycles(SETTLE)
+        if reset:
+            await env.reset()
+        self.regs, self.pins = previous.regs, previous.pins
+        await self.configure()
+
+    def lane_address(self, lane: int, offset: int) -> int:
+        return self.regs.REG_LANE_BASE + self.regs.REG_LANE_STRIDE * lane + offset
+
+    def shadow(self, offset: int) -> int:
+        return self.regs.BANK_SHADOW_BASE + offset
+
+    async def configure(self):
+        """Setup registers and the shadow bank, before any traffic."""
+        env, plan, regs = self.env, self.plan, self.regs
+        await env.set_orbit(plan.orbit, plan.bcr_offset)
+        await env.set_delay(plan.delay)
+        for lane in range(NUM_LANES):
+            logical = self.logical_of.get(lane)
+            env.serializer.setup(lane, lane_id=logical if logical is not None else lane,
+                                 latency=plan.latencies[lane], active=logical is not None)
+            await env.write(self.lane_address(lane, regs.LANE_LATENCY),
+                            latency_register(plan.latencies[lane]))
+        env.serializer.set_source(self.source)
+
+        bank = self.bank()
+        await env.write(self.shadow(regs.BK_LANE_ENABLE), bank.lane_enable)
+        await env.write(self.shadow(regs.BK_OUT_LANE_ID),
+                        sum(value << (8 * index) for index, value in enumerate(plan.out_lane_id)))
+        for lane in range(NUM_LANES):
+            if plan.remap[lane] != lane:
+                await env.write(self.shadow(regs.BK_REMAP0) + 4 * lane, plan.remap[lane])
+        if plan.pid_lut is not None:
+            for word in range(16):
+                value = sum(plan.pid_lut[16 * word + entry] << (2 * entry) for entry in range(16))
+                await env.write(self.shadow(regs.BK_PID_LUT0) + 4 * word, value)
+
+    def bank(self) -> BankConfig:
+        plan = self.plan
+        bank = BankConfig(chip_mode=Mode.ECAL, out_lane_id=list(plan.out_lane_id),
+                          remap=list(plan.remap))
+        bank.lane_enable = sum(1 << lane for lane in ECAL_LANES)
+        if plan.pid_lut is not None:
+            bank.pid_lut = list(plan.pid_lut)
+        return bank
+
+    def setup_config(self) -> SetupConfig:
+        plan = self.plan
+        setup = SetupConfig(orbit_len=plan.orbit, bcr_offset=plan.bcr_offset,
+                            h_left=plan.delay.h_left, h_down=plan.delay.h_down,
+                            align=plan.delay.align, release_phase=plan.delay.phase)
+        setup.lane_latency = list(plan.latencies)
+        return setup
+
+    async def sync(self, phase: int = PHASES - 1):
+        """BCR, serializers from the first crossing after it, a commit a few crossings later.
+
+        The BCR comes in ``phase`` of the timer as it runs from reset. In phase
+        9 the restart moves the BX ID but not the phase.
+        """
+        env, plan, regs = self.env, self.plan, self.regs
+        origin = self.last_reset() + 1 + RESET_SYNC
+        due = env.cycle + 3
+        due += (origin + phase - due) % PHASES
+        bcr = await self.bcr(due)
+        self.base = env.timeline.locate(bcr + 1)[0]
+        env.serializer.start(self.base)
+
+        # the commit must be armed well before its crossing reaches the left point
+        first = bcr + 1 + plan.delay.phase
+        crossing = max(3, -(-(env.cycle + 24 - first) // PHASES) - plan.delay.h_left)
+        self.commit_crossing = crossing
+        await env.write(regs.REG_COMMIT_BX, (plan.bcr_offset + crossing) % plan.orbit)
+        await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+        self.arm_cycle = env.cycle
+        assert self.arm_cycle + 2 < first + PHASES * (crossing + plan.delay.h_left)
+
+    async def crossings(self, count: int):
+        await self.env.cycles(PHASES * count)
+
+    async def bcr(self, cycle: Optional[int] = None) -> int:
+        """BCR in ``cycle``, or in the next one."""
+        if cycle is not None:
+            await at_cycle(self.env, cycle - 1)
+        driven = await self.env.bcr()
+        assert cycle is None or driven == cycle, f"BCR in cycle {driven}, due {cycle}"
+        self.dut._log.info(f"BCR in cycle {driven}, {self.env.cycle - self.last_reset()} "
+                           "cycles after rst_n was last low")
+        self.bcr_cycles.append(driven)
+        return driven
+
+    async def finish(self):
+        """Stop the serializers, let every lane settle and read the counters and status."""
+        env, regs = self.env, self.regs
+        env.serializer.stop()
+        await env.cycles(SETTLE)
+        for lane in range(NUM_LANES):
+            values = []
+            for name in ("LANE_CNT_CRC", "LANE_CNT_BX", "LANE_CNT_LOCK_LOSS", "LANE_STATUS"):
+                values.append(await env.read(self.lane_address(lane, getattr(regs, name))))
+            self.counters[lane] = values
+        self.status = {name: await env.read(getattr(regs, name))
+                       for name in ("REG_STATUS", "REG_BCR_ERRORS", "REG_IRQ_STATUS")}
+        await env.cycles(2)
+
+    # ------------------------------------------------------------------------
+    # Model
+    # ------------------------------------------------------------------------
+    def last_reset(self, before: Optional[int] = None) -> int:
+        """Last cycle with rst_n low."""
+        return max(c for c, pins in self.pins.items()
+                   if (before is None or c < before) and not pins[3])
+
+    def find_origin(self) -> int:
+        """First cycle whose inputs the block takes after the last reset before the BCR."""
+        return self.last_reset(self.bcr_cycles[0]) + 1 + RESET_SYNC
+
+    def run_model(self):
+        self.origin = self.find_origin()
+        first, last = self.origin, max(self.pins)
+        words, valid, bcr = [], [], []
+        for cycle in range(first, last + 1):
+            data, lanes, pulse = self.pins[cycle][:3]
+            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
+            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
+            if pulse:
+                bcr.append(cycle - first)
+        commit = Commit(arm_cycle=self.model_cycle(self.arm_cycle),
+                        commit_bx=(self.plan.bcr_offset + self.commit_crossing) % self.plan.orbit)
+        model = ChipModel(self.setup_config(), {0: BankConfig(), 1: self.bank()}, [commit])
+        self.result = model.run(words, valid, bcr)
+        return self.result
+
+    def schedule_start(self, crossing: int, bcr_index: int = 0) -> int:
+        """Model cycle at offset 0 of the schedule crossing named by ``crossing``."""
+        bcr = self.model_cycle(self.bcr_cycles[bcr_index])
+        return bcr + 1 + self.plan.delay.phase + PHASES * crossing
+
+    def release(self, point: str, crossing: int):
+        """Model release of ``crossing`` (counted from the first BCR) at a read point."""
+        delay = {"main": self.plan.delay.align, "left": self.plan.delay.h_left,
+                 "down": self.plan.delay.h_down}[point]
+        check = self.schedule_start(crossing + delay) + CHECK_OFFSET[point]
+        for rel in self.result.releases[point]:
+            if rel.check_cycle == check:
+                return rel
+        raise KeyError(f"no {point} release of crossing {crossing}")
+
+    # ------------------------------------------------------------------------
+    # Comparison
+    # ------------------------------------------------------------------------
+    def compare(self) -> List[str]:
+        """Every output word from the first schedule crossing after the first BCR.
+
+        The words are taken from the pins, so a frame is compared whatever
+        happens around it.
+        """
+        result = self.result
+        start = self.schedule_start(0)
+        end = len(result.timeline.phase) - frames.FRAME_WORDS
+        errors = []
+
+        for lane in range(len(result.frames)):
+            expected = [f for f in result.frames[lane]
+                        if f.release.check_cycle >= start and f.header_cycle <= end
+                        and not self._skipped(f.header_cycle)]
+            if not expected:
+                errors.append(f"lane {lane}: no frame expected")
+                continue
+            problems = []
+            for frame in expected:
+                seen, present = self.out_words(lane, frame.header_cycle)
+                if not all(present):
+                    problems.append(f"cycle {self.env_cycle(frame.header_cycle)} (BX {frame.bx}): "
+                                    f"out_valid {present}")
+                elif seen != frame.words:
+                    problems.append(self._diff(frame, seen))
+            if problems:
+                errors.append(f"lane {lane}: {len(problems)} problems in {len(expected)} frames: "
+                              + "; ".join(problems[:3]))
+            self.compared[lane] = len(expected)
+        return errors
+
+    def out_words(self, lane: int, header_cycle: int):
+        """Output words and valid bits of one lane from a header cycle on."""
+        words, present = [], []
+        for index in range(frames.FRAME_WORDS):
+            pins = self.pins[self.env_cycle(header_cycle + index)]
+            words.append((pins[4] >> (32 * lane)) & frames.WORD_MASK)
+            present.append((pins[5] >> lane) & 1)
+        return words, present
+
+    def _skipped(self, header_cycle: int) -> bool:
+        return any(begin <= header_cycle < end for begin, end in self.skip_windows)
+
+    def _diff(self, frame, seen) -> str:
+        want, got = frames.parse_frame(frame.words), frames.parse_frame(seen)
+        fields = []
+        for name in ("bx", "lane_id", "ftype", "degraded", "epoch"):
+            if getattr(want.frame, name) != getattr(got.frame, name):
+                fields.append(f"{name} {getattr(got.frame, name)} not {getattr(want.frame, name)}")
+        pairs = zip(want.frame.payload, got.frame.payload)
+        words = [index + 1 for index, (a, b) in enumerate(pairs) if a != b]
+        if words:
+            fields.append(f"payload words {words} differ")
+        if not got.ok:
+            fields += got.errors
+        return (f"cycle {self.env_cycle(frame.header_cycle)} BX {frame.bx}: "
+                + ", ".join(fields or ["CRC word differs"]))
+
+    def check_counters(self) -> List[str]:
+        """Lane counters and sync state read after the traffic stopped."""
+        errors = []
+        last = len(self.result.timeline.phase) - 1
+        for lane, (crc, bx, lock, status) in self.counters.items():
+            trace = self.result.traces[lane]
+            want = (counter_value(trace.crc_events, [], last),
+                    counter_value(trace.bx_events, [], last),
+                    counter_value(trace.lock_events, [], last), trace.state[last])
+            seen = (crc, bx, lock, status & 0x3)
+            if want != seen:
+                errors.append(f"physical lane {lane}: CRC, BX, lock loss, sync {seen} "
+                              f"expected {want}")
+
+        regs, status = self.regs, self.status
+        bcr_errors = len(self.result.timeline.bcr_errors)
+        lock_losses = any(trace.lock_events for trace in self.result.traces)
+        irq = status["REG_IRQ_STATUS"]
+        seen = (status["REG_BCR_ERRORS"], (irq >> regs.IRQ_STATUS_BCR_ERROR_SHIFT) & 1,
+                (irq >> regs.IRQ_STATUS_LOCK_LOSS_SHIFT) & 1,
+                (status["REG_STATUS"] >> regs.STATUS_BX_SYNCED_SHIFT) & 1)
+        want = (bcr_errors, int(bcr_errors > 0), int(lock_losses), 1)
+        if seen != want:
+            errors.append(f"BCR_ERRORS, IRQ BCR_ERROR, IRQ LOCK_LOSS, BX_SYNCED {seen} "
+                          f"expected {want}")
+        return errors
+
+    def check(self):
+        self.run_model()
+        errors = self.compare() + self.check_counters()
+        assert not errors, "\n".join(errors)
+        self.dut._log.info(f"frames compared per output lane: {self.compared}")
+
+
+async def clean_run(dut, plan: Plan) -> LanePath:
+    run = LanePath(dut, plan)
+    await run.start()
+    await run.sync()
+    return run
+
+
+def degraded_crossings(run: LanePath, point: str, first: int, last: int) -> List[int]:
+    return [n for n in range(first, last) if run.release(point, n).degraded]
+
+
+# ----------------------------------------------------------------------------
+# Clean traffic
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def clean_traffic(dut):
+    """Random skews, phases and remap: every crossing after the commit is clean."""
+    plan = random_plan(3)
+    await clean_check(dut, plan)
+
+
+@cocotb.test()
+async def first_bcr_mid_crossing(dut):
+    """The first BCR restarts the timer in whatever phase it arrives."""
+    previous = None
+    for phase in range(PHASES - 1):
+        plan = random_plan(5 + phase, crossings=20)
+        plan.delay = Delay(h_left=0, h_down=0, align=31, phase=9)
+        plan.latencies = [12] * NUM_LANES
+        if previous is None:
+            run = LanePath(dut, plan)
+            await run.start()
+        else:
+            run = LanePath(dut, plan, previous.env)
+            await run.follow(previous)
+        previous = run
+        await run.sync(phase=phase)
+        await run.crossings(plan.crossings)
+        await run.finish()
+        run.check()
+
+
+@cocotb.test()
+async def clean_traffic_minimum_delays(dut):
+    """The smallest read delays that still release every lane at every point."""
+    plan = random_plan(4)
+    plan.delay = delays_for(plan.latencies, plan.remap, plan.delay.phase)
+    await clean_check(dut, plan)
+
+
+async def clean_check(dut, plan: Plan):
+    run = await clean_run(dut, plan)
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    first, last = run.commit_crossing, plan.crossings - 4
+    for point in CHECK_OFFSET:
+        assert not degraded_crossings(run, point, first, last), point
+    assert all(run.release("main", n).passed[lane] for n in range(first, last)
+               for lane in ECAL_LANES)
+
+
+# ----------------------------------------------------------------------------
+# Errors on the lanes
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def lane_errors(dut):
+    """CRC, valid, lane ID, type and sender errors zero their lane and degrade the crossing."""
+    plan = random_plan(7, crossings=70)
+    run = LanePath(dut, plan)
+    rng = random.Random(7)
+    physical = plan.remap
+    faults = [
+        (physical[0], 10, Fault.crc(word=3, bit=5)),
+        (physical[5], 12, Fault.crc(word=9, bit=0)),
+        (physical[17], 14, Fault.crc(word=8, bit=31)),
+        (physical[19], 16, Fault.drop_valid(4)),
+        (physical[9], 18, Fault.drop_valid(9)),
+        (physical[16], 20, Fault.lane_id(15)),
+        (physical[3], 22, Fault.ftype(frames.FrameType.HALO_COL)),
+        (physical[12], 24, Fault.crc(word=1, bit=rng.randrange(32))),
+        (physical[22], 26, Fault.crc(word=6, bit=rng.randrange(32))),
+    ]
+    for lane, crossing, fault in faults:
+        run.env.serializer.inject(lane, crossing, fault)
+    run.sender_degraded.add((physical[2], 28))
+    await run.start()
+    await run.sync()
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    for lane, crossing, _ in faults:
+        logical = run.logical_of[lane]
+        rel = run.release("main", crossing)
+        assert rel.degraded and not rel.passed[logical], f"lane {logical} crossing {crossing}"
+        for point, consumed in (("left", [0]), ("down", DOWN_LANES)):
+            if logical in consumed:
+                assert run.release(point, crossing).degraded
+    rel = run.release("main", 28)
+    assert rel.degraded and rel.passed[2]
+    assert not run.release("main", 29).degraded
+    crc_lanes = {lane for lane, _, fault in faults if fault.kind in ("crc", "drop_valid")}
+    for lane in crc_lanes:
+        assert run.counters[lane][0] == 1
+
+
+@cocotb.test()
+async def lane_realignment(dut):
+    """Lock loss and relock of a tower lane and a halo lane, and three misses that keep lock."""
+    plan = random_plan(9, crossings=60)
+    run = LanePath(dut, plan)
+    tower, halo = plan.remap[6], plan.remap[17]
+    for crossing in range(12, 18):
+        run.env.serializer.inject(tower, crossing, Fault.garbage())
+    for crossing in range(20, 25):
+        run.env.serializer.inject(halo, crossing, Fault.silence())
+    for crossing in (30, 31, 32):
+        run.env.serializer.inject(tower, crossing, Fault.marker(0x58))
+    await run.start()
+    await run.sync()
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    # silence from 12: misses 12 to 15, the lane writes again from the third good frame
+    for crossing in range(12, 20):
+        rel = run.release("main", crossing)
+        assert rel.degraded and not rel.passed[6], f"crossing {crossing}"
+    assert run.release("main", 20).passed[6]
+    for crossing in range(20, 27):
+        assert not run.release("main", crossing).passed[17]
+        assert run.release("down", crossing).degraded
+    for crossing in (30, 31, 32):
+        assert not run.release("main", crossing).passed[6]
+    assert run.release("main", 33).passed[6]
+    assert run.counters[tower][2] == 2 and run.counters[halo][2] == 2
+
+
+@cocotb.test()
+async def bx_mismatch(dut):
+    """A lane one BX ahead is never used, a lane whose latency moves is dropped while it differs."""
+    plan = random_plan(12, crossings=60)
+    run = LanePath(dut, plan)
+    ahead, moved = plan.remap[4], plan.remap[20]
+    await run.start()
+    for crossing in range(0, plan.crossings + 10):
+        run.env.serializer.inject(ahead, crossing, Fault.bx(delta=1))
+    run.env.serializer.set_latency(moved, plan.latencies[moved] + PHASES, 20)
+    run.env.serializer.set_latency(moved, plan.latencies[moved], 35)
+    await run.sync()
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    first = run.commit_crossing
+    for crossing in range(first, plan.crossings - 4):
+        rel = run.release("main", crossing)
+        assert rel.degraded and not rel.passed[4]
+        assert rel.passed[20] == (not 20 <= crossing < 35)
+    assert run.counters[ahead][1] >= plan.crossings - 4
+
+
+# ----------------------------------------------------------------------------
+# Window and check-cycle boundaries
+# ----------------------------------------------------------------------------
+def boundary_plan(seed: int, delay: Delay, latencies: Dict[int, int], base: int) -> Plan:
+    """Physical lane l carries logical lane l, every lane at ``base`` unless listed."""
+    lanes = [base] * NUM_LANES
+    for lane, latency in latencies.items():
+        lanes[lane] = latency
+    rng = random.Random(seed)
+    return Plan(seed=seed, crossings=45, delay=delay, latencies=lanes,
+                pid_lut=[rng.randrange(4) for _ in range(256)])
+
+
+def late_by(delay: Delay, point: str, margin: int) -> int:
+    """Latency that puts the CRC word ``margin`` cycles before a point's check."""
+    reads = {"main": delay.align, "left": delay.h_left, "down": delay.h_down}[point]
+    return PHASES * reads + delay.phase + CHECK_OFFSET[point] - CRC_POSITION - margin
+
+
+@cocotb.test()
+async def check_cycle_boundaries(dut):
+    """A CRC word five cycles before a check is released, four cycles before is not."""
+    delay = Delay(h_left=2, h_down=2, align=4, phase=6)
+    latencies = {
+        0: late_by(delay, "left", RX_VALID_LAT),
+        1: late_by(delay, "down", RX_VALID_LAT),
+        2: late_by(delay, "down", RX_VALID_LAT - 1),
+        5: late_by(delay, "main", RX_VALID_LAT),
+        18: late_by(delay, "main", RX_VALID_LAT - 1),
+    }
+    plan = boundary_plan(21, delay, latencies, base=3)
+    run = await clean_run(dut, plan)
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    for crossing in range(run.commit_crossing, plan.crossings - 6):
+        left, down, main = (run.release(point, crossing) for point in ("left", "down", "main"))
+        assert left.passed[0] and not left.degraded
+        assert down.passed[1] and not down.passed[2] and down.degraded
+        assert main.passed[5] and not main.passed[18] and main.degraded
+
+    # the same lanes against the left point moved by one cycle
+    delay = Delay(h_left=2, h_down=3, align=5, phase=6)
+    plan = boundary_plan(22, delay, {0: late_by(delay, "left", RX_VALID_LAT - 1)}, base=3)
+    run = await clean_run(dut, plan)
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+    for crossing in range(run.commit_crossing, plan.crossings - 6):
+        assert run.release("left", crossing).degraded
+        assert not run.release("main", crossing).degraded
+
+
+@cocotb.test()
+async def window_distances(dut):
+    """Distance 32 is refused, 31 is released, 1 is accepted too late and 0 is refused."""
+    # early frames: the largest delay with the release phase late in the crossing
+    delay = Delay(h_left=0, h_down=0, align=31, phase=9)
+    plan = boundary_plan(31, delay, {3: 0, 7: 7}, base=12)
+    plan.crossings = 70
+    run = await clean_run(dut, plan)
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+    frames_3 = [f for f in run.result.traces[3].frames if f.latency_ok]
+    frames_7 = [f for f in run.result.traces[7].frames if f.latency_ok]
+    assert frames_3 and all(f.distance == 32 and not f.accepted for f in frames_3)
+    assert frames_7 and all(f.distance == 31 and f.accepted for f in frames_7)
+    for crossing in range(run.commit_crossing, plan.crossings - 34):
+        rel = run.release("main", crossing)
+        assert not rel.passed[3] and rel.passed[7] and rel.degraded
+
+    # late frames: a short delay, so that slow lanes reach distances 1 and 0
+    delay = Delay(h_left=0, h_down=1, align=2, phase=0)
+    plan = boundary_plan(32, delay, {4: 8, 8: 18}, base=2)
+    run = await clean_run(dut, plan)
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+    frames_4 = [f for f in run.result.traces[4].frames if f.latency_ok]
+    frames_8 = [f for f in run.result.traces[8].frames if f.latency_ok]
+    assert frames_4 and all(f.distance == 1 and f.accepted for f in frames_4)
+    assert frames_8 and all(f.distance == 0 and not f.accepted for f in frames_8)
+    assert run.counters[4][1] == 0 and run.counters[8][1] > 0
+    for crossing in range(run.commit_crossing, plan.crossings - 4):
+        rel = run.release("main", crossing)
+        assert not rel.passed[4] and not rel.passed[8] and rel.degraded
+
+
+@cocotb.test()
+async def header_points_at_pending_slot(dut):
+    """A header whose flipped BX bits name a crossing still in the buffer changes nothing else."""
+    plan = random_plan(41, crossings=50, bcr_offset=100)
+    plan.delay = Delay(h_left=plan.delay.h_left, h_down=plan.delay.h_down,
+                       align=max(plan.delay.align, 12), phase=plan.delay.phase)
+    run = LanePath(dut, plan)
+    lane = plan.remap[7]
+
+    def bx(crossing):
+        return (plan.bcr_offset + crossing) % plan.orbit
+
+    # one bit flipped with the CRC left failing, two bits flipped and the CRC made good,
+    # and a bit that sends the BX far outside the window
+    flips = {21: (0x001, False), 27: (0x003, True), 30: (0x100, True)}
+    assert bx(21) ^ 0x001 == bx(20) and bx(27) ^ 0x003 == bx(24)
+    for crossing, (mask, fix) in flips.items():
+        run.env.serializer.inject(lane, crossing, Fault.bx(value=bx(crossing) ^ mask, fix_crc=fix))
+    await run.start()
+    await run.sync()
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    for crossing in flips:
+        rel = run.release("main", crossing)
+        assert rel.degraded and not rel.passed[7]
+    for crossing in (20, 22, 24, 26, 28, 29, 31):
+        assert not run.release("main", crossing).degraded
+    assert run.counters[lane][:2] == [1, 3]
+
+
+# ----------------------------------------------------------------------------
+# Orbits and BCR
+# ----------------------------------------------------------------------------
+async def periodic_bcr(run: LanePath, orbits: int):
+    """A correct BCR once per orbit, in phase 9 of the crossing before BCR_OFFSET."""
+    first = run.bcr_cycles[0] + 1
+    for orbit in range(1, orbits + 1):
+        await run.bcr(first + PHASES * run.plan.orbit * orbit - 1)
+
+
+def with_align(plan: Plan, align: int) -> Plan:
+    """Smallest halo delays for the plan's lanes and a fixed ALIGN."""
+    delay = delays_for(plan.latencies, plan.remap, plan.delay.phase)
+    assert delay.align <= align and delay.h_down < align, delay
+    plan.delay = Delay(h_left=delay.h_left, h_down=delay.h_down, align=align,
+                       phase=plan.delay.phase)
+    return plan
+
+
+@cocotb.test()
+async def long_orbit_wraps(dut):
+    """Orbit 3564 with ALIGN 14 over three orbit wraps, with a correct BCR every orbit."""
+    plan = random_plan(51, orbit=3564, bcr_offset=3550)
+    plan.latencies = [random.Random(51 + lane).randrange(0, 30) for lane in range(NUM_LANES)]
+    with_align(plan, 14)
+    wraps = 3
+    plan.crossings = 14 + plan.orbit * (wraps - 1) + 40
+    run = await clean_run(dut, plan)
+    await periodic_bcr(run, wraps - 1)
+    await run.env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
+    await run.finish()
+    run.check()
+
+    assert not run.result.timeline.bcr_errors
+    for point in CHECK_OFFSET:
+        assert not degraded_crossings(run, point, run.commit_crossing, plan.crossings - 20)
+
+
+@cocotb.test()
+async def short_orbit(dut):
+    """Orbit 100 at ALIGN 7 over four orbits."""
+    plan = random_plan(61, orbit=100, bcr_offset=90)
+    plan.latencies = [min(latency, 40) for latency in plan.latencies]
+    with_align(plan, 7)
+    plan.crossings = 420
+    run = await clean_run(dut, plan)
+    await periodic_bcr(run, 4)
+    await run.env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
+    await run.finish()
+    run.check()
+
+    assert not run.result.timeline.bcr_errors
+    for point in CHECK_OFFSET:
+        assert not degraded_crossings(run, point, run.commit_crossing, plan.crossings - 10)
+
+
+@cocotb.test()
+async def bcr_errors(dut):
+    """A BCR in the wrong phase and one with the wrong BX each degrade 32 schedule crossings."""
+    plan = random_plan(71, orbit=64, bcr_offset=5)
+    plan.latencies = [random.Random(71 + lane).randrange(0, 30) for lane in range(NUM_LANES)]
+    with_align(plan, 6)
+    plan.crossings = 160
+    run = await clean_run(dut, plan)
+    env = run.env
+
+    # in phase 6 of crossing 20, then in phase 9 of a crossing that is not the orbit's last
+    await run.bcr(run.bcr_cycles[0] + 1 + PHASES * 20 + 6)
+    await run.bcr(run.bcr_cycles[1] + 1 + PHASES * 50 + 9)
+    await env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
+    await run.finish()
+
+    run.run_model()
+    timeline = run.result.timeline
+    assert len(timeline.bcr_errors) == 2
+    for error in timeline.bcr_errors:
+        # frames in flight when the timeline restarts may be cut short or moved
+        first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
+        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
+    errors = run.compare() + run.check_counters()
+    assert not errors, "\n".join(errors)
+
+    for error in timeline.bcr_errors:
+        starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
+        for point, releases in run.result.releases.items():
+            inside = [rel for rel in releases if starts[0] <= rel.check_cycle < starts[32]]
+            assert len(inside) == 32 and all(rel.degraded for rel in inside), point
+        after = [rel for rel in run.result.releases["main"]
+                 if starts[32] <= rel.check_cycle < starts[40]]
+        assert after and not any(rel.degraded for rel in after)
+
+
+@cocotb.test()
+async def dead_lane(dut):
+    """A dead lane over four orbits of 64: every crossing degraded with the lane zeroed."""
+    plan = random_plan(81, orbit=64, bcr_offset=0, stamp_rows=True)
+    plan.latencies = [min(latency, 50) for latency in plan.latencies]
+    with_align(plan, 9)
+    plan.crossings = 20 + 4 * plan.orbit + 20
+    run = LanePath(dut, plan)
+    dead = plan.remap[9]
+    for crossing in range(20, plan.crossings + 20):
+        run.env.serializer.inject(dead, crossing, Fault.silence())
+    await run.start()
+    await run.sync()
+    await periodic_bcr(run, 4)
+    await run.env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
+    await run.finish()
+    run.check()
+
+    for crossing in range(20, plan.crossings - 12):
+        for point in ("main", "down"):
+            rel = run.release(point, crossing)
+            assert rel.degraded and not rel.passed[9] and rel.lanes[9] == [0] * 8
+
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Reset in mid-traffic: quiet pins, an APB access in the first cycle after, clean restart."""
+    plan = random_plan(91, crossings=30)
+    run = await clean_run(dut, plan)
+    env, regs = run.env, run.regs
+    await run.crossings(20)
+    await RisingEdge(dut.clk)
+
+    def pins():
+        return (dut.out_valid.value.to_unsigned(), dut.out_data.value.to_unsigned(),
+                int(dut.irq.value), int(dut.apb_pready.value))
+
+    # reset in the middle of the frames, with an access held against it
+    dut.rst_n.value = 0
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 1
+    for monitor in env.monitors:
+        monitor.reset()
+    quiet = []
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        quiet.append(pins())
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.rst_n.value = 1
+
+    # rst_n is sampled high at the next edge and the block leaves reset two edges later,
+    # so the setup phase goes out in the second cycle from here
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    quiet.append(pins())
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = regs.REG_ID
+    await ReadOnly()
+    quiet.append(pins())
+    assert all(sample == (0, 0, 0, 0) for sample in quiet), quiet
+
+    access = []
+    for _ in range(2):
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await ReadOnly()
+        access.append((int(dut.apb_pready.value), dut.apb_prdata.value.to_unsigned(),
+                       int(dut.apb_pslverr.value)))
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    assert access[0][0] == 0 and access[1] == (1, ID_VALUE, 0), access
+    assert await env.read(regs.REG_DELAY) == Delay().pack()
+
+    # a fresh start behind the reset, compared from its own first cycle
+    after = LanePath(dut, random_plan(92, crossings=40), env)
+    await after.follow(run, reset=False)
+    await after.sync()
+    await after.crossings(after.plan.crossings)
+    await after.finish()
+    after.check()
+
+
+# ----------------------------------------------------------------------------
+# Model cross-check
+# ----------------------------------------------------------------------------
+def test_model_release_rule():
+    """The model's main release agrees with the closed form of the timing rules.
+
+    A frame with latency L is in the window when ALIGN - floor((L + 2 - R) / 10)
+    lies in 1 to 31, and is released when 10 ALIGN + R >= L + 14.
+    """
+    from model.lanepath import Timeline, build_frame, run_receiver
+
+    for align in (1, 2, 5, 31):
+        for phase in range(PHASES):
+            setup = SetupConfig(orbit_len=3564, bcr_offset=50, h_left=0, h_down=0,
+                                align=align, release_phase=phase)
+            for latency in range(0, 10 * align + 20):
+                cycles = 10 * (align + 8) + latency
+                timeline = Timeline(setup, cycles, [0])
+                words, valid = [0] * cycles, [0] * cycles
+                for crossing in range(6):
+                    start = 1 + PHASES * crossing + latency
+                    frame = build_frame((50 + crossing) % 3564, 0, 1, [crossing] * 8)
+                    words[start:start + 10], valid[start:start + 10] = frame, [1] * 10
+                trace = run_receiver(timeline, words, valid, latency)
+
+                distance = align - (latency + 2 - phase) // PHASES
+                released = 1 <= distance <= 31 and PHASES * align + phase >= latency + 14
+                check = 1 + PHASES * (4 + align) + phase
+                sample = trace.samples["main"][check]
+                seen = sample.valid and sample.tag.bx == 54
+                assert seen == released, (align, phase, latency)
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+@pytest.mark.parametrize("testcase", [
+    "clean_traffic",
+    "clean_traffic_minimum_delays",
+    "first_bcr_mid_crossing",
+    "lane_errors",
+    "lane_realignment",
+    "bx_mismatch",
+    "check_cycle_boundaries",
+    "window_distances",
+    "header_points_at_pending_slot",
+    "long_orbit_wraps",
+    "short_orbit",
+    "bcr_errors",
+    "dead_lane",
+    "reset_under_traffic",
+])
+def test_lane_path(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)

@@ -1,0 +1,108 @@
+# ============================================================================
+# test_latency.py : input-to-output latency at the minimum alignment
+# ============================================================================
+import random
+
+import cocotb
+import numpy as np
+
+import sim
+from model import showers
+from model.lanepath import NUM_LANES, PHASES, RX_VALID_LAT
+from model.chip import OUT_MAXIMA
+from tb.env import Delay
+from test_lane_path import ECAL_LANES, LanePath, Plan
+
+LIMIT = 40
+CROSSINGS = 40
+LATEST = 11
+CRC_POSITION = 9
+LAST_PAYLOAD = 8
+
+
+class LatencyRun(LanePath):
+    """Crossings alternate between empty and every tower occupied."""
+
+    def payloads(self, crossing):
+        if crossing not in self.images:
+            if crossing % 2:
+                towers = self.rng.integers(1, 256, size=(showers.IMAGE_ROWS, showers.IMAGE_COLS))
+            else:
+                towers = np.zeros((showers.IMAGE_ROWS, showers.IMAGE_COLS), dtype=np.int64)
+            preshower, bipad = showers.preshower_bits(self.rng, towers)
+            self.images[crossing] = showers.crossing_payloads(towers, preshower, bipad)
+        return self.images[crossing]
+
+
+def phase_plan(phase: int, early: int) -> Plan:
+    """The latest lane's CRC word in ``phase``, the main check ``RX_VALID_LAT - early`` after it.
+
+    Every other lane arrives at least one cycle earlier.
+    """
+    rng = random.Random(100 + phase)
+    latest = PHASES + (phase - CRC_POSITION) % PHASES
+    latencies = [rng.randrange(0, latest) for _ in range(NUM_LANES)]
+    latencies[LATEST] = latest
+    align, release = divmod(latest + CRC_POSITION + RX_VALID_LAT - early, PHASES)
+    return Plan(seed=phase, crossings=CROSSINGS, latencies=latencies,
+                delay=Delay(h_left=0, h_down=align - 1, align=align, phase=release),
+                pid_lut=[rng.randrange(4) for _ in range(256)])
+
+
+def measure(run: LatencyRun):
+    """Maxima header cycle minus last payload word cycle, per crossing after the commit.
+
+    The header cycles are the model's, which the comparison has matched with the pins.
+    """
+    env = run.env
+    lane = run.plan.remap[LATEST]
+    results = {}
+    for crossing in range(run.commit_crossing, run.plan.crossings - 6):
+        sent = env.serializer.sent[(lane, run.base + crossing)]
+        check = run.release("main", crossing).check_cycle
+        frame = next(f for f in run.result.frames[OUT_MAXIMA] if f.release.check_cycle == check)
+        results[crossing] = run.env_cycle(frame.header_cycle) - (sent.cycle + LAST_PAYLOAD)
+    return results
+
+
+@cocotb.test()
+@cocotb.parametrize(phase=list(range(PHASES)))
+async def latency_at_phase(dut, phase):
+    """Fixed latency at the minimum alignment, and one cycle less drops the latest lane."""
+    plan = phase_plan(phase, early=0)
+    run = LatencyRun(dut, plan)
+    await run.start()
+    await run.sync()
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    crossing_phase = run.result.timeline.phase
+    sent = run.env.serializer.sent[(LATEST, run.base + run.commit_crossing)]
+    crc_cycle = run.model_cycle(sent.cycle + CRC_POSITION)
+    assert crossing_phase[crc_cycle] == phase
+
+    latencies = measure(run)
+    values = sorted(set(latencies.values()))
+    run.env.dut._log.info(f"phase {phase}: last payload word to maxima header {values} cycles")
+    assert len(values) == 1 and values[0] <= LIMIT, f"latencies {values}"
+    for crossing in latencies:
+        rel = run.release("main", crossing)
+        assert not rel.degraded and all(rel.passed[lane] for lane in ECAL_LANES)
+
+    # one cycle less alignment: the latest lane misses every crossing
+    plan = phase_plan(phase, early=1)
+    early = LatencyRun(dut, plan, run.env)
+    await early.follow(run)
+    await early.sync()
+    await early.crossings(plan.crossings)
+    await early.finish()
+    early.check()
+    for crossing in range(early.commit_crossing, plan.crossings - 6):
+        rel = early.release("main", crossing)
+        assert rel.degraded and not rel.passed[LATEST]
+        assert all(rel.passed[lane] for lane in ECAL_LANES if lane != LATEST)
+
+
+def test_latency():
+    sim.run(sim.TOP, __file__)

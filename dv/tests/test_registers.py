@@ -1,0 +1,1383 @@
+# ============================================================================
+# test_registers.py : APB register map, access rules and reset
+# ============================================================================
+import random
+from dataclasses import dataclass
+from typing import Dict, List, Optional
+
+import cocotb
+import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import sim
+from model import frames
+from model.frames import FrameType, Mode
+from tb.env import Delay, Env
+from tb.serializer import Fault
+
+# ----------------------------------------------------------------------------
+# Values of the interface specification
+# ----------------------------------------------------------------------------
+ID_VALUE        = 0x45504330
+VERSION_VALUE   = 0x00010000
+STATUS_RESET    = 0x00000002
+ORBIT_RESET     = 3564
+DELAY_RESET     = 0x00040201
+SPARE_RESET     = 0x17
+ADJ_RESET       = 0xFFFFFFFF
+ORBIT_MIN       = 64
+NUM_LANES       = 24
+SEL_SLOTS       = 3
+ROUTE_WORDS     = 32
+ADJ_WORDS       = 32
+PID_WORDS       = 16
+HLUT_SLOTS      = 4
+HLUT_ROWS       = 128
+WAIT_STATES     = 1
+RESET_SYNC      = 2
+PHASES          = frames.PHASES
+MAIN_TO_HEADER  = 32
+WORD            = 0xFFFFFFFF
+
+# CONTROL
+ARM             = 1 << 0
+DISARM          = 1 << 1
+PARITY_INJECT   = 1 << 2
+FAILOVER_CLEAR  = 1 << 3
+COUNTER_CLEAR   = 1 << 4
+
+# STATUS
+ARMED           = 1 << 0
+SHADOW_FREE     = 1 << 1
+ACTIVE_BANK     = 1 << 2
+BX_SYNCED       = 1 << 3
+EPOCH_SHIFT     = 4
+OUT_EPOCH_SHIFT = 8
+INJECT_PENDING  = 1 << 12
+
+# IRQ_STATUS and IRQ_ENABLE
+IRQ_PARITY      = 1 << 0
+IRQ_BCR_ERROR   = 1 << 1
+IRQ_LOCK_LOSS   = 1 << 2
+IRQ_COMMIT      = 1 << 3
+IRQ_ALL         = 0xF
+
+# LANE_STATUS sync field
+SYNC_HUNT       = 0
+SYNC_CONFIRM    = 1
+SYNC_LOCKED     = 2
+
+# output frame type per output lane and chip mode, selector not built yet
+OUT_TYPES = {
+    Mode.ECAL:     (FrameType.MAXIMA, FrameType.HALO_ROW, FrameType.HALO_COL, FrameType.UNERASED),
+    Mode.HCAL:     (FrameType.MAXIMA, FrameType.HALO_ROW, FrameType.HALO_COL, FrameType.IDLE),
+    Mode.SELECTOR: (FrameType.IDLE, FrameType.IDLE, FrameType.IDLE, FrameType.IDLE),
+}
+
+
+def status_word(armed=0, free=1, epoch=0, synced=1, out_epoch=0, pending=0) -> int:
+    return (armed * ARMED | free * SHADOW_FREE | (epoch & 1) * ACTIVE_BANK | synced * BX_SYNCED
+            | (epoch & 0xF) << EPOCH_SHIFT | (out_epoch & 0xF) << OUT_EPOCH_SHIFT
+            | pending * INJECT_PENDING)
+
+
+# ----------------------------------------------------------------------------
+# Register map
+# ----------------------------------------------------------------------------
+@dataclass(frozen=True)
+class Register:
+    name: str
+    address: int
+    reset: int = 0
+    access: str = "RW"
+
+
+class RegisterMap:
+    """Every register of the specification at the addresses of the register header."""
+
+    def __init__(self, regs):
+        self.regs = regs
+        self.globals = [
+            Register("ID",            regs.REG_ID,             ID_VALUE,      "RO"),
+            Register("VERSION",       regs.REG_VERSION,        VERSION_VALUE, "RO"),
+            Register("CONTROL",       regs.REG_CONTROL,        0,             "W1P"),
+            Register("STATUS",        regs.REG_STATUS,         STATUS_RESET,  "RO"),
+            Register("COMMIT_BX",     regs.REG_COMMIT_BX,      0,             "RW"),
+            Register("ORBIT_LEN",     regs.REG_ORBIT_LEN,      ORBIT_RESET,   "RW"),
+            Register("BCR_OFFSET",    regs.REG_BCR_OFFSET,     0,             "RW"),
+            Register("DELAY",         regs.REG_DELAY,          DELAY_RESET,   "RW"),
+            Register("IRQ_STATUS",    regs.REG_IRQ_STATUS,     0,             "W1C"),
+            Register("IRQ_ENABLE",    regs.REG_IRQ_ENABLE,     0,             "RW"),
+            Register("PARITY_STATUS", regs.REG_PARITY_STATUS,  0,             "W1C"),
+            Register("BCR_ERRORS",    regs.REG_BCR_ERRORS,     0,             "WC"),
+        ]
+
+        # spy, monitor and HCAL match LUT are refused until built
+        unbuilt = [("SPY_CTRL", regs.REG_SPY_CTRL), ("SPY_TRIGGER_BX", regs.REG_SPY_TRIGGER_BX),
+                   ("SPY_POST", regs.REG_SPY_POST), ("SPY_INJECT", regs.REG_SPY_INJECT),
+                   ("SPY_ADDR", regs.REG_SPY_ADDR), ("SPY_STATUS", regs.REG_SPY_STATUS),
+                   ("MON_CTRL", regs.REG_MON_CTRL), ("MON_THRESHOLD", regs.REG_MON_THRESHOLD)]
+        unbuilt += [(f"SPY_DATA{index}", regs.REG_SPY_DATA0 + 4 * index) for index in range(8)]
+        unbuilt += [(f"MON_COUNT{index}", regs.REG_MON_COUNT0 + 4 * index) for index in range(8)]
+        for view, base in (("SHADOW", regs.HLUT_SHADOW_BASE), ("ACTIVE", regs.HLUT_ACTIVE_BASE)):
+            for slot in range(HLUT_SLOTS):
+                for row in (0, 1, HLUT_ROWS - 1):
+                    unbuilt.append((f"HLUT_{view}_{slot}_{row}",
+                                    base + regs.HLUT_SLOT_STRIDE * slot + 4 * row))
+        self.unbuilt = [Register(name, address, 0, "NONE") for name, address in unbuilt]
+
+        lane_layout = [("LANE_LATENCY",  regs.LANE_LATENCY,       "RW"),
+                       ("LANE_CTRL",     regs.LANE_CTRL,          "W1P"),
+                       ("LANE_STATUS",   regs.LANE_STATUS,        "RO"),
+                       ("CNT_CRC",       regs.LANE_CNT_CRC,       "WC"),
+                       ("CNT_BX",        regs.LANE_CNT_BX,        "WC"),
+                       ("CNT_LOCK_LOSS", regs.LANE_CNT_LOCK_LOSS, "WC"),
+                       ("CNT_FAILOVER",  regs.LANE_CNT_FAILOVER,  "WC")]
+        self.lanes = [[Register(f"{name}[{lane}]", self.lane(lane, offset), 0, access)
+                       for name, offset, access in lane_layout] for lane in range(NUM_LANES)]
+
+        bank = [("MODE", regs.BK_MODE, 0), ("FRACTION", regs.BK_FRACTION, 0),
+                ("LANE_ENABLE", regs.BK_LANE_ENABLE, 0), ("SPARE", regs.BK_SPARE, SPARE_RESET),
+                ("OUT_LANE_ID", regs.BK_OUT_LANE_ID, 0), ("SOURCE_KIND", regs.BK_SOURCE_KIND, 0)]
+        bank += [(f"SEL_SLOT{slot}", regs.BK_SEL_SLOT0 + 4 * slot, 0) for slot in range(SEL_SLOTS)]
+        bank += [(f"REMAP{lane}", regs.BK_REMAP0 + 4 * lane, lane) for lane in range(NUM_LANES)]
+        bank += [(f"ROUTE{word}", regs.BK_ROUTE0 + 4 * word, 0) for word in range(ROUTE_WORDS)]
+        bank += [(f"ADJ{row}", regs.BK_ADJ0 + 4 * row, ADJ_RESET) for row in range(ADJ_WORDS)]
+        bank += [(f"PID_LUT{word}", regs.BK_PID_LUT0 + 4 * word, 0) for word in range(PID_WORDS)]
+        self.bank = [Register(name, offset, reset) for name, offset, reset in bank]
+        self.bank_by_name = {register.name: register for register in self.bank}
+
+        self.names = {register.address: register.name
+                      for register in self.globals + self.unbuilt
+                      + [item for lane in self.lanes for item in lane]}
+        for register in self.bank:
+            self.names[self.shadow(register.address)] = f"shadow {register.name}"
+            self.names[self.active(register.address)] = f"active {register.name}"
+
+    # ------------------------------------------------------------------------
+    # Addresses
+    # ------------------------------------------------------------------------
+    def lane(self, lane: int, offset: int) -> int:
+        return self.regs.REG_LANE_BASE + self.regs.REG_LANE_STRIDE * lane + offset
+
+    def shadow(self, offset: int) -> int:
+        return self.regs.BANK_SHADOW_BASE + offset
+
+    def active(self, offset: int) -> int:
+        return self.regs.BANK_ACTIVE_BASE + offset
+
+    def offset(self, name: str) -> int:
+        return self.bank_by_name[name].address
+
+    def name(self, address: int) -> str:
+        return self.names.get(address, f"0x{address:04x}")
+
+    def unmapped(self) -> List[int]:
+        """Word addresses that the map does not define, gaps and empty regions."""
+        regs = self.regs
+        used = {register.address for register in self.globals + self.unbuilt}
+        addresses = [address for address in range(0, regs.REG_LANE_BASE, 4) if address not in used]
+        lane_used = {register.address - self.lane(0, 0) for register in self.lanes[0]}
+        for lane in range(NUM_LANES):
+            addresses += [self.lane(lane, offset) for offset in range(0, regs.REG_LANE_STRIDE, 4)
+                          if offset not in lane_used]
+        bank_used = {register.address for register in self.bank}
+        for offset in range(0, regs.BANK_SIZE, 4):
+            if offset not in bank_used:
+                addresses += [self.shadow(offset), self.active(offset)]
+        addresses += [0x0400, 0x0800, 0x0FFC, 0x1400, 0x1800, 0x1FFC, 0x2400, 0x3000, 0x3FFC,
+                      0x4800, 0x5000, 0x5FFC, 0x6800, 0x7000, 0x7FFC, 0x8000, 0xA000, 0xC000,
+                      0xE000, 0xFFFC]
+        return addresses
+
+
+def random_bank_value(name: str, rng: random.Random) -> int:
+    """A value that every refusal rule accepts, with every defined field random."""
+    if name == "MODE":
+        return rng.randrange(3) | rng.randrange(16) << 2
+    if name == "FRACTION":
+        return rng.randrange(64)
+    if name == "LANE_ENABLE":
+        return rng.getrandbits(24)
+    if name == "SPARE":
+        return rng.randrange(NUM_LANES) | rng.randrange(2) << 8
+    if name == "OUT_LANE_ID":
+        return sum(rng.randrange(32) << (8 * lane) for lane in range(4))
+    if name == "SOURCE_KIND":
+        return rng.getrandbits(16)
+    if name.startswith("SEL_SLOT"):
+        return rng.randrange(1024) | rng.randrange(3) << 16 | rng.randrange(5) << 20
+    if name.startswith("REMAP"):
+        return rng.randrange(NUM_LANES)
+    if name.startswith("ROUTE"):
+        return sum(rng.randrange(64) << (8 * slot) for slot in range(4))
+    return rng.getrandbits(32)
+
+
+def random_bank(bank: List[Register], rng: random.Random, avoid=()) -> Dict[int, int]:
+    """Offset to value for every banked register, each differing from ``avoid``."""
+    values = {}
+    for register in bank:
+        while True:
+            value = random_bank_value(register.name, rng)
+            if value != register.reset and all(value != other.get(register.address)
+                                               for other in avoid):
+                break
+        values[register.address] = value
+    return values
+
+
+# ----------------------------------------------------------------------------
+# APB master
+# ----------------------------------------------------------------------------
+@dataclass
+class Access:
+    """One completed APB transfer.
+
+    ``first`` is the first access cycle, in which read data are taken, and
+    ``last`` the cycle with PREADY high, at whose end a write takes effect.
+    """
+
+    address: int
+    write: bool
+    wdata: int
+    strobe: int
+    data: int
+    error: bool
+    waits: int
+    first: int
+    last: int
+
+
+class Apb:
+    """Cycle-exact APB4 master on the pins of epc_top.
+
+    Every transfer starts with a setup cycle right after a rising edge and
+    drops PSEL after the completing edge. A transfer whose wait states differ
+    from the specification's one is recorded in :attr:`problems`.
+    """
+
+    MAX_WAITS = 40
+
+    def __init__(self, env: Env, names=None):
+        self.env = env
+        self.dut = env.dut
+        self.names = names
+        self.strict = True
+        self.problems = []
+        self.accesses = []
+
+    def idle(self):
+        dut = self.dut
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        dut.apb_pstrb.value = 0
+        dut.apb_pwdata.value = 0
+
+    async def begin(self, write: bool, address: int, wdata: int = 0, strobe: int = 0xF,
+                    now: bool = False):
+        """Setup phase and PENABLE, left on the bus from the first access cycle on."""
+        dut = self.dut
+        if not now:
+            await RisingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = int(write)
+        dut.apb_paddr.value = address
+        dut.apb_pwdata.value = wdata & WORD if write else 0
+        dut.apb_pstrb.value = strobe if write else 0
+        dut.apb_pprot.value = 0
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+
+    async def transfer(self, write: bool, address: int, wdata: int = 0, strobe: int = 0xF,
+                       setup: Optional[int] = None, now: bool = False) -> Access:
+        """One transfer. ``setup`` names the cycle of the setup phase, else the next one.
+
+        With ``now`` the caller has just seen a rising edge and the setup phase
+        is the cycle that it started.
+        """
+        dut, env = self.dut, self.env
+        if setup is not None:
+            if setup <= env.cycle:
+                raise ValueError(f"setup cycle {setup} is not after cycle {env.cycle}")
+            await env.until(setup)
+        elif not now:
+            await RisingEdge(dut.clk)
+        await self.begin(write, address, wdata, strobe, now=True)
+
+        first = None
+        waits = 0
+        while True:
+            await ReadOnly()
+            if first is None:
+                first = env.cycle
+            if int(dut.apb_pready.value):
+                data = dut.apb_prdata.value.to_unsigned()
+                error = bool(int(dut.apb_pslverr.value))
+                last = env.cycle
+                break
+            waits += 1
+            if waits > self.MAX_WAITS:
+                await RisingEdge(dut.clk)
+                self.idle()
+                raise AssertionError(f"APB access to 0x{address:04x} had no PREADY in "
+                                     f"{self.MAX_WAITS} cycles")
+            await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        self.idle()
+
+        access = Access(address, write, wdata, strobe, data, error, waits, first, last)
+        self.accesses.append(access)
+        if self.strict and waits != WAIT_STATES:
+            name = self.names(address) if self.names else f"0x{address:04x}"
+            kind = "write" if write else "read"
+            self.problems.append(f"{kind} of {name} in cycle {first}: {waits} wait states, "
+                                 f"expected {WAIT_STATES}")
+        if setup is not None and first != setup + 1:
+            raise AssertionError(f"setup in cycle {setup} but first access cycle {first}")
+        return access
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+class Bench:
+    """Environment, APB master, register map and the problems found in one test."""
+
+    def __init__(self, dut, seed: Optional[int] = None):
+        self.dut = dut
+        self.seed = cocotb.RANDOM_SEED if seed is None else seed
+        self.rng = random.Random(self.seed)
+        self.env = Env(dut, seed=self.seed)
+        self.map = None
+        self.apb = None
+        self.problems = []
+        self.irq_trace = {}
+        self.pready_trace = {}
+
+    async def start(self):
+        env = self.env
+        await env.start()
+        self.map = RegisterMap(env.regs)
+        self.apb = Apb(env, self.map.name)
+        env.add_sampler(self._sample)
+        await env.reset()
+
+    def _sample(self, cycle: int):
+        dut = self.dut
+        self.irq_trace[cycle] = int(dut.irq.value)
+        self.pready_trace[cycle] = int(dut.apb_pready.value)
+
+    @property
+    def regs(self):
+        return self.env.regs
+
+    # ------------------------------------------------------------------------
+    # Problems
+    # ------------------------------------------------------------------------
+    def note(self, text: str):
+        self.problems.append(text)
+
+    def check(self, condition: bool, text: str):
+        if not condition:
+            self.note(text)
+
+    def finish(self):
+        problems = self.problems + (self.apb.problems if self.apb else [])
+        assert not problems, f"{len(problems)} problems:\n" + "\n".join(problems[:80])
+
+    # ------------------------------------------------------------------------
+    # Register access
+    # ------------------------------------------------------------------------
+    async def read(self, address: int, setup: Optional[int] = None) -> Access:
+        return await self.apb.transfer(False, address, setup=setup)
+
+    async def write(self, address: int, value: int, strobe: int = 0xF,
+                    setup: Optional[int] = None) -> Access:
+        return await self.apb.transfer(True, address, value, strobe, setup=setup)
+
+    async def expect(self, address: int, value: int, error: bool = False, mask: int = WORD,
+                     what: str = "", setup: Optional[int] = None) -> Access:
+        """Read and compare data and PSLVERR."""
+        access = await self.read(address, setup=setup)
+        if access.error != error or (access.data & mask) != (value & mask):
+            note = f" ({what})" if what else ""
+            self.note(f"read {self.map.name(address)}{note} in cycle {access.first}: "
+                      f"seen 0x{access.data & mask:08x} PSLVERR {int(access.error)}, "
+                      f"expected 0x{value & mask:08x} PSLVERR {int(error)}")
+        return access
+
+    async def put(self, address: int, value: int, error: bool = False, strobe: int = 0xF,
+                  what: str = "", setup: Optional[int] = None) -> Access:
+        """Write and compare PSLVERR."""
+        access = await self.write(address, value, strobe, setup=setup)
+        if access.error != error:
+            note = f" ({what})" if what else ""
+            self.note(f"write 0x{value & WORD:08x} strobe 0x{strobe:x} to "
+                      f"{self.map.name(address)}{note} in cycle {access.last}: "
+                      f"PSLVERR {int(access.error)}, expected {int(error)}")
+        return access
+
+    async def refuse(self, address: int, value: int, keep: int, strobe: int = 0xF,
+                     what: str = ""):
+        """A write that must complete with PSLVERR and leave ``keep`` in place."""
+        await self.put(address, value, error=True, strobe=strobe, what=what)
+        await self.expect(address, keep, what=f"after refused 0x{value & WORD:08x} {what}".strip())
+
+    async def status(self) -> Access:
+        return await self.read(self.regs.REG_STATUS)
+
+    # ------------------------------------------------------------------------
+    # Timing setup and BCR
+    # ------------------------------------------------------------------------
+    async def setup_timing(self, delay: Optional[Delay] = None, orbit: Optional[int] = None,
+                           offset: Optional[int] = None):
+        """DELAY, ORBIT_LEN and BCR_OFFSET, mirrored into the environment's timeline."""
+        env, regs = self.env, self.regs
+        if orbit is not None:
+            if env.timeline.offset >= orbit:
+                await self.put(regs.REG_BCR_OFFSET, 0)
+                env.timeline.offset = 0
+            await self.put(regs.REG_ORBIT_LEN, orbit)
+            env.timeline.orbit = orbit
+        if offset is not None:
+            await self.put(regs.REG_BCR_OFFSET, offset)
+            env.timeline.offset = offset
+        if delay is not None:
+            await self.put(regs.REG_DELAY, delay.pack())
+            env.delay = delay
+
+    async def bcr(self, cycle: Optional[int] = None) -> int:
+        """BCR in ``cycle``, or as soon as possible."""
+        env = self.env
+        if cycle is not None:
+            await env.until(cycle - 1)
+        driven = await env.bcr()
+        if cycle is not None and driven != cycle:
+            raise AssertionError(f"BCR driven in cycle {driven}, due in {cycle}")
+        return driven
+
+    async def bad_bcr(self, phase: int = 4) -> int:
+        """A BCR in a phase other than 9, which the block must count as an error."""
+        env = self.env
+        cycle = env.cycle + 3
+        while env.timeline.locate(cycle)[1] != phase:
+            cycle += 1
+        return await self.bcr(cycle)
+
+    # ------------------------------------------------------------------------
+    # Commit timing
+    # ------------------------------------------------------------------------
+    def fire_cycle(self, crossing: int) -> int:
+        """Offset-0 cycle of the schedule crossing whose left point reads ``crossing``."""
+        env = self.env
+        return env.timeline.start(crossing + env.delay.h_left) + env.delay.phase
+
+    def maxima_header(self, crossing: int) -> int:
+        env = self.env
+        return env.timeline.start(crossing + env.delay.align) + env.delay.phase + MAIN_TO_HEADER
+
+    def crossing_ahead(self, lead: int) -> int:
+        """First crossing whose commit comparison comes ``lead`` or more cycles from now."""
+        env = self.env
+        crossing = env.timeline.locate(env.cycle)[0] - env.delay.h_left
+        while self.fire_cycle(crossing) < env.cycle + lead:
+            crossing += 1
+        return crossing
+
+    async def arm(self, crossing: int, error: bool = False) -> int:
+        """COMMIT_BX for ``crossing`` and ARM. Returns the BX ID."""
+        regs = self.regs
+        bx = self.env.timeline.bx(crossing)
+        await self.put(regs.REG_COMMIT_BX, bx, what="commit setup")
+        access = await self.put(regs.REG_CONTROL, ARM, error=error, what="arm")
+        if not error and access.last >= self.fire_cycle(crossing):
+            raise AssertionError(f"ARM completed in cycle {access.last}, after the comparison "
+                                 f"in cycle {self.fire_cycle(crossing)}")
+        return bx
+
+    async def wait_status(self, mask: int, value: int, cycles: int, what: str) -> Optional[Access]:
+        """Poll STATUS until the masked bits equal ``value``."""
+        end = self.env.cycle + cycles
+        while self.env.cycle < end:
+            access = await self.status()
+            if access.data & mask == value:
+                return access
+        self.note(f"STATUS bits 0x{mask:x} not 0x{value:x} within {cycles} cycles ({what}), "
+                  f"last 0x{access.data:08x}")
+        return None
+
+    def free_wait(self) -> int:
+        """Cycles from a commit until the shadow bank must be free again."""
+        delay = self.env.delay
+        return PHASES * (delay.align - delay.h_left + 2) + MAIN_TO_HEADER + 40
+
+    async def commit(self, lead: int = 40, wait_free: bool = True) -> int:
+        """Arm a commit ``lead`` cycles ahead and wait for it. Returns its crossing."""
+        crossing = self.crossing_ahead(lead)
+        await self.arm(crossing)
+        await self.env.until(self.fire_cycle(crossing) + 1)
+        if wait_free:
+            await self.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, self.free_wait(),
+                                   "shadow bank free after a commit")
+        return crossing
+
+    # ------------------------------------------------------------------------
+    # Reset
+    # ------------------------------------------------------------------------
+    async def reset_sequence(self, cycles: int, hold_apb: int = 0):
+        """Hold rst_n low and check PREADY, outputs and irq until the block leaves reset.
+
+        An APB access left on the bus by the caller is dropped after ``hold_apb`` cycles.
+        """
+        env, dut = self.env, self.dut
+        dut.rst_n.value = 0
+        for monitor in env.monitors:
+            monitor.reset()
+        for count in range(cycles):
+            await ReadOnly()
+            self.quiet_check(env.cycle, "rst_n low")
+            await RisingEdge(dut.clk)
+            if count + 1 == hold_apb:
+                self.apb.idle()
+        self.apb.idle()
+        dut.rst_n.value = 1
+
+        # the next edge samples rst_n high, and the block leaves reset two cycles later
+        for _ in range(RESET_SYNC + 1):
+            await ReadOnly()
+            self.quiet_check(env.cycle, "reset synchronization")
+            await RisingEdge(dut.clk)
+        env.reset_release = env.cycle
+
+    def quiet_check(self, cycle: int, what: str):
+        dut = self.dut
+        seen = (int(dut.apb_pready.value), dut.out_valid.value.to_unsigned(),
+                dut.out_data.value.to_unsigned(), int(dut.irq.value))
+        if seen != (0, 0, 0, 0):
+            self.note(f"cycle {cycle} ({what}): PREADY {seen[0]}, out_valid 0x{seen[1]:x}, "
+                      f"out_data 0x{seen[2]:032x}, irq {seen[3]}, expected all zero")
+
+
+async def started(dut, seed: Optional[int] = None) -> Bench:
+    bench = Bench(dut, seed)
+    await bench.start()
+    return bench
+
+
+async def synced(dut, delay: Optional[Delay] = None, orbit: Optional[int] = None,
+                 offset: Optional[int] = None, seed: Optional[int] = None) -> Bench:
+    """Started bench with timing set and one BCR."""
+    bench = await started(dut, seed)
+    await bench.setup_timing(delay, orbit, offset)
+    await bench.bcr()
+    await bench.env.cycles(2)
+    return bench
+
+
+# ----------------------------------------------------------------------------
+# Checks shared by the tests
+# ----------------------------------------------------------------------------
+async def check_reset_values(bench: Bench, status: int = STATUS_RESET):
+    """Every register at its reset value in both bank views, refused regions read zero."""
+    reg_map = bench.map
+    for register in reg_map.globals:
+        expected = status if register.name == "STATUS" else register.reset
+        await bench.expect(register.address, expected, what="reset value")
+    for register in reg_map.unbuilt:
+        await bench.expect(register.address, 0, error=True, what="unbuilt")
+    for lane in reg_map.lanes:
+        for register in lane:
+            await bench.expect(register.address, register.reset, what="reset value")
+    for register in reg_map.bank:
+        await bench.expect(reg_map.shadow(register.address), register.reset, what="reset value")
+        await bench.expect(reg_map.active(register.address), register.reset, what="reset value")
+
+
+async def check_bank(bench: Bench, view: str, values: Dict[int, int], what: str):
+    reg_map = bench.map
+    place = reg_map.shadow if view == "shadow" else reg_map.active
+    for register in reg_map.bank:
+        await bench.expect(place(register.address), values[register.address], what=what)
+
+
+def reset_bank(reg_map: RegisterMap) -> Dict[int, int]:
+    return {register.address: register.reset for register in reg_map.bank}
+
+
+async def write_bank(bench: Bench, values: Dict[int, int], what: str = "shadow fill"):
+    for offset, value in values.items():
+        await bench.put(bench.map.shadow(offset), value, what=what)
+
+
+# ----------------------------------------------------------------------------
+# Reset values and address decoding
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def reset_values(dut):
+    """Every register of sections 12.2 to 12.4 reads its reset value."""
+    bench = await started(dut)
+    await check_reset_values(bench)
+
+    # address bits 1:0 are ignored
+    regs = bench.regs
+    for low in (1, 2, 3):
+        await bench.expect(regs.REG_ID + low, ID_VALUE, what=f"address bits 1:0 = {low}")
+        await bench.expect(bench.map.active(regs.BK_REMAP0 + 4 * 5) + low, 5,
+                           what=f"address bits 1:0 = {low}")
+    bench.finish()
+
+
+@cocotb.test()
+async def unmapped_addresses(dut):
+    """Unmapped and unbuilt addresses complete with PSLVERR, read zero and change nothing."""
+    bench = await started(dut)
+    reg_map = bench.map
+    targets = reg_map.unmapped() + [register.address for register in reg_map.unbuilt]
+    for address in targets:
+        await bench.expect(address, 0, error=True, what="unmapped")
+    for address in targets:
+        await bench.put(address, WORD, error=True, what="unmapped")
+    for address in targets:
+        await bench.expect(address, 0, error=True, what="unmapped, after a write")
+
+    # nothing mapped may alias an unmapped address
+    await check_reset_values(bench)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Bank views and commit
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def bank_views(dut):
+    """Shadow writes leave the active view alone until a commit swaps the banks."""
+    bench = await synced(dut, orbit=ORBIT_MIN)
+    reg_map, regs = bench.map, bench.regs
+    initial = reset_bank(reg_map)
+    first = random_bank(reg_map.bank, bench.rng)
+    second = random_bank(reg_map.bank, bench.rng, avoid=(first,))
+
+    await write_bank(bench, first)
+    await check_bank(bench, "shadow", first, "written, before the commit")
+    await check_bank(bench, "active", initial, "before the commit")
+    await bench.expect(regs.REG_STATUS, status_word(epoch=0))
+
+    await bench.commit()
+    await bench.expect(regs.REG_STATUS, status_word(epoch=1, out_epoch=1), what="first commit")
+    await check_bank(bench, "active", first, "after the first commit")
+    await check_bank(bench, "shadow", initial, "old bank after the first commit")
+
+    await write_bank(bench, second)
+    await check_bank(bench, "shadow", second, "written, before the second commit")
+    await check_bank(bench, "active", first, "before the second commit")
+
+    await bench.commit()
+    await bench.expect(regs.REG_STATUS, status_word(epoch=2, out_epoch=2), what="second commit")
+    await check_bank(bench, "active", second, "after the second commit")
+    await check_bank(bench, "shadow", first, "old bank after the second commit")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Refused writes
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def refused_values(dut):
+    """Every value rule of section 12.5 refuses the write and keeps the old value."""
+    bench = await synced(dut)
+    reg_map, regs = bench.map, bench.regs
+    shadow = reg_map.shadow
+
+    # read-only registers
+    read_only = [register for register in reg_map.globals + reg_map.lanes[0] + reg_map.lanes[23]
+                 if register.access == "RO"]
+    for register in read_only:
+        keep = status_word() if register.name == "STATUS" else register.reset
+        await bench.refuse(register.address, WORD, keep, what="read-only")
+        await bench.refuse(register.address, 0, keep, what="read-only")
+
+    # active view, every register
+    for register in reg_map.bank:
+        value = random_bank_value(register.name, bench.rng)
+        await bench.put(reg_map.active(register.address), value, error=True, what="active view")
+    await check_bank(bench, "active", reset_bank(reg_map), "after active-view writes")
+    await check_bank(bench, "shadow", reset_bank(reg_map), "after active-view writes")
+
+    # banked value rules
+    mode = shadow(regs.BK_MODE)
+    await bench.put(mode, 0x2A)
+    for value in (0x03, 0x3F, 0x07, 0x23):
+        await bench.refuse(mode, value, 0x2A, what="chip mode 3")
+    spare = shadow(regs.BK_SPARE)
+    await bench.put(spare, 0x105)
+    for value in (24, 31, 0x118, 0x11F):
+        await bench.refuse(spare, value, 0x105, what="spare lane above 23")
+    await bench.put(spare, 0x117, what="spare lane 23")
+    await bench.expect(spare, 0x117)
+    for lane in (0, 7, 23):
+        remap = shadow(regs.BK_REMAP0 + 4 * lane)
+        for value in (24, 25, 31):
+            await bench.refuse(remap, value, lane, what="remap lane above 23")
+        await bench.put(remap, 23, what="remap lane 23")
+        await bench.expect(remap, 23)
+    for slot in range(SEL_SLOTS):
+        address = shadow(regs.BK_SEL_SLOT0 + 4 * slot)
+        keep = 0x3FF | 2 << 16 | 4 << 20
+        await bench.put(address, keep, what="type 2, count 4")
+        for value in (3 << 16, 1 | 3 << 16 | 2 << 20, 5 << 20, 6 << 20, 7 << 20, 2 << 16 | 5 << 20):
+            await bench.refuse(address, value, keep, what="type 3 or count above 4")
+
+    # COMMIT_BX against ORBIT_LEN
+    commit_bx = regs.REG_COMMIT_BX
+    await bench.put(commit_bx, ORBIT_RESET - 1, what="last BX of the orbit")
+    await bench.expect(commit_bx, ORBIT_RESET - 1)
+    for value in (ORBIT_RESET, ORBIT_RESET + 1, 0xFFF):
+        await bench.refuse(commit_bx, value, ORBIT_RESET - 1, what="at or above ORBIT_LEN")
+    await bench.put(commit_bx, 0)
+
+    # ORBIT_LEN minimum, against BCR_OFFSET and COMMIT_BX
+    orbit = regs.REG_ORBIT_LEN
+    for value in (0, 1, ORBIT_MIN - 1):
+        await bench.refuse(orbit, value, ORBIT_RESET, what="below 64")
+    await bench.put(orbit, ORBIT_MIN, what="64")
+    await bench.expect(orbit, ORBIT_MIN)
+    await bench.put(orbit, ORBIT_RESET)
+    await bench.put(regs.REG_BCR_OFFSET, 100)
+    for value in (99, 100):
+        await bench.refuse(orbit, value, ORBIT_RESET, what="at or below BCR_OFFSET 100")
+    await bench.put(orbit, 101, what="above BCR_OFFSET")
+    await bench.expect(orbit, 101)
+    await bench.put(orbit, ORBIT_RESET)
+    await bench.put(regs.REG_BCR_OFFSET, 0)
+    await bench.put(commit_bx, 200)
+    for value in (150, 200):
+        await bench.refuse(orbit, value, ORBIT_RESET, what="at or below COMMIT_BX 200")
+    await bench.put(orbit, 201, what="above COMMIT_BX")
+    await bench.expect(orbit, 201)
+    await bench.put(orbit, 4095, what="largest orbit")
+    await bench.expect(orbit, 4095)
+    await bench.put(orbit, ORBIT_RESET)
+    await bench.put(commit_bx, 0)
+
+    # BCR_OFFSET against ORBIT_LEN
+    offset = regs.REG_BCR_OFFSET
+    for value in (ORBIT_RESET, ORBIT_RESET + 1, 0xFFF):
+        await bench.refuse(offset, value, 0, what="at or above ORBIT_LEN")
+    await bench.put(offset, ORBIT_RESET - 1, what="last BX of the orbit")
+    await bench.expect(offset, ORBIT_RESET - 1)
+    await bench.put(offset, 0)
+
+    # DELAY ordering and release phase
+    delay = regs.REG_DELAY
+    refused = [Delay(1, 4, 4, 0), Delay(1, 5, 4, 0), Delay(1, 31, 4, 0), Delay(3, 2, 4, 0),
+               Delay(5, 4, 6, 0), Delay(0, 0, 0, 0), Delay(1, 2, 4, 10), Delay(1, 2, 4, 15),
+               Delay(31, 31, 31, 0)]
+    for value in refused:
+        await bench.refuse(delay, value.pack(), DELAY_RESET, what=str(value))
+    for value in (Delay(2, 2, 3, 9), Delay(0, 0, 1, 0), Delay(0, 30, 31, 5), Delay(29, 30, 31, 1)):
+        await bench.put(delay, value.pack(), what=str(value))
+        await bench.expect(delay, value.pack())
+    await bench.put(delay, DELAY_RESET)
+
+    # LANE_LATENCY cycles field
+    for lane in (0, 11, 23):
+        address = reg_map.lane(lane, regs.LANE_LATENCY)
+        await bench.put(address, 63 << 4 | 9, what="63 crossings, 9 cycles")
+        await bench.expect(address, 63 << 4 | 9)
+        for cycles in (10, 12, 15):
+            await bench.refuse(address, 5 << 4 | cycles, 63 << 4 | 9, what="cycles above 9")
+        await bench.put(address, 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def refused_while_armed(dut):
+    """An armed commit freezes the shadow bank, COMMIT_BX and ORBIT_LEN until DISARM."""
+    bench = await synced(dut)
+    reg_map, regs = bench.map, bench.regs
+    initial = reset_bank(reg_map)
+
+    crossing = bench.crossing_ahead(PHASES * 2000)
+    bx = await bench.arm(crossing)
+    await bench.expect(regs.REG_STATUS, ARMED, mask=ARMED, what="armed")
+    for register in reg_map.bank:
+        value = random_bank_value(register.name, bench.rng)
+        await bench.put(reg_map.shadow(register.address), value, error=True, what="while armed")
+    await check_bank(bench, "shadow", initial, "after writes while armed")
+    await bench.refuse(regs.REG_COMMIT_BX, (bx + 7) % ORBIT_RESET, bx, what="while armed")
+    await bench.refuse(regs.REG_ORBIT_LEN, 4000, ORBIT_RESET, what="while armed")
+    await bench.expect(regs.REG_STATUS, ARMED | BX_SYNCED, mask=ARMED | BX_SYNCED | 0xF0,
+                       what="still armed, epoch 0")
+
+    await bench.put(regs.REG_CONTROL, DISARM, what="disarm")
+    await bench.expect(regs.REG_STATUS, status_word(), what="disarmed")
+    await bench.put(reg_map.shadow(regs.BK_FRACTION), 17, what="after DISARM")
+    await bench.expect(reg_map.shadow(regs.BK_FRACTION), 17)
+    await bench.put(regs.REG_COMMIT_BX, 5, what="after DISARM")
+    await bench.expect(regs.REG_COMMIT_BX, 5)
+    await bench.put(regs.REG_ORBIT_LEN, 4000, what="after DISARM")
+    await bench.expect(regs.REG_ORBIT_LEN, 4000)
+    bench.finish()
+
+
+@cocotb.test()
+async def refused_while_in_use(dut):
+    """After a commit the old bank refuses writes and ARM until its crossings have left."""
+    delay = Delay(1, 2, 31, 0)
+    bench = await synced(dut, delay=delay)
+    reg_map, regs = bench.map, bench.regs
+    initial = reset_bank(reg_map)
+    first = random_bank(reg_map.bank, bench.rng)
+    await write_bank(bench, first)
+
+    crossing = await bench.commit(wait_free=False)
+    header = bench.maxima_header(crossing)
+    await bench.expect(regs.REG_STATUS, status_word(epoch=1, free=0), mask=0xFF,
+                       what="bank in use")
+    names = ["MODE", "FRACTION", "LANE_ENABLE", "REMAP3", "ROUTE9", "ADJ7", "PID_LUT15"]
+    for name in names:
+        value = random_bank_value(name, bench.rng)
+        access = await bench.put(reg_map.shadow(reg_map.offset(name)), value, error=True,
+                                 what="shadow bank in use")
+        if access.last >= header:
+            raise AssertionError("the in-use window closed before the test finished")
+    access = await bench.put(regs.REG_CONTROL, ARM, error=True, what="ARM while in use")
+    await bench.expect(regs.REG_STATUS, status_word(epoch=1, free=0), mask=0xFF,
+                       what="ARM refused")
+    if access.last >= header:
+        raise AssertionError("the in-use window closed before the test finished")
+    for name in names:
+        register = reg_map.bank_by_name[name]
+        await bench.expect(reg_map.shadow(register.address), initial[register.address],
+                           what="after writes while in use")
+
+    await bench.wait_status(SHADOW_FREE, SHADOW_FREE, bench.free_wait(), "bank free again")
+    await bench.put(reg_map.shadow(regs.BK_FRACTION), 33, what="bank free again")
+    await bench.expect(reg_map.shadow(regs.BK_FRACTION), 33)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Byte strobes and wait states
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def strobe_merge(dut):
+    """Bytes with PSTRB low keep their value, and the refusal rules see the merged word."""
+    bench = await synced(dut)
+    reg_map, regs = bench.map, bench.regs
+    shadow = reg_map.shadow
+
+    # plain byte merge
+    adj = shadow(regs.BK_ADJ0 + 4 * 3)
+    await bench.put(adj, 0x12345678, strobe=0b0101)
+    await bench.expect(adj, 0xFF34FF78, what="strobe 0101")
+    pid = shadow(regs.BK_PID_LUT0 + 4 * 9)
+    await bench.put(pid, 0xAABBCCDD, strobe=0b1010)
+    await bench.expect(pid, 0xAA00CC00, what="strobe 1010")
+    await bench.put(pid, 0x11223344, strobe=0b0001)
+    await bench.expect(pid, 0xAA00CC44, what="strobe 0001")
+    await bench.put(pid, 0x55667788, strobe=0)
+    await bench.expect(pid, 0xAA00CC44, what="strobe 0000")
+    route = shadow(regs.BK_ROUTE0 + 4 * 30)
+    await bench.put(route, 0x3F2A1B0C, strobe=0b1100)
+    await bench.expect(route, 0x3F2A0000, what="strobe 1100")
+    latency = reg_map.lane(6, regs.LANE_LATENCY)
+    await bench.put(latency, 0xFFFFFF35, strobe=0b0001)
+    await bench.expect(latency, 0x035, what="strobe 0001")
+    await bench.put(latency, 0x00000200, strobe=0b0010)
+    await bench.expect(latency, 0x235, what="strobe 0010")
+    enable = regs.REG_IRQ_ENABLE
+    await bench.put(enable, 0xFFFFFF05, strobe=0b0001)
+    await bench.expect(enable, 0x5, what="strobe 0001")
+    await bench.put(enable, 0)
+
+    # refusal rules on the merged value
+    delay = regs.REG_DELAY
+    await bench.put(delay, 0x0F000300, strobe=0b0010, what="H_DOWN 3, phase byte not strobed")
+    await bench.expect(delay, 0x00040301)
+    await bench.refuse(delay, 0x00000500, 0x00040301, strobe=0b0010, what="H_DOWN 5 >= ALIGN 4")
+    await bench.put(delay, 0x00080000, strobe=0b0100, what="ALIGN 8")
+    await bench.expect(delay, 0x00080301)
+    await bench.put(delay, 0x00000500, strobe=0b0010, what="H_DOWN 5 < ALIGN 8")
+    await bench.expect(delay, 0x00080501)
+    await bench.refuse(delay, 0x0A000000, 0x00080501, strobe=0b1000, what="phase 10")
+    await bench.refuse(delay, 0x00000006, 0x00080501, strobe=0b0001, what="H_LEFT 6 > H_DOWN 5")
+    await bench.put(delay, 0x09000000, strobe=0b1000, what="phase 9")
+    await bench.expect(delay, 0x09080501)
+    await bench.put(delay, DELAY_RESET)
+
+    commit_bx = regs.REG_COMMIT_BX
+    await bench.put(commit_bx, 0xFFFFFF34, strobe=0b0001)
+    await bench.expect(commit_bx, 0x034)
+    await bench.put(commit_bx, 0x00000500, strobe=0b0010)
+    await bench.expect(commit_bx, 0x534)
+    await bench.refuse(commit_bx, 0x00000F00, 0x534, strobe=0b0010, what="merged 0xF34 >= 3564")
+    await bench.put(commit_bx, 0)
+
+    mode = shadow(regs.BK_MODE)
+    await bench.refuse(mode, 0x00000003, 0, strobe=0b0001, what="chip mode 3")
+    await bench.put(mode, 0x00000302, strobe=0b0001, what="chip mode 2, byte 1 not strobed")
+    await bench.expect(mode, 0x02)
+    slot = shadow(regs.BK_SEL_SLOT0 + 4)
+    await bench.put(slot, 0x00310000, strobe=0b0100, what="type 1, count 3")
+    await bench.expect(slot, 0x00310000)
+    await bench.refuse(slot, 0x00700000, 0x00310000, strobe=0b0100, what="count 7")
+    await bench.put(slot, 0x000003FF, strobe=0b0011, what="MIN_ET")
+    await bench.expect(slot, 0x003103FF)
+    remap = shadow(regs.BK_REMAP0 + 4 * 2)
+    await bench.refuse(remap, 0xFFFFFF18, 2, strobe=0b0001, what="lane 24")
+    await bench.put(remap, 0xFFFFFF17, strobe=0b0001, what="lane 23")
+    await bench.expect(remap, 23)
+    bench.finish()
+
+
+@cocotb.test()
+async def wait_states(dut):
+    """Random reads and writes over the whole map, each with exactly one wait state."""
+    bench = await synced(dut)
+    reg_map, regs = bench.map, bench.regs
+    addresses = ([register.address for register in reg_map.globals + reg_map.unbuilt]
+                 + [register.address for lane in reg_map.lanes for register in lane]
+                 + [reg_map.shadow(register.address) for register in reg_map.bank]
+                 + [reg_map.active(register.address) for register in reg_map.bank]
+                 + reg_map.unmapped())
+    harmless = {regs.REG_CONTROL, regs.REG_ORBIT_LEN, regs.REG_BCR_OFFSET, regs.REG_DELAY}
+    for _ in range(300):
+        address = bench.rng.choice(addresses)
+        if bench.rng.random() < 0.5 and address not in harmless:
+            await bench.write(address, bench.rng.getrandbits(32), bench.rng.randrange(16))
+        else:
+            await bench.read(address)
+        await bench.env.cycles(bench.rng.choice((0, 0, 1, 3)))
+    bench.check(len(bench.apb.accesses) >= 300, "fewer accesses than planned")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Pulse, clear and interrupt registers
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def control_pulses(dut):
+    """CONTROL and LANE_CTRL read zero, ARM and DISARM, PARITY_INJECT pending until a LUT write."""
+    bench = await synced(dut)
+    reg_map, regs = bench.map, bench.regs
+    control = regs.REG_CONTROL
+
+    crossing = bench.crossing_ahead(PHASES * 2000)
+    await bench.arm(crossing)
+    await bench.expect(control, 0, what="after ARM")
+    await bench.expect(regs.REG_STATUS, status_word(armed=1), mask=ARMED | 0xF0, what="armed")
+    await bench.put(control, DISARM, what="disarm")
+    await bench.expect(control, 0, what="after DISARM")
+    await bench.expect(regs.REG_STATUS, status_word(), what="disarmed")
+
+    await bench.put(control, FAILOVER_CLEAR, what="failover clear")
+    await bench.expect(control, 0, what="after FAILOVER_CLEAR")
+    await bench.expect(regs.REG_STATUS, status_word(), what="after FAILOVER_CLEAR")
+    await bench.put(control, 0, what="no bit set")
+    await bench.expect(regs.REG_STATUS, status_word(), what="after a zero write")
+
+    # parity injection waits for the next LUT write
+    await bench.put(control, PARITY_INJECT, what="parity inject")
+    await bench.expect(control, 0, what="after PARITY_INJECT")
+    await bench.expect(regs.REG_STATUS, status_word(pending=1), what="injection pending")
+    await bench.put(reg_map.shadow(regs.BK_MODE), 0x01, what="not a LUT write")
+    await bench.expect(regs.REG_STATUS, status_word(pending=1), what="after a MODE write")
+    await bench.put(reg_map.shadow(regs.BK_PID_LUT0 + 4 * 5), 0x12345678, what="LUT write")
+    await bench.expect(regs.REG_STATUS, status_word(pending=0), what="after the LUT write")
+    await bench.expect(reg_map.shadow(regs.BK_PID_LUT0 + 4 * 5), 0x12345678,
+                       what="flags unchanged by the injected parity")
+
+    for lane in (0, 13, 23):
+        await bench.put(reg_map.lane(lane, regs.LANE_CTRL), 1, what="force hunt")
+        await bench.expect(reg_map.lane(lane, regs.LANE_CTRL), 0, what="after FORCE_HUNT")
+    bench.finish()
+
+
+def sent_lanes(env: Env, lanes, latency: int):
+    """Physical lane l sends logical lane l of ECAL mode at ``latency`` cycles."""
+    for lane in range(NUM_LANES):
+        env.serializer.setup(lane, lane_id=lane, ftype=frames.input_type(Mode.ECAL, lane) or 0,
+                             latency=latency, active=lane in lanes)
+
+
+async def wait_locked(bench: Bench, lanes, cycles: int = 200):
+    end = bench.env.cycle + cycles
+    pending = set(lanes)
+    while pending and bench.env.cycle < end:
+        for lane in sorted(pending):
+            access = await bench.read(bench.map.lane(lane, bench.regs.LANE_STATUS))
+            if access.data & 0x3 == SYNC_LOCKED:
+                pending.discard(lane)
+    bench.check(not pending, f"lanes {sorted(pending)} not locked within {cycles} cycles")
+
+
+@cocotb.test()
+async def counters_and_clears(dut):
+    """Lane counters count injected errors, any write clears one, COUNTER_CLEAR clears all."""
+    bench = await synced(dut)
+    env, reg_map, regs = bench.env, bench.map, bench.regs
+    lane_reg = reg_map.lane
+
+    # two BCR errors, the first one cleared by a write
+    await bench.bad_bcr()
+    await env.cycles(2 * PHASES)
+    await bench.expect(regs.REG_BCR_ERRORS, 1, what="one BCR error")
+    await bench.put(regs.REG_BCR_ERRORS, 0x1234, what="clear")
+    await bench.expect(regs.REG_BCR_ERRORS, 0, what="after a write")
+    await bench.bad_bcr(phase=0)
+    await env.cycles(2 * PHASES)
+    await bench.expect(regs.REG_BCR_ERRORS, 1, what="second BCR error")
+
+    # traffic on four lanes
+    lanes = [0, 1, 2, 3]
+    latency = 3
+    sent_lanes(env, lanes, latency)
+    for lane in lanes:
+        await bench.put(lane_reg(lane, regs.LANE_LATENCY), latency)
+    start = env.timeline.locate(env.cycle)[0] + 1
+    env.serializer.start(start)
+    await wait_locked(bench, lanes)
+    for lane in lanes:
+        for offset in (regs.LANE_CNT_CRC, regs.LANE_CNT_BX, regs.LANE_CNT_LOCK_LOSS):
+            await bench.expect(lane_reg(lane, offset), 0, what="clean traffic")
+
+    # errors on frames still to come
+    now = env.timeline.locate(env.cycle)[0] + 3
+    crc_frames = [now, now + 3, now + 6]
+    for crossing in crc_frames:
+        env.serializer.inject(0, crossing, Fault.crc(word=4, bit=7))
+    env.serializer.inject(1, now + 1, Fault.bx(delta=1))
+    env.serializer.inject(1, now + 5, Fault.bx(delta=-2))
+    for crossing in range(now, now + 4):
+        env.serializer.inject(2, crossing, Fault.silence())
+    env.serializer.inject(3, now + 2, Fault.crc(word=9, bit=0))
+    env.serializer.inject(3, now + 8, Fault.bx(delta=3))
+    await env.until(env.timeline.start(now + 12))
+    await wait_locked(bench, lanes)
+
+    expected = {0: (3, 0, 0), 1: (0, 2, 0), 2: (0, 0, 1), 3: (1, 1, 0)}
+    names = ("CNT_CRC", "CNT_BX", "CNT_LOCK_LOSS")
+    offsets = (regs.LANE_CNT_CRC, regs.LANE_CNT_BX, regs.LANE_CNT_LOCK_LOSS)
+    for lane, counts in expected.items():
+        for name, offset, count in zip(names, offsets, counts):
+            await bench.expect(lane_reg(lane, offset), count, what=f"{name} after injection")
+        await bench.expect(lane_reg(lane, regs.LANE_CNT_FAILOVER), 0, what="failover not built")
+
+    # write clears of one counter each
+    await bench.put(lane_reg(0, regs.LANE_CNT_CRC), 0, what="clear with zero")
+    await bench.expect(lane_reg(0, regs.LANE_CNT_CRC), 0, what="after a write")
+    await bench.put(lane_reg(1, regs.LANE_CNT_BX), WORD, what="clear with ones")
+    await bench.expect(lane_reg(1, regs.LANE_CNT_BX), 0, what="after a write")
+    await bench.put(lane_reg(3, regs.LANE_CNT_CRC), 0, strobe=0b0001, what="byte write")
+    await bench.expect(lane_reg(3, regs.LANE_CNT_CRC), 0, what="after a byte write")
+    await bench.expect(lane_reg(3, regs.LANE_CNT_BX), 1, what="other counter kept")
+    await bench.expect(lane_reg(2, regs.LANE_CNT_LOCK_LOSS), 1, what="other lane kept")
+    await bench.expect(regs.REG_BCR_ERRORS, 1, what="kept by lane clears")
+
+    # FORCE_HUNT drops lock without counting
+    await bench.put(lane_reg(3, regs.LANE_CTRL), 1, what="force hunt")
+    access = await bench.read(lane_reg(3, regs.LANE_STATUS))
+    bench.check(access.data & 0x3 in (SYNC_HUNT, SYNC_CONFIRM),
+                f"LANE_STATUS[3] 0x{access.data:08x} right after FORCE_HUNT, expected hunt "
+                f"or confirm")
+    await wait_locked(bench, [3])
+    await bench.expect(lane_reg(3, regs.LANE_CNT_LOCK_LOSS), 0, what="FORCE_HUNT not counted")
+    await bench.expect(lane_reg(3, regs.LANE_CNT_CRC), 0, what="FORCE_HUNT not counted")
+
+    # COUNTER_CLEAR clears every lane and BCR_ERRORS
+    await bench.put(regs.REG_CONTROL, COUNTER_CLEAR, what="counter clear")
+    for lane in range(NUM_LANES):
+        for offset in (*offsets, regs.LANE_CNT_FAILOVER):
+            await bench.expect(lane_reg(lane, offset), 0, what="after COUNTER_CLEAR")
+    await bench.expect(regs.REG_BCR_ERRORS, 0, what="after COUNTER_CLEAR")
+    bench.finish()
+
+
+async def expect_irq(bench: Bench, level: int, what: str):
+    """The irq pin from the cycle after the last APB access on, for a few cycles."""
+    since = bench.apb.accesses[-1].last + 1
+    await bench.env.cycles(3)
+    seen = {cycle: bench.irq_trace.get(cycle) for cycle in range(since, bench.env.cycle)}
+    wrong = [cycle for cycle, value in seen.items() if value != level]
+    bench.check(not wrong, f"irq not {level} in cycles {wrong} after the access completing in "
+                           f"cycle {since - 1} ({what})")
+
+
+@cocotb.test()
+async def interrupts(dut):
+    """IRQ_STATUS events, W1C clears, IRQ_ENABLE masking and the irq pin."""
+    bench = await synced(dut, delay=Delay(2, 3, 5, 0), orbit=ORBIT_MIN)
+    env, reg_map, regs = bench.env, bench.map, bench.regs
+    irq_status, irq_enable = regs.REG_IRQ_STATUS, regs.REG_IRQ_ENABLE
+
+    for value in (0xF, 0x5, 0xA, 0x0):
+        await bench.put(irq_enable, value)
+        await bench.expect(irq_enable, value, what="IRQ_ENABLE read back")
+    await bench.expect(irq_status, 0, what="no event yet")
+    await expect_irq(bench, 0, "no event")
+
+    # commit event
+    await bench.commit()
+    await bench.expect(irq_status, IRQ_COMMIT, what="after a commit")
+    await expect_irq(bench, 0, "COMMIT set, nothing enabled")
+
+    # BCR error event
+    await bench.bad_bcr()
+    await env.cycles(2 * PHASES)
+    await bench.expect(irq_status, IRQ_COMMIT | IRQ_BCR_ERROR, what="after a BCR error")
+
+    # lock loss event
+    sent_lanes(env, [0], 0)
+    await bench.put(reg_map.lane(0, regs.LANE_LATENCY), 0)
+    env.serializer.start(env.timeline.locate(env.cycle)[0] + 1)
+    await wait_locked(bench, [0])
+    await bench.expect(irq_status, IRQ_COMMIT | IRQ_BCR_ERROR, what="lane locked")
+    env.serializer.stop()
+    await env.cycles(6 * PHASES)
+    await bench.expect(irq_status, IRQ_COMMIT | IRQ_BCR_ERROR | IRQ_LOCK_LOSS,
+                       what="after a lock loss")
+    await bench.expect(reg_map.lane(0, regs.LANE_CNT_LOCK_LOSS), 1, what="lock loss counted")
+
+    # masking, one bit at a time
+    for bit in (IRQ_COMMIT, IRQ_BCR_ERROR, IRQ_LOCK_LOSS, IRQ_PARITY):
+        await bench.put(irq_enable, bit)
+        await expect_irq(bench, 1 if bit != IRQ_PARITY else 0, f"IRQ_ENABLE 0x{bit:x}")
+    await bench.put(irq_enable, IRQ_ALL)
+    await expect_irq(bench, 1, "all enabled")
+
+    # W1C
+    await bench.put(irq_status, 0, what="zero write")
+    await bench.expect(irq_status, IRQ_COMMIT | IRQ_BCR_ERROR | IRQ_LOCK_LOSS,
+                       what="after a zero write")
+    await bench.put(irq_status, IRQ_BCR_ERROR, what="clear BCR_ERROR")
+    await bench.expect(irq_status, IRQ_COMMIT | IRQ_LOCK_LOSS, what="after clearing BCR_ERROR")
+    await bench.put(irq_enable, IRQ_BCR_ERROR)
+    await expect_irq(bench, 0, "enabled bit cleared")
+    await bench.put(irq_enable, IRQ_ALL)
+    await expect_irq(bench, 1, "other bits set")
+    await bench.put(irq_status, IRQ_COMMIT | IRQ_LOCK_LOSS | IRQ_PARITY, what="clear the rest")
+    await bench.expect(irq_status, 0, what="all cleared")
+    await expect_irq(bench, 0, "all cleared")
+    await bench.expect(reg_map.lane(0, regs.LANE_CNT_LOCK_LOSS), 1, what="kept by the IRQ clear")
+    await bench.expect(regs.REG_BCR_ERRORS, 1, what="kept by the IRQ clear")
+    bench.finish()
+
+
+def tower_frame(column_value: int):
+    """Lane 0 tower payload with one nonzero tower in row 5."""
+    payload = [0] * frames.PAYLOAD_WORDS
+    payload[1] = column_value << 8
+    return payload
+
+
+@cocotb.test()
+async def parity_interrupt(dut):
+    """A LUT entry written with injected parity raises PARITY with its LUT, bank and address."""
+    bench = await synced(dut, delay=Delay(2, 3, 5, 0), orbit=ORBIT_MIN)
+    env, reg_map, regs = bench.env, bench.map, bench.regs
+    shadow = reg_map.shadow
+
+    # bank 1: ECAL, lane 0 only, entries 0 to 15 with inverted parity
+    await bench.put(regs.REG_CONTROL, PARITY_INJECT)
+    await bench.put(shadow(regs.BK_PID_LUT0), 0x00000001)
+    await bench.expect(regs.REG_STATUS, status_word(), what="injection used")
+    await bench.put(shadow(regs.BK_LANE_ENABLE), 1)
+    await bench.put(regs.REG_IRQ_ENABLE, IRQ_PARITY)
+    await bench.commit()
+    await bench.expect(regs.REG_PARITY_STATUS, 0, what="no LUT read yet")
+    await bench.put(regs.REG_IRQ_STATUS, IRQ_COMMIT)
+
+    sent_lanes(env, [0], 0)
+    await bench.put(reg_map.lane(0, regs.LANE_LATENCY), 0)
+    first = env.timeline.locate(env.cycle)[0] + 1
+    for crossing in range(first, first + 20):
+        env.serializer.set_payload(0, crossing, tower_frame(40))
+    env.serializer.start(first, first + 19)
+    await env.until(bench.maxima_header(first + 12))
+
+    # tower (0, 5) is block 0, address {5, 0}, and no preshower bit is set: LUT address 0
+    bank = 1
+    parity = 1 | 0 << 1 | bank << 4 | 0 << 8
+    await bench.expect(regs.REG_PARITY_STATUS, parity, what="parity error")
+    await bench.expect(regs.REG_IRQ_STATUS, IRQ_PARITY, what="parity error")
+    await expect_irq(bench, 1, "PARITY enabled")
+
+    # no more LUT reads once the lane stops
+    await env.until(bench.maxima_header(first + 24))
+    await bench.put(regs.REG_PARITY_STATUS, 0x0000FFFE, what="bit 0 not set")
+    await bench.expect(regs.REG_PARITY_STATUS, parity, what="write without bit 0")
+    await bench.put(regs.REG_PARITY_STATUS, 1, what="clear")
+    await bench.expect(regs.REG_PARITY_STATUS, 0, what="cleared")
+    await bench.put(regs.REG_IRQ_STATUS, IRQ_PARITY, what="clear")
+    await bench.expect(regs.REG_IRQ_STATUS, IRQ_LOCK_LOSS, what="PARITY cleared, lane 0 stopped")
+    await expect_irq(bench, 0, "PARITY cleared")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+async def busy_state(bench: Bench):
+    """Traffic, a committed bank, counters, pending interrupts and an armed commit."""
+    env, reg_map, regs = bench.env, bench.map, bench.regs
+    await bench.setup_timing(Delay(2, 3, 6, 4), orbit=ORBIT_MIN * 2, offset=17)
+    await bench.bcr()
+    lanes = frames.used_lanes(Mode.ECAL)
+    sent_lanes(env, lanes, 4)
+    for lane in lanes:
+        await bench.put(reg_map.lane(lane, regs.LANE_LATENCY), 4)
+    env.serializer.start(env.timeline.locate(env.cycle)[0] + 1)
+
+    values = random_bank(reg_map.bank, bench.rng)
+    values[regs.BK_MODE] = 0
+    values[regs.BK_LANE_ENABLE] = sum(1 << lane for lane in lanes)
+    values.update({regs.BK_REMAP0 + 4 * lane: lane for lane in range(NUM_LANES)})
+    values[regs.BK_OUT_LANE_ID] = 0x1D0B1407
+    await write_bank(bench, values)
+    await bench.put(regs.REG_IRQ_ENABLE, IRQ_ALL)
+    await bench.commit()
+    await write_bank(bench, random_bank(reg_map.bank, bench.rng), "second fill")
+    now = env.timeline.locate(env.cycle)[0]
+    for crossing in (now + 2, now + 4, now + 6):
+        env.serializer.inject(5, crossing, Fault.crc(word=2))
+    await env.cycles(12 * PHASES)
+    await bench.expect(reg_map.lane(5, regs.LANE_CNT_CRC), 3, what="before the reset")
+
+    await bench.arm(bench.crossing_ahead(PHASES * 60))
+    await bench.put(regs.REG_CONTROL, PARITY_INJECT)
+    await bench.bad_bcr()
+    await env.cycles(PHASES)
+
+    # the state really differs from reset
+    status = await bench.status()
+    bench.check(status.data & ARMED and status.data & INJECT_PENDING,
+                f"STATUS 0x{status.data:08x} before the reset, expected armed and pending")
+    await bench.expect(regs.REG_BCR_ERRORS, 1, what="before the reset")
+    bench.check(int(bench.dut.irq.value) == 1, "irq low before the reset")
+    bench.check(len(env.monitors[0].frames) > 5, "no output frames before the reset")
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """rst_n falls under traffic with an APB write in its access phase."""
+    bench = await started(dut)
+    env, regs = bench.env, bench.regs
+    await busy_state(bench)
+
+    # rst_n falls with the first access cycle of a write
+    await bench.apb.begin(True, regs.REG_IRQ_ENABLE, 0x3)
+    env.serializer.stop()
+    await bench.reset_sequence(40, hold_apb=5)
+    bench.check(env.serializer.idle(), "lane words still pending after the reset")
+
+    await check_reset_values(bench)
+
+    # rst_n falls in the completing cycle of a write, which must not take effect
+    await bench.setup_timing(orbit=ORBIT_MIN * 3)
+    await bench.put(regs.REG_IRQ_ENABLE, 0x6)
+    await bench.apb.begin(True, regs.REG_IRQ_ENABLE, 0x9)
+    await RisingEdge(dut.clk)
+    await bench.reset_sequence(6, hold_apb=1)
+    await bench.expect(regs.REG_IRQ_ENABLE, 0, what="write cut by the reset")
+    await bench.expect(regs.REG_ORBIT_LEN, ORBIT_RESET, what="after the second reset")
+    bench.finish()
+
+
+async def first_access(bench: Bench, lag: int, write: bool, address: int,
+                       value: int = 0) -> Access:
+    """rst_n rises for cycle r and an APB setup phase follows in cycle r + lag."""
+    env, dut = bench.env, bench.dut
+    dut.rst_n.value = 0
+    for monitor in env.monitors:
+        monitor.reset()
+    await env.cycles(6)
+
+    # the edge after cycle r samples rst_n high, and the block leaves reset two cycles later
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.apb.strict = False
+    if lag == 0:
+        access = await bench.apb.transfer(write, address, value, now=True)
+        rise = access.first - 1
+    else:
+        await ReadOnly()
+        rise = env.cycle
+        access = await bench.apb.transfer(write, address, value, setup=rise + lag)
+    bench.apb.strict = True
+    out_of_reset = rise + 1 + RESET_SYNC
+    env.reset_release = out_of_reset
+
+    kind = "write" if write else "read"
+    early = [cycle for cycle in range(rise, out_of_reset) if bench.pready_trace.get(cycle)]
+    bench.check(not early, f"{kind} of {bench.map.name(address)} set up {lag} cycles after "
+                           f"rst_n rose in cycle {rise}: PREADY high in cycles {early}, before "
+                           f"the block left reset in cycle {out_of_reset}")
+    bench.check(out_of_reset <= access.last <= out_of_reset + 3,
+                f"{kind} of {bench.map.name(address)} set up {lag} cycles after rst_n rose in "
+                f"cycle {rise}: completed in cycle {access.last}, block out of reset from "
+                f"cycle {out_of_reset}")
+    return access
+
+
+@cocotb.test()
+async def access_after_reset(dut):
+    """An access set up as rst_n rises completes once the block is out of reset."""
+    bench = await started(dut)
+    reg_map, regs = bench.map, bench.regs
+    for lag in (0, 1, 2):
+        await bench.put(regs.REG_COMMIT_BX, 77)
+        access = await first_access(bench, lag, False, regs.REG_COMMIT_BX)
+        bench.check((access.data, access.error) == (0, False),
+                    f"COMMIT_BX read set up {lag} cycles after rst_n rose: 0x{access.data:08x} "
+                    f"PSLVERR {int(access.error)}, expected the reset value 0")
+
+        access = await first_access(bench, lag, False, regs.REG_ID)
+        bench.check((access.data, access.error) == (ID_VALUE, False),
+                    f"ID read set up {lag} cycles after rst_n rose: 0x{access.data:08x} "
+                    f"PSLVERR {int(access.error)}")
+
+        access = await first_access(bench, lag, True, regs.REG_IRQ_ENABLE, 0x9)
+        bench.check(not access.error,
+                    f"IRQ_ENABLE write set up {lag} cycles after rst_n rose: PSLVERR")
+        await bench.expect(regs.REG_IRQ_ENABLE, 0x9, what=f"written {lag} cycles after rst_n rose")
+
+        shadow_mode = reg_map.shadow(regs.BK_MODE)
+        access = await first_access(bench, lag, True, shadow_mode, 0x12)
+        bench.check(not access.error,
+                    f"shadow MODE write set up {lag} cycles after rst_n rose: PSLVERR")
+        await bench.expect(shadow_mode, 0x12, what=f"written {lag} cycles after rst_n rose")
+        await bench.expect(regs.REG_IRQ_ENABLE, 0, what="cleared by the last reset")
+
+    await bench.reset_sequence(8)
+    await check_reset_values(bench)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "reset_values",
+    "unmapped_addresses",
+    "bank_views",
+    "refused_values",
+    "refused_while_armed",
+    "refused_while_in_use",
+    "strobe_merge",
+    "wait_states",
+    "control_pulses",
+    "counters_and_clears",
+    "interrupts",
+    "parity_interrupt",
+    "reset_mid_traffic",
+    "access_after_reset",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_registers(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)

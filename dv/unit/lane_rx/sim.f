@@ -1,0 +1,8 @@
+// ============================================================================
+// sim.f : lane receiver testbench sources
+// ============================================================================
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/rx/rx.f
+dv/sva/epc_lane_rx_checker.sv
+--top-module epc_lane_rx
