@@ -29,15 +29,16 @@ written yet.
      - High
      - Slots and the epoch ring are indexed by a free-running crossing sequence number. The slot
        tag holds the full BX ID, and a read passes only on an exact match.
-     - ``test_lane_path.py::orbit_3564_wraps``, ``test_lane_path.py::short_orbit``; commit at BX 0
-       planned with the commit tests
+     - ``test_lane_path.py::long_orbit_wraps``, ``test_lane_path.py::short_orbit``,
+       ``test_commit.py::commit_ring_across_wrap`` (commit at BX 0 with ALIGN - H_LEFT of 19 and 31)
    * - 2
      - A header with a bit error reads BX 100 while crossing 100 waits in the buffer. Its payload
        overwrites the pending slot, and the CRC fails only after the release has read mixed rows.
      - High
      - The slot is invalidated when a header is accepted, before any payload is written. The BX
        latency check also refuses such a header.
-     - ``test_lane_path.py::flipped_bx_header``, unit test of the receiver
+     - ``test_lane_path.py::header_points_at_pending_slot``,
+       ``dv/unit/lane_rx::refused_headers_write_nothing``
    * - 3
      - One failover latch per lane, set at the left halo point, moves crossings still waiting for
        the main release onto a spare that holds nothing for them, so up to sixteen good crossings
@@ -51,7 +52,8 @@ written yet.
      - High
      - A halo frame's degraded bit is the OR of its source lanes' failed checks and their received
        degraded bits.
-     - ``test_lane_path.py`` sender-degraded case on logical lane 17; chain test planned
+     - ``test_lane_path.py::lane_errors`` (CRC error and sender's degraded bit on logical lane 17,
+       checked on the down halo frame); chain test planned
    * - 5
      - A front end whose BCR offset is one too high sends every frame one crossing early. The frame
        lands in the next crossing's slot and passes every check, so one column runs a crossing
@@ -59,21 +61,24 @@ written yet.
      - Medium
      - Each physical lane has an expected latency. A header must carry the BX ID of its arrival
        time minus that latency, otherwise it is counted and dropped.
-     - ``test_lane_path.py::bx_off_by_one``, ``test_lane_path.py::latency_step``
+     - ``test_lane_path.py::bx_mismatch`` (a lane one BX ahead, and a lane whose latency moves by a
+       crossing and back), ``dv/unit/lane_rx::bx_latency_check``
    * - 6
      - The ECAL maxima lane has one lane ID but feeds both the HCAL chip and the selector. With
        erase on, a pion's ECAL cluster reaches the HCAL chip with ET 0.
      - High
      - In ECAL mode the candidate lane carries a second maxima frame, taken before erase, with its
        own lane ID and frame type 7.
-     - ``test_cluster_path.py`` erase cases check both lanes; chain test planned
+     - ``test_cluster_path.py::pid_lut_and_erase`` checks the erased maxima lane and the unerased
+       candidate lane; chain test planned
    * - 7
      - In 3x3 mode a saturated center forces the sum to 1023, and the fraction test
        ``255 x 64 >= 32 x 1023`` then fails, so the highest showers are lost.
      - High
      - The fraction test uses the unsaturated 12-bit sum and a saturated center always passes.
        Saturation applies only to the reported ET.
-     - ``test_cluster_path.py`` saturated-center and all-saturated cases
+     - ``test_cluster_path.py::saturated_centers``, ``saturated_center_fractions_0_32``,
+       ``saturated_center_fractions_1_63``, ``equal_maxima_and_saturation``
    * - 8
      - A crossing with a hadron, a photon and an electron above threshold cannot be sent with two
        selector type slots.
@@ -86,13 +91,15 @@ written yet.
      - High
      - A release-phase register rotates the read schedule, and the budget books the CRC word, the
        receiver and the release spread.
-     - ``test_latency.py`` at every arrival phase 0 to 9
+     - ``test_latency.py`` at every arrival phase 0 to 9 (38 cycles), ``test_cluster_path.py::latency_ecal``,
+       ``latency_hcal``
    * - 10
      - With H_DOWN equal to ALIGN the main release invalidates a slot before the down halo reads it,
        and reads the epoch ring before the left point writes it.
      - High
      - H_LEFT <= H_DOWN < ALIGN is enforced, and a breaking write is refused.
-     - APB register tests (refused DELAY writes); commit test at H_DOWN = ALIGN - 1 planned
+     - ``test_registers.py::refused_values`` (DELAY with H_DOWN >= ALIGN),
+       ``test_commit.py::commit_down_next_to_align``
    * - 11
      - About 200,000 cells, with three units past 40,000, cannot be laid out in one pass.
      - Medium
@@ -106,7 +113,8 @@ written yet.
      - High
      - Slot valid bits are flops in the receiver. The main release check of a crossing clears its
        slot, and a CRC word arriving after that check cannot set it again.
-     - ``test_lane_path.py::dead_lane_short_orbit``, unit test of the receiver (late CRC word)
+     - ``test_lane_path.py::dead_lane`` (orbit length 64 over several repeats of the slot and BX pair),
+       ``dv/unit/lane_rx::pending_and_main_clear``
    * - 13
      - Each HCAL tower has 2 x 2 ECAL towers in front, so the clusters of one HCAL block reach nine
        ECAL blocks. Four routing slots per HCAL block miss the matching ECAL maximum of a cluster at

@@ -15,30 +15,35 @@ module epc_stream_watch #(
 ) (
     input  logic       clk,
     input  logic       rst_n,
-    input  logic       valid,
-    input  logic [2:0] idx,
-    output logic       steady
+    input  logic        valid,
+    input  logic [ 2:0] idx,
+    input  logic [11:0] bx,
+    output logic        steady
 );
 
-  logic       mid_q;
-  logic [2:0] idx_q;
+  logic        mid_q;
+  logic [ 2:0] idx_q;
+  logic [11:0] bx_q;
   logic [3:0] gap_q;
   logic [5:0] hold_q;
 
   wire first = valid && idx == 3'd0;
   wire cut = mid_q && !(valid && idx == idx_q + 3'd1);
   wire early = first && gap_q != 4'd9;
-  wire irregular = cut || early || (valid && !first && !mid_q);
+  wire mixed = valid && !first && bx != bx_q;
+  wire irregular = cut || early || mixed || (valid && !first && !mid_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mid_q  <= 1'b0;
       idx_q  <= 3'd0;
+      bx_q   <= 12'd0;
       gap_q  <= 4'd15;
       hold_q <= 6'(HOLD);
     end else begin
       mid_q <= valid && idx != 3'd7;
       idx_q <= idx;
+      if (valid) bx_q <= bx;
       if (first) gap_q <= 4'd0;
       else if (gap_q != 4'd15) gap_q <= gap_q + 4'd1;
       if (irregular) hold_q <= 6'(HOLD);
@@ -101,6 +106,7 @@ module epc_tower_checker (
       .rst_n (rst_n),
       .valid (aln_main_valid_i),
       .idx   (aln_main_idx_i),
+      .bx    (12'd0),
       .steady(steady)
   );
 
@@ -235,6 +241,7 @@ module epc_cluster_checker (
       .rst_n (rst_n),
       .valid (twr_valid_i),
       .idx   (twr_idx_i),
+      .bx    (twr_bx_i),
       .steady(steady)
   );
 

@@ -25,6 +25,18 @@ module epc_maxfind_checker (
 
   localparam int LATENCY = 2;
 
+  // order checks wait until the group stream has run regularly after a cut
+  logic steady;
+
+  epc_stream_watch u_watch (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .valid (clu_valid_i),
+      .idx   (clu_idx_i),
+      .bx    (clu_bx_i),
+      .steady(steady)
+  );
+
   // --------------------------------------------------------------------------
   // Group and pair history
   // --------------------------------------------------------------------------
@@ -61,7 +73,7 @@ module epc_maxfind_checker (
   // Input order
   // --------------------------------------------------------------------------
   // an odd group completes the block row that its even group started
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
       clu_valid_i && clu_idx_i[0] |->
       seen_group_q && last_group_q == clu_idx_i - 3'd1 && last_group_bx_q == clu_bx_i)
   else $error("maxfind: odd row group without its even group");
@@ -69,7 +81,7 @@ module epc_maxfind_checker (
   // --------------------------------------------------------------------------
   // One output per block pair
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
       clu_valid_i && clu_idx_i[0] |->
       ##LATENCY mxf_valid_o && mxf_pair_o == $past(
       clu_idx_i[2:1], LATENCY
@@ -78,12 +90,12 @@ module epc_maxfind_checker (
   ))
   else $error("maxfind: block pair missing or late");
 
-  assert property (@(posedge clk) disable iff (!rst_n) mxf_valid_o |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !steady) mxf_valid_o |-> $past(
       clu_valid_i && clu_idx_i[0], LATENCY
   ))
   else $error("maxfind: block pair without a completed block row");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
       mxf_valid_o && mxf_pair_o != 2'd0 |->
       seen_pair_q && last_pair_q == mxf_pair_o - 2'd1 && last_pair_bx_q == mxf_bx_o)
   else $error("maxfind: block pairs out of order");
@@ -152,7 +164,7 @@ module epc_maxfind_checker (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
       clu_valid_i && clu_idx_i[0] |->
       ##LATENCY mxf_et_o == $past(
       ref_et, LATENCY

@@ -501,6 +501,8 @@ async def lane_errors(dut):
     for lane, crossing, fault in faults:
         run.env.serializer.inject(lane, crossing, fault)
     run.sender_degraded.add((physical[2], 28))
+    # a degraded corner relayed to the chip below must keep its flag
+    run.sender_degraded.add((physical[17], 30))
     await run.start()
     await run.sync()
     await run.crossings(plan.crossings)

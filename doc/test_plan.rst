@@ -1,0 +1,97 @@
+===============================
+Epicenter-L0CALO Test Plan
+===============================
+
+The block is verified with cocotb on Verilator against one transaction-level Python model written
+from the interface specification (``dv/model``). Top-level tests drive the 24 PHY lanes through
+serializer models at per-lane skews and phases, configure the block with cocotbext-apb, parse every
+output frame and compare it with the model. Every simulation starts from random initial state
+(``+verilator+rand+reset+2``) with the bound checkers of ``dv/sva`` and assertions on. Stimulus comes
+from NumPy generators on fixed seeds.
+
+1. Test Areas
+=============
+
+The test modules and what each covers are listed in the following table. ``make test`` runs all of
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Coverage
+   * - ``dv/tests/test_frames_model.py``
+     - CRC-16 against an independent implementation and the specified check value, header and payload
+       layouts of the frame model
+   * - ``dv/tests/test_regs_header.py``
+     - Register names, addresses and reset values agree between ``sw/epc_regs.h``,
+       ``rtl/include/epc_regs.vh`` and the specification
+   * - ``dv/tests/test_cluster_model.py``
+     - The model's 2x2 and 3x3 sums, local maxima and block maxima against SciPy ``ndimage`` on showers
+       over a 5 to 10 percent background
+   * - ``dv/unit/lane_rx``
+     - Receiver unit: sync, loss of sync, CRC errors at every word, marker errors, ``phy_valid``
+       drops, every counter with saturation and clear, BX latency and window checks, slot valid and
+       pending rules
+   * - ``dv/unit/cluster``
+     - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
+       maxima and ties in both modes
+   * - ``dv/tests/test_smoke.py``
+     - Reset, ID registers, idle output framing and lane lock
+   * - ``dv/tests/test_registers.py``
+     - Reset values, both bank views, refused writes, byte strobes, wait states, pulse and clear
+       registers, interrupts, reset under traffic and an access in the first cycle after reset
+   * - ``dv/tests/test_commit.py``
+     - Commit at a programmed BX ID, epoch ring across the orbit wrap, H_DOWN = ALIGN - 1, DISARM,
+       requests meeting at the commit, a mode change under traffic
+   * - ``dv/tests/test_lane_path.py``
+     - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
+       and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
+       BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic
+   * - ``dv/tests/test_latency.py``
+     - Latency at every arrival phase 0 to 9 at the minimum alignment setting
+   * - ``dv/tests/test_cluster_path.py``
+     - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
+       at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
+       active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
+
+2. Targets
+==========
+
+The requirements' targets and the tests that measure them are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Test
+     - State
+   * - Latency at most 40 cycles in every mode, identical for every crossing
+     - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``
+     - ECAL and HCAL measured, selector mode not built
+   * - No dead time over 2,000 fully occupied crossings
+     - ``test_cluster_path.py::no_dead_time``
+     - Measured in ECAL mode
+   * - 200 random commits under traffic with no mixed crossing
+     - Planned
+     - Not written
+   * - Failover costs at most four crossings, all degraded
+     - Planned
+     - Waits for spare failover
+
+3. Planned Tests
+================
+
+The tests below wait for units that are not built yet.
+
+* Spare failover mid-run with a large ALIGN - H_LEFT in each mode, counting the degraded crossings.
+* HCAL combiner with the routing quadrants, including a cluster at an HCAL block's edge whose ECAL
+  maximum lies in front of the neighbouring block.
+* Top-n selector with three type slots, ties and fewer eligible inputs than COUNT.
+* Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
+  a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
+  non-electromagnetic ECAL cluster in front of an HCAL cluster.
+* 200 random commits under traffic.
+* Spy capture and playback, and monitor occupancy counts.
