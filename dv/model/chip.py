@@ -9,7 +9,7 @@ Banked settings are given per epoch, and the epoch of every crossing
 follows from the commits.
 """
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from typing import Dict, List, Optional, Sequence
 
 from . import cluster
@@ -21,6 +21,11 @@ from .lanepath import (CHECK_OFFSET, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIM
 OUT_MAXIMA, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_CAND = 0, 1, 2, 3
 NUM_OUT_LANES = 4
 EPOCH_MASK = 0xF
+
+# Headers flagged after a BCR in cycle t that moves the timeline, from section 5.1
+RESTART_FIRST = 3
+RESTART_MAIN_LAST = 32
+RESTART_HALO_LAST = 14
 
 
 @dataclass
@@ -157,7 +162,24 @@ class ChipModel:
 
         for lane_frames in result.frames:
             lane_frames.sort(key=lambda f: f.header_cycle)
+        self._flag_restarts(result, timeline.jumps)
         return result
+
+    @staticmethod
+    def _flag_restarts(result: ChipResult, jumps: Sequence[int]) -> None:
+        """Frames of crossings cut by a BCR that moved the timeline are degraded."""
+        for t in jumps:
+            for lane, lane_frames in enumerate(result.frames):
+                last = t + (RESTART_HALO_LAST if lane in (OUT_HALO_LEFT, OUT_HALO_DOWN)
+                            else RESTART_MAIN_LAST)
+                for index, frame in enumerate(lane_frames):
+                    if frame.frame_type == FT_IDLE or frame.degraded:
+                        continue
+                    if t + RESTART_FIRST <= frame.header_cycle <= last:
+                        lane_id = (frame.words[0] >> 8) & 0x1F
+                        words = build_frame(frame.bx, lane_id, frame.frame_type,
+                                            frame.words[1:1 + PAYLOAD_WORDS], 1, frame.epoch)
+                        lane_frames[index] = replace(frame, words=words, degraded=True)
 
     def _frames(self, result: ChipResult, rel: Release) -> None:
         bank = rel.bank

@@ -171,6 +171,7 @@ class Timeline:
         self.down_seq = [0] * cycles
         self.disturbed = [False] * cycles
         self.bcr_errors: List[int] = []
+        self.jumps: List[int] = []
         self.synced_at: Optional[int] = None
 
         phase = bx = seq = 0
@@ -202,9 +203,12 @@ class Timeline:
 
             # the first BCR after reset synchronizes, a later one must match the orbit
             if t in bcr_set:
+                natural = phase == PHASES - 1 and setup.bcr_offset == (bx + 1) % orbit
+                if not natural:
+                    self.jumps.append(t)
                 if self.synced_at is None:
                     self.synced_at = t
-                elif not (phase == PHASES - 1 and setup.bcr_offset == (bx + 1) % orbit):
+                elif not natural:
                     self.bcr_errors.append(t)
                     disturb_left = BCR_DISTURB
 

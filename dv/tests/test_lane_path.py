@@ -414,6 +414,33 @@ class LanePath:
         self.dut._log.info(f"frames compared per output lane: {self.compared}")
 
 
+def restart_flags(run: LanePath, jumps) -> List[str]:
+    """Whole frames whose header leaves in a restart window carry the degraded bit.
+
+    Section 5.1: after a BCR in cycle t that moves the timeline, maxima and
+    candidate headers in t + 3 to t + 32 and halo headers in t + 3 to t + 14.
+    """
+    errors, seen = [], 0
+    for jump in jumps:
+        for lane in range(frames.NUM_OUT_LANES):
+            last = jump + (14 if lane in (1, 2) else 32)
+            for header in range(jump + 3, last + 1):
+                words, present = run.out_words(lane, header)
+                if not all(present):
+                    continue
+                parsed = frames.parse_frame(words)
+                if not parsed.ok or parsed.frame.ftype == frames.FrameType.IDLE:
+                    continue
+                seen += 1
+                if not parsed.frame.degraded:
+                    errors.append(f"lane {lane}: frame with header in cycle "
+                                  f"{run.env_cycle(header)}, {header - jump} cycles after a "
+                                  f"timeline restart, is not degraded")
+    if not seen:
+        errors.append("no whole frame left inside a restart window")
+    return errors
+
+
 async def clean_run(dut, plan: Plan) -> LanePath:
     run = LanePath(dut, plan)
     await run.start()
@@ -781,7 +808,7 @@ async def bcr_errors(dut):
         # frames in flight when the timeline restarts may be cut short or moved
         first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
         run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
-    errors = run.compare() + run.check_counters()
+    errors = run.compare() + run.check_counters() + restart_flags(run, timeline.jumps)
     assert not errors, "\n".join(errors)
 
     for error in timeline.bcr_errors:
