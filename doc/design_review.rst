@@ -21,7 +21,7 @@ written yet.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - 1
      - Orbit length 3564 is 12 more than a multiple of 32. With slots indexed by BX modulo 32, BX 0
        of the next orbit lands in the slot of BX 3552 before that crossing is released, and the

@@ -29,3 +29,27 @@ expected failure names its line here.
 ======================
 
 None at present.
+
+4. Weaknesses
+=============
+
+* A generic Yosys synthesis of the cluster former, run outside the make targets, came out at about
+  twice the size that the plan allotted, mostly in the 64 per-candidate fraction products. No make
+  target measures area yet.
+* The particle ID unit latches its own copy of the preshower image although the tower unit already
+  holds it until the next crossing, which costs about 1,250 flops.
+* The cfg submodules each repeat the address decode constants of the lane and bank regions.
+* After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
+  crossings whose data were complete before the BCR are flagged as well.
+* The bound stream checkers of the tower, cluster former and maximum finder hold their order checks
+  off for 40 cycles after a stream is cut, so a fault in those cycles is not seen by them.
+* The output framer checker is bound to ``epc_top``, so a testbench of the framer alone needs its own
+  bind.
+* It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
+  The aligner captures every read in the cycle it arrives, so it does not depend on it.
+* ``epc_align`` has no lane-count parameter, so it cannot yet be laid out at a reduced size.
+* The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on
+  the natural orbit wrap. The lane-path tests read the output pins directly instead.
+* Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
+  counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
+  an error. Saturation of BCR_ERRORS is not tested either.

@@ -2,7 +2,7 @@
 Epicenter-L0CALO Test Plan
 ===============================
 
-The block is verified with cocotb on Verilator against one transaction-level Python model written
+The block is tested with cocotb on Verilator against one transaction-level Python model written
 from the interface specification (``dv/model``). Top-level tests drive the 24 PHY lanes through
 serializer models at per-lane skews and phases, configure the block with cocotbext-apb, parse every
 output frame and compare it with the model. Every simulation starts from random initial state

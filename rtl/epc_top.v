@@ -44,61 +44,61 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Configuration outputs
   // --------------------------------------------------------------------------
-  wire [                  11:0] cfg_orbit_len;
-  wire [                  11:0] cfg_bcr_offset;
-  wire [                   4:0] cfg_h_left;
-  wire [                   4:0] cfg_h_down;
-  wire [                   4:0] cfg_align;
-  wire [                   3:0] cfg_release_phase;
-  wire [       NL*EPC_LAT_W-1:0] cfg_lane_latency;
-  wire [                NL-1:0] cfg_force_hunt;
+  wire [            11:0] cfg_orbit_len;
+  wire [            11:0] cfg_bcr_offset;
+  wire [             4:0] cfg_h_left;
+  wire [             4:0] cfg_h_down;
+  wire [             4:0] cfg_align;
+  wire [             3:0] cfg_release_phase;
+  wire [NL*EPC_LAT_W-1:0] cfg_lane_latency;
+  wire [          NL-1:0] cfg_force_hunt;
 
-  wire [                   3:0] cfg_chip_mode;
-  wire [                   1:0] cfg_cluster3;
-  wire [                   1:0] cfg_erase;
-  wire [                   1:0] cfg_polarity;
-  wire [                  11:0] cfg_fraction;
-  wire [              2*NL-1:0] cfg_lane_enable;
-  wire [                  39:0] cfg_out_lane_id;
-  wire [            2*NL*5-1:0] cfg_remap;
-  wire [                1023:0] cfg_join_right;
-  wire [                1023:0] cfg_join_up;
-  wire [                1535:0] cfg_pid_lut;
+  wire [             3:0] cfg_chip_mode;
+  wire [             1:0] cfg_cluster3;
+  wire [             1:0] cfg_erase;
+  wire [             1:0] cfg_polarity;
+  wire [            11:0] cfg_fraction;
+  wire [        2*NL-1:0] cfg_lane_enable;
+  wire [            39:0] cfg_out_lane_id;
+  wire [      2*NL*5-1:0] cfg_remap;
+  wire [          1023:0] cfg_join_right;
+  wire [          1023:0] cfg_join_up;
+  wire [          1535:0] cfg_pid_lut;
 
   // Failover, selector and HCAL combiner settings have no consumer until
   // those units are built.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                          cfg_failover_clear;
-  wire [                   1:0] cfg_failover_en;
-  wire [                   9:0] cfg_spare_lane;
-  wire [                   1:0] cfg_spare_en;
-  wire [                  31:0] cfg_source_kind;
-  wire [                  89:0] cfg_sel_slot;
-  wire [             2*768-1:0] cfg_route;
+  wire                    cfg_failover_clear;
+  wire [             1:0] cfg_failover_en;
+  wire [             9:0] cfg_spare_lane;
+  wire [             1:0] cfg_spare_en;
+  wire [            31:0] cfg_source_kind;
+  wire [            89:0] cfg_sel_slot;
+  wire [       2*768-1:0] cfg_route;
   // Bit 3 of each lane's clear pulses is the failover counter's.
-  wire [              NL*4-1:0] cfg_cnt_clear;
+  wire [        NL*4-1:0] cfg_cnt_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [                   3:0] cfg_left_epoch;
-  wire [                   3:0] cfg_down_epoch;
-  wire [                   3:0] cfg_main_epoch;
+  wire [             3:0] cfg_left_epoch;
+  wire [             3:0] cfg_down_epoch;
+  wire [             3:0] cfg_main_epoch;
 
   // --------------------------------------------------------------------------
   // Crossing timeline
   // --------------------------------------------------------------------------
-  wire [                   3:0] bxt_phase;
-  wire [                  11:0] bxt_bx;
-  wire [                   3:0] bxt_offset;
-  wire [                  11:0] bxt_left_bx;
-  wire [                   4:0] bxt_left_seq;
-  wire [                  11:0] bxt_down_bx;
-  wire [                   4:0] bxt_down_seq;
-  wire [                  11:0] bxt_main_bx;
-  wire [                   4:0] bxt_main_seq;
-  wire                          bxt_disturbed;
-  wire                          bxt_restart;
-  wire                          bxt_bcr_error;
-  wire                          bxt_synced;
+  wire [             3:0] bxt_phase;
+  wire [            11:0] bxt_bx;
+  wire [             3:0] bxt_offset;
+  wire [            11:0] bxt_left_bx;
+  wire [             4:0] bxt_left_seq;
+  wire [            11:0] bxt_down_bx;
+  wire [             4:0] bxt_down_seq;
+  wire [            11:0] bxt_main_bx;
+  wire [             4:0] bxt_main_seq;
+  wire                    bxt_disturbed;
+  wire                    bxt_restart;
+  wire                    bxt_bcr_error;
+  wire                    bxt_synced;
 
   epc_bx_timer u_bx_timer (
       .clk                (clk),
@@ -129,17 +129,17 @@ module epc_top (
   // Lane receivers
   // --------------------------------------------------------------------------
   wire [               NL-1:0] rx_buf_we;
-  wire [  NL*EPC_BUF_ADDR_W-1:0] rx_buf_waddr;
-  wire [       NL*EPC_BUF_W-1:0] rx_buf_wdata;
+  wire [NL*EPC_BUF_ADDR_W-1:0] rx_buf_waddr;
+  wire [     NL*EPC_BUF_W-1:0] rx_buf_wdata;
   wire [               NL-1:0] rx_tag_we;
-  wire [  NL*EPC_TAG_ADDR_W-1:0] rx_tag_waddr;
-  wire [       NL*EPC_TAG_W-1:0] rx_tag_wdata;
-  wire [       NL*EPC_SLOTS-1:0] rx_slot_valid;
-  wire [               NL*2-1:0] rx_sync_state;
-  wire [       NL*EPC_LAT_W-1:0] rx_last_latency;
-  wire [       NL*EPC_CNT_W-1:0] rx_cnt_crc;
-  wire [       NL*EPC_CNT_W-1:0] rx_cnt_bx;
-  wire [       NL*EPC_CNT_W-1:0] rx_cnt_lock;
+  wire [NL*EPC_TAG_ADDR_W-1:0] rx_tag_waddr;
+  wire [     NL*EPC_TAG_W-1:0] rx_tag_wdata;
+  wire [     NL*EPC_SLOTS-1:0] rx_slot_valid;
+  wire [             NL*2-1:0] rx_sync_state;
+  wire [     NL*EPC_LAT_W-1:0] rx_last_latency;
+  wire [     NL*EPC_CNT_W-1:0] rx_cnt_crc;
+  wire [     NL*EPC_CNT_W-1:0] rx_cnt_bx;
+  wire [     NL*EPC_CNT_W-1:0] rx_cnt_lock;
   wire [               NL-1:0] rx_lock_loss;
 
   genvar lane;
@@ -179,64 +179,64 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Delay buffers, remap and release
   // --------------------------------------------------------------------------
-  wire                  aln_main_valid;
-  wire [           2:0] aln_main_idx;
+  wire                     aln_main_valid;
+  wire [              2:0] aln_main_idx;
   wire [NL*EPC_WORD_W-1:0] aln_main_data;
-  wire [          11:0] aln_main_bx;
-  wire [           3:0] aln_main_epoch;
-  wire                  aln_main_degraded;
-  wire                  aln_left_valid;
-  wire [           2:0] aln_left_idx;
-  wire [          31:0] aln_left_data;
-  wire [          11:0] aln_left_bx;
-  wire [           3:0] aln_left_epoch;
-  wire                  aln_left_degraded;
-  wire                  aln_down_valid;
-  wire [       17*32-1:0] aln_down_data;
-  wire [          11:0] aln_down_bx;
-  wire [           3:0] aln_down_epoch;
-  wire                  aln_down_degraded;
+  wire [             11:0] aln_main_bx;
+  wire [              3:0] aln_main_epoch;
+  wire                     aln_main_degraded;
+  wire                     aln_left_valid;
+  wire [              2:0] aln_left_idx;
+  wire [             31:0] aln_left_data;
+  wire [             11:0] aln_left_bx;
+  wire [              3:0] aln_left_epoch;
+  wire                     aln_left_degraded;
+  wire                     aln_down_valid;
+  wire [        17*32-1:0] aln_down_data;
+  wire [             11:0] aln_down_bx;
+  wire [              3:0] aln_down_epoch;
+  wire                     aln_down_degraded;
 
   epc_align u_align (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .rx_buf_we_i       (rx_buf_we),
-      .rx_buf_waddr_i    (rx_buf_waddr),
-      .rx_buf_wdata_i    (rx_buf_wdata),
-      .rx_tag_we_i       (rx_tag_we),
-      .rx_tag_waddr_i    (rx_tag_waddr),
-      .rx_tag_wdata_i    (rx_tag_wdata),
-      .rx_slot_valid_i   (rx_slot_valid),
-      .bxt_offset_i      (bxt_offset),
-      .bxt_left_bx_i     (bxt_left_bx),
-      .bxt_left_seq_i    (bxt_left_seq),
-      .bxt_down_bx_i     (bxt_down_bx),
-      .bxt_down_seq_i    (bxt_down_seq),
-      .bxt_main_bx_i     (bxt_main_bx),
-      .bxt_main_seq_i    (bxt_main_seq),
-      .bxt_disturbed_i   (bxt_disturbed),
-      .cfg_left_epoch_i  (cfg_left_epoch),
-      .cfg_down_epoch_i  (cfg_down_epoch),
-      .cfg_main_epoch_i  (cfg_main_epoch),
-      .cfg_chip_mode_i   (cfg_chip_mode),
-      .cfg_lane_enable_i (cfg_lane_enable),
-      .cfg_remap_i       (cfg_remap),
-      .aln_main_valid_o  (aln_main_valid),
-      .aln_main_idx_o    (aln_main_idx),
-      .aln_main_data_o   (aln_main_data),
-      .aln_main_bx_o     (aln_main_bx),
-      .aln_main_epoch_o  (aln_main_epoch),
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .rx_buf_we_i        (rx_buf_we),
+      .rx_buf_waddr_i     (rx_buf_waddr),
+      .rx_buf_wdata_i     (rx_buf_wdata),
+      .rx_tag_we_i        (rx_tag_we),
+      .rx_tag_waddr_i     (rx_tag_waddr),
+      .rx_tag_wdata_i     (rx_tag_wdata),
+      .rx_slot_valid_i    (rx_slot_valid),
+      .bxt_offset_i       (bxt_offset),
+      .bxt_left_bx_i      (bxt_left_bx),
+      .bxt_left_seq_i     (bxt_left_seq),
+      .bxt_down_bx_i      (bxt_down_bx),
+      .bxt_down_seq_i     (bxt_down_seq),
+      .bxt_main_bx_i      (bxt_main_bx),
+      .bxt_main_seq_i     (bxt_main_seq),
+      .bxt_disturbed_i    (bxt_disturbed),
+      .cfg_left_epoch_i   (cfg_left_epoch),
+      .cfg_down_epoch_i   (cfg_down_epoch),
+      .cfg_main_epoch_i   (cfg_main_epoch),
+      .cfg_chip_mode_i    (cfg_chip_mode),
+      .cfg_lane_enable_i  (cfg_lane_enable),
+      .cfg_remap_i        (cfg_remap),
+      .aln_main_valid_o   (aln_main_valid),
+      .aln_main_idx_o     (aln_main_idx),
+      .aln_main_data_o    (aln_main_data),
+      .aln_main_bx_o      (aln_main_bx),
+      .aln_main_epoch_o   (aln_main_epoch),
       .aln_main_degraded_o(aln_main_degraded),
-      .aln_left_valid_o  (aln_left_valid),
-      .aln_left_idx_o    (aln_left_idx),
-      .aln_left_data_o   (aln_left_data),
-      .aln_left_bx_o     (aln_left_bx),
-      .aln_left_epoch_o  (aln_left_epoch),
+      .aln_left_valid_o   (aln_left_valid),
+      .aln_left_idx_o     (aln_left_idx),
+      .aln_left_data_o    (aln_left_data),
+      .aln_left_bx_o      (aln_left_bx),
+      .aln_left_epoch_o   (aln_left_epoch),
       .aln_left_degraded_o(aln_left_degraded),
-      .aln_down_valid_o  (aln_down_valid),
-      .aln_down_data_o   (aln_down_data),
-      .aln_down_bx_o     (aln_down_bx),
-      .aln_down_epoch_o  (aln_down_epoch),
+      .aln_down_valid_o   (aln_down_valid),
+      .aln_down_data_o    (aln_down_data),
+      .aln_down_bx_o      (aln_down_bx),
+      .aln_down_epoch_o   (aln_down_epoch),
       .aln_down_degraded_o(aln_down_degraded)
   );
 
@@ -288,42 +288,42 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Tower image
   // --------------------------------------------------------------------------
-  wire                      twr_valid;
-  wire [               2:0] twr_idx;
-  wire [       6*17*8-1:0] twr_rows;
-  wire [         5*16-1:0] twr_join_right;
-  wire [         5*16-1:0] twr_join_up;
-  wire [              11:0] twr_bx;
-  wire [               3:0] twr_epoch;
-  wire                      twr_degraded;
-  wire                      twr_ps_valid;
-  wire [  EPC_PS_CELLS-1:0] twr_ps;
-  wire [  EPC_PS_CELLS-1:0] twr_bp;
-  wire [              11:0] twr_ps_bx;
+  wire                    twr_valid;
+  wire [             2:0] twr_idx;
+  wire [      6*17*8-1:0] twr_rows;
+  wire [        5*16-1:0] twr_join_right;
+  wire [        5*16-1:0] twr_join_up;
+  wire [            11:0] twr_bx;
+  wire [             3:0] twr_epoch;
+  wire                    twr_degraded;
+  wire                    twr_ps_valid;
+  wire [EPC_PS_CELLS-1:0] twr_ps;
+  wire [EPC_PS_CELLS-1:0] twr_bp;
+  wire [            11:0] twr_ps_bx;
 
   epc_tower u_tower (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .aln_main_valid_i  (aln_main_valid),
-      .aln_main_idx_i    (aln_main_idx),
-      .aln_main_data_i   (aln_main_data),
-      .aln_main_bx_i     (aln_main_bx),
-      .aln_main_epoch_i  (aln_main_epoch),
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .aln_main_valid_i   (aln_main_valid),
+      .aln_main_idx_i     (aln_main_idx),
+      .aln_main_data_i    (aln_main_data),
+      .aln_main_bx_i      (aln_main_bx),
+      .aln_main_epoch_i   (aln_main_epoch),
       .aln_main_degraded_i(aln_main_degraded),
-      .cfg_join_right_i  (cfg_join_right),
-      .cfg_join_up_i     (cfg_join_up),
-      .twr_valid_o       (twr_valid),
-      .twr_idx_o         (twr_idx),
-      .twr_rows_o        (twr_rows),
-      .twr_join_right_o  (twr_join_right),
-      .twr_join_up_o     (twr_join_up),
-      .twr_bx_o          (twr_bx),
-      .twr_epoch_o       (twr_epoch),
-      .twr_degraded_o    (twr_degraded),
-      .twr_ps_valid_o    (twr_ps_valid),
-      .twr_ps_o          (twr_ps),
-      .twr_bp_o          (twr_bp),
-      .twr_ps_bx_o       (twr_ps_bx)
+      .cfg_join_right_i   (cfg_join_right),
+      .cfg_join_up_i      (cfg_join_up),
+      .twr_valid_o        (twr_valid),
+      .twr_idx_o          (twr_idx),
+      .twr_rows_o         (twr_rows),
+      .twr_join_right_o   (twr_join_right),
+      .twr_join_up_o      (twr_join_up),
+      .twr_bx_o           (twr_bx),
+      .twr_epoch_o        (twr_epoch),
+      .twr_degraded_o     (twr_degraded),
+      .twr_ps_valid_o     (twr_ps_valid),
+      .twr_ps_o           (twr_ps),
+      .twr_bp_o           (twr_bp),
+      .twr_ps_bx_o        (twr_ps_bx)
   );
 
   // --------------------------------------------------------------------------
@@ -442,32 +442,32 @@ module epc_top (
   wire [3:0] frm_out_epoch;
 
   epc_out_framer u_out_framer (
-      .clk                    (clk),
-      .rst_n                  (rst_sync_n),
-      .res_valid_i            (pid_valid),
-      .res_max_payload_i      (pid_max_payload),
-      .res_unerased_payload_i (pid_unerased_payload),
-      .res_bx_i               (pid_bx),
-      .res_epoch_i            (pid_epoch),
-      .res_degraded_i         (pid_degraded),
-      .hal_left_valid_i       (hal_left_valid),
-      .hal_left_payload_i     (hal_left_payload),
-      .hal_left_type_i        (hal_left_type),
-      .hal_left_bx_i          (hal_left_bx),
-      .hal_left_epoch_i       (hal_left_epoch),
-      .hal_left_degraded_i    (hal_left_degraded),
-      .hal_down_valid_i       (hal_down_valid),
-      .hal_down_payload_i     (hal_down_payload),
-      .hal_down_type_i        (hal_down_type),
-      .hal_down_bx_i          (hal_down_bx),
-      .hal_down_epoch_i       (hal_down_epoch),
-      .hal_down_degraded_i    (hal_down_degraded),
-      .cfg_chip_mode_i        (cfg_chip_mode),
-      .cfg_out_lane_id_i      (cfg_out_lane_id),
-      .bxt_restart_i          (bxt_restart),
-      .out_data_o             (out_data),
-      .out_valid_o            (out_valid),
-      .frm_out_epoch_o        (frm_out_epoch)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .res_valid_i           (pid_valid),
+      .res_max_payload_i     (pid_max_payload),
+      .res_unerased_payload_i(pid_unerased_payload),
+      .res_bx_i              (pid_bx),
+      .res_epoch_i           (pid_epoch),
+      .res_degraded_i        (pid_degraded),
+      .hal_left_valid_i      (hal_left_valid),
+      .hal_left_payload_i    (hal_left_payload),
+      .hal_left_type_i       (hal_left_type),
+      .hal_left_bx_i         (hal_left_bx),
+      .hal_left_epoch_i      (hal_left_epoch),
+      .hal_left_degraded_i   (hal_left_degraded),
+      .hal_down_valid_i      (hal_down_valid),
+      .hal_down_payload_i    (hal_down_payload),
+      .hal_down_type_i       (hal_down_type),
+      .hal_down_bx_i         (hal_down_bx),
+      .hal_down_epoch_i      (hal_down_epoch),
+      .hal_down_degraded_i   (hal_down_degraded),
+      .cfg_chip_mode_i       (cfg_chip_mode),
+      .cfg_out_lane_id_i     (cfg_out_lane_id),
+      .bxt_restart_i         (bxt_restart),
+      .out_data_o            (out_data),
+      .out_valid_o           (out_valid),
+      .frm_out_epoch_o       (frm_out_epoch)
   );
 
   // --------------------------------------------------------------------------

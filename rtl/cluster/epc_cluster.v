@@ -49,24 +49,24 @@ module epc_cluster (
   // --------------------------------------------------------------------------
   // Pipeline control and bank selection
   // --------------------------------------------------------------------------
-  reg        clu_valid_s1;
-  reg        clu_valid_s2;
-  reg        clu_valid_s3;
-  reg [ 2:0] clu_idx_s1;
-  reg [ 2:0] clu_idx_s2;
-  reg [ 2:0] clu_idx_s3;
+  reg clu_valid_s1;
+  reg clu_valid_s2;
+  reg clu_valid_s3;
+  reg [2:0] clu_idx_s1;
+  reg [2:0] clu_idx_s2;
+  reg [2:0] clu_idx_s3;
   reg [11:0] clu_bx_s1;
   reg [11:0] clu_bx_s2;
   reg [11:0] clu_bx_s3;
-  reg [ 3:0] clu_epoch_s1;
-  reg [ 3:0] clu_epoch_s2;
-  reg [ 3:0] clu_epoch_s3;
-  reg        clu_degraded_s1;
-  reg        clu_degraded_s2;
-  reg        clu_degraded_s3;
-  reg        clu_mode3_s1;
-  reg        clu_mode3_s2;
-  reg        clu_mode3_s3;
+  reg [3:0] clu_epoch_s1;
+  reg [3:0] clu_epoch_s2;
+  reg [3:0] clu_epoch_s3;
+  reg clu_degraded_s1;
+  reg clu_degraded_s2;
+  reg clu_degraded_s3;
+  reg clu_mode3_s1;
+  reg clu_mode3_s2;
+  reg clu_mode3_s3;
 
   reg [EPC_FRAC_W-1:0] clu_fraction_s1;
   reg [EPC_FRAC_W-1:0] clu_fraction_s2;
@@ -149,13 +149,13 @@ module epc_cluster (
         localparam integer LOW_LSB = slot * ROW_W + col * EPC_ET_W;
         localparam integer HIGH_LSB = LOW_LSB + ROW_W;
 
-        wire [EPC_ET_W-1:0] clu_base = twr_rows_i[LOW_LSB+:EPC_ET_W];
-        wire [EPC_ET_W-1:0] clu_right = twr_rows_i[LOW_LSB+EPC_ET_W+:EPC_ET_W];
-        wire [EPC_ET_W-1:0] clu_up = twr_rows_i[HIGH_LSB+:EPC_ET_W];
-        wire [EPC_ET_W-1:0] clu_diag = twr_rows_i[HIGH_LSB+EPC_ET_W+:EPC_ET_W];
-        wire                clu_join_right = twr_join_right_i[ANCHOR];
-        wire                clu_join_up = twr_join_up_i[ANCHOR];
-        wire                clu_join_diag = clu_join_right & clu_join_up;
+        wire [ EPC_ET_W-1:0] clu_base = twr_rows_i[LOW_LSB+:EPC_ET_W];
+        wire [ EPC_ET_W-1:0] clu_right = twr_rows_i[LOW_LSB+EPC_ET_W+:EPC_ET_W];
+        wire [ EPC_ET_W-1:0] clu_up = twr_rows_i[HIGH_LSB+:EPC_ET_W];
+        wire [ EPC_ET_W-1:0] clu_diag = twr_rows_i[HIGH_LSB+EPC_ET_W+:EPC_ET_W];
+        wire                 clu_join_right = twr_join_right_i[ANCHOR];
+        wire                 clu_join_up = twr_join_up_i[ANCHOR];
+        wire                 clu_join_diag = clu_join_right & clu_join_up;
 
         wire [EPC_SUM_W-1:0] clu_base_x = {2'b00, clu_base};
         wire [EPC_SUM_W-1:0] clu_right_x = {2'b00, clu_right & {EPC_ET_W{clu_join_right}}};
@@ -228,8 +228,8 @@ module epc_cluster (
 
         // left column
         wire [SIDE_W-1:0] clu_left_sum;
-        wire              clu_left_sat;
-        wire              clu_left_pass;
+        wire clu_left_sat;
+        wire clu_left_pass;
 
         if (col == 0) begin : g_edge
           // Column 0 lacks its left neighbours on this chip and is never a maximum.
@@ -328,7 +328,7 @@ module epc_cluster (
   reg  [           CANDS-1:0] clu_candidate_s3;
   reg  [  CANDS*EPC_ET_W-1:0] clu_center_s3;
 
-  wire clu_lowest_row_s2 = (clu_idx_s2 == FIRST_GROUP);
+  wire                        clu_lowest_row_s2 = (clu_idx_s2 == FIRST_GROUP);
 
   generate
     for (slot = 1; slot <= EPC_ROWS_PER_WORD; slot = slot + 1) begin : g_select_row
@@ -341,7 +341,7 @@ module epc_cluster (
         wire [EPC_RAW3_W-1:0] clu_raw3 = clu_raw3_s2[CAND*EPC_RAW3_W+:EPC_RAW3_W];
         wire                  clu_edge_row = (slot == 1) & clu_lowest_row_s2;
 
-        assign clu_product_c3[CAND*PROD_W+:PROD_W]  = clu_fraction_s2 * clu_raw3;
+        assign clu_product_c3[CAND*PROD_W+:PROD_W] = clu_fraction_s2 * clu_raw3;
         assign clu_et_c3[CAND*EPC_SUM_W+:EPC_SUM_W] = clu_mode3_s2 ? clu_et3 : clu_own_et2;
 
         assign clu_candidate_c3[CAND] = clu_local_max_s2[CAND] & ~clu_edge_row;

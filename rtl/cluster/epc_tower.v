@@ -81,21 +81,21 @@ module epc_tower (
   // --------------------------------------------------------------------------
   // A group is emitted with the word that brings its upper neighbour row, so
   // the last group comes one cycle after the stream, with the halo row on top.
-  reg [WORD_W-1:0] twr_word_q;
-  reg [ ROW_W-1:0] twr_below_q;
-  reg [ ROW_W-1:0] twr_halo_row_q;
-  reg              twr_last_q;
-  reg [      11:0] twr_bx_q;
-  reg [       3:0] twr_epoch_q;
-  reg              twr_degraded_q;
+  reg  [WORD_W-1:0] twr_word_q;
+  reg  [ ROW_W-1:0] twr_below_q;
+  reg  [ ROW_W-1:0] twr_halo_row_q;
+  reg               twr_last_q;
+  reg  [      11:0] twr_bx_q;
+  reg  [       3:0] twr_epoch_q;
+  reg               twr_degraded_q;
 
-  wire       twr_first_word = aln_main_valid_i & (aln_main_idx_i == FIRST_IDX);
-  wire       twr_shift = aln_main_valid_i & (aln_main_idx_i != FIRST_IDX);
-  wire       twr_emit = twr_shift | twr_last_q;
-  wire [2:0] twr_group = twr_last_q ? LAST_IDX : aln_main_idx_i - 3'd1;
+  wire              twr_first_word = aln_main_valid_i & (aln_main_idx_i == FIRST_IDX);
+  wire              twr_shift = aln_main_valid_i & (aln_main_idx_i != FIRST_IDX);
+  wire              twr_emit = twr_shift | twr_last_q;
+  wire [       2:0] twr_group = twr_last_q ? LAST_IDX : aln_main_idx_i - 3'd1;
 
-  wire [ROW_W-1:0] twr_word_top;
-  wire [ROW_W-1:0] twr_in_bottom;
+  wire [ ROW_W-1:0] twr_word_top;
+  wire [ ROW_W-1:0] twr_in_bottom;
 
   generate
     for (col = 0; col < EPC_HALO_COLS; col = col + 1) begin : g_edge_rows

@@ -43,7 +43,7 @@ module epc_out_framer (
   localparam [31:0] CRC_WORD_POS = EPC_FRAME_WORDS - 1;
   localparam [WORD_CNT_W-1:0] CRC_WORD = CRC_WORD_POS[WORD_CNT_W-1:0];
 
-  integer                         lane;
+  integer lane;
 
   // --------------------------------------------------------------------------
   // Timeline restart window
@@ -84,18 +84,18 @@ module epc_out_framer (
   // --------------------------------------------------------------------------
   // Frame sources
   // --------------------------------------------------------------------------
-  wire                            frm_res_bank = res_epoch_i[0];
-  wire    [                  1:0] frm_res_mode = cfg_chip_mode_i[frm_res_bank*2+:2];
+  wire                         frm_res_bank = res_epoch_i[0];
+  wire [                  1:0] frm_res_mode = cfg_chip_mode_i[frm_res_bank*2+:2];
 
-  reg     [               NL-1:0] frm_start;
-  reg     [     NL*PAYLOAD_W-1:0] frm_payload;
-  reg     [NL*EPC_HDR_TYPE_W-1:0] frm_type;
-  reg     [      NL*EPC_BX_W-1:0] frm_bx;
-  reg     [   NL*EPC_EPOCH_W-1:0] frm_epoch;
-  reg     [               NL-1:0] frm_degraded;
-  reg     [       NL*FRAME_W-1:0] frm_frame;
-  reg     [   EPC_HDR_TYPE_W-1:0] frm_lane_type;
-  reg                             frm_lane_bank;
+  reg  [               NL-1:0] frm_start;
+  reg  [     NL*PAYLOAD_W-1:0] frm_payload;
+  reg  [NL*EPC_HDR_TYPE_W-1:0] frm_type;
+  reg  [      NL*EPC_BX_W-1:0] frm_bx;
+  reg  [   NL*EPC_EPOCH_W-1:0] frm_epoch;
+  reg  [               NL-1:0] frm_degraded;
+  reg  [       NL*FRAME_W-1:0] frm_frame;
+  reg  [   EPC_HDR_TYPE_W-1:0] frm_lane_type;
+  reg                          frm_lane_bank;
 
   always @* begin
     frm_start[EPC_OUT_MAXIMA] = res_valid_i;
