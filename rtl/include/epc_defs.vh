@@ -125,6 +125,53 @@ localparam integer EPC_FLAG_PHOTON    = 0;
 localparam integer EPC_FLAG_ELECTRON  = 1;
 
 // ---------------------------------------------------------------------------
+// Top-n selector
+// ---------------------------------------------------------------------------
+localparam integer EPC_SEL_SLOTS      = 3;
+localparam integer EPC_SEL_INPUTS     = 128;
+localparam integer EPC_SEL_IDX_W      = 7;
+localparam integer EPC_SEL_COUNT_MAX  = 4;
+localparam integer EPC_SEL_COUNT_W    = 3;
+localparam integer EPC_SEL_TYPE_W     = 2;
+localparam integer EPC_SEL_SLOT_W     = 15;
+localparam integer EPC_SEL_CAND_WORDS = 4;
+// SEL_SLOT fields inside one slot of cfg_sel_slot: {count, type, min_et}
+localparam integer EPC_SEL_MIN_LSB    = 0;
+localparam integer EPC_SEL_TYPE_LSB   = 10;
+localparam integer EPC_SEL_COUNT_LSB  = 12;
+
+// ---------------------------------------------------------------------------
+// HCAL combiner
+// ---------------------------------------------------------------------------
+localparam integer EPC_HC_SLOTS       = 4;
+localparam integer EPC_HC_ECAL_MAXIMA = 32;
+localparam integer EPC_HC_ROUTE_W     = 6;
+localparam integer EPC_HC_ROUTE_WORD_W = 24;
+localparam integer EPC_HLUT_DEPTH     = 256;
+localparam integer EPC_HLUT_ADDR_W    = 8;
+localparam integer EPC_HLUT_DATA_W    = 32;
+localparam integer EPC_HLUT_W         = 34;
+localparam integer EPC_HC_FLAG_ADDED  = 0;
+
+// ---------------------------------------------------------------------------
+// Spare failover
+// ---------------------------------------------------------------------------
+localparam integer EPC_NUM_POINTS     = 3;
+localparam integer EPC_POINT_MAIN     = 0;
+localparam integer EPC_POINT_LEFT     = 1;
+localparam integer EPC_POINT_DOWN     = 2;
+
+// ---------------------------------------------------------------------------
+// Spy and monitor
+// ---------------------------------------------------------------------------
+localparam integer EPC_SPY_DEPTH      = 256;
+localparam integer EPC_SPY_ADDR_W     = 8;
+localparam integer EPC_SPY_IN_RAMS    = 3;
+localparam integer EPC_SPY_IN_W       = 256;
+localparam integer EPC_SPY_OUT_W      = 128;
+localparam integer EPC_MON_CNT_W      = 32;
+
+// ---------------------------------------------------------------------------
 // Delay buffers
 // ---------------------------------------------------------------------------
 localparam integer EPC_BUF_DEPTH      = 128;
