@@ -43,6 +43,12 @@ class BankConfig:
     join_up: List[List[int]] = field(default_factory=_all_joined)     # [row][col]
     pid_lut: List[int] = field(default_factory=lambda: [0] * 256)     # bit 0 photon, bit 1 electron
     pid_parity_bad: List[bool] = field(default_factory=lambda: [False] * 256)
+    # HCAL combiner: route[4B + Q][s] is an ECAL maximum index 0 to 31 or None,
+    # hcal_lut[s][row] the 32 match bits of row {HCAL address, ECAL address[5]}
+    route: List[List] = field(default_factory=lambda: [[None] * 4 for _ in range(32)])
+    hcal_lut: List[List[int]] = field(default_factory=lambda: [[0] * 128 for _ in range(4)])
+    hcal_parity_bad: List[List[bool]] = field(
+        default_factory=lambda: [[False] * 128 for _ in range(4)])
 
 
 @dataclass
