@@ -12,11 +12,12 @@ follows from the commits.
 from dataclasses import dataclass, field, replace
 from typing import Dict, List, Optional, Sequence
 
-from . import cluster
+from . import cluster, selector
 from .config import BankConfig, SetupConfig
-from .lanepath import (CHECK_OFFSET, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA, FT_UNERASED,
-                       MODE_ECAL, MODE_SELECTOR, NUM_LANES, OUT_AFTER_CHECK, PAYLOAD_WORDS, SLOTS,
-                       Release, Timeline, build_frame, release, run_receiver)
+from .lanepath import (CHECK_OFFSET, FT_CAND, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA,
+                       FT_UNERASED, MODE_ECAL, MODE_SELECTOR, NUM_LANES, OUT_AFTER_CHECK,
+                       PAYLOAD_WORDS, SLOTS, Release, Timeline, build_frame, release,
+                       run_receiver)
 
 OUT_MAXIMA, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_CAND = 0, 1, 2, 3
 NUM_OUT_LANES = 4
@@ -210,9 +211,12 @@ class ChipModel:
             return
 
         if mode == MODE_SELECTOR:
-            # the top-n selector is not built, both lanes are idle
-            emit(OUT_MAXIMA, FT_IDLE, [], False)
-            emit(OUT_CAND, FT_IDLE, [], False)
+            key = ("selector", id(bank), rel.bx, tuple(tuple(words) for words in rel.lanes))
+            if key not in self._results:
+                self._results[key] = selector.crossing_result(rel.lanes, bank, rel.bx)
+            picked = self._results[key]
+            emit(OUT_MAXIMA, FT_CAND, picked.max_words, rel.degraded)
+            emit(OUT_CAND, FT_CAND, picked.cand_words, rel.degraded)
             return
 
         key = (id(bank), tuple(tuple(words) for words in rel.lanes))

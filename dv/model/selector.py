@@ -1,0 +1,161 @@
+# ============================================================================
+# selector.py : top-n selector of the reference model
+# ============================================================================
+"""Selector mode: 128 source maxima in, three slots of candidates out.
+
+The selection is a plain sort on (ET descending, address ascending), which
+shares nothing with the bit-by-bit threshold search of the hardware.
+"""
+
+from dataclasses import dataclass
+from typing import List, Optional, Sequence, Tuple
+
+from .config import BankConfig
+
+# ----------------------------------------------------------------------------
+# Constants
+# ----------------------------------------------------------------------------
+NUM_SOURCES     = 16
+NUM_BLOCKS      = 8
+PAYLOAD_WORDS   = 8
+NUM_SLOTS       = 3
+SLOT_WORDS      = 4
+COUNT_MAX       = 4
+ET_MAX          = 1023
+
+PHOTON, ELECTRON, HADRON = 0, 1, 2
+FLAG_PHOTON     = 1 << 16
+FLAG_ELECTRON   = 1 << 17
+
+SLOT_FIELD_BITS = 15
+BANK_SLOT_BITS  = NUM_SLOTS * SLOT_FIELD_BITS
+
+
+@dataclass(frozen=True)
+class Slot:
+    min_et: int = 0
+    ptype: int = 0
+    count: int = 0
+
+    def pack(self) -> int:
+        """SEL_SLOT register value."""
+        return (self.min_et & 0x3FF) | (self.ptype & 0x3) << 16 | (self.count & 0x7) << 20
+
+    def field(self) -> int:
+        """{COUNT, type, MIN_ET} as carried inside the chip."""
+        return (self.min_et & 0x3FF) | (self.ptype & 0x3) << 10 | (self.count & 0x7) << 12
+
+
+@dataclass(frozen=True)
+class Entry:
+    et: int
+    ptype: Optional[int]
+    lane: int
+    block: int
+    address: int
+
+    @property
+    def order(self) -> int:
+        """Position in the address order (lane, block, address)."""
+        return self.lane << 9 | self.block << 6 | self.address
+
+
+@dataclass
+class SelectorResult:
+    cand_words: List[int]
+    max_words: List[int]
+    selected: List[List[Entry]]
+    eligible: List[int]
+
+
+# ----------------------------------------------------------------------------
+# Typing
+# ----------------------------------------------------------------------------
+def particle_type(word: int, hcal: bool) -> Optional[int]:
+    """Type of one maxima word, None when it has none."""
+    if hcal:
+        return HADRON
+    if word & FLAG_ELECTRON:
+        return ELECTRON
+    if word & FLAG_PHOTON:
+        return PHOTON
+    return None
+
+
+def entries(sources: Sequence[Sequence[int]], source_kind: int) -> List[Entry]:
+    """The 128 inputs in address order."""
+    found = []
+    for lane in range(NUM_SOURCES):
+        hcal = bool(source_kind >> lane & 1)
+        for block in range(NUM_BLOCKS):
+            word = int(sources[lane][block])
+            found.append(Entry(et=word & 0x3FF, ptype=particle_type(word, hcal), lane=lane,
+                               block=block, address=word >> 10 & 0x3F))
+    return found
+
+
+# ----------------------------------------------------------------------------
+# Selection
+# ----------------------------------------------------------------------------
+def candidate_word(entry: Entry, bx: int) -> int:
+    return (entry.et << 22 | entry.ptype << 20 | entry.lane << 16 | entry.block << 13
+            | entry.address << 7 | (bx & 0x7F))
+
+
+def select_slot(inputs: Sequence[Entry], slot: Slot) -> Tuple[List[Entry], int]:
+    """Selected entries in output order and the number of eligible inputs."""
+    eligible = [entry for entry in inputs if entry.ptype == slot.ptype and entry.et > slot.min_et]
+    if not 0 <= slot.count <= COUNT_MAX:
+        raise ValueError(f"COUNT {slot.count} is refused by the register")
+    ranked = sorted(eligible, key=lambda entry: (-entry.et, entry.order))
+    return ranked[:slot.count], len(eligible)
+
+
+def slot_words(selected: Sequence[Entry], bx: int) -> List[int]:
+    words = [candidate_word(entry, bx) for entry in selected]
+    return words + [0] * (SLOT_WORDS - len(words))
+
+
+def select(sources: Sequence[Sequence[int]], source_kind: int, slots: Sequence[Slot],
+           bx: int) -> SelectorResult:
+    """Candidate and maxima lane payloads of one crossing.
+
+    ``sources[l][k]`` is the maxima word of block ``k`` from source lane ``l``.
+    """
+    inputs = entries(sources, source_kind)
+    selected, eligible = [], []
+    for slot in slots:
+        chosen, count = select_slot(inputs, slot)
+        selected.append(chosen)
+        eligible.append(count)
+    cand_words = slot_words(selected[0], bx) + slot_words(selected[1], bx)
+    max_words = slot_words(selected[2], bx) + [0] * SLOT_WORDS
+    return SelectorResult(cand_words=cand_words, max_words=max_words, selected=selected,
+                          eligible=eligible)
+
+
+def bank_slots(bank: BankConfig) -> List[Slot]:
+    return [Slot(min_et=min_et, ptype=ptype, count=count)
+            for min_et, ptype, count in bank.sel_slots]
+
+
+def crossing_result(lanes: Sequence[Sequence[int]], bank: BankConfig, bx: int) -> SelectorResult:
+    """Selector outcome for the released logical lanes of one crossing."""
+    return select(lanes[:NUM_SOURCES], bank.source_kind, bank_slots(bank), bx)
+
+
+# ----------------------------------------------------------------------------
+# Unit configuration buses
+# ----------------------------------------------------------------------------
+def pack_source_kind(kinds: Sequence[int]) -> int:
+    """cfg_source_kind_i from the SOURCE_KIND of bank 0 and bank 1."""
+    return (kinds[0] & 0xFFFF) | (kinds[1] & 0xFFFF) << NUM_SOURCES
+
+
+def pack_slots(banks: Sequence[Sequence[Slot]]) -> int:
+    """cfg_sel_slot_i from the three slots of bank 0 and bank 1."""
+    value = 0
+    for bank, slots in enumerate(banks):
+        for index, slot in enumerate(slots):
+            value |= slot.field() << (bank * BANK_SLOT_BITS + index * SLOT_FIELD_BITS)
+    return value
