@@ -472,19 +472,22 @@ the flags are zero until the HCAL combiner is built (section 15), and erase does
 The four output lanes and their content per mode are given in the following table. Every lane sends
 one frame per crossing with its own lane ID from OUT_LANE_ID.
 
-=====  ============  ===============================  ==========================  ====================
+=====  ============  ===============================  ==========================  ==========================
 Lane   Name          ECAL mode                        HCAL mode                   Selector mode
-=====  ============  ===============================  ==========================  ====================
+=====  ============  ===============================  ==========================  ==========================
 0      Maxima        Maxima after erase, type 5       HCAL block maxima, type 5   Type slot 2, type 6
 1      Halo down     Halo row, type 2                 Halo row, type 2            Idle
 2      Halo left     Halo column, type 3              Halo column, type 3         Idle
-3      Candidates    Unerased maxima, type 7          Idle                        Type slots 0 and 1
-=====  ============  ===============================  ==========================  ====================
+3      Candidates    Unerased maxima, type 7          Idle                        Type slots 0 and 1, type 6
+=====  ============  ===============================  ==========================  ==========================
 
 The halo left frame carries column 0 of this chip, rows 0 to 31, for the chip to the left. The halo
 down frame carries row 0 of this chip, columns 0 to 15, and as its corner the tower (16, 0) received
 on logical lane 17, for the chip below. Halo frames carry the BX ID, epoch and degraded bit of the
 crossing read at their point.
+
+In selector mode the maxima and candidate lanes carry the candidates chosen by the top-n selector
+(sections 10.3 to 10.5), and the halo lanes send idle frames.
 
 10.2 Frame timing
 -----------------
@@ -494,6 +497,72 @@ From then on it sends frames back to back with ``out_valid`` high. The header of
 candidate frames of a crossing leaves 32 cycles after the main release check of that crossing. The
 headers of the halo frames leave 14 cycles after the start (offset 0) of the schedule crossing that
 reads them. These delays are the same for every crossing, mode and occupancy.
+
+10.3 Selector inputs and types
+------------------------------
+
+In selector mode the top-n selector takes the 128 maxima of logical lanes 0 to 15 as the main
+release point passes them (section 7.1). A lane that failed its checks, or is disabled, therefore
+presents zero words. Payload word ``w`` of logical lane ``l`` is input ``i = 8l + w - 1`` and holds
+block ``w - 1`` of source chip ``l``. Because every source block has one maximum, the input index
+is also the address order ``(lane, block, address)`` in which ties are broken. The ET, address and
+flags of an input are bits 9:0, 15:10 and 17:16 of its word (section 3.4). Bits 31:18 are ignored.
+
+Each input takes its type from the SOURCE_KIND bit of its lane and from its flags, both of the
+crossing's bank, as given in the following table.
+
+===========  ===========  ============
+SOURCE_KIND  Flags 17:16  Type
+===========  ===========  ============
+1 (HCAL)     Any          Hadron (2)
+0 (ECAL)     1x           Electron (1)
+0 (ECAL)     01           Photon (0)
+0 (ECAL)     00           None
+===========  ===========  ============
+
+10.4 Type slots and selection
+-----------------------------
+
+The three type slots SEL_SLOT0 to SEL_SLOT2 of the crossing's bank each give a type, a count ``n``
+(COUNT, 0 to 4) and a minimum ET (MIN_ET). An input is eligible for a slot when its type equals the
+slot's type and its ET is greater than MIN_ET. An input with ET 0 or without a type is never
+eligible, so a zeroed or disabled lane contributes nothing. The slots select independently, and
+two slots of the same type select from the same inputs.
+
+The threshold ``T`` of a slot is the highest value from 0 to 1023 for which at least ``n`` eligible
+inputs have an ET of ``T`` or more, and 0 when no value qualifies. It is found one bit at a time from
+bit 9 down. With the higher bits of ``T`` already fixed, bit ``k`` is set when at least ``n``
+eligible inputs have an ET at or above the trial value, which has bit ``k`` set and the lower bits
+clear.
+
+The slot selects every eligible input with ET above ``T``, and then the eligible inputs with ET
+equal to ``T`` in increasing input index until ``n`` inputs are selected. The result is exactly the
+``n`` eligible inputs of highest ET, ties going to the lower address. When fewer than ``n`` inputs
+are eligible, ``T`` is 0 and all of them are selected. A slot with COUNT 0 selects nothing.
+
+10.5 Candidate frames
+---------------------
+
+The inputs selected by a slot fill its four candidate words in descending ET, and inputs of equal
+ET in increasing input index, starting with word 1. Words left over are zero. Each candidate word
+has the layout of section 3.5, with the input's ET, the slot's type, the address ``{l, w - 1,
+address}`` and bits 6:0 of the crossing's BX ID.
+
+The slots are placed in the output frames as given in the following table.
+
+====  ==========  ========================================
+Slot  Lane        Payload words
+====  ==========  ========================================
+0     Candidates  1 to 4
+1     Candidates  5 to 8
+2     Maxima      1 to 4, with words 5 to 8 zero
+====  ==========  ========================================
+
+Both frames have type 6 and are sent for every crossing in selector mode, also when all their words
+are zero. Their headers carry the crossing's BX ID, epoch and degraded bit and the lane IDs of
+OUT_LANE_ID, and they follow the timing of section 10.2. The selector adds no cause of its own to the
+degraded bit. A crossing with a failed source lane is therefore sent degraded, with the inputs of
+that lane absent from the selection.
 
 11. Latency
 ===========
@@ -746,7 +815,7 @@ Disabled or unused lane                           Zero data, not degraded       
 ==========================
 
 The units listed here have their registers in the map and their rules fixed, but no logic yet. Their
-banked registers (SPARE, SOURCE_KIND, SEL_SLOT, ROUTE, MODE.FAILOVER_EN) read and write normally.
+banked registers (SPARE, ROUTE, MODE.FAILOVER_EN) read and write normally.
 
 15.1 Spare failover
 -------------------
@@ -769,19 +838,7 @@ ECAL maximum or none. ECAL maximum ``e`` in slot ``s`` matches if bit ``e.addres
 plus the highest matching ECAL ET, saturated at 1023, and flag bit 16 reports that ECAL energy was
 added. Until this is built, HCAL maxima carry flags 0 and no ECAL energy.
 
-15.3 Top-n selector
--------------------
-
-In selector mode the 128 maxima of logical lanes 0 to 15 are typed by SOURCE_KIND and their flags (an
-HCAL source gives hadrons, an ECAL maximum with the electron flag an electron, with only the photon
-flag a photon, and with neither no type). For each type slot, the eligible inputs are those of the
-slot's type with ET above MIN_ET. The slot selects the COUNT highest, ties going to the lower address
-``(lane, block, address)``, or all of them if fewer are eligible, and sends them in descending ET in
-its four words, unused words zero. Slots 0 and 1 go to words 1 to 4 and 5 to 8 of the candidate lane,
-and slot 2 to words 1 to 4 of the maxima lane. Until this is built, both lanes send idle frames in
-selector mode.
-
-15.4 Spy, inject and monitor
+15.3 Spy, inject and monitor
 ----------------------------
 
 The spy captures the PHY words of all lanes and the output words, 256 cycles deep, around a trigger

@@ -209,5 +209,39 @@ no LUT read. In HCAL and selector mode the flags are zero and no LUT read is mad
 
 The framer builds the four output lanes from the result and halo payloads, fills in the lane ID of
 the crossing's bank, generates the CRC word and sends zero words with ``out_valid`` low until the
-first frame of each lane is due. ``frm_out_epoch`` is the epoch of the last maxima-lane frame whose
-CRC word has been sent.
+first frame of each lane is due. In selector mode the maxima and candidate lanes take the payload,
+BX ID, epoch and degraded bit of the selector result, which is strobed in the same cycle as the
+particle ID result. ``frm_out_epoch`` is the epoch of the last maxima-lane frame whose CRC word has
+been sent.
+
+3.12 Top-n selector (``epc_topn``)
+----------------------------------
+
+The selector takes the main stream of logical lanes 0 to ``NUM_SOURCES - 1`` and computes every
+crossing in every mode. The framer decides what is sent. Its ports are given in the following
+table, and a crossing is eight consecutive words with ``sel_in_idx_i`` 0 to 7.
+
+=======================  ===  ===============  ==================================================
+Port                     Dir  Width            Meaning
+=======================  ===  ===============  ==================================================
+``sel_in_valid_i``       in   1                One word of every source
+``sel_in_idx_i``         in   3                Block, 0 starts a crossing
+``sel_in_data_i``        in   32 x sources     Maxima word of source ``l`` at ``[32l +: 32]``
+``sel_in_bx_i``          in   12               BX ID, valid with index 0
+``sel_in_epoch_i``       in   4                Epoch, valid with index 0
+``sel_in_degraded_i``    in   1                Degraded bit, valid with index 0
+``cfg_source_kind_i``    in   2 x sources      SOURCE_KIND, bank ``b`` at ``[b*NUM_SOURCES +: NUM_SOURCES]``
+``cfg_sel_slot_i``       in   90               SEL_SLOT, bank ``b`` slot ``s`` at ``[b*45 + s*15 +: 15]``
+``sel_valid_o``          out  1                Result strobe
+``sel_max_payload_o``    out  256              Slot 2 in words 1 to 4, word ``w`` at ``[32(w-1) +: 32]``
+``sel_cand_payload_o``   out  256              Slot 0 in words 1 to 4, slot 1 in words 5 to 8
+``sel_bx_o``             out  12               BX ID of the result
+``sel_epoch_o``          out  4                Epoch of the result
+``sel_degraded_o``       out  1                Degraded bit of the result
+=======================  ===  ===============  ==================================================
+
+``sel_valid_o`` pulses ``EPC_SEL_LAT`` (27) cycles after the index-0 word, with the payload, BX ID,
+epoch and degraded bit valid in that cycle. At the top level this is offset 30, the cycle of the
+particle ID result strobe. Crossings may start every ten cycles or later, and nothing is carried
+from one crossing to the next.
+

@@ -139,6 +139,8 @@ localparam integer EPC_SEL_CAND_WORDS = 4;
 localparam integer EPC_SEL_MIN_LSB    = 0;
 localparam integer EPC_SEL_TYPE_LSB   = 10;
 localparam integer EPC_SEL_COUNT_LSB  = 12;
+// first input word to the result strobe
+localparam integer EPC_SEL_LAT        = 27;
 
 // ---------------------------------------------------------------------------
 // HCAL combiner
