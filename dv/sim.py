@@ -37,11 +37,15 @@ if str(DV) not in sys.path:
 # Simulator options
 # ----------------------------------------------------------------------------
 # Warnings do not stop a model build because make lint already fails on them.
+# gcc 12 vectorizes the copy of a wide signal that sits 8 bytes off a 16-byte
+# boundary with an aligned store, and the model crashes at its first
+# evaluation, so loop vectorization is switched off.
 BUILD_ARGS = [
     "--assert",
     "--x-initial", "unique",
     "--x-assign", "unique",
     "-Wno-fatal",
+    "-CFLAGS", "-fno-tree-vectorize",
 ]
 # Verilator's make takes these as command-line overrides. Run-once code keeps
 # the default -O0, which saves most of the compile time.
