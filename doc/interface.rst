@@ -275,6 +275,8 @@ Down halo       8
 --------------
 
 Every physical lane has its own receiver, which is in one of three states, shown in LANE_STATUS.
+The receiver takes the PHY word through one input register, so the state that this section gives for
+cycle ``t`` is shown by LANE_STATUS from cycle ``t + 1``.
 
 * Hunt. A valid word whose bits 31:25 equal the marker starts a candidate frame, and the receiver
   goes to confirm.
