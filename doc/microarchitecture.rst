@@ -245,3 +245,70 @@ epoch and degraded bit valid in that cycle. At the top level this is offset 30, 
 particle ID result strobe. Crossings may start every ten cycles or later, and nothing is carried
 from one crossing to the next.
 
+The pipeline is counted in cycles from the index-0 word (cycle 0), and each signal's stage suffix
+names the cycle in which it is present. The steps are given in the following table.
+
+=========  =================================================================================
+Cycle      Step
+=========  =================================================================================
+0 to 7     Input words registered
+1 to 8     Type and per-slot eligibility of 16 inputs a cycle, written into the capture planes
+9 to 18    Threshold search, the stage of bit ``k`` in cycle ``18 - k``
+11         Snapshot of the ET and address planes taken at the end of the cycle
+19         Tie selection
+20         Rank of the selected inputs in address order
+21         Extraction of up to four words per slot from the snapshot
+22         Sort into descending ET and candidate word format, result register written
+27         ``sel_valid_o``
+=========  =================================================================================
+
+Inputs are held as bit planes, bit ``k`` of input ``i = 8 * source + block`` at ``k * 128 + i``, so
+a search stage reads one 128-bit plane. The capture is written block by block and the next crossing
+overwrites its first column at the end of cycle 11. The snapshot copies the ET and address planes in
+that cycle and holds them until the end of cycle 21. The stages of bits 9 to 7 therefore read the
+capture and the stages of bits 6 to 0 and the extraction read the snapshot. Crossings closer than
+ten cycles would break this, which the input contract excludes.
+
+Each search stage carries two bits per input and slot. ``above`` marks an eligible input whose ET
+bits above the current one exceed the threshold found so far, and ``tied`` one whose bits equal it.
+``tied`` starts as the eligibility bit and ``above`` as zero. An input reaches the trial value when
+``above | (tied & et[k])``. A population count of these 128 bits, saturated at four, is compared with
+COUNT, and bit ``k`` is kept when the count reaches it. A kept bit leaves ``above`` as it was and
+clears ``tied`` where ``et[k]`` is 0. A cleared bit sets ``above`` to the reach bits and clears
+``tied`` where ``et[k]`` is 1. After the last stage ``above`` marks ET greater than T and ``tied`` ET
+equal to T, and T itself is never stored.
+
+Counts up to four are thermometer coded in four bits (bit ``j`` set when the count is at least
+``j + 1``), so a saturating add of two counts is a single AND-OR level per bit. The population count
+(``epc_topn_count``) is a tree of 127 such adders, seven levels deep. Tie selection takes the
+count of ``above`` bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Sklansky
+tree, seven levels) and keeps a tie while the two together stay below COUNT. The rank step repeats
+the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot pick vectors.
+Extraction ANDs each pick vector with every ET, index and address plane and ORs the 128 results.
+Because the words come out in address order and a selected input has ET 1 or more, the sort
+compares the four ETs pairwise, a word moving behind an equal word only if that word came first,
+and empty words sort last.
+
+The search stage is the longest path: the AND-OR of the reach bit, seven adder levels, the COUNT
+select and the fan-out of the kept bit to 256 flop inputs, about twenty gate levels. Tie selection
+has a similar depth (seven prefix levels, one add, one compare).
+
+The data flops of the search, selection and extraction run every cycle without enables or reset,
+because each register is read exactly once per crossing in a known cycle. The crossing age chain,
+the crossing headers, ``sel_valid_o`` and the result register are reset.
+
+The unit keeps the following storage for 16 sources.
+
+======================================  ======
+Storage                                 Flops
+======================================  ======
+Input register                          288
+Capture planes (ET, address, 3 slots)   2,432
+Snapshot planes (ET, address)           2,048
+Search stages (2 x 128 x 10 x 3)        7,680
+Selection, ranks and picks              1,920
+Extracted words and result              660
+Age chain, headers and input control    99
+Total                                   15,127
+======================================  ======
+

@@ -60,20 +60,20 @@ module epc_top (
   wire [            11:0] cfg_fraction;
   wire [        2*NL-1:0] cfg_lane_enable;
   wire [            39:0] cfg_out_lane_id;
+  wire [            31:0] cfg_source_kind;
+  wire [            89:0] cfg_sel_slot;
   wire [      2*NL*5-1:0] cfg_remap;
   wire [          1023:0] cfg_join_right;
   wire [          1023:0] cfg_join_up;
   wire [          1535:0] cfg_pid_lut;
 
-  // Failover, selector and HCAL combiner settings have no consumer until
-  // those units are built.
+  // Failover and HCAL combiner settings have no consumer until those units
+  // are built.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    cfg_failover_clear;
   wire [             1:0] cfg_failover_en;
   wire [             9:0] cfg_spare_lane;
   wire [             1:0] cfg_spare_en;
-  wire [            31:0] cfg_source_kind;
-  wire [            89:0] cfg_sel_slot;
   wire [       2*768-1:0] cfg_route;
   // Bit 3 of each lane's clear pulses is the failover counter's.
   wire [        NL*4-1:0] cfg_cnt_clear;
@@ -437,6 +437,37 @@ module epc_top (
   );
 
   // --------------------------------------------------------------------------
+  // Top-n selector
+  // --------------------------------------------------------------------------
+  wire         sel_valid;
+  wire [255:0] sel_max_payload;
+  wire [255:0] sel_cand_payload;
+  wire [ 11:0] sel_bx;
+  wire [  3:0] sel_epoch;
+  wire         sel_degraded;
+
+  epc_topn #(
+      .NUM_SOURCES(EPC_NUM_SOURCES)
+  ) u_topn (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .sel_in_valid_i    (aln_main_valid),
+      .sel_in_idx_i      (aln_main_idx),
+      .sel_in_data_i     (aln_main_data[EPC_LL_TOWER0*EPC_WORD_W+:EPC_NUM_SOURCES*EPC_WORD_W]),
+      .sel_in_bx_i       (aln_main_bx),
+      .sel_in_epoch_i    (aln_main_epoch),
+      .sel_in_degraded_i (aln_main_degraded),
+      .cfg_source_kind_i (cfg_source_kind),
+      .cfg_sel_slot_i    (cfg_sel_slot),
+      .sel_valid_o       (sel_valid),
+      .sel_max_payload_o (sel_max_payload),
+      .sel_cand_payload_o(sel_cand_payload),
+      .sel_bx_o          (sel_bx),
+      .sel_epoch_o       (sel_epoch),
+      .sel_degraded_o    (sel_degraded)
+  );
+
+  // --------------------------------------------------------------------------
   // Output framer
   // --------------------------------------------------------------------------
   wire [3:0] frm_out_epoch;
@@ -450,6 +481,12 @@ module epc_top (
       .res_bx_i              (pid_bx),
       .res_epoch_i           (pid_epoch),
       .res_degraded_i        (pid_degraded),
+      .sel_valid_i           (sel_valid),
+      .sel_max_payload_i     (sel_max_payload),
+      .sel_cand_payload_i    (sel_cand_payload),
+      .sel_bx_i              (sel_bx),
+      .sel_epoch_i           (sel_epoch),
+      .sel_degraded_i        (sel_degraded),
       .hal_left_valid_i      (hal_left_valid),
       .hal_left_payload_i    (hal_left_payload),
       .hal_left_type_i       (hal_left_type),

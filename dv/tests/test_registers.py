@@ -67,11 +67,11 @@ SYNC_HUNT       = 0
 SYNC_CONFIRM    = 1
 SYNC_LOCKED     = 2
 
-# output frame type per output lane and chip mode, selector not built yet
+# output frame type per output lane and chip mode
 OUT_TYPES = {
     Mode.ECAL:     (FrameType.MAXIMA, FrameType.HALO_ROW, FrameType.HALO_COL, FrameType.UNERASED),
     Mode.HCAL:     (FrameType.MAXIMA, FrameType.HALO_ROW, FrameType.HALO_COL, FrameType.IDLE),
-    Mode.SELECTOR: (FrameType.IDLE, FrameType.IDLE, FrameType.IDLE, FrameType.IDLE),
+    Mode.SELECTOR: (FrameType.CANDIDATES, FrameType.IDLE, FrameType.IDLE, FrameType.CANDIDATES),
 }
 
 

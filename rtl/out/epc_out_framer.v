@@ -11,6 +11,12 @@ module epc_out_framer (
     input  wire [ 11:0] res_bx_i,
     input  wire [  3:0] res_epoch_i,
     input  wire         res_degraded_i,
+    input  wire         sel_valid_i,
+    input  wire [255:0] sel_max_payload_i,
+    input  wire [255:0] sel_cand_payload_i,
+    input  wire [ 11:0] sel_bx_i,
+    input  wire [  3:0] sel_epoch_i,
+    input  wire         sel_degraded_i,
     input  wire         hal_left_valid_i,
     input  wire [255:0] hal_left_payload_i,
     input  wire [  2:0] hal_left_type_i,
@@ -98,14 +104,25 @@ module epc_out_framer (
   reg                          frm_lane_bank;
 
   always @* begin
-    frm_start[EPC_OUT_MAXIMA] = res_valid_i;
-    frm_payload[EPC_OUT_MAXIMA*PAYLOAD_W+:PAYLOAD_W] = res_max_payload_i;
-    frm_bx[EPC_OUT_MAXIMA*EPC_BX_W+:EPC_BX_W] = res_bx_i;
-    frm_epoch[EPC_OUT_MAXIMA*EPC_EPOCH_W+:EPC_EPOCH_W] = res_epoch_i;
-    frm_degraded[EPC_OUT_MAXIMA] = res_degraded_i;
-    if (frm_res_mode == EPC_MODE_ECAL || frm_res_mode == EPC_MODE_HCAL)
-      frm_type[EPC_OUT_MAXIMA*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_MAXIMA;
-    else frm_type[EPC_OUT_MAXIMA*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_IDLE;
+    // The selector strobe coincides with the result strobe, and the mode of
+    // the crossing in the strobe cycle picks between them.
+    if (frm_res_mode == EPC_MODE_SEL) begin
+      frm_start[EPC_OUT_MAXIMA] = sel_valid_i;
+      frm_payload[EPC_OUT_MAXIMA*PAYLOAD_W+:PAYLOAD_W] = sel_max_payload_i;
+      frm_bx[EPC_OUT_MAXIMA*EPC_BX_W+:EPC_BX_W] = sel_bx_i;
+      frm_epoch[EPC_OUT_MAXIMA*EPC_EPOCH_W+:EPC_EPOCH_W] = sel_epoch_i;
+      frm_degraded[EPC_OUT_MAXIMA] = sel_degraded_i;
+      frm_type[EPC_OUT_MAXIMA*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_CAND;
+    end else begin
+      frm_start[EPC_OUT_MAXIMA] = res_valid_i;
+      frm_payload[EPC_OUT_MAXIMA*PAYLOAD_W+:PAYLOAD_W] = res_max_payload_i;
+      frm_bx[EPC_OUT_MAXIMA*EPC_BX_W+:EPC_BX_W] = res_bx_i;
+      frm_epoch[EPC_OUT_MAXIMA*EPC_EPOCH_W+:EPC_EPOCH_W] = res_epoch_i;
+      frm_degraded[EPC_OUT_MAXIMA] = res_degraded_i;
+      if (frm_res_mode == EPC_MODE_ECAL || frm_res_mode == EPC_MODE_HCAL)
+        frm_type[EPC_OUT_MAXIMA*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_MAXIMA;
+      else frm_type[EPC_OUT_MAXIMA*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_IDLE;
+    end
 
     frm_start[EPC_OUT_HALO_DOWN] = hal_down_valid_i;
     frm_payload[EPC_OUT_HALO_DOWN*PAYLOAD_W+:PAYLOAD_W] = hal_down_payload_i;
@@ -122,14 +139,23 @@ module epc_out_framer (
     frm_type[EPC_OUT_HALO_LEFT*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = hal_left_type_i;
 
     // the unerased maxima go to the HCAL chip, so only an ECAL chip sends them
-    frm_start[EPC_OUT_CAND] = res_valid_i;
-    frm_payload[EPC_OUT_CAND*PAYLOAD_W+:PAYLOAD_W] = res_unerased_payload_i;
-    frm_bx[EPC_OUT_CAND*EPC_BX_W+:EPC_BX_W] = res_bx_i;
-    frm_epoch[EPC_OUT_CAND*EPC_EPOCH_W+:EPC_EPOCH_W] = res_epoch_i;
-    frm_degraded[EPC_OUT_CAND] = res_degraded_i;
-    if (frm_res_mode == EPC_MODE_ECAL)
-      frm_type[EPC_OUT_CAND*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_UNERASED;
-    else frm_type[EPC_OUT_CAND*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_IDLE;
+    if (frm_res_mode == EPC_MODE_SEL) begin
+      frm_start[EPC_OUT_CAND] = sel_valid_i;
+      frm_payload[EPC_OUT_CAND*PAYLOAD_W+:PAYLOAD_W] = sel_cand_payload_i;
+      frm_bx[EPC_OUT_CAND*EPC_BX_W+:EPC_BX_W] = sel_bx_i;
+      frm_epoch[EPC_OUT_CAND*EPC_EPOCH_W+:EPC_EPOCH_W] = sel_epoch_i;
+      frm_degraded[EPC_OUT_CAND] = sel_degraded_i;
+      frm_type[EPC_OUT_CAND*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_CAND;
+    end else begin
+      frm_start[EPC_OUT_CAND] = res_valid_i;
+      frm_payload[EPC_OUT_CAND*PAYLOAD_W+:PAYLOAD_W] = res_unerased_payload_i;
+      frm_bx[EPC_OUT_CAND*EPC_BX_W+:EPC_BX_W] = res_bx_i;
+      frm_epoch[EPC_OUT_CAND*EPC_EPOCH_W+:EPC_EPOCH_W] = res_epoch_i;
+      frm_degraded[EPC_OUT_CAND] = res_degraded_i;
+      if (frm_res_mode == EPC_MODE_ECAL)
+        frm_type[EPC_OUT_CAND*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_UNERASED;
+      else frm_type[EPC_OUT_CAND*EPC_HDR_TYPE_W+:EPC_HDR_TYPE_W] = EPC_FT_IDLE;
+    end
 
     // header and payload per lane, idle frames carry nothing
     for (lane = 0; lane < NL; lane = lane + 1) begin
@@ -222,7 +248,8 @@ module epc_out_framer (
         end
       end
 
-      if (frm_start[EPC_OUT_MAXIMA]) frm_max_epoch_q <= res_epoch_i;
+      if (frm_start[EPC_OUT_MAXIMA])
+        frm_max_epoch_q <= frm_epoch[EPC_OUT_MAXIMA*EPC_EPOCH_W+:EPC_EPOCH_W];
     end
   end
 

@@ -1,0 +1,281 @@
+// ============================================================================
+// epc_topn.v : top-n selector over the source maxima
+// ============================================================================
+
+module epc_topn #(
+    parameter integer NUM_SOURCES = 16
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      sel_in_valid_i,
+    input  wire [               2:0] sel_in_idx_i,
+    input  wire [NUM_SOURCES*32-1:0] sel_in_data_i,
+    input  wire [              11:0] sel_in_bx_i,
+    input  wire [               3:0] sel_in_epoch_i,
+    input  wire                      sel_in_degraded_i,
+    input  wire [ 2*NUM_SOURCES-1:0] cfg_source_kind_i,
+    input  wire [              89:0] cfg_sel_slot_i,
+    output reg                       sel_valid_o,
+    output wire [             255:0] sel_max_payload_o,
+    output wire [             255:0] sel_cand_payload_o,
+    output wire [              11:0] sel_bx_o,
+    output wire [               3:0] sel_epoch_o,
+    output wire                      sel_degraded_o
+);
+
+  `include "epc_defs.vh"
+
+  localparam integer NS = NUM_SOURCES;
+  localparam integer NI = NUM_SOURCES * EPC_NUM_BLOCKS;
+  localparam integer ET_W = EPC_SUM_W;
+  localparam integer ADDR_W = EPC_ADDR_W;
+  localparam integer IDX_W = EPC_SEL_IDX_W;
+  localparam integer SLOTS = EPC_SEL_SLOTS;
+  localparam integer WORDS = EPC_SEL_CAND_WORDS;
+  localparam integer BANK_W = SLOTS * EPC_SEL_SLOT_W;
+  localparam integer META_W = EPC_BX_W + EPC_EPOCH_W + 1;
+
+  // --------------------------------------------------------------------------
+  // Crossing timeline
+  // --------------------------------------------------------------------------
+  // Cycles are counted from the index-0 word, which is cycle 0, and a stage
+  // suffix names the cycle in which a value is present. The next crossing can
+  // start in cycle 10 and writes its first capture column at the end of
+  // cycle 11, so the capture is valid up to CYC_SNAP and the snapshot from
+  // CYC_SNAP + 1 to CYC_SNAP + 10.
+  localparam integer CYC_CAPTURE = EPC_PAYLOAD_WORDS;
+  localparam integer CYC_SEARCH = CYC_CAPTURE + 1;
+  localparam integer CYC_SNAP = EPC_PHASES + 1;
+  localparam integer CYC_SELECT = CYC_SEARCH + ET_W;
+  localparam integer CYC_RESULT = CYC_SELECT + 3;
+  localparam integer AGE_W = EPC_SEL_LAT - 1;
+
+  integer             src;
+  integer             slot;
+  integer             word;
+  integer             blk;
+  integer             k;
+
+  // --------------------------------------------------------------------------
+  // Crossing age
+  // --------------------------------------------------------------------------
+  // Bit c - 1 is set in cycle c of a crossing.
+  wire                sel_first = sel_in_valid_i & (sel_in_idx_i == 3'd0);
+  reg     [AGE_W-1:0] sel_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_age_q   <= {AGE_W{1'b0}};
+      sel_valid_o <= 1'b0;
+    end else begin
+      sel_age_q   <= {sel_age_q[AGE_W-2:0], sel_first};
+      sel_valid_o <= sel_age_q[AGE_W-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Crossing header
+  // --------------------------------------------------------------------------
+  // The header moves to a new register before the next crossing can replace
+  // the one before it.
+  reg [META_W-1:0] sel_meta_s1;
+  reg [META_W-1:0] sel_meta_s9;
+  reg [META_W-1:0] sel_meta_s19;
+  reg [META_W-1:0] sel_meta_s23;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_meta_s1  <= {META_W{1'b0}};
+      sel_meta_s9  <= {META_W{1'b0}};
+      sel_meta_s19 <= {META_W{1'b0}};
+      sel_meta_s23 <= {META_W{1'b0}};
+    end else begin
+      if (sel_first) sel_meta_s1 <= {sel_in_bx_i, sel_in_epoch_i, sel_in_degraded_i};
+      if (sel_age_q[CYC_CAPTURE-1]) sel_meta_s9 <= sel_meta_s1;
+      if (sel_age_q[CYC_SELECT-2]) sel_meta_s19 <= sel_meta_s9;
+      if (sel_age_q[CYC_RESULT-1]) sel_meta_s23 <= sel_meta_s19;
+    end
+  end
+
+  wire [EPC_CAND_BX_W-1:0] sel_cand_bx_s19 = sel_meta_s19[1+EPC_EPOCH_W+:EPC_CAND_BX_W];
+  wire sel_bank_s1 = sel_meta_s1[1];
+  wire sel_bank_s9 = sel_meta_s9[1];
+  wire sel_bank_s19 = sel_meta_s19[1];
+
+  assign sel_bx_o       = sel_meta_s23[META_W-1-:EPC_BX_W];
+  assign sel_epoch_o    = sel_meta_s23[1+:EPC_EPOCH_W];
+  assign sel_degraded_o = sel_meta_s23[0];
+
+  // --------------------------------------------------------------------------
+  // Input words
+  // --------------------------------------------------------------------------
+  reg                         sel_valid_s1;
+  reg [                  2:0] sel_idx_s1;
+  reg [NS*EPC_MAX_WORD_W-1:0] sel_word_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_s1 <= 1'b0;
+      sel_idx_s1   <= 3'd0;
+    end else begin
+      sel_valid_s1 <= sel_in_valid_i;
+      sel_idx_s1   <= sel_in_idx_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (src = 0; src < NS; src = src + 1)
+    sel_word_s1[src*EPC_MAX_WORD_W+:EPC_MAX_WORD_W] <= sel_in_data_i[src*EPC_WORD_W+:EPC_MAX_WORD_W];
+  end
+
+  // --------------------------------------------------------------------------
+  // Type and eligibility
+  // --------------------------------------------------------------------------
+  reg [          ET_W-1:0] sel_min_et_s1;
+  reg [EPC_SEL_TYPE_W-1:0] sel_slot_type_s1;
+  reg [          ET_W-1:0] sel_et_s1;
+  reg [    EPC_FLAG_W-1:0] sel_flags_s1;
+  reg [EPC_SEL_TYPE_W-1:0] sel_type_s1;
+  reg                      sel_typed_s1;
+  reg [      NS*SLOTS-1:0] sel_eligible_s1;
+
+  always @* begin
+    for (src = 0; src < NS; src = src + 1) begin
+      sel_et_s1    = sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ET_LSB+:ET_W];
+      sel_flags_s1 = sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_FLAG_LSB+:EPC_FLAG_W];
+      sel_typed_s1 = 1'b1;
+      if (cfg_source_kind_i[sel_bank_s1*NS+src]) sel_type_s1 = EPC_PT_HADRON;
+      else if (sel_flags_s1[EPC_FLAG_ELECTRON]) sel_type_s1 = EPC_PT_ELECTRON;
+      else if (sel_flags_s1[EPC_FLAG_PHOTON]) sel_type_s1 = EPC_PT_PHOTON;
+      else begin
+        sel_type_s1  = EPC_PT_PHOTON;
+        sel_typed_s1 = 1'b0;
+      end
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        sel_min_et_s1 = cfg_sel_slot_i[sel_bank_s1*BANK_W+slot*EPC_SEL_SLOT_W+EPC_SEL_MIN_LSB+:ET_W];
+        sel_slot_type_s1 =
+            cfg_sel_slot_i[sel_bank_s1*BANK_W+slot*EPC_SEL_SLOT_W+EPC_SEL_TYPE_LSB+:EPC_SEL_TYPE_W];
+        sel_eligible_s1[slot*NS+src] = sel_typed_s1 && sel_type_s1 == sel_slot_type_s1 &&
+            sel_et_s1 > sel_min_et_s1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Capture and snapshot
+  // --------------------------------------------------------------------------
+  // Values are held as bit planes, bit k of input i at k * NI + i, with input
+  // i = 8 * source + block.
+  reg [  ET_W*NI-1:0] sel_cap_et_q;
+  reg [ADDR_W*NI-1:0] sel_cap_addr_q;
+  reg [ SLOTS*NI-1:0] sel_cap_eligible_q;
+  reg [  ET_W*NI-1:0] sel_snap_et_q;
+  reg [ADDR_W*NI-1:0] sel_snap_addr_q;
+
+  always @(posedge clk) begin
+    if (sel_valid_s1) begin
+      for (src = 0; src < NS; src = src + 1) begin
+        for (blk = 0; blk < EPC_NUM_BLOCKS; blk = blk + 1) begin
+          if (sel_idx_s1 == blk[2:0]) begin
+            for (k = 0; k < ET_W; k = k + 1)
+            sel_cap_et_q[k*NI+src*EPC_NUM_BLOCKS+blk] <=
+                  sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ET_LSB+k];
+            for (k = 0; k < ADDR_W; k = k + 1)
+            sel_cap_addr_q[k*NI+src*EPC_NUM_BLOCKS+blk] <=
+                  sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ADDR_LSB+k];
+            for (slot = 0; slot < SLOTS; slot = slot + 1)
+            sel_cap_eligible_q[slot*NI+src*EPC_NUM_BLOCKS+blk] <= sel_eligible_s1[slot*NS+src];
+          end
+        end
+      end
+    end
+
+    if (sel_age_q[CYC_SNAP-1]) begin
+      sel_snap_et_q   <= sel_cap_et_q;
+      sel_snap_addr_q <= sel_cap_addr_q;
+    end
+  end
+
+  // The search stage of bit k runs in cycle CYC_SEARCH + 9 - k and reads the
+  // capture while it is still valid, the snapshot after that.
+  reg [ET_W*NI-1:0] sel_search_et;
+
+  always @* begin
+    for (k = 0; k < ET_W; k = k + 1) begin
+      if (CYC_SEARCH + ET_W - 1 - k <= CYC_SNAP) sel_search_et[k*NI+:NI] = sel_cap_et_q[k*NI+:NI];
+      else sel_search_et[k*NI+:NI] = sel_snap_et_q[k*NI+:NI];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Type slots
+  // --------------------------------------------------------------------------
+  wire [  SLOTS*WORDS*ET_W-1:0] sel_et_s22;
+  wire [ SLOTS*WORDS*IDX_W-1:0] sel_index_s22;
+  wire [SLOTS*WORDS*ADDR_W-1:0] sel_addr_s22;
+
+  genvar slot_num;
+  generate
+    for (slot_num = 0; slot_num < SLOTS; slot_num = slot_num + 1) begin : g_slot
+      localparam integer COUNT_BIT = slot_num * EPC_SEL_SLOT_W + EPC_SEL_COUNT_LSB;
+
+      epc_topn_slot #(
+          .WIDTH(NI)
+      ) u_slot (
+          .clk           (clk),
+          .eligible_i    (sel_cap_eligible_q[slot_num*NI+:NI]),
+          .search_et_i   (sel_search_et),
+          .search_count_i(cfg_sel_slot_i[sel_bank_s9*BANK_W+COUNT_BIT+:EPC_SEL_COUNT_W]),
+          .select_count_i(cfg_sel_slot_i[sel_bank_s19*BANK_W+COUNT_BIT+:EPC_SEL_COUNT_W]),
+          .select_et_i   (sel_snap_et_q),
+          .select_addr_i (sel_snap_addr_q),
+          .et_o          (sel_et_s22[slot_num*WORDS*ET_W+:WORDS*ET_W]),
+          .index_o       (sel_index_s22[slot_num*WORDS*IDX_W+:WORDS*IDX_W]),
+          .addr_o        (sel_addr_s22[slot_num*WORDS*ADDR_W+:WORDS*ADDR_W])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Candidate words
+  // --------------------------------------------------------------------------
+  // Slot s fills result words 4s to 4s + 3.
+  localparam integer RES_W = SLOTS * WORDS * EPC_WORD_W;
+
+  reg [EPC_SEL_TYPE_W-1:0] sel_slot_type_s22;
+  reg [          ET_W-1:0] sel_word_et_s22;
+  reg [         RES_W-1:0] sel_result_s22;
+  reg [         RES_W-1:0] sel_result_q;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      sel_slot_type_s22 =
+          cfg_sel_slot_i[sel_bank_s19*BANK_W+slot*EPC_SEL_SLOT_W+EPC_SEL_TYPE_LSB+:EPC_SEL_TYPE_W];
+      for (word = 0; word < WORDS; word = word + 1) begin
+        sel_word_et_s22 = sel_et_s22[(slot*WORDS+word)*ET_W+:ET_W];
+        if (sel_word_et_s22 == {ET_W{1'b0}})
+          sel_result_s22[(slot*WORDS+word)*EPC_WORD_W+:EPC_WORD_W] = {EPC_WORD_W{1'b0}};
+        else
+          sel_result_s22[(slot*WORDS+word)*EPC_WORD_W+:EPC_WORD_W] = {
+            sel_word_et_s22,
+            sel_slot_type_s22,
+            sel_index_s22[(slot*WORDS+word)*IDX_W+:IDX_W],
+            sel_addr_s22[(slot*WORDS+word)*ADDR_W+:ADDR_W],
+            sel_cand_bx_s19
+          };
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_result_q <= {RES_W{1'b0}};
+    else if (sel_age_q[CYC_RESULT-1]) sel_result_q <= sel_result_s22;
+  end
+
+  localparam integer HALF_W = WORDS * EPC_WORD_W;
+
+  assign sel_cand_payload_o = sel_result_q[0+:2*HALF_W];
+  assign sel_max_payload_o  = {{HALF_W{1'b0}}, sel_result_q[2*HALF_W+:HALF_W]};
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/topn/epc_topn_count.v
+rtl/topn/epc_topn_prefix.v
+rtl/topn/epc_topn_stage.v
+rtl/topn/epc_topn_slot.v
+rtl/topn/epc_topn.v

@@ -20,6 +20,7 @@ the block through `sw/epc_regs.h`.
                  |   BX checks           v                    v                   |
  bcr ----------->| epc_bx_timer     epc_tower --> epc_cluster  epc_halo_tx        |
                  |   read points          --> epc_maxfind --> epc_pid   |         |
+                 |                  epc_topn (selector) --------+       |         |
                  |                                              |       |         |
  APB4 ---------->| epc_cfg (banks,        +---------------------+-------+         |
  irq <-----------|   commit, epoch ring)  v                                       |
@@ -38,7 +39,9 @@ Working now:
 * ECAL and HCAL cluster path: tower image with halo and adjacency masks, 2x2 and 3x3 clusters with
   saturation, the 3x3 local maximum and fraction test, block maxima, electron match with magnet
   polarity, the 256-entry flag LUT with parity, and erase.
-* Four output lanes (maxima, halo down, halo left, unerased maxima) at a fixed latency.
+* Top-n selector over the 128 source maxima with three type slots, a ten-stage bit-by-bit
+  threshold search on saturating population counts, ties to the lower address and a four-word sort.
+* Four output lanes (maxima, halo down, halo left, candidates) at a fixed latency.
 * APB4 register file with two banks of every banked register, commit at a programmed BX ID, the
   4-bit epoch carried with every crossing, and the C register header.
 
