@@ -10,8 +10,10 @@ import sim
 from model import showers
 from model.lanepath import NUM_LANES, PHASES, RX_VALID_LAT
 from model.chip import OUT_MAXIMA
+from model.selector import ELECTRON, HADRON, PHOTON, Slot
 from tb.env import Delay
 from test_lane_path import ECAL_LANES, LanePath, Plan
+from test_selector import SOURCE_LANES, SelectorPath, maxima_words, selector_bank
 
 LIMIT = 40
 CROSSINGS = 40
@@ -65,12 +67,24 @@ def measure(run: LatencyRun):
     return results
 
 
-@cocotb.test()
-@cocotb.parametrize(phase=list(range(PHASES)))
-async def latency_at_phase(dut, phase):
-    """Fixed latency at the minimum alignment, and one cycle less drops the latest lane."""
+def selector_sources(rng, crossing):
+    """Crossings alternate between no input and every input above every MIN_ET."""
+    if crossing % 2:
+        return maxima_words(rng, 200)
+    return [[0] * 8 for _ in SOURCE_LANES]
+
+
+SELECTOR_BANK = selector_bank(0x00FF, [Slot(100, PHOTON, 4), Slot(100, ELECTRON, 4),
+                                       Slot(100, HADRON, 4)])
+
+
+def selector_run(dut, plan, env=None):
+    return SelectorPath(dut, plan, [SELECTOR_BANK], selector_sources, env)
+
+
+async def check_latency(dut, phase, make_run, lanes):
     plan = phase_plan(phase, early=0)
-    run = LatencyRun(dut, plan)
+    run = make_run(dut, plan)
     await run.start()
     await run.sync()
     await run.crossings(plan.crossings)
@@ -88,11 +102,11 @@ async def latency_at_phase(dut, phase):
     assert len(values) == 1 and values[0] <= LIMIT, f"latencies {values}"
     for crossing in latencies:
         rel = run.release("main", crossing)
-        assert not rel.degraded and all(rel.passed[lane] for lane in ECAL_LANES)
+        assert not rel.degraded and all(rel.passed[lane] for lane in lanes)
 
     # one cycle less alignment: the latest lane misses every crossing
     plan = phase_plan(phase, early=1)
-    early = LatencyRun(dut, plan, run.env)
+    early = make_run(dut, plan, run.env)
     await early.follow(run)
     await early.sync()
     await early.crossings(plan.crossings)
@@ -101,7 +115,21 @@ async def latency_at_phase(dut, phase):
     for crossing in range(early.commit_crossing, plan.crossings - 6):
         rel = early.release("main", crossing)
         assert rel.degraded and not rel.passed[LATEST]
-        assert all(rel.passed[lane] for lane in ECAL_LANES if lane != LATEST)
+        assert all(rel.passed[lane] for lane in lanes if lane != LATEST)
+
+
+@cocotb.test()
+@cocotb.parametrize(phase=list(range(PHASES)))
+async def latency_at_phase(dut, phase):
+    """Fixed latency at the minimum alignment, and one cycle less drops the latest lane."""
+    await check_latency(dut, phase, LatencyRun, ECAL_LANES)
+
+
+@cocotb.test()
+@cocotb.parametrize(phase=list(range(PHASES)))
+async def latency_in_selector_mode(dut, phase):
+    """Selector mode at the minimum alignment, empty and fully occupied crossings in turn."""
+    await check_latency(dut, phase, selector_run, SOURCE_LANES)
 
 
 def test_latency():

@@ -435,7 +435,6 @@ TESTS = [
 ]
 
 
-@sim.known_issue("The top-n selector is not built.")
 @pytest.mark.parametrize("testcase", TESTS)
 def test_selector(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)

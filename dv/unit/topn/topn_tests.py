@@ -1,0 +1,596 @@
+# ============================================================================
+# topn_tests.py : cocotb tests of epc_topn
+# ============================================================================
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional, Sequence
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from model import selector
+from model.selector import ELECTRON, HADRON, PHOTON, Slot
+
+CLOCK_PS        = 2500
+NUM_SOURCES     = 16
+NUM_BLOCKS      = 8
+CROSSING_CYCLES = 10
+LATENCY         = 27
+ET_MAX          = 1023
+FLAG_PHOTON     = 1
+FLAG_ELECTRON   = 2
+SHOWN           = 8
+
+
+# ----------------------------------------------------------------------------
+# Stimulus records
+# ----------------------------------------------------------------------------
+@dataclass
+class Config:
+    """Both banks as seen on cfg_source_kind_i and cfg_sel_slot_i."""
+
+    kinds: List[int] = field(default_factory=lambda: [0, 0])
+    slots: List[List[Slot]] = field(default_factory=lambda: [[Slot()] * 3, [Slot()] * 3])
+
+    def buses(self) -> tuple:
+        return selector.pack_source_kind(self.kinds), selector.pack_slots(self.slots)
+
+
+@dataclass
+class Crossing:
+    start: int
+    sources: List[List[int]]
+    bx: int
+    epoch: int
+    degraded: int
+    label: str = ""
+
+
+@dataclass
+class Pulse:
+    cycle: int
+    max_payload: int
+    cand_payload: int
+    bx: int
+    epoch: int
+    degraded: int
+
+
+def word(et: int, address: int = 0, flags: int = 0) -> int:
+    return et | address << 10 | flags << 16
+
+
+def payload_bus(words: Sequence[int]) -> int:
+    return sum(int(value) << (32 * index) for index, value in enumerate(words))
+
+
+def block_bus(sources: Sequence[Sequence[int]], block: int) -> int:
+    return sum(int(sources[lane][block]) << (32 * lane) for lane in range(NUM_SOURCES))
+
+
+def random_sources(rng, low: int = 0, high: int = ET_MAX + 1, flags_high: int = 4,
+                   zero: float = 0.0, junk: bool = False) -> List[List[int]]:
+    """Random maxima words. ``junk`` sets the ignored bits 31:18."""
+    et = rng.integers(low, high, size=(NUM_SOURCES, NUM_BLOCKS))
+    et[rng.random(et.shape) < zero] = 0
+    address = rng.integers(0, 64, size=et.shape)
+    flags = rng.integers(0, flags_high, size=et.shape)
+    high_bits = rng.integers(0, 1 << 14, size=et.shape) if junk else np.zeros(et.shape, int)
+    return [[word(int(et[lane, block]), int(address[lane, block]), int(flags[lane, block]))
+             | int(high_bits[lane, block]) << 18
+             for block in range(NUM_BLOCKS)] for lane in range(NUM_SOURCES)]
+
+
+def random_slots(rng, center: int = 512, spread: int = 512) -> List[Slot]:
+    slots = []
+    for _ in range(3):
+        min_et = int(np.clip(center + rng.integers(-spread, spread + 1), 0, ET_MAX))
+        slots.append(Slot(min_et=min_et, ptype=int(rng.integers(0, 3)),
+                          count=int(rng.integers(0, 5))))
+    return slots
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+class Bench:
+    """Inputs laid out per cycle before the run, outputs recorded per cycle.
+
+    Cycle ``t`` is the period after rising edge ``t`` of the run. Inputs of
+    cycle ``t`` are sampled at edge ``t + 1``. Cycles with no crossing word
+    carry random data, index and crossing fields to show that they are ignored.
+    """
+
+    def __init__(self, dut, seed: int, config: Optional[Config] = None):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.crossings: List[Crossing] = []
+        self.configs: Dict[int, Config] = {0: config or Config()}
+        self.resets: Dict[int, int] = {}
+        self.pulses: List[Pulse] = []
+        self.errors: List[str] = []
+        self.cycles = 0
+        self.clock_started = False
+
+    # ------------------------------------------------------------------------
+    # Stimulus
+    # ------------------------------------------------------------------------
+    def add(self, start: int, sources, bx: Optional[int] = None, epoch: Optional[int] = None,
+            degraded: Optional[int] = None, label: str = "") -> Crossing:
+        if self.crossings and start < self.crossings[-1].start + CROSSING_CYCLES:
+            raise ValueError(f"crossing at {start} closer than {CROSSING_CYCLES} cycles")
+        crossing = Crossing(start=start, sources=[list(map(int, lane)) for lane in sources],
+                            bx=int(self.rng.integers(0, 4096)) if bx is None else bx,
+                            epoch=int(self.rng.integers(0, 16)) if epoch is None else epoch,
+                            degraded=int(self.rng.integers(0, 2)) if degraded is None
+                            else degraded, label=label)
+        self.crossings.append(crossing)
+        return crossing
+
+    def series(self, first: int, sources_list, gap: int = CROSSING_CYCLES, **fields) -> int:
+        """Crossings every ``gap`` cycles from ``first``. Returns the next free start."""
+        start = first
+        for sources in sources_list:
+            self.add(start, sources, **fields)
+            start += gap
+        return start
+
+    def configure(self, cycle: int, config: Config):
+        """Configuration buses from ``cycle`` on."""
+        self.configs[cycle] = config
+
+    def drained(self) -> int:
+        """First cycle in which no crossing is in flight any more."""
+        return max([c.start + LATENCY + 1 for c in self.crossings] + [0])
+
+    def bank_of(self, crossing: Crossing, cycle: int) -> tuple:
+        config = self.config_at(cycle)
+        bank = crossing.epoch & 1
+        return config.kinds[bank], list(config.slots[bank])
+
+    def config_at(self, cycle: int) -> Config:
+        chosen = self.configs[0]
+        for start in sorted(self.configs):
+            if start <= cycle:
+                chosen = self.configs[start]
+        return chosen
+
+    def reset_at(self, cycle: int, length: int = 3):
+        """rst_n low from ``cycle`` for ``length`` cycles."""
+        self.resets[cycle] = length
+
+    # ------------------------------------------------------------------------
+    # Run
+    # ------------------------------------------------------------------------
+    def _reset_low(self) -> set:
+        low = set()
+        for start, length in self.resets.items():
+            low.update(range(start, start + length))
+        return low
+
+    async def run(self, tail: int = LATENCY + 12):
+        dut = self.dut
+        rng = self.rng
+        last = max([c.start for c in self.crossings] + [0]) + NUM_BLOCKS + tail
+        self.cycles = last
+        words = {}
+        for crossing in self.crossings:
+            for block in range(NUM_BLOCKS):
+                words[crossing.start + block] = (crossing, block)
+        low = self._reset_low()
+
+        if not self.clock_started:
+            Clock(dut.clk, CLOCK_PS, unit="ps").start()
+            self.clock_started = True
+
+        # reset from random initial state, released away from the clock edge
+        dut.rst_n.value = 0
+        dut.sel_in_valid_i.value = 0
+        await RisingEdge(dut.clk)
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.sel_valid_o.value):
+                self.errors.append("sel_valid_o high in reset")
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+        buses = None
+        for t in range(last):
+            await RisingEdge(dut.clk)
+            if t in low:
+                dut.rst_n.value = 0
+            elif t - 1 in low:
+                dut.rst_n.value = 1
+            config = self.config_at(t)
+            if config.buses() != buses:
+                buses = config.buses()
+                dut.cfg_source_kind_i.value = buses[0]
+                dut.cfg_sel_slot_i.value = buses[1]
+
+            entry = words.get(t)
+            if entry is None:
+                dut.sel_in_valid_i.value = 0
+                dut.sel_in_idx_i.value = int(rng.integers(0, 8))
+                dut.sel_in_data_i.value = int.from_bytes(rng.bytes(64), "little")
+                dut.sel_in_bx_i.value = int(rng.integers(0, 4096))
+                dut.sel_in_epoch_i.value = int(rng.integers(0, 16))
+                dut.sel_in_degraded_i.value = int(rng.integers(0, 2))
+            else:
+                crossing, block = entry
+                dut.sel_in_valid_i.value = 1
+                dut.sel_in_idx_i.value = block
+                dut.sel_in_data_i.value = block_bus(crossing.sources, block)
+                if block == 0:
+                    dut.sel_in_bx_i.value = crossing.bx
+                    dut.sel_in_epoch_i.value = crossing.epoch
+                    dut.sel_in_degraded_i.value = crossing.degraded
+                else:
+                    dut.sel_in_bx_i.value = int(rng.integers(0, 4096))
+                    dut.sel_in_epoch_i.value = int(rng.integers(0, 16))
+                    dut.sel_in_degraded_i.value = int(rng.integers(0, 2))
+
+            await ReadOnly()
+            if int(dut.sel_valid_o.value):
+                self.pulses.append(Pulse(cycle=t,
+                                         max_payload=dut.sel_max_payload_o.value.to_unsigned(),
+                                         cand_payload=dut.sel_cand_payload_o.value.to_unsigned(),
+                                         bx=int(dut.sel_bx_o.value),
+                                         epoch=int(dut.sel_epoch_o.value),
+                                         degraded=int(dut.sel_degraded_o.value)))
+        await RisingEdge(dut.clk)
+
+    # ------------------------------------------------------------------------
+    # Expected values and comparison
+    # ------------------------------------------------------------------------
+    def expected(self, crossing: Crossing) -> selector.SelectorResult:
+        config = self.config_at(crossing.start)
+        bank = crossing.epoch & 1
+        return selector.select(crossing.sources, config.kinds[bank], config.slots[bank],
+                               crossing.bx)
+
+    def surviving(self) -> List[Crossing]:
+        """Crossings with no reset between their first word and their pulse."""
+        low = self._reset_low()
+        return [c for c in self.crossings
+                if not any(c.start <= t <= c.start + LATENCY for t in low)]
+
+    def check(self) -> List[selector.SelectorResult]:
+        errors = self.errors
+        pulses = {pulse.cycle: pulse for pulse in self.pulses}
+        expected_cycles = set()
+        results = []
+        for crossing in self.surviving():
+            # the bank in use must hold still, as it does at the top level
+            steady = self.bank_of(crossing, crossing.start)
+            if any(self.bank_of(crossing, t) != steady
+                   for t in range(crossing.start, crossing.start + LATENCY + 1)):
+                raise ValueError(f"crossing at {crossing.start}: its bank changes in flight")
+            cycle = crossing.start + LATENCY
+            expected_cycles.add(cycle)
+            result = self.expected(crossing)
+            results.append(result)
+            want = (payload_bus(result.max_words), payload_bus(result.cand_words), crossing.bx,
+                    crossing.epoch, crossing.degraded)
+            pulse = pulses.get(cycle)
+            if pulse is None:
+                errors.append(f"crossing at {crossing.start} {crossing.label}: "
+                              f"no sel_valid_o in cycle {cycle}")
+                continue
+            seen = (pulse.max_payload, pulse.cand_payload, pulse.bx, pulse.epoch, pulse.degraded)
+            if seen != want:
+                errors.append(f"crossing at {crossing.start} {crossing.label}: "
+                              f"{describe(seen, want)}")
+
+        # a crossing cut by a reset leaves no pulse
+        extra = sorted(set(pulses) - expected_cycles)
+        if extra:
+            errors.append(f"sel_valid_o in unexpected cycles {extra[:SHOWN]}")
+        return results
+
+    def finish(self) -> List[selector.SelectorResult]:
+        results = self.check()
+        for text in self.errors[:SHOWN]:
+            self.dut._log.error(text)
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+        self.dut._log.info("%d crossings checked", len(results))
+        return results
+
+
+def describe(seen, want) -> str:
+    names = ("max", "cand", "bx", "epoch", "degraded")
+    parts = []
+    for name, got, expected in zip(names, seen, want):
+        if got == expected:
+            continue
+        if name in ("max", "cand"):
+            got_words = [got >> (32 * k) & 0xFFFFFFFF for k in range(8)]
+            want_words = [expected >> (32 * k) & 0xFFFFFFFF for k in range(8)]
+            parts.append(f"{name} seen [{' '.join(f'{w:08x}' for w in got_words)}] "
+                         f"expected [{' '.join(f'{w:08x}' for w in want_words)}]")
+        else:
+            parts.append(f"{name} seen {got} expected {expected}")
+    return "; ".join(parts)
+
+
+def same_banks(kind: int, slots: Sequence[Slot]) -> Config:
+    return Config(kinds=[kind, kind], slots=[list(slots), list(slots)])
+
+
+def filled(value: int) -> List[List[int]]:
+    return [[value] * NUM_BLOCKS for _ in range(NUM_SOURCES)]
+
+
+# ----------------------------------------------------------------------------
+# Random crossings
+# ----------------------------------------------------------------------------
+def random_mix(rng, count: int) -> List[List[List[int]]]:
+    """Wide, narrow, sparse and fully occupied crossings in turn."""
+    crossings = []
+    for index in range(count):
+        kind = index % 4
+        if kind == 0:
+            crossings.append(random_sources(rng, junk=True))
+        elif kind == 1:
+            base = int(rng.integers(0, ET_MAX - 6))
+            crossings.append(random_sources(rng, base, base + 6))
+        elif kind == 2:
+            crossings.append(random_sources(rng, zero=0.9))
+        else:
+            crossings.append(random_sources(rng, 1))
+    return crossings
+
+
+@cocotb.test()
+async def random_crossings(dut):
+    """Random crossings with a random epoch each, banks and slots changed between segments."""
+    bench = Bench(dut, 301)
+    rng = bench.rng
+    for segment in range(6):
+        config = Config(kinds=[int(rng.integers(0, 1 << 16)) for _ in range(2)],
+                        slots=[random_slots(rng), random_slots(rng, 40, 40)])
+        if segment % 3 == 2:
+            config.slots = [random_slots(rng, 3, 3), random_slots(rng, 1000, 23)]
+        start = bench.drained()
+        bench.configure(start, config)
+        bench.series(start + 1, random_mix(rng, 40))
+    await bench.run()
+    results = bench.finish()
+
+    # the stimulus must reach the interesting outcomes
+    slot_results = [(len(r.selected[s]), r.eligible[s]) for r in results for s in range(3)]
+    assert any(picked == 4 < eligible for picked, eligible in slot_results)
+    assert any(0 < eligible < 4 and picked == eligible for picked, eligible in slot_results)
+    assert any(eligible and not picked for picked, eligible in slot_results)
+
+
+@cocotb.test()
+async def crossing_gaps(dut):
+    """Crossings 10 to 16 cycles apart keep their fixed latency."""
+    bench = Bench(dut, 302)
+    rng = bench.rng
+    bench.configure(0, Config(kinds=[0x00FF, 0xF0F0],
+                              slots=[random_slots(rng, 200, 200), random_slots(rng, 300, 300)]))
+    start = 3
+    for sources in random_mix(rng, 60):
+        bench.add(start, sources)
+        start += int(rng.integers(CROSSING_CYCLES, CROSSING_CYCLES + 7))
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def back_to_back_full(dut):
+    """Every input nonzero, a crossing every ten cycles, no crossing lost."""
+    bench = Bench(dut, 303)
+    rng = bench.rng
+    bench.configure(0, Config(kinds=[0x0F0F, 0x3C3C],
+                              slots=[[Slot(500, PHOTON, 4), Slot(300, ELECTRON, 4),
+                                      Slot(700, HADRON, 4)],
+                                     [Slot(0, ELECTRON, 4), Slot(0, PHOTON, 3),
+                                      Slot(0, HADRON, 4)]]))
+    bench.series(2, [random_sources(rng, 1, flags_high=4) for _ in range(150)])
+    await bench.run()
+    results = bench.finish()
+    assert len(results) == 150
+
+
+# ----------------------------------------------------------------------------
+# Directed crossings
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def all_inputs_equal(dut):
+    """128 equal inputs pick the lowest addresses, at 1 and at 1023."""
+    bench = Bench(dut, 304, same_banks(0x00F0, [Slot(0, PHOTON, 4), Slot(0, ELECTRON, 4),
+                                                Slot(0, HADRON, 4)]))
+    start = 1
+    for et in (1, 517, ET_MAX):
+        for flags in (FLAG_PHOTON, FLAG_ELECTRON, FLAG_PHOTON | FLAG_ELECTRON):
+            # addresses fall as lanes and blocks rise to catch an order on the address field
+            sources = [[word(et, 63 - (lane * 8 + block) % 64, flags) for block in range(8)]
+                       for lane in range(NUM_SOURCES)]
+            bench.add(start, sources, label=f"et {et} flags {flags}")
+            start += CROSSING_CYCLES
+    await bench.run()
+    results = bench.finish()
+    photons = results[0].selected[0]
+    assert [(e.lane, e.block) for e in photons] == [(0, 0), (0, 1), (0, 2), (0, 3)]
+    hadrons = results[0].selected[2]
+    assert [(e.lane, e.block) for e in hadrons] == [(4, 0), (4, 1), (4, 2), (4, 3)]
+
+
+@cocotb.test()
+async def ties_at_threshold(dut):
+    """Equal ETs at the threshold across lanes, blocks and addresses."""
+    bench = Bench(dut, 305, same_banks(0, [Slot(99, PHOTON, 4), Slot(99, ELECTRON, 3),
+                                           Slot(99, PHOTON, 2)]))
+    rng = bench.rng
+    start = 1
+    for case in range(24):
+        sources = [[word(int(rng.integers(0, 100)), int(rng.integers(0, 64)),
+                         int(rng.integers(0, 4))) for _ in range(8)] for _ in range(16)]
+        tied = rng.choice(128, size=int(rng.integers(2, 9)), replace=False)
+        above = rng.choice(128, size=int(rng.integers(0, 4)), replace=False)
+        level = int(rng.integers(100, 1000))
+        flags = int(rng.choice([FLAG_PHOTON, FLAG_ELECTRON]))
+        for index in tied:
+            lane, block = divmod(int(index), 8)
+            sources[lane][block] = word(level, int(rng.integers(0, 64)), flags)
+        for index in above:
+            lane, block = divmod(int(index), 8)
+            sources[lane][block] = word(level + int(rng.integers(1, 24)), 0, flags)
+        bench.add(start, sources, label=f"tie case {case}")
+        start += CROSSING_CYCLES
+
+    # one pair in the same lane and one pair in the same block across lanes
+    pairs = filled(0)
+    pairs[7][3] = word(400, 60, FLAG_PHOTON)
+    pairs[7][2] = word(400, 61, FLAG_PHOTON)
+    pairs[2][5] = word(400, 62, FLAG_PHOTON)
+    pairs[9][5] = word(400, 1, FLAG_PHOTON)
+    pairs[0][7] = word(400, 63, FLAG_PHOTON)
+    bench.add(start, pairs, label="pairs")
+    await bench.run()
+    results = bench.finish()
+    assert [(e.lane, e.block) for e in results[-1].selected[0]] == [(0, 7), (2, 5), (7, 2), (7, 3)]
+    assert [(e.lane, e.block) for e in results[-1].selected[2]] == [(0, 7), (2, 5)]
+
+
+@cocotb.test()
+async def counts_and_shortfall(dut):
+    """COUNT 0 to 4, and fewer eligible inputs than COUNT."""
+    bench = Bench(dut, 306)
+    rng = bench.rng
+    for count in range(5):
+        slots = [Slot(50, PHOTON, count), Slot(50, ELECTRON, 4 - count), Slot(50, HADRON, count)]
+        start = bench.drained()
+        bench.configure(start, same_banks(0xC000, slots))
+        start += 1
+        for eligible in (0, 1, 3, 4, 9):
+            sources = filled(word(50, 5, FLAG_PHOTON))
+            for lane in (14, 15):
+                sources[lane] = [word(int(rng.integers(0, 51)), 3, 3)] * 8
+            chosen = rng.choice(112, size=eligible, replace=False)
+            for index in chosen:
+                lane, block = divmod(int(index), 8)
+                sources[lane][block] = word(int(rng.integers(51, 1024)), int(rng.integers(0, 64)),
+                                            FLAG_PHOTON)
+            for index in rng.choice(16, size=min(eligible, 16), replace=False):
+                sources[14 + int(index) // 8][int(index) % 8] = word(int(rng.integers(51, 1024)),
+                                                                    7, 0)
+            bench.add(start, sources, epoch=int(rng.integers(0, 16)),
+                      label=f"count {count} eligible {eligible}")
+            start += CROSSING_CYCLES
+    await bench.run()
+    results = bench.finish()
+    assert all(len(r.selected[0]) == min(r.eligible[0], int(i // 5)) for i, r in enumerate(results))
+
+
+@cocotb.test()
+async def minimum_et_boundary(dut):
+    """ET equal to MIN_ET is not eligible, MIN_ET + 1 is, at MIN_ET 0, 1, 512, 1022 and 1023."""
+    bench = Bench(dut, 307)
+    for min_et in (0, 1, 512, 1022, ET_MAX):
+        slots = [Slot(min_et, PHOTON, 4), Slot(min_et, ELECTRON, 4), Slot(min_et, HADRON, 4)]
+        start = bench.drained()
+        bench.configure(start, same_banks(0x8000, slots))
+        start += 1
+        for offset in (0, 1):
+            level = min(min_et + offset, ET_MAX)
+            sources = filled(word(max(min_et - 1, 0), 9, FLAG_PHOTON))
+            sources[3][4] = word(level, 33, FLAG_PHOTON)
+            sources[8][1] = word(level, 34, FLAG_ELECTRON)
+            sources[15][6] = word(level, 35, 0)
+            bench.add(start, sources, label=f"min {min_et} et {level}")
+            start += CROSSING_CYCLES
+    await bench.run()
+    results = bench.finish()
+    for index, result in enumerate(results):
+        min_et = (0, 1, 512, 1022, ET_MAX)[index // 2]
+        over = index % 2 and min_et < ET_MAX
+        assert result.eligible[1] == int(over) and result.eligible[2] == int(over)
+
+
+@cocotb.test()
+async def saturated_inputs(dut):
+    """All 128 inputs at 1023 in every type."""
+    bench = Bench(dut, 308)
+    for kind, flags in ((0, FLAG_PHOTON), (0, FLAG_ELECTRON), (0xFFFF, 0), (0x5555, 3)):
+        slots = [Slot(1022, PHOTON, 4), Slot(0, ELECTRON, 4), Slot(500, HADRON, 4)]
+        start = bench.drained()
+        bench.configure(start, same_banks(kind, slots))
+        bench.add(start + 1, filled(word(ET_MAX, 63, flags)), label=f"kind {kind:04x}")
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def types_per_slot(dut):
+    """One slot per type, then two slots of one type with different counts and thresholds."""
+    bench = Bench(dut, 309)
+    rng = bench.rng
+    plans = [[Slot(100, PHOTON, 4), Slot(100, ELECTRON, 4), Slot(100, HADRON, 4)],
+             [Slot(100, HADRON, 4), Slot(100, PHOTON, 4), Slot(100, ELECTRON, 4)],
+             [Slot(200, ELECTRON, 4), Slot(600, ELECTRON, 2), Slot(0, PHOTON, 1)],
+             [Slot(300, PHOTON, 3), Slot(300, PHOTON, 4), Slot(300, PHOTON, 2)],
+             [Slot(0, HADRON, 1), Slot(900, HADRON, 4), Slot(450, HADRON, 3)]]
+    for index, slots in enumerate(plans):
+        start = bench.drained()
+        bench.configure(start, Config(kinds=[0x0C30, 0x8001], slots=[slots, slots[::-1]]))
+        start += 1
+        for _ in range(8):
+            bench.add(start, random_sources(rng), label=f"plan {index}")
+            start += CROSSING_CYCLES
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def inactive_bank_changes(dut):
+    """The bank that a crossing does not use changes every cycle without effect."""
+    bench = Bench(dut, 310)
+    rng = bench.rng
+    steady = [Slot(150, PHOTON, 4), Slot(150, ELECTRON, 4), Slot(150, HADRON, 4)]
+    start = 2
+    for bank in (0, 1):
+        first = start
+        for _ in range(20):
+            bench.add(start, random_sources(rng), epoch=int(rng.integers(0, 8)) * 2 + bank)
+            start += CROSSING_CYCLES
+        for cycle in range(first - 1, start + LATENCY + 1):
+            other = Config(kinds=[0, 0], slots=[[], []])
+            other.kinds[bank] = 0x0F00
+            other.slots[bank] = steady
+            other.kinds[1 - bank] = int(rng.integers(0, 1 << 16))
+            other.slots[1 - bank] = random_slots(rng)
+            bench.configure(cycle, other)
+        start += LATENCY + 5
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Reset in mid-crossing, then a crossing in the first cycle after reset."""
+    bench = Bench(dut, 311, same_banks(0x00FF, [Slot(10, PHOTON, 4), Slot(10, ELECTRON, 4),
+                                                Slot(10, HADRON, 4)]))
+    rng = bench.rng
+    bench.series(3, [random_sources(rng) for _ in range(6)])
+    bench.reset_at(60, 3)
+    bench.series(63, [random_sources(rng) for _ in range(11)])
+    bench.reset_at(170, 3)
+    bench.series(173, [random_sources(rng, 1) for _ in range(4)])
+    await bench.run()
+    results = bench.finish()
+    assert len(results) == len(bench.crossings) - 6
+
+
+@cocotb.test()
+async def quiet_after_reset(dut):
+    """From random initial state, no pulse before the first crossing and none after the last."""
+    bench = Bench(dut, 312, same_banks(0, [Slot(0, PHOTON, 4)] * 3))
+    bench.add(150, random_sources(bench.rng), label="single")
+    await bench.run(tail=150)
+    bench.finish()
+    assert [pulse.cycle for pulse in bench.pulses] == [150 + LATENCY]
