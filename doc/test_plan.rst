@@ -37,6 +37,14 @@ them.
    * - ``dv/unit/cluster``
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes
+   * - ``dv/tests/test_selector_model.py``
+     - The selector model's sort against a threshold count of the highest eligible inputs, typing,
+       the candidate word layout and the SEL_SLOT fields
+   * - ``dv/unit/topn``
+     - Top-n selector unit: random crossings with a random epoch each, crossings 10 to 16 cycles
+       apart, every input nonzero back to back, 128 equal inputs, ties at the threshold, COUNT 0 to
+       4 with fewer eligible inputs, ET at and above MIN_ET, saturated inputs, slot types, changes of
+       the bank not in use, reset in mid-crossing and a crossing in the first cycle after it
    * - ``dv/tests/test_smoke.py``
      - Reset, ID registers, idle output framing and lane lock
    * - ``dv/tests/test_registers.py``
@@ -50,11 +58,17 @@ them.
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
        BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic
    * - ``dv/tests/test_latency.py``
-     - Latency at every arrival phase 0 to 9 at the minimum alignment setting
+     - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL and selector
+       mode
    * - ``dv/tests/test_cluster_path.py``
      - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
        at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
        active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
+   * - ``dv/tests/test_selector.py``
+     - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
+       sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
+       under traffic with every crossing matched against both banks, three particle types with more
+       than COUNT inputs each, 2,000 fully occupied crossings
 
 2. Targets
 ==========
@@ -70,10 +84,10 @@ The requirements' targets and the tests that measure them are listed in the foll
      - State
    * - Latency at most 40 cycles in every mode, identical for every crossing
      - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``
-     - ECAL and HCAL measured, selector mode not built
+     - Measured in all three modes
    * - No dead time over 2,000 fully occupied crossings
-     - ``test_cluster_path.py::no_dead_time``
-     - Measured in ECAL mode
+     - ``test_cluster_path.py::no_dead_time``, ``test_selector.py::no_dead_time``
+     - Measured in ECAL and selector mode
    * - 200 random commits under traffic with no mixed crossing
      - Planned
      - Not written
@@ -89,7 +103,6 @@ The tests below wait for units that are not built yet.
 * Spare failover mid-run with a large ALIGN - H_LEFT in each mode, counting the degraded crossings.
 * HCAL combiner with the routing quadrants, including a cluster at an HCAL block's edge whose ECAL
   maximum lies in front of the neighbouring block.
-* Top-n selector with three type slots, ties and fewer eligible inputs than COUNT.
 * Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
   a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
   non-electromagnetic ECAL cluster in front of an HCAL cluster.

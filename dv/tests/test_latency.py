@@ -16,6 +16,7 @@ from test_lane_path import ECAL_LANES, LanePath, Plan
 from test_selector import SOURCE_LANES, SelectorPath, maxima_words, selector_bank
 
 LIMIT = 40
+BUDGET = 38
 CROSSINGS = 40
 LATEST = 11
 CRC_POSITION = 9
@@ -99,7 +100,7 @@ async def check_latency(dut, phase, make_run, lanes):
     latencies = measure(run)
     values = sorted(set(latencies.values()))
     run.env.dut._log.info(f"phase {phase}: last payload word to maxima header {values} cycles")
-    assert len(values) == 1 and values[0] <= LIMIT, f"latencies {values}"
+    assert values == [BUDGET] and BUDGET <= LIMIT, f"latencies {values}"
     for crossing in latencies:
         rel = run.release("main", crossing)
         assert not rel.degraded and all(rel.passed[lane] for lane in lanes)

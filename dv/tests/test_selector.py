@@ -420,6 +420,7 @@ async def no_dead_time(dut):
     headers = [run.frame(OUT_MAXIMA, n).header_cycle for n in crossings]
     assert all(b - a == PHASES for a, b in zip(headers, headers[1:]))
     assert not any(run.release("main", n).degraded for n in crossings)
+    dut._log.info("%d consecutive selector crossings checked", len(crossings))
 
 
 # ----------------------------------------------------------------------------
