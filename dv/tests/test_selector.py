@@ -228,11 +228,13 @@ def selector_crossings(run: SelectorPath) -> List[int]:
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def random_crossings(dut):
-    """Random maxima, skews, remap, SOURCE_KIND and slots against the chip model."""
+    """Random maxima, skews, remap, SOURCE_KIND and slots, then two source lanes disabled."""
     rng = np.random.default_rng(401)
     plan = random_plan(401, crossings=90)
+    disabled = (1 << 3) | (1 << 12)
     banks = [selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng)),
-             selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng))]
+             selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng),
+                           lane_enable=0xFFFF & ~disabled)]
     run = await selector_run(dut, plan, banks[:1], crossings=30)
     await run.commit_next(banks[1])
     await run.crossings(plan.crossings - 30)
@@ -244,6 +246,13 @@ async def random_crossings(dut):
     picked = sum(len(run.outcome(n, run.release("main", n).bank).selected[s])
                  for n in crossings for s in range(3))
     assert picked, "no candidate selected"
+
+    # a disabled lane reads as zero and never degrades the crossing
+    later = [n for n in crossings if run.release("main", n).epoch == 2]
+    for crossing in later:
+        rel = run.release("main", crossing)
+        assert not rel.degraded and rel.lanes[3] == [0] * 8 and rel.lanes[12] == [0] * 8
+    assert any(run.payloads(n)[3] != [0] * 8 for n in later)
 
 
 @cocotb.test()
