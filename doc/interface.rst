@@ -66,8 +66,9 @@ Port             Direction  Width  Function
 1.3 APB timing
 --------------
 
-The APB slave follows AMBA APB4. Every access has exactly one wait state, so ``apb_pready`` is low in
-the first cycle of the access phase and high in the second. A write takes effect at the end of the
+The APB slave follows AMBA APB4. Every access outside the HCAL match LUT window has exactly one wait
+state, so ``apb_pready`` is low in the first cycle of the access phase and high in the second. An
+access to the window waits longer (section 12.6). A write takes effect at the end of the
 second access cycle. Read data are taken in the first access cycle and presented in the second.
 ``apb_pslverr`` is valid with ``apb_pready`` high. A refused write (section 12.5) completes with
 ``apb_pslverr`` high and changes nothing. A read of an unmapped address, or a write to a read-only
@@ -157,7 +158,7 @@ Bits     Field     Meaning
 =======  ========  ===================================================================
 9:0      ET        Cluster ET, saturated at 1023
 15:10    Address   Position in the block, ``{row[2:0], column[2:0]}``
-17:16    Flags     Cluster mode: bit 16 photon, bit 17 electron. HCAL mode: section 9.4
+17:16    Flags     Cluster mode: bit 16 photon, bit 17 electron. HCAL mode: section 9.5
 =======  ========  ===================================================================
 
 The 16 x 32 towers of a chip form eight blocks of 8 x 8. Tower ``(c, r)`` lies in block
@@ -350,7 +351,8 @@ fails its checks, or passes with the sender's degraded bit set, or if the read f
 schedule crossings after a BCR error. The main release consumes every used lane of the mode. The left
 halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
 ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
-kept. A crossing whose PID LUT read has a parity error is also degraded (section 9.3).
+kept. A crossing whose PID LUT read or HCAL match LUT lookup has a parity error is also degraded
+(sections 9.3 and 9.6).
 
 The degraded bit of a crossing is carried to every frame that the crossing produces. Idle frames are
 never degraded. An idle frame carries the BX ID and epoch of its crossing, the lane ID of its output
@@ -419,8 +421,8 @@ qualifies, so a block of zeros also reports ET 0 at address 0. In 3x3 mode a cen
 qualify when no neighbour that precedes it is included, and the block then reports ET 0 at that
 center's address. MODE.CLUSTER_3X3 applies in ECAL and HCAL mode alike.
 
-9. Particle ID
-==============
+9. Particle ID and HCAL Combination
+===================================
 
 9.1 Cells of a maximum
 ----------------------
@@ -449,19 +451,79 @@ maximum with ET 0 gets flags 0 and makes no LUT read.
 Every LUT entry carries one parity bit, written by the block, which makes the parity of the entry's
 two flags and the parity bit even. A PID LUT read whose parity fails returns flags 0, marks the
 crossing degraded and records the LUT, bank and address in PARITY_STATUS with IRQ_STATUS.PARITY set.
-PARITY_STATUS keeps the first error until it is cleared. When two reads fail in the same cycle, the
-one of the lower block is recorded. Status and interrupt are set before the maxima frame of the
-crossing leaves. A maximum whose read failed has flags 0, so erase applies to it.
-CONTROL.PARITY_INJECT makes the next LUT write store inverted parity in every entry it writes, to
-test this path.
+PARITY_STATUS keeps the first error until it is cleared. When several reads fail in the same cycle,
+the error with the lowest LUT code is recorded, and between two PID reads the one of the lower block.
+Status and interrupt are set before the maxima frame of the crossing leaves. A maximum whose read failed has flags 0, so erase applies to it.
+CONTROL.PARITY_INJECT makes the next LUT write that takes effect, to the PID LUT or to the HCAL match
+LUT, store inverted parity in every entry it writes, to test this path.
 
 9.4 Erase and HCAL flags
 ------------------------
 
 When MODE.ERASE is set in ECAL mode, a maximum with neither flag is sent on the maxima lane with ET 0,
 its address kept and flags 0. The unerased maxima frame carries every maximum as found, with its
-flags. In HCAL mode
-the flags are zero until the HCAL combiner is built (section 15), and erase does not apply.
+flags. In HCAL mode no PID LUT read is made and erase does not apply. The HCAL maxima take their
+flags from the combination of section 9.5.
+
+9.5 HCAL combination
+--------------------
+
+In HCAL mode the eight HCAL block maxima of a crossing are combined with the 32 ECAL maxima of the same
+crossing, which arrive as unerased maxima frames on logical lanes 18 to 21. ECAL maximum ``i`` is
+payload word ``k + 1`` of logical lane ``18 + j``, where ``i = 8j + k``. Only its ET (bits 9:0) and
+address (bits 15:10) are used. Its flags and bits 31:18 are ignored. A lane that fails its checks is
+zeroed and a disabled lane reads zero (section 7.1), so all its maxima have ET 0.
+
+The HCAL maximum of block ``B`` with ET ``h`` at address ``a`` lies in quadrant ``Q = {a[5], a[2]}``.
+Word ``4B + Q`` of ROUTE in the crossing's bank names four slots. Byte ``s`` of that word describes
+slot ``s`` (0 to 3): bit 5 is set when the slot is used, and bits 4:0 give the index of its ECAL
+maximum ``e``. A lookup is made for slot ``s`` when all of these hold:
+
+* ``h`` is not 0;
+* bit 5 of byte ``s`` is set;
+* the ET of ``e`` is not 0.
+
+The lookup reads row ``r = {a[5:0], e.address[5]}`` of slot ``s`` of the match LUT in the crossing's
+bank (section 9.6). ECAL maximum ``e`` matches when bit ``e.address[4:0]`` of that row is set and the
+row passes its parity check. The maxima word of block ``B`` is then formed as given in the following
+table, where ``m`` is the highest ET among the matching ECAL maxima of the four slots.
+
+=====================================  ========================  ============  =========
+Case                                   ET (bits 9:0)             Bit 16        Bit 17
+=====================================  ========================  ============  =========
+``h`` is 0                             0                         0             0
+No slot matches                        ``h``                     0             0
+At least one slot matches              ``min(h + m, 1023)``      1             0
+=====================================  ========================  ============  =========
+
+The address field is always ``a``. Bit 16 is set exactly when ECAL energy was added. Because an ECAL
+maximum of ET 0 makes no lookup, it never matches, so a set bit 16 always means ``m > 0``. Bit 16 is
+also set when ``h`` is already 1023.
+
+9.6 Match LUT contents and parity
+---------------------------------
+
+The match LUT has four slots, each of 128 rows of 32 match bits in each bank. Bit ``n`` of row ``r``
+of slot ``s`` is the match bit for an ECAL maximum of that slot whose address bits 4:0 equal ``n``.
+Every row also stores two parity bits, written by the block. The first makes match bits 15:0 and
+itself even, and the second does the same for match bits 31:16. After a reset every row of both banks
+reads as zero with good parity until it is written.
+
+A lookup whose row fails either parity check gives no match for its slot, while the other slots of
+the block still count. It marks the crossing degraded and records in PARITY_STATUS the LUT code
+``1 + s``, the bank and the row ``r`` in address bits 14:8 (bit 15 is zero), with IRQ_STATUS.PARITY
+set. The lookups of one block are made in one cycle and the blocks follow in order 0 to 7 in separate
+cycles, so the first error of a crossing in PARITY_STATUS is that of the lowest failing block, and
+within the block that of the lowest failing slot. The other rules of section 9.3 apply unchanged. A
+write stored while CONTROL.PARITY_INJECT is pending inverts both parity bits of the row it writes.
+
+9.7 Errors in HCAL mode
+-----------------------
+
+A crossing computed in HCAL mode is degraded by any failed check of an enabled logical lane 0 to 21
+(ECAL maxima lanes included), by a sender's degraded bit on any of them (section 7.2), and by a parity
+error in any lookup of the crossing. The ECAL chips' own degraded bits therefore reach the HCAL
+maxima frame.
 
 10. Output Lanes
 ================
@@ -650,15 +712,40 @@ Read-only registers               Always
 12.6 HCAL match LUT window
 --------------------------
 
-The HCAL match LUT has four slots of 128 rows per bank. Row ``{HCAL address[5:0], ECAL address[5]}``
-of slot ``s`` is at ``base + 0x200 * s + 4 * row``. Its 32 bits are the match bits for ECAL address
-bits 4:0. The window is not built yet (section 15).
+Row ``r`` of slot ``s`` of the match LUT (section 9.6) is at ``base + 0x200 * s + 4 * r``. All 32
+bits are stored, and the parity bits are not visible. The two views are given in the following
+table.
+
+======  ==============  ======  =====  ===================================================
+Base    View            Access  Reset  Bank
+======  ==============  ======  =====  ===================================================
+0x4000  Shadow view     RW      0      The bank that is not active
+0x6000  Active view     RO      0      The active bank (STATUS.ACTIVE_BANK)
+======  ==============  ======  =====  ===================================================
+
+The view is resolved to a bank in the first access cycle, as for the banked registers. A write to the
+shadow view is refused under the same rules as every shadow bank write (section 12.5). A write to the
+active view completes with one wait state and ``apb_pslverr`` high, like any read-only register.
+
+The LUT is held in single-port RAMs that the HCAL lookups also read, and a lookup always goes first.
+An access to the window therefore keeps ``apb_pready`` low until its slot's RAM has a cycle without a
+lookup, and then completes. In HCAL mode the lookups of a crossing take at most eight consecutive
+cycles, so every access completes with at least 2 and at most 11 wait states. Around a BCR that moves
+the timeline (section 5.1) the lookups of a cut crossing and the next one can run together, and an
+access can then wait longer, but it still completes. Accesses are never lost or reordered. A read returns
+what the last write stored in that row of that bank, or zero if the row has not been written since
+reset. A write with some strobes low keeps the other bytes of the row, and parity is always computed
+over the whole new row.
+
+A write to the shadow view takes effect in the cycle the RAM is written, which can be up to ten
+cycles after the first access cycle. The refusal rules are applied in that cycle, so a write that
+waits while a commit fires is refused.
 
 12.7 Unbuilt regions
 --------------------
 
-Accesses to the spy, monitor and HCAL match LUT registers complete with ``apb_pslverr`` high until
-those units are built (section 15).
+Accesses to the spy and monitor registers complete with ``apb_pslverr`` high until those units are
+built (section 15).
 
 13. Commit and Epoch
 ====================
@@ -713,8 +800,14 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The new error is recorded
    * - PID LUT write against a pipeline read
      - Never the same bank, because the shadow bank is written only while no crossing uses it
-   * - HCAL LUT access against a pipeline read
-     - The APB access waits for one of the two free cycles of the crossing (section 15)
+   * - HCAL LUT access against a lookup in the same slot
+     - The lookup is made and the access waits for the next cycle without a lookup (section 12.6)
+   * - HCAL LUT shadow write against a lookup of the same row
+     - Never the same bank, because the shadow bank is written only while no crossing uses it
+   * - PID and HCAL parity errors in the same cycle
+     - The PID error is recorded (section 9.3)
+   * - PARITY_INJECT pending and a refused LUT write
+     - The refused write stores nothing and the injection stays pending
    * - Setup write (ORBIT_LEN, BCR_OFFSET, DELAY, LANE_LATENCY) under traffic
      - Takes effect at once. Crossings in flight may be degraded or lost, and the order of effects is free
 
@@ -735,6 +828,7 @@ Wrong lane ID or frame type in the tag            Lane zeroed, crossing degraded
 Frame arrived too late for a read point           Lane zeroed at that point, degraded     None
 Sender's degraded bit set                         Data kept, crossing degraded            None
 Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
+Parity error in an HCAL match LUT lookup          No match in that slot, degraded         PARITY_STATUS
 BCR moving the timeline                           Timeline restarted, crossings in        None
                                                   flight degraded
 BCR error (after the first BCR)                   As above, and 32 more crossings         BCR_ERRORS
@@ -746,7 +840,7 @@ Disabled or unused lane                           Zero data, not degraded       
 ==========================
 
 The units listed here have their registers in the map and their rules fixed, but no logic yet. Their
-banked registers (SPARE, SOURCE_KIND, SEL_SLOT, ROUTE, MODE.FAILOVER_EN) read and write normally.
+banked registers (SPARE, SOURCE_KIND, SEL_SLOT, MODE.FAILOVER_EN) read and write normally.
 
 15.1 Spare failover
 -------------------
@@ -758,18 +852,7 @@ BX ID. A latched point keeps reading the spare until CONTROL.FAILOVER_CLEAR. A f
 CNT_FAILOVER of the primary lane. A lane failed over to the spare costs at most four crossings, all
 degraded.
 
-15.2 HCAL combiner
-------------------
-
-In HCAL mode the 32 ECAL maxima of logical lanes 18 to 21 have index ``8 * (lane - 18) + block``. A
-maximum of HCAL block ``B`` at address ``a`` lies in quadrant ``Q = {a[5], a[2]}``. A 2x2 HCAL cluster
-in one quadrant reaches at most four ECAL blocks, so ROUTE word ``4B + Q`` names four slots, each one
-ECAL maximum or none. ECAL maximum ``e`` in slot ``s`` matches if bit ``e.address[4:0]`` of row
-``{a, e.address[5]}`` of LUT slot ``s`` in the crossing's bank is set. The combined ET is the HCAL ET
-plus the highest matching ECAL ET, saturated at 1023, and flag bit 16 reports that ECAL energy was
-added. Until this is built, HCAL maxima carry flags 0 and no ECAL energy.
-
-15.3 Top-n selector
+15.2 Top-n selector
 -------------------
 
 In selector mode the 128 maxima of logical lanes 0 to 15 are typed by SOURCE_KIND and their flags (an
@@ -781,7 +864,7 @@ its four words, unused words zero. Slots 0 and 1 go to words 1 to 4 and 5 to 8 o
 and slot 2 to words 1 to 4 of the maxima lane. Until this is built, both lanes send idle frames in
 selector mode.
 
-15.4 Spy, inject and monitor
+15.3 Spy, inject and monitor
 ----------------------------
 
 The spy captures the PHY words of all lanes and the output words, 256 cycles deep, around a trigger
