@@ -712,9 +712,9 @@ Read-only registers               Always
 12.6 HCAL match LUT window
 --------------------------
 
-Row ``r`` of slot ``s`` of the match LUT (section 9.6) is at ``base + 0x200 * s + 4 * r``. All 32
-bits are stored, and the parity bits are not visible. The two views are given in the following
-table.
+The match LUT (section 9.6) has four slots of 128 rows per bank. Row ``row`` of slot ``s`` is at
+``base + 0x200 * s + 4 * row``. All 32 bits are stored, and the parity bits are not visible. The two
+views are given in the following table.
 
 ======  ==============  ======  =====  ===================================================
 Base    View            Access  Reset  Bank

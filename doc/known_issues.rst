@@ -11,8 +11,6 @@ expected failure names its line here.
 
 * Spare failover is not built. CNT_FAILOVER reads zero, and MODE.FAILOVER_EN, SPARE and
   CONTROL.FAILOVER_CLEAR have no effect yet.
-* The HCAL combiner is not built. HCAL maxima carry flags 0 and no ECAL energy, ROUTE has no effect,
-  and the HCAL match LUT window answers with PSLVERR.
 * The top-n selector is not built. In selector mode the maxima and candidate lanes send idle frames,
   and SOURCE_KIND and SEL_SLOT have no effect.
 * Spy, inject and monitor are not built. Their registers answer with PSLVERR.

@@ -114,6 +114,31 @@ The epoch rules are the following.
 The PID LUT is held in flops with one even-parity bit per entry over its two flags. Entry ``e`` of
 bank ``b`` is ``cfg_pid_lut[(b*256 + e)*3 +: 3]`` as ``{parity, electron, photon}``.
 
+Windows held by other units, such as the HCAL match LUT, are reached through the external window
+port of ``epc_cfg``. Its signals are listed in the following table.
+
+===========================  =========  =====================================================
+Signal                       Direction  Meaning
+===========================  =========  =====================================================
+``cfg_ext_req_o``            out        Access open, from the cycle after the first access cycle
+                                        until the cycle of ``ext_ready_i``
+``cfg_ext_write_o``          out        Write
+``cfg_ext_addr_o``           out        APB word address (byte address bits 15:2)
+``cfg_ext_bank_o``           out        Bank of the view, taken in the first access cycle
+``cfg_ext_wdata_o``          out        Write data, not merged
+``cfg_ext_strb_o``           out        Byte strobes
+``cfg_ext_wr_allow_o``       out        The shadow bank rules allow a write in this cycle
+``cfg_ext_parity_inject_o``  out        CONTROL.PARITY_INJECT is pending
+``ext_ready_i``              in         The unit has done the access in this cycle
+``ext_rdata_i``              in         Read data, valid with ``ext_ready_i``
+===========================  =========  =====================================================
+
+A unit answers every request exactly once. It writes only in the cycle of ``ext_ready_i`` and only
+when ``cfg_ext_wr_allow_o`` is high in that cycle, and the APB slave completes the transfer one
+cycle later, with PSLVERR for a write that was not allowed. A write to the active view is refused
+in the first access cycle and never reaches the unit. The PID and HCAL parity reports are merged in
+``epc_cfg`` before PARITY_STATUS, the PID report first.
+
 3.3 BX timer (``epc_bx_timer``)
 -------------------------------
 
@@ -204,7 +229,42 @@ The PID unit looks up the flags of up to two maxima per cycle, applies erase and
 complete crossing result until its strobe at offset 30. A maximum with ET 0 gets flags 0 and makes
 no LUT read. In HCAL and selector mode the flags are zero and no LUT read is made.
 
-3.11 Output framer (``epc_out_framer``)
+3.11 HCAL combiner (``epc_hcal_comb``)
+--------------------------------------
+
+The combiner takes the ECAL maxima from words 1 to 8 of logical lanes 18 to 21 of the main stream
+(offsets 3 to 10) and moves the complete set into a holding register with word 8, because the next
+crossing's first words arrive while this crossing is still being looked up. The block pairs of
+``epc_maxfind`` arrive at offsets 12, 14, 16 and 18. Each pair is split into one block per cycle, so
+block ``b`` passes through the stages given in the following table at offset ``13 + b`` and later.
+
+=====  ======================================================================  ============
+Stage  Work                                                                    Offset
+=====  ======================================================================  ============
+h1     Pair registered with the ROUTE words of its two blocks                  ``13 + 2p``
+h2     One block, ECAL maximum and lookup enable of each slot                  ``13 + b``
+h3     Row address to the four slot RAMs                                       ``14 + b``
+h4     RAM data, parity check and match bit                                    ``15 + b``
+h5     Highest matching ECAL ET, parity report registered                      ``16 + b``
+h6     Sum, saturation and flag into the crossing register                     ``17 + b``
+=====  ======================================================================  ============
+
+The crossing is complete at offset 25 and holds until offset 34, which spans the PID result strobe
+at offset 30. At that strobe the combiner passes the PID payload through, or in HCAL mode replaces
+it with its own words and ORs its parity errors into the degraded bit, so the framer and the
+latency are the same in every mode.
+
+The match LUT sits in ``epc_hcal_lut`` as four ``epc_ram_1rw`` of 256 x 34, one per slot, with
+the row address ``{bank, HCAL address, ECAL address[5]}`` and the two parity bits in bits 33:32.
+Lookups of a crossing use the RAMs at offsets 4 to 9, 0 and 1 of the schedule (stage h3 of blocks 0
+to 7), and always take the RAM in their cycle. The window port takes any cycle without a lookup in
+the addressed slot. A read answers one cycle after its RAM read. A write with all strobes answers in
+the cycle it writes. A write with some strobes low reads the row first, merges in the cycle after
+and writes then if that cycle is free, or holds the merged row until the next free cycle. Each RAM
+has a written flag per row, reset to zero, so a row not written since reset reads as zero with
+good parity.
+
+3.12 Output framer (``epc_out_framer``)
 ---------------------------------------
 
 The framer builds the four output lanes from the result and halo payloads, fills in the lane ID of

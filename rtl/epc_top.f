@@ -5,5 +5,6 @@
 -f rtl/align/align.f
 -f rtl/cluster/cluster.f
 -f rtl/pid/pid.f
+-f rtl/hcal/hcal.f
 -f rtl/out/out.f
 rtl/epc_top.v

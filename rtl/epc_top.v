@@ -65,8 +65,10 @@ module epc_top (
   wire [          1023:0] cfg_join_up;
   wire [          1535:0] cfg_pid_lut;
 
-  // Failover, selector and HCAL combiner settings have no consumer until
-  // those units are built.
+  wire [       2*768-1:0] cfg_route;
+
+  // Failover and selector settings have no consumer until those units are
+  // built.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    cfg_failover_clear;
   wire [             1:0] cfg_failover_en;
@@ -74,7 +76,6 @@ module epc_top (
   wire [             1:0] cfg_spare_en;
   wire [            31:0] cfg_source_kind;
   wire [            89:0] cfg_sel_slot;
-  wire [       2*768-1:0] cfg_route;
   // Bit 3 of each lane's clear pulses is the failover counter's.
   wire [        NL*4-1:0] cfg_cnt_clear;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -437,6 +438,64 @@ module epc_top (
   );
 
   // --------------------------------------------------------------------------
+  // HCAL combiner
+  // --------------------------------------------------------------------------
+  wire         cfg_ext_req;
+  wire         cfg_ext_write;
+  wire [ 13:0] cfg_ext_addr;
+  wire         cfg_ext_bank;
+  wire [ 31:0] cfg_ext_wdata;
+  wire [  3:0] cfg_ext_strb;
+  wire         cfg_ext_wr_allow;
+  wire         cfg_ext_parity_inject;
+  wire         hcb_ext_ready;
+  wire [ 31:0] hcb_ext_rdata;
+  wire [255:0] hcb_max_payload;
+  wire         hcb_degraded;
+  wire         hcb_parity_err;
+  wire [  1:0] hcb_parity_slot;
+  wire         hcb_parity_bank;
+  wire [  6:0] hcb_parity_row;
+
+  epc_hcal_comb u_hcal_comb (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .aln_main_valid_i(aln_main_valid),
+      .aln_main_idx_i(aln_main_idx),
+      .aln_main_data_i(aln_main_data[EPC_LL_ECALMAX0*EPC_WORD_W+:EPC_NUM_ECALMAX*EPC_WORD_W]),
+      .aln_main_bx_i(aln_main_bx),
+      .mxf_valid_i(mxf_valid),
+      .mxf_pair_i(mxf_pair),
+      .mxf_et_i(mxf_et),
+      .mxf_addr_i(mxf_addr),
+      .mxf_bx_i(mxf_bx),
+      .mxf_bank_i(mxf_epoch[0]),
+      .cfg_chip_mode_i(cfg_chip_mode),
+      .cfg_route_i(cfg_route),
+      .pid_valid_i(pid_valid),
+      .pid_bx_i(pid_bx),
+      .pid_max_payload_i(pid_max_payload),
+      .pid_bank_i(pid_epoch[0]),
+      .pid_degraded_i(pid_degraded),
+      .hcb_max_payload_o(hcb_max_payload),
+      .hcb_degraded_o(hcb_degraded),
+      .hcb_parity_err_o(hcb_parity_err),
+      .hcb_parity_slot_o(hcb_parity_slot),
+      .hcb_parity_bank_o(hcb_parity_bank),
+      .hcb_parity_row_o(hcb_parity_row),
+      .cfg_ext_req_i(cfg_ext_req),
+      .cfg_ext_write_i(cfg_ext_write),
+      .cfg_ext_addr_i(cfg_ext_addr),
+      .cfg_ext_bank_i(cfg_ext_bank),
+      .cfg_ext_wdata_i(cfg_ext_wdata),
+      .cfg_ext_strb_i(cfg_ext_strb),
+      .cfg_ext_wr_allow_i(cfg_ext_wr_allow),
+      .cfg_ext_parity_inject_i(cfg_ext_parity_inject),
+      .hcb_ext_ready_o(hcb_ext_ready),
+      .hcb_ext_rdata_o(hcb_ext_rdata)
+  );
+
+  // --------------------------------------------------------------------------
   // Output framer
   // --------------------------------------------------------------------------
   wire [3:0] frm_out_epoch;
@@ -445,11 +504,11 @@ module epc_top (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .res_valid_i           (pid_valid),
-      .res_max_payload_i     (pid_max_payload),
+      .res_max_payload_i     (hcb_max_payload),
       .res_unerased_payload_i(pid_unerased_payload),
       .res_bx_i              (pid_bx),
       .res_epoch_i           (pid_epoch),
-      .res_degraded_i        (pid_degraded),
+      .res_degraded_i        (hcb_degraded),
       .hal_left_valid_i      (hal_left_valid),
       .hal_left_payload_i    (hal_left_payload),
       .hal_left_type_i       (hal_left_type),
@@ -477,67 +536,81 @@ module epc_top (
   wire [NL*EPC_CNT_W-1:0] aln_cnt_failover = {NL * EPC_CNT_W{1'b0}};
 
   epc_cfg u_cfg (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .apb_psel_i          (apb_psel),
-      .apb_penable_i       (apb_penable),
-      .apb_pwrite_i        (apb_pwrite),
-      .apb_paddr_i         (apb_paddr),
-      .apb_pwdata_i        (apb_pwdata),
-      .apb_pstrb_i         (apb_pstrb),
-      .apb_pprot_i         (apb_pprot),
-      .apb_prdata_o        (apb_prdata),
-      .apb_pready_o        (apb_pready),
-      .apb_pslverr_o       (apb_pslverr),
-      .irq_o               (irq),
-      .cfg_orbit_len_o     (cfg_orbit_len),
-      .cfg_bcr_offset_o    (cfg_bcr_offset),
-      .cfg_h_left_o        (cfg_h_left),
-      .cfg_h_down_o        (cfg_h_down),
-      .cfg_align_o         (cfg_align),
-      .cfg_release_phase_o (cfg_release_phase),
-      .cfg_lane_latency_o  (cfg_lane_latency),
-      .cfg_force_hunt_o    (cfg_force_hunt),
-      .cfg_cnt_clear_o     (cfg_cnt_clear),
-      .cfg_failover_clear_o(cfg_failover_clear),
-      .cfg_chip_mode_o     (cfg_chip_mode),
-      .cfg_cluster3_o      (cfg_cluster3),
-      .cfg_erase_o         (cfg_erase),
-      .cfg_polarity_o      (cfg_polarity),
-      .cfg_failover_en_o   (cfg_failover_en),
-      .cfg_fraction_o      (cfg_fraction),
-      .cfg_lane_enable_o   (cfg_lane_enable),
-      .cfg_spare_lane_o    (cfg_spare_lane),
-      .cfg_spare_en_o      (cfg_spare_en),
-      .cfg_out_lane_id_o   (cfg_out_lane_id),
-      .cfg_source_kind_o   (cfg_source_kind),
-      .cfg_sel_slot_o      (cfg_sel_slot),
-      .cfg_remap_o         (cfg_remap),
-      .cfg_route_o         (cfg_route),
-      .cfg_join_right_o    (cfg_join_right),
-      .cfg_join_up_o       (cfg_join_up),
-      .cfg_pid_lut_o       (cfg_pid_lut),
-      .bxt_offset_i        (bxt_offset),
-      .bxt_left_bx_i       (bxt_left_bx),
-      .bxt_left_seq_i      (bxt_left_seq),
-      .bxt_down_seq_i      (bxt_down_seq),
-      .bxt_main_seq_i      (bxt_main_seq),
-      .bxt_bcr_error_i     (bxt_bcr_error),
-      .bxt_synced_i        (bxt_synced),
-      .cfg_left_epoch_o    (cfg_left_epoch),
-      .cfg_down_epoch_o    (cfg_down_epoch),
-      .cfg_main_epoch_o    (cfg_main_epoch),
-      .frm_out_epoch_i     (frm_out_epoch),
-      .rx_sync_state_i     (rx_sync_state),
-      .rx_last_latency_i   (rx_last_latency),
-      .rx_cnt_crc_i        (rx_cnt_crc),
-      .rx_cnt_bx_i         (rx_cnt_bx),
-      .rx_cnt_lock_i       (rx_cnt_lock),
-      .rx_lock_loss_i      (rx_lock_loss),
-      .aln_cnt_failover_i  (aln_cnt_failover),
-      .pid_parity_err_i    (pid_parity_err),
-      .pid_parity_bank_i   (pid_parity_bank),
-      .pid_parity_addr_i   (pid_parity_addr)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .apb_psel_i             (apb_psel),
+      .apb_penable_i          (apb_penable),
+      .apb_pwrite_i           (apb_pwrite),
+      .apb_paddr_i            (apb_paddr),
+      .apb_pwdata_i           (apb_pwdata),
+      .apb_pstrb_i            (apb_pstrb),
+      .apb_pprot_i            (apb_pprot),
+      .apb_prdata_o           (apb_prdata),
+      .apb_pready_o           (apb_pready),
+      .apb_pslverr_o          (apb_pslverr),
+      .irq_o                  (irq),
+      .cfg_orbit_len_o        (cfg_orbit_len),
+      .cfg_bcr_offset_o       (cfg_bcr_offset),
+      .cfg_h_left_o           (cfg_h_left),
+      .cfg_h_down_o           (cfg_h_down),
+      .cfg_align_o            (cfg_align),
+      .cfg_release_phase_o    (cfg_release_phase),
+      .cfg_lane_latency_o     (cfg_lane_latency),
+      .cfg_force_hunt_o       (cfg_force_hunt),
+      .cfg_cnt_clear_o        (cfg_cnt_clear),
+      .cfg_failover_clear_o   (cfg_failover_clear),
+      .cfg_chip_mode_o        (cfg_chip_mode),
+      .cfg_cluster3_o         (cfg_cluster3),
+      .cfg_erase_o            (cfg_erase),
+      .cfg_polarity_o         (cfg_polarity),
+      .cfg_failover_en_o      (cfg_failover_en),
+      .cfg_fraction_o         (cfg_fraction),
+      .cfg_lane_enable_o      (cfg_lane_enable),
+      .cfg_spare_lane_o       (cfg_spare_lane),
+      .cfg_spare_en_o         (cfg_spare_en),
+      .cfg_out_lane_id_o      (cfg_out_lane_id),
+      .cfg_source_kind_o      (cfg_source_kind),
+      .cfg_sel_slot_o         (cfg_sel_slot),
+      .cfg_remap_o            (cfg_remap),
+      .cfg_route_o            (cfg_route),
+      .cfg_join_right_o       (cfg_join_right),
+      .cfg_join_up_o          (cfg_join_up),
+      .cfg_pid_lut_o          (cfg_pid_lut),
+      .bxt_offset_i           (bxt_offset),
+      .bxt_left_bx_i          (bxt_left_bx),
+      .bxt_left_seq_i         (bxt_left_seq),
+      .bxt_down_seq_i         (bxt_down_seq),
+      .bxt_main_seq_i         (bxt_main_seq),
+      .bxt_bcr_error_i        (bxt_bcr_error),
+      .bxt_synced_i           (bxt_synced),
+      .cfg_left_epoch_o       (cfg_left_epoch),
+      .cfg_down_epoch_o       (cfg_down_epoch),
+      .cfg_main_epoch_o       (cfg_main_epoch),
+      .frm_out_epoch_i        (frm_out_epoch),
+      .rx_sync_state_i        (rx_sync_state),
+      .rx_last_latency_i      (rx_last_latency),
+      .rx_cnt_crc_i           (rx_cnt_crc),
+      .rx_cnt_bx_i            (rx_cnt_bx),
+      .rx_cnt_lock_i          (rx_cnt_lock),
+      .rx_lock_loss_i         (rx_lock_loss),
+      .aln_cnt_failover_i     (aln_cnt_failover),
+      .pid_parity_err_i       (pid_parity_err),
+      .pid_parity_bank_i      (pid_parity_bank),
+      .pid_parity_addr_i      (pid_parity_addr),
+      .hcb_parity_err_i       (hcb_parity_err),
+      .hcb_parity_slot_i      (hcb_parity_slot),
+      .hcb_parity_bank_i      (hcb_parity_bank),
+      .hcb_parity_row_i       (hcb_parity_row),
+      .cfg_ext_req_o          (cfg_ext_req),
+      .cfg_ext_write_o        (cfg_ext_write),
+      .cfg_ext_addr_o         (cfg_ext_addr),
+      .cfg_ext_bank_o         (cfg_ext_bank),
+      .cfg_ext_wdata_o        (cfg_ext_wdata),
+      .cfg_ext_strb_o         (cfg_ext_strb),
+      .cfg_ext_wr_allow_o     (cfg_ext_wr_allow),
+      .cfg_ext_parity_inject_o(cfg_ext_parity_inject),
+      .ext_ready_i            (hcb_ext_ready),
+      .ext_rdata_i            (hcb_ext_rdata)
   );
 
 endmodule

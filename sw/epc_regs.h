@@ -301,11 +301,12 @@
 #define EPC_BK_PID_ELECTRON_MASK            0x2u
 
 // ---------------------------------------------------------------------------
-// HCAL match LUT window, refused until built
+// HCAL match LUT window, row r of slot s at base + s * stride + 4 * r
 // ---------------------------------------------------------------------------
 #define EPC_HLUT_SHADOW_BASE                0x4000u
 #define EPC_HLUT_ACTIVE_BASE                0x6000u
 #define EPC_HLUT_SLOT_STRIDE                0x0200u
+#define EPC_HLUT_SIZE                       0x0800u
 #define EPC_HLUT_SLOTS                      4
 #define EPC_HLUT_ROWS                       128
 

@@ -59,9 +59,36 @@ module epc_apb_checker (
   // --------------------------------------------------------------------------
   // Completer side
   // --------------------------------------------------------------------------
+  // Accesses to the HCAL match LUT window wait for a free RAM cycle, except a
+  // write to the active view, which is refused at once.
+  localparam logic [15:0] HLUT_SHADOW = 16'h4000;
+  localparam logic [15:0] HLUT_ACTIVE = 16'h6000;
+  localparam logic [15:0] HLUT_SIZE = 16'h0800;
+  localparam int WINDOW_WAIT_LIMIT = 40;
+
+  wire in_shadow_window = paddr >= HLUT_SHADOW && paddr < HLUT_SHADOW + HLUT_SIZE;
+  wire in_active_window = paddr >= HLUT_ACTIVE && paddr < HLUT_ACTIVE + HLUT_SIZE;
+  wire window_wait = in_shadow_window || (in_active_window && !pwrite);
+
   a_one_wait_state :
-  assert property (setup_phase |=> !pready ##1 pready)
+  assert property (setup_phase && !window_wait |=> !pready ##1 pready)
   else $error("access did not take exactly one wait state");
+
+  a_window_two_waits :
+  assert property (setup_phase && window_wait |=> !pready ##1 !pready)
+  else $error("window access completed with fewer than two wait states");
+
+  logic [5:0] wait_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_count_q <= '0;
+    else if (!access_phase || pready) wait_count_q <= '0;
+    else if (wait_count_q != '1) wait_count_q <= wait_count_q + 6'd1;
+  end
+
+  a_window_progress :
+  assert property (access_phase |-> wait_count_q < 6'(WINDOW_WAIT_LIMIT))
+  else $error("window access waited %0d cycles", WINDOW_WAIT_LIMIT);
 
   a_ready_in_access :
   assert property (pready |-> access_phase)

@@ -33,7 +33,9 @@ ADJ_WORDS       = 32
 PID_WORDS       = 16
 HLUT_SLOTS      = 4
 HLUT_ROWS       = 128
+ECAL_LANE0      = 18
 WAIT_STATES     = 1
+WINDOW_WAITS    = (2, 11)
 RESET_SYNC      = 2
 PHASES          = frames.PHASES
 MAIN_TO_HEADER  = 32
@@ -112,19 +114,23 @@ class RegisterMap:
             Register("BCR_ERRORS",    regs.REG_BCR_ERRORS,     0,             "WC"),
         ]
 
-        # spy, monitor and HCAL match LUT are refused until built
+        # spy and monitor are refused until built
         unbuilt = [("SPY_CTRL", regs.REG_SPY_CTRL), ("SPY_TRIGGER_BX", regs.REG_SPY_TRIGGER_BX),
                    ("SPY_POST", regs.REG_SPY_POST), ("SPY_INJECT", regs.REG_SPY_INJECT),
                    ("SPY_ADDR", regs.REG_SPY_ADDR), ("SPY_STATUS", regs.REG_SPY_STATUS),
                    ("MON_CTRL", regs.REG_MON_CTRL), ("MON_THRESHOLD", regs.REG_MON_THRESHOLD)]
         unbuilt += [(f"SPY_DATA{index}", regs.REG_SPY_DATA0 + 4 * index) for index in range(8)]
         unbuilt += [(f"MON_COUNT{index}", regs.REG_MON_COUNT0 + 4 * index) for index in range(8)]
-        for view, base in (("SHADOW", regs.HLUT_SHADOW_BASE), ("ACTIVE", regs.HLUT_ACTIVE_BASE)):
+        self.unbuilt = [Register(name, address, 0, "NONE") for name, address in unbuilt]
+
+        # HCAL match LUT rows, a few per slot in each view
+        self.window = []
+        for view, base, access in (("SHADOW", regs.HLUT_SHADOW_BASE, "RW"),
+                                   ("ACTIVE", regs.HLUT_ACTIVE_BASE, "RO")):
             for slot in range(HLUT_SLOTS):
                 for row in (0, 1, HLUT_ROWS - 1):
-                    unbuilt.append((f"HLUT_{view}_{slot}_{row}",
-                                    base + regs.HLUT_SLOT_STRIDE * slot + 4 * row))
-        self.unbuilt = [Register(name, address, 0, "NONE") for name, address in unbuilt]
+                    self.window.append(Register(f"HLUT_{view}_{slot}_{row}",
+                                                self.hlut(base, slot, row), 0, access))
 
         lane_layout = [("LANE_LATENCY",  regs.LANE_LATENCY,       "RW"),
                        ("LANE_CTRL",     regs.LANE_CTRL,          "W1P"),
@@ -148,7 +154,7 @@ class RegisterMap:
         self.bank_by_name = {register.name: register for register in self.bank}
 
         self.names = {register.address: register.name
-                      for register in self.globals + self.unbuilt
+                      for register in self.globals + self.unbuilt + self.window
                       + [item for lane in self.lanes for item in lane]}
         for register in self.bank:
             self.names[self.shadow(register.address)] = f"shadow {register.name}"
@@ -165,6 +171,16 @@ class RegisterMap:
 
     def active(self, offset: int) -> int:
         return self.regs.BANK_ACTIVE_BASE + offset
+
+    def hlut(self, base: int, slot: int, row: int) -> int:
+        return base + self.regs.HLUT_SLOT_STRIDE * slot + 4 * row
+
+    def window_wait(self, address: int, write: bool) -> bool:
+        """Accesses that wait for a free LUT RAM cycle, all but active-view writes."""
+        regs = self.regs
+        shadow = regs.HLUT_SHADOW_BASE <= address < regs.HLUT_SHADOW_BASE + regs.HLUT_SIZE
+        active = regs.HLUT_ACTIVE_BASE <= address < regs.HLUT_ACTIVE_BASE + regs.HLUT_SIZE
+        return shadow or (active and not write)
 
     def offset(self, name: str) -> int:
         return self.bank_by_name[name].address
@@ -259,10 +275,11 @@ class Apb:
 
     MAX_WAITS = 40
 
-    def __init__(self, env: Env, names=None):
+    def __init__(self, env: Env, names=None, window=None):
         self.env = env
         self.dut = env.dut
         self.names = names
+        self.window = window
         self.strict = True
         self.problems = []
         self.accesses = []
@@ -330,11 +347,14 @@ class Apb:
 
         access = Access(address, write, wdata, strobe, data, error, waits, first, last)
         self.accesses.append(access)
-        if self.strict and waits != WAIT_STATES:
+        in_window = self.window is not None and self.window(address, write)
+        low, high = WINDOW_WAITS if in_window else (WAIT_STATES, WAIT_STATES)
+        if self.strict and not low <= waits <= high:
             name = self.names(address) if self.names else f"0x{address:04x}"
             kind = "write" if write else "read"
+            expected = f"{low} to {high}" if in_window else f"{WAIT_STATES}"
             self.problems.append(f"{kind} of {name} in cycle {first}: {waits} wait states, "
-                                 f"expected {WAIT_STATES}")
+                                 f"expected {expected}")
         if setup is not None and first != setup + 1:
             raise AssertionError(f"setup in cycle {setup} but first access cycle {first}")
         return access
@@ -361,7 +381,7 @@ class Bench:
         env = self.env
         await env.start()
         self.map = RegisterMap(env.regs)
-        self.apb = Apb(env, self.map.name)
+        self.apb = Apb(env, self.map.name, self.map.window_wait)
         env.add_sampler(self._sample)
         await env.reset()
 
@@ -588,6 +608,8 @@ async def check_reset_values(bench: Bench, status: int = STATUS_RESET):
         await bench.expect(register.address, expected, what="reset value")
     for register in reg_map.unbuilt:
         await bench.expect(register.address, 0, error=True, what="unbuilt")
+    for register in reg_map.window:
+        await bench.expect(register.address, 0, what="LUT row not written since reset")
     for lane in reg_map.lanes:
         for register in lane:
             await bench.expect(register.address, register.reset, what="reset value")
@@ -936,10 +958,11 @@ async def strobe_merge(dut):
 
 @cocotb.test()
 async def wait_states(dut):
-    """Random reads and writes over the whole map, each with exactly one wait state."""
+    """Random reads and writes over the whole map, one wait state outside the LUT window."""
     bench = await synced(dut)
     reg_map, regs = bench.map, bench.regs
-    addresses = ([register.address for register in reg_map.globals + reg_map.unbuilt]
+    addresses = ([register.address for register in reg_map.globals + reg_map.unbuilt
+                  + reg_map.window]
                  + [register.address for lane in reg_map.lanes for register in lane]
                  + [reg_map.shadow(register.address) for register in reg_map.bank]
                  + [reg_map.active(register.address) for register in reg_map.bank]
@@ -953,6 +976,153 @@ async def wait_states(dut):
             await bench.read(address)
         await bench.env.cycles(bench.rng.choice((0, 0, 1, 3)))
     bench.check(len(bench.apb.accesses) >= 300, "fewer accesses than planned")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# HCAL match LUT window
+# ----------------------------------------------------------------------------
+def lut_cells(rng: random.Random, count: int):
+    """``count`` distinct (slot, row) pairs."""
+    cells = set()
+    while len(cells) < count:
+        cells.add((rng.randrange(HLUT_SLOTS), rng.randrange(HLUT_ROWS)))
+    return sorted(cells)
+
+
+@cocotb.test()
+async def lut_window(dut):
+    """LUT rows through both views, byte strobes, the shadow refusal rules and PARITY_INJECT."""
+    bench = await synced(dut, orbit=ORBIT_MIN)
+    reg_map, regs, rng = bench.map, bench.regs, bench.rng
+
+    def shadow(cell):
+        return reg_map.hlut(regs.HLUT_SHADOW_BASE, *cell)
+
+    def active(cell):
+        return reg_map.hlut(regs.HLUT_ACTIVE_BASE, *cell)
+
+    cells = lut_cells(rng, 25)
+    written = {cell: rng.getrandbits(32) for cell in cells[:24]}
+    for cell, value in written.items():
+        await bench.put(shadow(cell), value, what="shadow LUT row")
+    for cell, value in written.items():
+        await bench.expect(shadow(cell), value, what="shadow LUT row read back")
+        await bench.expect(active(cell), 0, what="active view before the commit")
+
+    # byte strobes, on a written row and on a row not written since reset
+    cell = cells[0]
+    await bench.put(shadow(cell), 0xA1B2C3D4, strobe=0b0101)
+    written[cell] = (written[cell] & 0xFF00FF00) | 0x00B200D4
+    await bench.expect(shadow(cell), written[cell], what="strobe 0101")
+    await bench.put(shadow(cell), 0x11223344, strobe=0)
+    await bench.expect(shadow(cell), written[cell], what="strobe 0000")
+    fresh = cells[24]
+    await bench.put(shadow(fresh), 0xCAFEF00D, strobe=0b1000)
+    written[fresh] = 0xCA000000
+    await bench.expect(shadow(fresh), written[fresh], what="byte write to an unwritten row")
+
+    # the active view is read-only and refuses at once
+    access = await bench.put(active(cell), WORD, error=True, what="active view write")
+    bench.check(access.waits == WAIT_STATES,
+                f"active view write refused after {access.waits} wait states")
+    await bench.expect(active(cell), 0, what="after a refused active view write")
+
+    # a commit swaps the views
+    await bench.commit()
+    for cell, value in written.items():
+        await bench.expect(active(cell), value, what="active view after the commit")
+        await bench.expect(shadow(cell), 0, what="old bank after the commit")
+
+    # armed, the shadow view refuses full and byte writes
+    await bench.arm(bench.crossing_ahead(PHASES * 2000))
+    await bench.put(shadow(cell), 0x5A5A5A5A, error=True, what="LUT write while armed")
+    await bench.put(shadow(cell), 0x5A5A5A5A, error=True, strobe=0b0011,
+                    what="LUT byte write while armed")
+    await bench.expect(shadow(cell), 0, what="after LUT writes while armed")
+
+    # a refused LUT write leaves an injection pending, the next LUT write uses it
+    await bench.put(regs.REG_CONTROL, PARITY_INJECT)
+    await bench.put(shadow(cell), 0x0F0F0F0F, error=True, what="LUT write while armed")
+    await bench.expect(regs.REG_STATUS, INJECT_PENDING, mask=INJECT_PENDING,
+                       what="injection kept by a refused LUT write")
+    await bench.put(regs.REG_CONTROL, DISARM)
+    await bench.put(shadow(cell), 0x0F0F0F0F, what="LUT write with injection")
+    await bench.expect(regs.REG_STATUS, 0, mask=INJECT_PENDING, what="injection used")
+    await bench.expect(shadow(cell), 0x0F0F0F0F, what="match bits kept by the injected parity")
+
+    # in use after the second commit, the old bank refuses LUT writes
+    crossing = await bench.commit(wait_free=False)
+    header = bench.maxima_header(crossing)
+    other = cells[1]
+    access = await bench.put(shadow(other), 0x77777777, error=True,
+                             what="LUT write while the bank is in use")
+    if access.last >= header:
+        raise AssertionError("the in-use window closed before the test finished")
+    await bench.expect(shadow(other), written[other], what="after a write while in use")
+    await bench.wait_status(SHADOW_FREE, SHADOW_FREE, bench.free_wait(), "bank free again")
+    await bench.put(shadow(other), 0x77777777, what="bank free again")
+    await bench.expect(shadow(other), 0x77777777, what="bank free again")
+    await bench.expect(active(other), 0, what="active bank untouched")
+    bench.finish()
+
+
+@cocotb.test()
+async def lut_window_under_lookups(dut):
+    """Window accesses against HCAL lookups in every block and slot keep the wait-state bound."""
+    bench = await synced(dut, orbit=ORBIT_MIN)
+    env, reg_map, regs, rng = bench.env, bench.map, bench.regs, bench.rng
+    shadow = reg_map.shadow
+
+    # every tower 10 and every ECAL maximum ET 20, so every routed slot makes a lookup
+    lanes = frames.used_lanes(Mode.HCAL)
+    latency = 2
+    env.serializer.setup_mode(Mode.HCAL, latencies=latency)
+    for lane in lanes:
+        await bench.put(reg_map.lane(lane, regs.LANE_LATENCY), latency)
+    first = env.timeline.locate(env.cycle)[0] + 1
+    crossings = 120
+    for crossing in range(first, first + crossings):
+        for lane in lanes:
+            word = 20 if lane >= ECAL_LANE0 else 0x0A0A0A0A
+            env.serializer.set_payload(lane, crossing, [word] * frames.PAYLOAD_WORDS)
+    env.serializer.start(first, first + crossings - 1)
+
+    await bench.put(shadow(regs.BK_MODE), int(Mode.HCAL))
+    await bench.put(shadow(regs.BK_LANE_ENABLE), sum(1 << lane for lane in lanes))
+    for word in range(ROUTE_WORDS):
+        await bench.put(shadow(regs.BK_ROUTE0 + 4 * word), 0x23222120)
+    await bench.commit()
+    await wait_locked(bench, lanes)
+
+    # accesses spread over every cycle of the crossing, every slot and both views
+    waits = []
+    written = {}
+    while env.cycle < env.timeline.start(first + crossings - 10):
+        slot, row = rng.randrange(HLUT_SLOTS), rng.randrange(HLUT_ROWS)
+        choice = rng.randrange(3)
+        if choice == 0:
+            value = rng.getrandbits(32)
+            strobe = rng.choice((0xF, 0xF, 0x3, 0x8))
+            address = reg_map.hlut(regs.HLUT_SHADOW_BASE, slot, row)
+            access = await bench.put(address, value, strobe=strobe, what="under lookups")
+            old = written.get((slot, row), 0)
+            mask = sum(0xFF << (8 * byte) for byte in range(4) if strobe >> byte & 1)
+            written[(slot, row)] = (old & ~mask) | (value & mask)
+        elif choice == 1:
+            address = reg_map.hlut(regs.HLUT_SHADOW_BASE, slot, row)
+            access = await bench.expect(address, written.get((slot, row), 0),
+                                        what="under lookups")
+        else:
+            address = reg_map.hlut(regs.HLUT_ACTIVE_BASE, slot, row)
+            access = await bench.expect(address, 0, what="active view under lookups")
+        waits.append(access.waits)
+        await env.cycles(rng.randrange(PHASES))
+
+    # the lookups must really have held the RAMs
+    bench.check(len(waits) >= 50, f"only {len(waits)} window accesses")
+    bench.check(max(waits) >= 9, f"longest wait {max(waits)} cycles, lookups never blocked "
+                                 f"an access for eight cycles")
     bench.finish()
 
 
@@ -1369,6 +1539,8 @@ TESTS = [
     "refused_while_in_use",
     "strobe_merge",
     "wait_states",
+    "lut_window",
+    "lut_window_under_lookups",
     "control_pulses",
     "counters_and_clears",
     "interrupts",

@@ -72,8 +72,26 @@ module epc_cfg (
     input  wire [ 383:0] aln_cnt_failover_i,
     input  wire          pid_parity_err_i,
     input  wire          pid_parity_bank_i,
-    input  wire [   7:0] pid_parity_addr_i
+    input  wire [   7:0] pid_parity_addr_i,
+    input  wire          hcb_parity_err_i,
+    input  wire [   1:0] hcb_parity_slot_i,
+    input  wire          hcb_parity_bank_i,
+    input  wire [   6:0] hcb_parity_row_i,
+    // external window
+    output wire          cfg_ext_req_o,
+    output wire          cfg_ext_write_o,
+    output wire [  13:0] cfg_ext_addr_o,
+    output wire          cfg_ext_bank_o,
+    output wire [  31:0] cfg_ext_wdata_o,
+    output wire [   3:0] cfg_ext_strb_o,
+    output wire          cfg_ext_wr_allow_o,
+    output wire          cfg_ext_parity_inject_o,
+    input  wire          ext_ready_i,
+    input  wire [  31:0] ext_rdata_i
 );
+
+  `include "epc_regs.vh"
+
 
   // --------------------------------------------------------------------------
   // Internal buses
@@ -81,51 +99,74 @@ module epc_cfg (
   wire [13:0] cfg_rd_addr;
   wire [31:0] cfg_set_rdata;
   wire [31:0] cfg_bank_rdata;
-  wire        cfg_wr_en;
+  wire cfg_wr_en;
   wire [13:0] cfg_wr_addr;
   wire [31:0] cfg_wr_data;
   wire [31:0] cfg_wr_bits;
-  wire [ 3:0] cfg_wr_strb;
+  wire [3:0] cfg_wr_strb;
 
-  wire        cfg_armed;
-  wire        cfg_shadow_free;
-  wire [ 3:0] cfg_epoch;
-  wire        cfg_commit_fire;
-  wire        cfg_arm;
-  wire        cfg_disarm;
-  wire        cfg_parity_inject;
-  wire        cfg_parity_pending;
+  wire cfg_armed;
+  wire cfg_shadow_free;
+  wire [3:0] cfg_epoch;
+  wire cfg_commit_fire;
+  wire cfg_arm;
+  wire cfg_disarm;
+  wire cfg_parity_inject;
+  wire cfg_parity_pending;
   wire [11:0] cfg_commit_bx;
+  wire cfg_hlut_written;
+
+  // --------------------------------------------------------------------------
+  // LUT parity errors, lowest LUT code first
+  // --------------------------------------------------------------------------
+  wire lut_parity_err = pid_parity_err_i | hcb_parity_err_i;
+  wire [ 2:0] lut_parity_code = pid_parity_err_i ? EPC_LUT_PID :
+      EPC_LUT_HCAL0 + {1'b0, hcb_parity_slot_i};
+  wire lut_parity_bank = pid_parity_err_i ? pid_parity_bank_i : hcb_parity_bank_i;
+  wire [7:0] lut_parity_addr = pid_parity_err_i ? pid_parity_addr_i : {1'b0, hcb_parity_row_i};
+
+  assign cfg_ext_parity_inject_o = cfg_parity_pending;
 
   // --------------------------------------------------------------------------
   // APB slave
   // --------------------------------------------------------------------------
   epc_cfg_apb u_apb (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .apb_psel_i       (apb_psel_i),
-      .apb_penable_i    (apb_penable_i),
-      .apb_pwrite_i     (apb_pwrite_i),
-      .apb_paddr_i      (apb_paddr_i),
-      .apb_pwdata_i     (apb_pwdata_i),
-      .apb_pstrb_i      (apb_pstrb_i),
-      .apb_prdata_o     (apb_prdata_o),
-      .apb_pready_o     (apb_pready_o),
-      .apb_pslverr_o    (apb_pslverr_o),
-      .cfg_rd_addr_o    (cfg_rd_addr),
-      .cfg_set_rdata_i  (cfg_set_rdata),
-      .cfg_bank_rdata_i (cfg_bank_rdata),
-      .cfg_armed_i      (cfg_armed),
-      .cfg_shadow_free_i(cfg_shadow_free),
-      .cfg_commit_fire_i(cfg_commit_fire),
-      .cfg_orbit_len_i  (cfg_orbit_len_o),
-      .cfg_bcr_offset_i (cfg_bcr_offset_o),
-      .cfg_commit_bx_i  (cfg_commit_bx),
-      .cfg_wr_en_o      (cfg_wr_en),
-      .cfg_wr_addr_o    (cfg_wr_addr),
-      .cfg_wr_data_o    (cfg_wr_data),
-      .cfg_wr_bits_o    (cfg_wr_bits),
-      .cfg_wr_strb_o    (cfg_wr_strb)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_psel_i        (apb_psel_i),
+      .apb_penable_i     (apb_penable_i),
+      .apb_pwrite_i      (apb_pwrite_i),
+      .apb_paddr_i       (apb_paddr_i),
+      .apb_pwdata_i      (apb_pwdata_i),
+      .apb_pstrb_i       (apb_pstrb_i),
+      .apb_prdata_o      (apb_prdata_o),
+      .apb_pready_o      (apb_pready_o),
+      .apb_pslverr_o     (apb_pslverr_o),
+      .cfg_rd_addr_o     (cfg_rd_addr),
+      .cfg_set_rdata_i   (cfg_set_rdata),
+      .cfg_bank_rdata_i  (cfg_bank_rdata),
+      .cfg_armed_i       (cfg_armed),
+      .cfg_shadow_free_i (cfg_shadow_free),
+      .cfg_commit_fire_i (cfg_commit_fire),
+      .cfg_orbit_len_i   (cfg_orbit_len_o),
+      .cfg_bcr_offset_i  (cfg_bcr_offset_o),
+      .cfg_commit_bx_i   (cfg_commit_bx),
+      .cfg_active_bank_i (cfg_epoch[0]),
+      .cfg_wr_en_o       (cfg_wr_en),
+      .cfg_wr_addr_o     (cfg_wr_addr),
+      .cfg_wr_data_o     (cfg_wr_data),
+      .cfg_wr_bits_o     (cfg_wr_bits),
+      .cfg_wr_strb_o     (cfg_wr_strb),
+      .cfg_ext_req_o     (cfg_ext_req_o),
+      .cfg_ext_write_o   (cfg_ext_write_o),
+      .cfg_ext_addr_o    (cfg_ext_addr_o),
+      .cfg_ext_bank_o    (cfg_ext_bank_o),
+      .cfg_ext_wdata_o   (cfg_ext_wdata_o),
+      .cfg_ext_strb_o    (cfg_ext_strb_o),
+      .cfg_ext_wr_allow_o(cfg_ext_wr_allow_o),
+      .cfg_hlut_written_o(cfg_hlut_written),
+      .ext_ready_i       (ext_ready_i),
+      .ext_rdata_i       (ext_rdata_i)
   );
 
   // --------------------------------------------------------------------------
@@ -170,9 +211,10 @@ module epc_cfg (
       .rx_cnt_lock_i       (rx_cnt_lock_i),
       .rx_lock_loss_i      (rx_lock_loss_i),
       .aln_cnt_failover_i  (aln_cnt_failover_i),
-      .pid_parity_err_i    (pid_parity_err_i),
-      .pid_parity_bank_i   (pid_parity_bank_i),
-      .pid_parity_addr_i   (pid_parity_addr_i)
+      .lut_parity_err_i    (lut_parity_err),
+      .lut_parity_code_i   (lut_parity_code),
+      .lut_parity_bank_i   (lut_parity_bank),
+      .lut_parity_addr_i   (lut_parity_addr)
   );
 
   // --------------------------------------------------------------------------
@@ -189,6 +231,7 @@ module epc_cfg (
       .cfg_wr_strb_i       (cfg_wr_strb),
       .cfg_active_bank_i   (cfg_epoch[0]),
       .cfg_parity_inject_i (cfg_parity_inject),
+      .cfg_hlut_written_i  (cfg_hlut_written),
       .cfg_parity_pending_o(cfg_parity_pending),
       .cfg_chip_mode_o     (cfg_chip_mode_o),
       .cfg_cluster3_o      (cfg_cluster3_o),

@@ -29,12 +29,24 @@ module epc_cfg_apb (
     input  wire [11:0] cfg_orbit_len_i,
     input  wire [11:0] cfg_bcr_offset_i,
     input  wire [11:0] cfg_commit_bx_i,
+    input  wire        cfg_active_bank_i,
     // register write, second access cycle
     output wire        cfg_wr_en_o,
     output reg  [13:0] cfg_wr_addr_o,
     output reg  [31:0] cfg_wr_data_o,
     output reg  [31:0] cfg_wr_bits_o,
-    output reg  [ 3:0] cfg_wr_strb_o
+    output reg  [ 3:0] cfg_wr_strb_o,
+    // external window, held until the unit answers
+    output reg         cfg_ext_req_o,
+    output reg         cfg_ext_write_o,
+    output reg  [13:0] cfg_ext_addr_o,
+    output reg         cfg_ext_bank_o,
+    output reg  [31:0] cfg_ext_wdata_o,
+    output reg  [ 3:0] cfg_ext_strb_o,
+    output wire        cfg_ext_wr_allow_o,
+    output wire        cfg_hlut_written_o,
+    input  wire        ext_ready_i,
+    input  wire [31:0] ext_rdata_i
 );
 
   `include "epc_defs.vh"
@@ -54,6 +66,8 @@ module epc_cfg_apb (
   localparam [15:0] LANE_END = LANE_END_INT[15:0];
   localparam [15:0] SHADOW_END = EPC_BANK_SHADOW_BASE + EPC_BANK_SIZE;
   localparam [15:0] ACTIVE_END = EPC_BANK_ACTIVE_BASE + EPC_BANK_SIZE;
+  localparam [15:0] HLUT_SHADOW_END = EPC_HLUT_SHADOW_BASE + EPC_HLUT_SIZE;
+  localparam [15:0] HLUT_ACTIVE_END = EPC_HLUT_ACTIVE_BASE + EPC_HLUT_SIZE;
 
   localparam [GLOBAL_WORD_W-1:0] GW_ID = EPC_REG_ID[7:2];
   localparam [GLOBAL_WORD_W-1:0] GW_VERSION = EPC_REG_VERSION[7:2];
@@ -111,6 +125,9 @@ module epc_cfg_apb (
   wire apb_in_lane = (apb_addr >= EPC_REG_LANE_BASE) && (apb_addr < LANE_END);
   wire apb_in_shadow = (apb_addr >= EPC_BANK_SHADOW_BASE) && (apb_addr < SHADOW_END);
   wire apb_in_active = (apb_addr >= EPC_BANK_ACTIVE_BASE) && (apb_addr < ACTIVE_END);
+  wire apb_in_hlut_shadow = (apb_addr >= EPC_HLUT_SHADOW_BASE) && (apb_addr < HLUT_SHADOW_END);
+  wire apb_in_hlut_active = (apb_addr >= EPC_HLUT_ACTIVE_BASE) && (apb_addr < HLUT_ACTIVE_END);
+  wire apb_in_ext = apb_in_hlut_shadow | apb_in_hlut_active;
 
   wire [GLOBAL_WORD_W-1:0] apb_global_word = apb_addr[2+:GLOBAL_WORD_W];
   // the lane base is aligned to the stride
@@ -150,7 +167,7 @@ module epc_cfg_apb (
   // --------------------------------------------------------------------------
   // Access classification
   // --------------------------------------------------------------------------
-  // Unmapped covers the unbuilt spy, monitor and HCAL LUT regions as well.
+  // Unmapped covers the unbuilt spy and monitor regions as well.
   reg apb_mapped;
   reg apb_read_only;
   reg apb_bad_value;
@@ -226,19 +243,31 @@ module epc_cfg_apb (
       apb_need_idle = 1'b1;
       apb_need_free = 1'b1;
     end
+
+    // window accesses check their state rules when the unit answers
+    if (apb_in_ext) begin
+      apb_mapped    = 1'b1;
+      apb_read_only = apb_in_hlut_active;
+    end
   end
 
   // --------------------------------------------------------------------------
   // Handshake and first access cycle
   // --------------------------------------------------------------------------
-  wire apb_first = apb_psel_i & apb_penable_i & ~apb_pready_o;
+  wire apb_first = apb_psel_i & apb_penable_i & ~apb_pready_o & ~cfg_ext_req_o;
   wire apb_err_d = ~apb_mapped | (apb_pwrite_i & (apb_read_only | apb_bad_value));
+  wire apb_go_ext = apb_first & apb_in_ext & ~apb_err_d;
+  wire apb_ext_done = cfg_ext_req_o & ext_ready_i;
 
-  reg  apb_write_q;
-  reg  apb_err_q;
-  reg  apb_need_idle_q;
-  reg  apb_need_free_q;
-  reg  apb_need_nofire_q;
+  // the same rules as every shadow bank write, in the cycle the unit writes
+  assign cfg_ext_wr_allow_o = ~cfg_armed_i & cfg_shadow_free_i;
+  assign cfg_hlut_written_o = apb_ext_done & cfg_ext_write_o & cfg_ext_wr_allow_o;
+
+  reg apb_write_q;
+  reg apb_err_q;
+  reg apb_need_idle_q;
+  reg apb_need_free_q;
+  reg apb_need_nofire_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,9 +282,37 @@ module epc_cfg_apb (
       cfg_wr_data_o     <= 32'd0;
       cfg_wr_bits_o     <= 32'd0;
       cfg_wr_strb_o     <= 4'd0;
+      cfg_ext_req_o     <= 1'b0;
+      cfg_ext_write_o   <= 1'b0;
+      cfg_ext_addr_o    <= {WORD_W{1'b0}};
+      cfg_ext_bank_o    <= 1'b0;
+      cfg_ext_wdata_o   <= 32'd0;
+      cfg_ext_strb_o    <= 4'd0;
     end else begin
-      apb_pready_o <= apb_first;
-      if (apb_first) begin
+      apb_pready_o <= (apb_first & ~apb_go_ext) | apb_ext_done;
+
+      // window access, the view is resolved to a bank here
+      if (apb_go_ext) begin
+        cfg_ext_req_o   <= 1'b1;
+        cfg_ext_write_o <= apb_pwrite_i;
+        cfg_ext_addr_o  <= apb_addr[2+:WORD_W];
+        cfg_ext_bank_o  <= apb_in_hlut_active ? cfg_active_bank_i : ~cfg_active_bank_i;
+        cfg_ext_wdata_o <= apb_pwdata_i;
+        cfg_ext_strb_o  <= apb_pstrb_i;
+      end
+
+      // The unit has already written, so the second cycle writes no register.
+      if (apb_ext_done) begin
+        cfg_ext_req_o     <= 1'b0;
+        apb_prdata_o      <= cfg_ext_write_o ? 32'd0 : ext_rdata_i;
+        apb_write_q       <= 1'b0;
+        apb_err_q         <= cfg_ext_write_o & ~cfg_ext_wr_allow_o;
+        apb_need_idle_q   <= 1'b0;
+        apb_need_free_q   <= 1'b0;
+        apb_need_nofire_q <= 1'b0;
+      end
+
+      if (apb_first && !apb_go_ext) begin
         apb_prdata_o      <= (apb_pwrite_i || !apb_mapped) ? 32'd0 : apb_rdata;
         apb_write_q       <= apb_pwrite_i;
         apb_err_q         <= apb_err_d;

@@ -14,6 +14,7 @@ module epc_cfg_bank (
     input  wire [   3:0] cfg_wr_strb_i,
     input  wire          cfg_active_bank_i,
     input  wire          cfg_parity_inject_i,
+    input  wire          cfg_hlut_written_i,
     output reg           cfg_parity_pending_o,
     // both banks, bank b at [b*W +: W]
     output wire [   3:0] cfg_chip_mode_o,
@@ -276,7 +277,7 @@ module epc_cfg_bank (
       cfg_parity_pending_o <= 1'b0;
     end else if (cfg_parity_inject_i) begin
       cfg_parity_pending_o <= 1'b1;
-    end else if (bnk_wr_pid) begin
+    end else if (bnk_wr_pid || cfg_hlut_written_i) begin
       cfg_parity_pending_o <= 1'b0;
     end
   end

@@ -49,9 +49,10 @@ module epc_cfg_setup (
     input  wire [383:0] rx_cnt_lock_i,
     input  wire [ 23:0] rx_lock_loss_i,
     input  wire [383:0] aln_cnt_failover_i,
-    input  wire         pid_parity_err_i,
-    input  wire         pid_parity_bank_i,
-    input  wire [  7:0] pid_parity_addr_i
+    input  wire         lut_parity_err_i,
+    input  wire [  2:0] lut_parity_code_i,
+    input  wire         lut_parity_bank_i,
+    input  wire [  7:0] lut_parity_addr_i
 );
 
   `include "epc_defs.vh"
@@ -209,7 +210,7 @@ module epc_cfg_setup (
   // a new event wins over a clear in the same cycle
   always @(*) begin
     cfg_irq_event                    = {EPC_IRQ_W{1'b0}};
-    cfg_irq_event[EPC_IRQ_PARITY]    = pid_parity_err_i;
+    cfg_irq_event[EPC_IRQ_PARITY]    = lut_parity_err_i;
     cfg_irq_event[EPC_IRQ_BCR_ERROR] = bxt_bcr_error_i;
     cfg_irq_event[EPC_IRQ_LOCK_LOSS] = |rx_lock_loss_i;
     cfg_irq_event[EPC_IRQ_COMMIT]    = cfg_commit_fire_i;
@@ -253,11 +254,11 @@ module epc_cfg_setup (
       cfg_par_lut_q   <= 3'd0;
       cfg_par_bank_q  <= 1'b0;
       cfg_par_addr_q  <= 8'd0;
-    end else if (pid_parity_err_i && (!cfg_par_valid_q || cfg_par_clear)) begin
+    end else if (lut_parity_err_i && (!cfg_par_valid_q || cfg_par_clear)) begin
       cfg_par_valid_q <= 1'b1;
-      cfg_par_lut_q   <= EPC_LUT_PID;
-      cfg_par_bank_q  <= pid_parity_bank_i;
-      cfg_par_addr_q  <= pid_parity_addr_i;
+      cfg_par_lut_q   <= lut_parity_code_i;
+      cfg_par_bank_q  <= lut_parity_bank_i;
+      cfg_par_addr_q  <= lut_parity_addr_i;
     end else if (cfg_par_clear) begin
       cfg_par_valid_q <= 1'b0;
       cfg_par_lut_q   <= 3'd0;

@@ -73,6 +73,9 @@ localparam integer EPC_PID_ENTRIES       = 256;
 localparam [15:0] EPC_HLUT_SHADOW_BASE   = 16'h4000;
 localparam [15:0] EPC_HLUT_ACTIVE_BASE   = 16'h6000;
 localparam [15:0] EPC_HLUT_SLOT_STRIDE   = 16'h0200;
+localparam [15:0] EPC_HLUT_SIZE          = 16'h0800;
+localparam integer EPC_HLUT_SLOTS        = 4;
+localparam integer EPC_HLUT_ROWS         = 128;
 
 // ---------------------------------------------------------------------------
 // Field positions and values

@@ -1,0 +1,168 @@
+// ============================================================================
+// epc_hcal_comb_checker.sv : HCAL combiner order and result checks
+// ============================================================================
+
+// disable iff samples the asynchronous reset, which Verilator reports as a
+// synchronous use of the reset net.
+/* verilator lint_off SYNCASYNCNET */
+
+module epc_hcal_comb_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        aln_main_valid_i,
+    input logic [ 2:0] aln_main_idx_i,
+    input logic [11:0] hcb_ecal_bx_q,
+    input logic        hcb_take_h2,
+    input logic        hcb_hcal_h1,
+    input logic        hcb_odd_h2,
+    input logic [ 1:0] hcb_pair_h1,
+    input logic [11:0] hcb_bx_h1,
+    input logic [ 3:0] hcb_lookup_h4,
+    input logic [ 3:0] hcb_hit_h4,
+    input logic [39:0] hcb_eet_h4,
+    input logic        hcb_valid_h6,
+    input logic [ 9:0] hcb_het_h6,
+    input logic [ 9:0] hcb_best_h6,
+    input logic [ 9:0] hcb_comb_et_h6,
+    input logic        hcb_added_h6,
+    input logic        pid_valid_i,
+    input logic [11:0] pid_bx_i,
+    input logic        hcb_hcal_out,
+    input logic [11:0] hcb_done_bx_q,
+    input logic        hcb_parity_err_o
+);
+
+  localparam int PERIOD = 10;
+  localparam int REGULAR_RUNS = 5;
+  localparam int SLOTS = 4;
+  localparam logic [9:0] ET_SAT = 10'd1023;
+
+  // --------------------------------------------------------------------------
+  // Regular crossings
+  // --------------------------------------------------------------------------
+  // A BCR that moves the timeline cuts the main stream. The crossing checks
+  // apply once the last five main stream crossings started ten cycles apart.
+  wire        main_first = aln_main_valid_i && aln_main_idx_i == 3'd0;
+  logic [3:0] since_first_q;
+  logic [2:0] runs_q;
+  wire        regular = runs_q == 3'(REGULAR_RUNS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_first_q <= 4'd0;
+      runs_q        <= 3'd0;
+    end else if (main_first) begin
+      since_first_q <= 4'd1;
+      if (since_first_q != 4'(PERIOD)) runs_q <= 3'd0;
+      else if (!regular) runs_q <= runs_q + 3'd1;
+    end else begin
+      if (since_first_q != 4'hF) since_first_q <= since_first_q + 4'd1;
+      if (since_first_q >= 4'(PERIOD)) runs_q <= 3'd0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Block order and crossing alignment
+  // --------------------------------------------------------------------------
+  // Blocks enter the lookups one per cycle, 0 to 7, with the ECAL maxima of
+  // their own crossing.
+  wire  [2:0] block_h2 = {hcb_pair_h1, hcb_odd_h2};
+  logic [2:0] last_block_q;
+  logic       last_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_block_q <= 3'd7;
+      last_take_q  <= 1'b0;
+    end else begin
+      last_take_q <= hcb_take_h2;
+      if (hcb_take_h2) last_block_q <= block_h2;
+    end
+  end
+
+  a_block_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && hcb_take_h2 |-> block_h2 == last_block_q + 3'd1)
+  else $error("hcal: block %0d follows block %0d", block_h2, last_block_q);
+
+  a_blocks_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && hcb_take_h2 && block_h2 != 3'd0 |-> last_take_q)
+  else $error("hcal: gap between the lookups of one crossing");
+
+  a_ecal_same_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && hcb_take_h2 && hcb_hcal_h1 |-> hcb_ecal_bx_q == hcb_bx_h1)
+  else $error("hcal: ECAL maxima of BX %0d used for BX %0d", hcb_ecal_bx_q, hcb_bx_h1);
+
+  a_result_same_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && pid_valid_i && hcb_hcal_out |-> hcb_done_bx_q == pid_bx_i)
+  else $error("hcal: combined BX %0d sent for BX %0d", hcb_done_bx_q, pid_bx_i);
+
+  // --------------------------------------------------------------------------
+  // Matches and combined ET
+  // --------------------------------------------------------------------------
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    a_hit_has_energy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hcb_hit_h4[slot] |-> hcb_lookup_h4[slot] && hcb_eet_h4[slot*10+:10] != 10'd0)
+    else $error("hcal: slot %0d matched without a lookup or with ET 0", slot);
+  end
+
+  wire [10:0] sum_h6 = {1'b0, hcb_het_h6} + {1'b0, hcb_best_h6};
+
+  a_never_below_hcal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hcb_valid_h6 |-> hcb_comb_et_h6 >= hcb_het_h6)
+  else $error("hcal: combined ET %0d below HCAL ET %0d", hcb_comb_et_h6, hcb_het_h6);
+
+  a_saturated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hcb_valid_h6 |-> hcb_comb_et_h6 == (sum_h6 > 11'(ET_SAT) ? ET_SAT : sum_h6[9:0]))
+  else $error("hcal: combined ET %0d for %0d + %0d", hcb_comb_et_h6, hcb_het_h6, hcb_best_h6);
+
+  a_flag_when_added :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hcb_valid_h6 |-> hcb_added_h6 == (hcb_best_h6 != 10'd0))
+  else $error("hcal: added flag disagrees with the ECAL ET");
+
+  a_nothing_added_to_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hcb_valid_h6 && hcb_het_h6 == 10'd0 |-> !hcb_added_h6)
+  else $error("hcal: ECAL energy added to an HCAL maximum of ET 0");
+
+  cover property (@(posedge clk) disable iff (!rst_n) hcb_valid_h6 && hcb_added_h6);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hcb_valid_h6 && hcb_added_h6 && sum_h6 > 11'(ET_SAT));
+  cover property (@(posedge clk) disable iff (!rst_n) hcb_parity_err_o);
+
+endmodule
+
+bind epc_hcal_comb epc_hcal_comb_checker u_hcal_comb_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .aln_main_valid_i(aln_main_valid_i),
+    .aln_main_idx_i  (aln_main_idx_i),
+    .hcb_ecal_bx_q   (hcb_ecal_bx_q),
+    .hcb_take_h2     (hcb_take_h2),
+    .hcb_hcal_h1     (hcb_hcal_h1),
+    .hcb_odd_h2      (hcb_odd_h2),
+    .hcb_pair_h1     (hcb_pair_h1),
+    .hcb_bx_h1       (hcb_bx_h1),
+    .hcb_lookup_h4   (hcb_lookup_h4),
+    .hcb_hit_h4      (hcb_hit_h4),
+    .hcb_eet_h4      (hcb_eet_h4),
+    .hcb_valid_h6    (hcb_valid_h6),
+    .hcb_het_h6      (hcb_het_h6),
+    .hcb_best_h6     (hcb_best_h6),
+    .hcb_comb_et_h6  (hcb_comb_et_h6),
+    .hcb_added_h6    (hcb_added_h6),
+    .pid_valid_i     (pid_valid_i),
+    .pid_bx_i        (pid_bx_i),
+    .hcb_hcal_out    (hcb_hcal_out),
+    .hcb_done_bx_q   (hcb_done_bx_q),
+    .hcb_parity_err_o(hcb_parity_err_o)
+);
+
+/* verilator lint_on SYNCASYNCNET */

@@ -1,0 +1,2 @@
+rtl/hcal/epc_hcal_lut.v
+rtl/hcal/epc_hcal_comb.v
