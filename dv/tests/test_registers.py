@@ -11,7 +11,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import sim
 from model import frames
-from model.frames import FrameType, Mode
+from model.frames import FrameType, Mode, OutLane
 from tb.env import Delay, Env
 from tb.serializer import Fault
 
@@ -1388,6 +1388,83 @@ async def parity_interrupt(dut):
     bench.finish()
 
 
+def maxima_word(et: int, address: int, flags: int) -> int:
+    return et | address << 10 | flags << 16
+
+
+@cocotb.test()
+async def hcal_lut_parity(dut):
+    """An HCAL lookup with bad parity gives no match and records its slot, bank and row."""
+    bench = await synced(dut, delay=Delay(2, 3, 5, 0), orbit=ORBIT_MIN)
+    env, reg_map, regs = bench.env, bench.map, bench.regs
+    shadow = reg_map.shadow
+    lanes = frames.used_lanes(Mode.HCAL)
+
+    # HCAL tower (0, 5) of 40: the block 0 maximum is the 2x2 anchored at (0, 4), ET 40 at
+    # address {4, 0} = 32, quadrant {1, 0} = 2. ECAL maximum 0 has ET 25 at address 43
+    # (row 65, bit 11) and ECAL maximum 1 has ET 30 at address 7 (row 64, bit 7).
+    env.serializer.setup_mode(Mode.HCAL, latencies=0)
+    first = env.timeline.locate(env.cycle)[0] + 1
+    crossings = 60
+    for crossing in range(first, first + crossings):
+        env.serializer.set_payload(0, crossing, tower_frame(40))
+        env.serializer.set_payload(ECAL_LANE0, crossing,
+                                   [25 | 43 << 10, 30 | 7 << 10] + [0] * 6)
+    env.serializer.start(first, first + crossings - 1)
+
+    def hlut(slot, row):
+        return reg_map.hlut(regs.HLUT_SHADOW_BASE, slot, row)
+
+    async def program(slot1_parity_bad: bool):
+        await bench.put(shadow(regs.BK_MODE), int(Mode.HCAL))
+        await bench.put(shadow(regs.BK_LANE_ENABLE), sum(1 << lane for lane in lanes))
+        await bench.put(shadow(regs.BK_ROUTE0 + 4 * 2), 0x00202120)
+        await bench.put(hlut(0, 65), 1 << 11)
+        await bench.put(hlut(2, 65), ~(1 << 11) & WORD)
+        if slot1_parity_bad:
+            await bench.put(regs.REG_CONTROL, PARITY_INJECT)
+        await bench.put(hlut(1, 64), 1 << 7)
+
+    # bank 1: slot 1 row 64 stored with inverted parity
+    await program(True)
+    await bench.put(regs.REG_IRQ_ENABLE, IRQ_PARITY)
+    crossing = await bench.commit()
+    await bench.put(regs.REG_IRQ_STATUS, IRQ_COMMIT)
+    await wait_locked(bench, lanes)
+    checked = bench.env.timeline.locate(env.cycle)[0] + 1
+    await env.until(bench.maxima_header(checked) + 12)
+
+    received = env.monitors[OutLane.MAXIMA].by_bx().get(env.timeline.bx(checked))
+    expected = [maxima_word(65, 32, 1)] + [0] * 7
+    bench.check(received is not None, f"no maxima frame for crossing {checked}")
+    if received is not None:
+        bench.check(received.payload == expected and received.frame.degraded == 1,
+                    f"bad parity in slot 1: payload {[hex(word) for word in received.payload]} "
+                    f"degraded {received.frame.degraded}, expected {[hex(w) for w in expected]} "
+                    f"degraded 1")
+    parity = 1 | 2 << 1 | 1 << 4 | 64 << 8
+    await bench.expect(regs.REG_PARITY_STATUS, parity, what="HCAL slot 1, bank 1, row 64")
+    await bench.expect(regs.REG_IRQ_STATUS, IRQ_PARITY, what="HCAL parity error")
+
+    # bank 0: good parity everywhere, slot 1 brings the highest ECAL ET
+    await program(False)
+    crossing = await bench.commit()
+    await bench.put(regs.REG_PARITY_STATUS, 1, what="clear")
+    await bench.put(regs.REG_IRQ_STATUS, IRQ_ALL, what="clear")
+    checked = crossing + 2
+    await env.until(bench.maxima_header(checked) + 12)
+    received = env.monitors[OutLane.MAXIMA].by_bx().get(env.timeline.bx(checked))
+    expected = [maxima_word(70, 32, 1)] + [0] * 7
+    bench.check(received is not None, f"no maxima frame for crossing {checked}")
+    if received is not None:
+        bench.check(received.payload == expected and received.frame.degraded == 0,
+                    f"good parity: payload {[hex(word) for word in received.payload]} "
+                    f"degraded {received.frame.degraded}, expected {[hex(w) for w in expected]} "
+                    f"degraded 0")
+    await bench.expect(regs.REG_PARITY_STATUS, 0, what="no error with good parity")
+    bench.finish()
+
+
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
@@ -1545,6 +1622,7 @@ TESTS = [
     "counters_and_clears",
     "interrupts",
     "parity_interrupt",
+    "hcal_lut_parity",
     "reset_mid_traffic",
     "access_after_reset",
 ]
