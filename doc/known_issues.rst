@@ -48,6 +48,17 @@ None at present.
 * ``epc_align`` has no lane-count parameter, so it cannot yet be laid out at a reduced size.
 * The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
+* The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
+  since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
+* The ECAL maxima staging register of the HCAL combiner also stores word 8, which is never read from
+  it (64 flops).
+* In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
+  multiplexer on a path from the particle ID result register. No synthesis of that path has been
+  run.
+* The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
+  timeline, and no test measures the wait in that case.
+* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
+  a PID and an HCAL parity error meet in one cycle.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.

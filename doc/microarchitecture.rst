@@ -233,8 +233,9 @@ no LUT read. In HCAL and selector mode the flags are zero and no LUT read is mad
 --------------------------------------
 
 The combiner takes the ECAL maxima from words 1 to 8 of logical lanes 18 to 21 of the main stream
-(offsets 3 to 10) and moves the complete set into a holding register with word 8, because the next
-crossing's first words arrive while this crossing is still being looked up. The block pairs of
+(offsets 3 to 10) and moves the complete set, with its BX ID, into one of two entries with word 8,
+because the next crossing's first words arrive while this crossing is still being looked up. Each
+block pair takes the entry that holds its own BX ID. The block pairs of
 ``epc_maxfind`` arrive at offsets 12, 14, 16 and 18. Each pair is split into one block per cycle, so
 block ``b`` passes through the stages given in the following table at offset ``13 + b`` and later.
 
@@ -250,7 +251,8 @@ h6     Sum, saturation and flag into the crossing register                     `
 =====  ======================================================================  ============
 
 The crossing is complete at offset 25 and holds until offset 34, which spans the PID result strobe
-at offset 30. At that strobe the combiner passes the PID payload through, or in HCAL mode replaces
+at offset 30. The block pairs may therefore come up to five cycles later than they do now before the
+combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the combiner passes the PID payload through, or in HCAL mode replaces
 it with its own words and ORs its parity errors into the degraded bit, so the framer and the
 latency are the same in every mode.
 

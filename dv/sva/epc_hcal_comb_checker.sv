@@ -11,7 +11,9 @@ module epc_hcal_comb_checker (
     input logic        rst_n,
     input logic        aln_main_valid_i,
     input logic [ 2:0] aln_main_idx_i,
-    input logic [11:0] hcb_ecal_bx_q,
+    input logic [11:0] hcb_ecal0_bx_q,
+    input logic [11:0] hcb_ecal1_bx_q,
+    input logic        hcb_ecal_entry_h1,
     input logic        hcb_take_h2,
     input logic        hcb_hcal_h1,
     input logic        hcb_odd_h2,
@@ -66,9 +68,10 @@ module epc_hcal_comb_checker (
   // --------------------------------------------------------------------------
   // Blocks enter the lookups one per cycle, 0 to 7, with the ECAL maxima of
   // their own crossing.
-  wire  [2:0] block_h2 = {hcb_pair_h1, hcb_odd_h2};
-  logic [2:0] last_block_q;
-  logic       last_take_q;
+  wire  [ 2:0] block_h2 = {hcb_pair_h1, hcb_odd_h2};
+  wire  [11:0] ecal_bx_h2 = hcb_ecal_entry_h1 ? hcb_ecal1_bx_q : hcb_ecal0_bx_q;
+  logic [ 2:0] last_block_q;
+  logic        last_take_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,8 +95,8 @@ module epc_hcal_comb_checker (
 
   a_ecal_same_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && hcb_take_h2 && hcb_hcal_h1 |-> hcb_ecal_bx_q == hcb_bx_h1)
-  else $error("hcal: ECAL maxima of BX %0d used for BX %0d", hcb_ecal_bx_q, hcb_bx_h1);
+      regular && hcb_take_h2 && hcb_hcal_h1 |-> ecal_bx_h2 == hcb_bx_h1)
+  else $error("hcal: ECAL maxima of BX %0d used for BX %0d", ecal_bx_h2, hcb_bx_h1);
 
   a_result_same_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,29 +143,31 @@ module epc_hcal_comb_checker (
 endmodule
 
 bind epc_hcal_comb epc_hcal_comb_checker u_hcal_comb_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .aln_main_valid_i(aln_main_valid_i),
-    .aln_main_idx_i  (aln_main_idx_i),
-    .hcb_ecal_bx_q   (hcb_ecal_bx_q),
-    .hcb_take_h2     (hcb_take_h2),
-    .hcb_hcal_h1     (hcb_hcal_h1),
-    .hcb_odd_h2      (hcb_odd_h2),
-    .hcb_pair_h1     (hcb_pair_h1),
-    .hcb_bx_h1       (hcb_bx_h1),
-    .hcb_lookup_h4   (hcb_lookup_h4),
-    .hcb_hit_h4      (hcb_hit_h4),
-    .hcb_eet_h4      (hcb_eet_h4),
-    .hcb_valid_h6    (hcb_valid_h6),
-    .hcb_het_h6      (hcb_het_h6),
-    .hcb_best_h6     (hcb_best_h6),
-    .hcb_comb_et_h6  (hcb_comb_et_h6),
-    .hcb_added_h6    (hcb_added_h6),
-    .pid_valid_i     (pid_valid_i),
-    .pid_bx_i        (pid_bx_i),
-    .hcb_hcal_out    (hcb_hcal_out),
-    .hcb_done_bx_q   (hcb_done_bx_q),
-    .hcb_parity_err_o(hcb_parity_err_o)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .aln_main_valid_i (aln_main_valid_i),
+    .aln_main_idx_i   (aln_main_idx_i),
+    .hcb_ecal0_bx_q   (hcb_ecal0_bx_q),
+    .hcb_ecal1_bx_q   (hcb_ecal1_bx_q),
+    .hcb_ecal_entry_h1(hcb_ecal_entry_h1),
+    .hcb_take_h2      (hcb_take_h2),
+    .hcb_hcal_h1      (hcb_hcal_h1),
+    .hcb_odd_h2       (hcb_odd_h2),
+    .hcb_pair_h1      (hcb_pair_h1),
+    .hcb_bx_h1        (hcb_bx_h1),
+    .hcb_lookup_h4    (hcb_lookup_h4),
+    .hcb_hit_h4       (hcb_hit_h4),
+    .hcb_eet_h4       (hcb_eet_h4),
+    .hcb_valid_h6     (hcb_valid_h6),
+    .hcb_het_h6       (hcb_het_h6),
+    .hcb_best_h6      (hcb_best_h6),
+    .hcb_comb_et_h6   (hcb_comb_et_h6),
+    .hcb_added_h6     (hcb_added_h6),
+    .pid_valid_i      (pid_valid_i),
+    .pid_bx_i         (pid_bx_i),
+    .hcb_hcal_out     (hcb_hcal_out),
+    .hcb_done_bx_q    (hcb_done_bx_q),
+    .hcb_parity_err_o (hcb_parity_err_o)
 );
 
 /* verilator lint_on SYNCASYNCNET */

@@ -76,18 +76,23 @@ module epc_hcal_comb (
   integer                     word;
 
   // --------------------------------------------------------------------------
-  // ECAL maxima of the crossing
+  // ECAL maxima of the last two crossings
   // --------------------------------------------------------------------------
-  // The next crossing's first words arrive while this crossing's blocks are
-  // still being looked up, so the complete set moves into its own register
-  // with the last word.
+  // The next crossing's words arrive while this crossing's blocks are still
+  // being looked up. Each complete set therefore moves into one of two
+  // entries with its last word, and a block pair picks the entry holding its
+  // own BX ID. This leaves ten cycles of margin if the cluster path deepens.
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal_stage_q;
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal_next;
-  reg     [MAXIMA*ECAL_W-1:0] hcb_ecal_q;
-  // The set's BX is read by the bound checker only.
+  reg     [MAXIMA*ECAL_W-1:0] hcb_ecal0_q;
+  reg     [MAXIMA*ECAL_W-1:0] hcb_ecal1_q;
+  // The first entry's BX is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [     EPC_BX_W-1:0] hcb_ecal_bx_q;
+  reg     [     EPC_BX_W-1:0] hcb_ecal0_bx_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg     [     EPC_BX_W-1:0] hcb_ecal1_bx_q;
+  reg                         hcb_ecal_entry_q;
+  wire                        hcb_ecal_last = aln_main_valid_i && aln_main_idx_i == LAST_IDX;
 
   // ECAL maximum 8 * lane + block keeps ET and address only
   always @(*) begin
@@ -100,9 +105,19 @@ module epc_hcal_comb (
 
   always @(posedge clk) begin
     if (aln_main_valid_i) hcb_ecal_stage_q <= hcb_ecal_next;
-    if (aln_main_valid_i && aln_main_idx_i == LAST_IDX) begin
-      hcb_ecal_q    <= hcb_ecal_next;
-      hcb_ecal_bx_q <= aln_main_bx_i;
+    if (hcb_ecal_last && !hcb_ecal_entry_q) hcb_ecal0_q <= hcb_ecal_next;
+    if (hcb_ecal_last && hcb_ecal_entry_q) hcb_ecal1_q <= hcb_ecal_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hcb_ecal_entry_q <= 1'b0;
+      hcb_ecal0_bx_q   <= {EPC_BX_W{1'b0}};
+      hcb_ecal1_bx_q   <= {EPC_BX_W{1'b0}};
+    end else if (hcb_ecal_last) begin
+      hcb_ecal_entry_q <= ~hcb_ecal_entry_q;
+      if (hcb_ecal_entry_q) hcb_ecal1_bx_q <= aln_main_bx_i;
+      else hcb_ecal0_bx_q <= aln_main_bx_i;
     end
   end
 
@@ -135,6 +150,7 @@ module epc_hcal_comb (
   reg                                hcb_hcal_h1;
   reg [                EPC_BX_W-1:0] hcb_bx_h1;
   reg                                hcb_bank_h1;
+  reg                                hcb_ecal_entry_h1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,11 +170,12 @@ module epc_hcal_comb (
 
   always @(posedge clk) begin
     if (mxf_valid_i) begin
-      hcb_et_h1    <= mxf_et_i;
-      hcb_addr_h1  <= mxf_addr_i;
-      hcb_route_h1 <= hcb_route_s0;
-      hcb_bx_h1    <= mxf_bx_i;
-      hcb_bank_h1  <= hcb_bank_s0;
+      hcb_et_h1         <= mxf_et_i;
+      hcb_addr_h1       <= mxf_addr_i;
+      hcb_route_h1      <= hcb_route_s0;
+      hcb_bx_h1         <= mxf_bx_i;
+      hcb_bank_h1       <= hcb_bank_s0;
+      hcb_ecal_entry_h1 <= mxf_bx_i == hcb_ecal1_bx_q;
     end
   end
 
@@ -175,6 +192,7 @@ module epc_hcal_comb (
 
   reg  [        ROUTE_W-1:0] hcb_entry_h2;
   reg  [         ECAL_W-1:0] hcb_ecal_h2;
+  wire [  MAXIMA*ECAL_W-1:0] hcb_ecal_set_h2 = hcb_ecal_entry_h1 ? hcb_ecal1_q : hcb_ecal0_q;
   reg  [          SLOTS-1:0] hcb_lookup_h2;
   reg  [    SLOTS*ROW_W-1:0] hcb_row_h2;
   reg  [    SLOTS*BIT_W-1:0] hcb_bit_h2;
@@ -183,7 +201,7 @@ module epc_hcal_comb (
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       hcb_entry_h2 = hcb_route_h2[slot*ROUTE_W+:ROUTE_W];
-      hcb_ecal_h2 = hcb_ecal_q[hcb_entry_h2[INDEX_W-1:0]*ECAL_W+:ECAL_W];
+      hcb_ecal_h2 = hcb_ecal_set_h2[hcb_entry_h2[INDEX_W-1:0]*ECAL_W+:ECAL_W];
       hcb_lookup_h2[slot] = hcb_hcal_h1 && hcb_entry_h2[ROUTE_VALID_BIT] &&
           hcb_het_h2 != {EPC_SUM_W{1'b0}} && hcb_ecal_h2[EPC_SUM_W-1:0] != {EPC_SUM_W{1'b0}};
       hcb_row_h2[slot*ROW_W+:ROW_W] = {hcb_haddr_h2, hcb_ecal_h2[ECAL_W-1]};
