@@ -122,4 +122,4 @@ written yet.
      - High
      - The routing table is indexed by HCAL block and by the quadrant of the HCAL address. The
        clusters of one quadrant reach at most four ECAL blocks.
-     - Rule in the specification (section 15.2). Planned with the HCAL combiner (not built)
+     - Rule in the specification (section 15.1). Planned with the HCAL combiner (not built)

@@ -331,22 +331,24 @@ increments both counters. All counters saturate at 0xFFFF.
 7.1 Release checks
 ------------------
 
-At each read point and for each logical lane ``l``, the data of the physical lane ``p = REMAP[l]``
-pass only if all of these hold:
+At each read point and for each logical lane ``l``, the data of the lane's source pass only if all
+of these hold. The source is the physical lane ``REMAP[l]``, called the primary, or the spare lane
+when the point has failed the lane over (section 7.3).
 
 * the slot of the crossing being read is valid at the check cycle;
 * the slot holds exactly the BX ID being read;
 * the frame's lane ID equals ``l``;
 * the frame's type is the one expected for ``l`` in the chip mode (section 4.1).
 
-Otherwise the lane's words are released as zero. Configuration (REMAP, LANE_ENABLE, MODE) is taken
-from the bank of the crossing's epoch.
+Otherwise the lane's words are released as zero. Configuration (REMAP, LANE_ENABLE, MODE, SPARE) is
+taken from the bank of the crossing's epoch at that point. A logical lane is live in a crossing if it
+is used in the chip mode (section 4.1) and enabled in LANE_ENABLE.
 
 7.2 Degraded bit
 ----------------
 
-A crossing read by a point is degraded if any used and enabled logical lane that the point consumes
-fails its checks, or passes with the sender's degraded bit set, or if the read falls within the 32
+A crossing read by a point is degraded if any live logical lane that the point consumes fails the
+checks of its source, or passes with the sender's degraded bit set, or if the read falls within the 32
 schedule crossings after a BCR error. The main release consumes every used lane of the mode. The left
 halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
 ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
@@ -355,6 +357,87 @@ kept. A crossing whose PID LUT read has a parity error is also degraded (section
 The degraded bit of a crossing is carried to every frame that the crossing produces. Idle frames are
 never degraded. An idle frame carries the BX ID and epoch of its crossing, the lane ID of its output
 lane, type 0 and a zero payload.
+
+7.3 Spare failover
+------------------
+
+Failover is enabled for a crossing at a read point when MODE.FAILOVER_EN and SPARE.SPARE_EN are both
+set in the bank of the crossing's epoch at that point. The spare lane is the physical lane in
+SPARE bits 4:0 of the same bank. Each read point (main release, left halo, down halo) keeps its own
+latch for every logical lane. The latches are not banked, are cleared by reset and keep their state
+across commits.
+
+Each point evaluates a crossing in the cycle after its check cycle, at offset 1 for the main release,
+2 for the left halo and 9 for the down halo. With failover enabled, the latch of a live logical lane
+``l`` at a point is set when all of these hold:
+
+* no latch of that point is set;
+* the primary ``REMAP[l]`` fails the checks of section 7.1 for ``l``;
+* the frame of the spare lane passes the checks of section 7.1 for ``l``, which means its slot is
+  valid at the check cycle, it holds exactly the BX ID being read, its lane ID is ``l`` and its type
+  is the one expected for ``l`` in the chip mode.
+
+The crossing that sets the latch is already read from the spare. While a latch is set and failover is
+enabled for the crossing, the point reads lane ``l`` from the spare and does not look at the primary.
+With failover disabled in the crossing's bank, every lane reads its primary, no latch is set and the
+latches keep their state. The spare's frame carries one lane ID, so at most one latch per point can
+be set, and at most one logical lane per point reads the spare in any crossing.
+
+A point evaluates every live lane of the mode, including lanes whose data it does not use, so the
+three points latch the same lane at the same BX ID. Each point switches at the first crossing it
+reads whose primary fails and whose spare frame passes, so crossings that still wait in the buffer
+for a later point keep their good primary data. The points can switch at different BX IDs only when
+a frame became valid between the checks of two points (section 5.3).
+
+A lane is zeroed and the crossing degraded, as in section 7.2, exactly when the source read for it
+fails. The degraded crossings of a lane at a point are therefore the following:
+
+* before its latch is set, every crossing whose primary fails and for which the spare frame does not
+  pass for the lane, failover is disabled or another lane holds the point's latch;
+* while its latch is set, every crossing whose spare frame fails the checks for the lane, including
+  frames that carry another lane ID, even when the primary frame would pass.
+
+A crossing whose lane is read from a spare frame that passes is not degraded unless the frame carries
+the sender's degraded bit. Data from the spare are never used without passing every check, so no
+crossing is silently wrong.
+
+CNT_FAILOVER of the physical lane ``REMAP[l]``, in the main point's bank, increments by one when the
+latch of ``l`` at the main release point is set. The latches of the halo points do not count. The new
+value can be read from offset 3 of the schedule crossing whose evaluation set the latch.
+
+A write of 1 to CONTROL.FAILOVER_CLEAR clears every latch of every point on the clock edge that ends
+the write. A crossing whose evaluation has already been made keeps the source chosen for it. Each
+point then reads every lane from its primary from its next evaluation, and a lane whose primary still
+fails while the spare frame passes for it is latched and counted again. A clear that completes in
+the evaluation cycle of a point clears the latches that were set before, but a latch set by that
+evaluation stays set (section 13.2).
+
+The following cases follow from these rules.
+
+* Two lanes fail. Only the lane whose ID the spare's frames carry can be latched. The other is zeroed
+  and degraded in every crossing until its primary passes again.
+* The spare also fails. No latch is set, and the lane is zeroed and degraded.
+* The spare changes to another lane ID while a lane is latched. The latched lane is zeroed and
+  degraded, and the new lane cannot be latched until FAILOVER_CLEAR.
+* FAILOVER_EN or SPARE_EN is clear. The failed lane stays zeroed and degraded.
+* HCAL mode. The same rules apply with the HCAL types of section 4.1, including the unerased ECAL
+  maxima lanes 18 to 21.
+* Selector mode. The same rules apply to source lanes 0 to 15 with type 5. Only the main point uses
+  their data, and the halo lanes send idle frames.
+* A logical lane mapped by REMAP to the spare lane itself, or a spare that carries another logical
+  lane through REMAP, never passes the spare check for a failed lane other than its own ID.
+
+The cost of a failover is counted from the first crossing ``b`` whose primary frame fails. The sender
+must move the lane onto the spare no later than crossing ``b + 1``, and the spare lane's LANE_LATENCY
+must already match its link. A spare receiver that is locked on standby frames writes the first
+frame that carries the lane, so at most crossing ``b`` is degraded. A spare receiver in hunt uses the
+first two frames to lock (section 6.1) and writes the third, so crossings ``b`` to ``b + 2`` are
+degraded, three in all. This meets the limit of four degraded crossings per failover, and every
+crossing of the cost is flagged.
+
+To move a lane back, the sender returns it to its primary and software writes FAILOVER_CLEAR at
+least ALIGN + 1 crossings later, once every crossing in the buffer holds good primary data. An
+earlier clear latches the lane again at each point that still reads a crossing sent on the spare.
 
 8. Tower Image and Clusters
 ===========================
@@ -707,6 +790,10 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The read shows the bank active in the first access cycle
    * - Counter write (clear) in the cycle of a count
      - The counter reads 0 afterwards and the event is lost
+   * - FAILOVER_CLEAR write completing in the evaluation cycle of a point that sets a latch
+     - The latch set by that evaluation stays set and is counted, and every other latch is cleared
+   * - FAILOVER_CLEAR write while a point reads a crossing from the spare
+     - That crossing keeps the spare, and the point reads primaries from its next evaluation
    * - IRQ_STATUS clear in the cycle of a new event
      - The bit stays set
    * - PARITY_STATUS clear in the cycle of a new error
@@ -732,6 +819,9 @@ Header BX ID fails the latency or window check    Lane zeroed, crossing degraded
 Lane in realignment (hunt or confirm)             Lane zeroed, crossing degraded          CNT_LOCK_LOSS
 Missed marker while locked                        Lane zeroed, crossing degraded          None
 Wrong lane ID or frame type in the tag            Lane zeroed, crossing degraded          None
+Primary fails, spare passes, failover enabled     Spare data used, not degraded           CNT_FAILOVER
+                                                                                          (at the latch)
+Latched lane whose spare frame fails              Lane zeroed, crossing degraded          None
 Frame arrived too late for a read point           Lane zeroed at that point, degraded     None
 Sender's degraded bit set                         Data kept, crossing degraded            None
 Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
@@ -746,19 +836,9 @@ Disabled or unused lane                           Zero data, not degraded       
 ==========================
 
 The units listed here have their registers in the map and their rules fixed, but no logic yet. Their
-banked registers (SPARE, SOURCE_KIND, SEL_SLOT, ROUTE, MODE.FAILOVER_EN) read and write normally.
+banked registers (SOURCE_KIND, SEL_SLOT, ROUTE) read and write normally.
 
-15.1 Spare failover
--------------------
-
-When MODE.FAILOVER_EN is set and a logical lane's primary frame fails its checks at a read point
-while the spare's frame for the same BX ID passes them with that logical lane's ID, the spare's frame
-is used. Each read point keeps its own latch per logical lane, so every point switches at the same
-BX ID. A latched point keeps reading the spare until CONTROL.FAILOVER_CLEAR. A failover increments
-CNT_FAILOVER of the primary lane. A lane failed over to the spare costs at most four crossings, all
-degraded.
-
-15.2 HCAL combiner
+15.1 HCAL combiner
 ------------------
 
 In HCAL mode the 32 ECAL maxima of logical lanes 18 to 21 have index ``8 * (lane - 18) + block``. A
@@ -769,7 +849,7 @@ ECAL maximum or none. ECAL maximum ``e`` in slot ``s`` matches if bit ``e.addres
 plus the highest matching ECAL ET, saturated at 1023, and flag bit 16 reports that ECAL energy was
 added. Until this is built, HCAL maxima carry flags 0 and no ECAL energy.
 
-15.3 Top-n selector
+15.2 Top-n selector
 -------------------
 
 In selector mode the 128 maxima of logical lanes 0 to 15 are typed by SOURCE_KIND and their flags (an
@@ -781,7 +861,7 @@ its four words, unused words zero. Slots 0 and 1 go to words 1 to 4 and 5 to 8 o
 and slot 2 to words 1 to 4 of the maxima lane. Until this is built, both lanes send idle frames in
 selector mode.
 
-15.4 Spy, inject and monitor
+15.3 Spy, inject and monitor
 ----------------------------
 
 The spy captures the PHY words of all lanes and the output words, 256 cycles deep, around a trigger

@@ -153,8 +153,26 @@ The point's degraded bit is the OR, over the logical lanes that are used in the 
 of a failed check or a set sender's degraded bit, ORed with ``bxt_disturbed``. The left point uses
 logical lane 0 and the down point logical lanes 0 to 15 and 17. Disabled or unused lanes read zero.
 
-Failover to the spare is not built yet. It will add per-point, per-logical-lane latches in front of
-the remap mux.
+The physical lane checks are made once per point, in the check cycle, for all lanes at once and
+registered. The check of the spare lane of the point's bank is taken from them in the same cycle and
+registered separately, so the evaluation cycle compares only its lane ID and type against each
+logical lane. In the evaluation cycle each logical lane ``l`` forms three terms from the registered
+checks: ``primary_pass``, ``spare_pass`` and the point's latch ``latched[l]``. The lane reads the spare
+when failover is enabled and either ``latched[l]`` is set or the latch sets in that cycle, which is
+``~|latched & ~primary_pass & spare_pass``. The data path keeps the remap crossbar as it is and adds
+one spare row taken by the spare lane number, and a two-way select per logical lane picks between
+them after the crossbar. This keeps the latch decision off the crossbar select lines.
+
+The choice of every lane is registered with the point's other results, so the eight rows of a
+crossing all come from the source chosen at its evaluation. The three latch sets are flops of 24
+bits each, one hot or zero, cleared together by ``cfg_failover_clear`` with a latch set in the same
+cycle winning. The main point's set is decoded into the primary's physical lane through the main
+bank's REMAP and drives one ``epc_rx_counter`` per physical lane, cleared by bit 3 of that lane's
+``cfg_cnt_clear``.
+
+The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
+and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not
+exist at a reduced size drop out of the down-halo word, which then carries zero in their place.
 
 3.6 Halo transmitter (``epc_halo_tx``)
 --------------------------------------
