@@ -251,8 +251,9 @@ The delays must satisfy H_LEFT <= H_DOWN < ALIGN <= 31. A write to DELAY that br
 ------------------------------
 
 RELEASE_PHASE (0 to 9) rotates the read schedule within the crossing, so that the alignment delay can
-be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE) mod 10``. A schedule
-crossing runs from offset 0 to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
+be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE) mod 10``, except in
+the wait that follows a change of RELEASE_PHASE (section 5.4). A schedule crossing runs from offset 0
+to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
 schedule crossing ``b`` the read points read the crossings ``(b - H_LEFT)``, ``(b - H_DOWN)`` and
 ``(b - ALIGN)``, modulo ORBIT_LEN.
 
@@ -267,6 +268,43 @@ Main release    0
 Left halo       1
 Down halo       8
 ==============  ============
+
+5.4 Setup writes under traffic
+------------------------------
+
+ORBIT_LEN, BCR_OFFSET, DELAY and LANE_LATENCY can be written while frames flow. Every output lane
+keeps sending one whole frame per schedule crossing, and no frame is cut short by such a write. A
+write completes in its second access cycle ``w`` (section 1.3). Its outcome per register is the
+following.
+
+* BCR_OFFSET is used only by the next BCR, which loads it and compares it with the BX ID that follows
+  (section 5.1). The write touches no crossing and flags nothing.
+* LANE_LATENCY of lane ``p`` applies to every header of lane ``p`` that reaches the pins in cycle ``w``
+  or later. A frame that fails the latency check with the new value is dropped and counted in CNT_BX
+  (section 6.2), and the lane is zeroed in that crossing, which is degraded (section 7.2). A frame
+  that passes is stored by its own BX ID, so no crossing is silently wrong. No other lane, counter or
+  crossing is affected.
+* ORBIT_LEN and the delays H_LEFT, H_DOWN and ALIGN apply at once. The receivers check headers that
+  reach the pins in cycle ``w`` or later against the new orbit length, the BX ID wraps at the new
+  orbit length from its next step, and the read points take the new values when the schedule next
+  enters offset 0. A point whose delay grows by ``k`` reads its last ``k`` crossings again, and a point
+  whose delay shrinks by ``k`` skips ``k`` crossings, which then have no frame from that point.
+* A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
+  crossing starts at the first later cycle whose phase equals the new value, which is
+  ``(new - old) mod 10`` cycles after offset 9, 1 to 9 cycles. No offset is repeated or skipped, and
+  in those cycles nothing is read. Each output lane sends zero words with ``out_valid`` high for the
+  same number of cycles, once, between two frames. When the wait passes the end of a crossing (a lower
+  RELEASE_PHASE), the BX ID that names the next schedule crossing is two above the last one, so each
+  point skips one crossing.
+
+A write to ORBIT_LEN or DELAY whose value differs from the register in at least one field moves the
+timeline. While STATUS.BX_SYNCED is set, it marks as degraded every crossing read by any read point
+during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR error. Frames
+of crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
+IRQ_STATUS.BCR_ERROR and BX_SYNCED do not change, and the lane counters count by their own rules
+under the new values, for example CNT_BX for frames outside the new window. Before the first BCR
+(BX_SYNCED clear) the same values apply but nothing is marked, because the first BCR aligns the
+timeline to the senders. A write that repeats the current values has no effect.
 
 6. Lane Receiver
 ================
@@ -802,8 +840,19 @@ The outcome of requests that meet on one register or resource is given in the fo
      - Never the same bank, because the shadow bank is written only while no crossing uses it
    * - HCAL LUT access against a pipeline read
      - The APB access waits for one of the two free cycles of the crossing (section 15)
-   * - Setup write (ORBIT_LEN, BCR_OFFSET, DELAY, LANE_LATENCY) under traffic
-     - Takes effect at once. Crossings in flight may be degraded or lost, and the order of effects is free
+   * - BCR_OFFSET write under traffic
+     - Used from the next BCR on. No crossing is touched (section 5.4)
+   * - LANE_LATENCY write under traffic
+     - Headers of that lane at the pins from the write's last access cycle are checked with the new
+       value. Frames that fail are dropped, counted in CNT_BX and zeroed at release (section 5.4)
+   * - ORBIT_LEN or DELAY write that changes a field, with BX_SYNCED set
+     - The timeline moves without cutting a frame, and every crossing read in the next 32 schedule
+       crossings is degraded. BCR_ERRORS and BX_SYNCED do not change (section 5.4)
+   * - RELEASE_PHASE change and a BCR that moves the timeline during the wait
+     - The BCR restarts the timeline with the new RELEASE_PHASE, as in section 5.1
+   * - DELAY or ORBIT_LEN write and a BCR error, or two such writes, close together
+     - The window of 32 degraded schedule crossings is counted from the later event, and BCR_ERRORS
+       counts only the BCR
 
 14. Error Cases
 ===============
