@@ -286,8 +286,8 @@ following.
   crossing is affected.
 * ORBIT_LEN and the delays H_LEFT, H_DOWN and ALIGN apply at once. The receivers check headers that
   reach the pins in cycle ``w`` or later against the new orbit length, the BX ID wraps at the new
-  orbit length from its next step, and the read points take the new values when the schedule next
-  enters offset 0. A point whose delay grows by ``k`` reads its last ``k`` crossings again, and a point
+  orbit length from its first step in cycle ``w + 2`` or later, and the read points take the new
+  values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose delay grows by ``k`` reads its last ``k`` crossings again, and a point
   whose delay shrinks by ``k`` skips ``k`` crossings, which then have no frame from that point.
 * A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
   crossing starts at the first later cycle whose phase equals the new value, which is
