@@ -417,8 +417,10 @@ Each point evaluates a crossing in the cycle after its check cycle, at offset 1 
 
 The crossing that sets the latch is already read from the spare. While a latch is set and failover is
 enabled for the crossing, the point reads lane ``l`` from the spare and does not look at the primary.
-With failover disabled in the crossing's bank, every lane reads its primary, no latch is set and the
-latches keep their state. The spare's frame carries one lane ID, so at most one latch per point can
+A latched lane reads the spare lane named by the crossing's bank, so a commit that changes SPARE
+moves it to the new spare lane. With failover disabled in the crossing's bank, every lane reads its
+primary, no latch is set and the latches keep their state. A disabled or unused lane never sets a
+latch, and a latched lane that is disabled later reads zero and is not degraded. The spare's frame carries one lane ID, so at most one latch per point can
 be set, and at most one logical lane per point reads the spare in any crossing.
 
 A point evaluates every live lane of the mode, including lanes whose data it does not use, so the
