@@ -44,8 +44,10 @@ written yet.
        the main release onto a spare that holds nothing for them, so up to sixteen good crossings
        are zeroed.
      - High
-     - Each read point keeps its own latch per logical lane, set by its own check.
-     - Planned with spare failover (not built)
+     - Each read point keeps its own latch per logical lane, set by its own check, for the lanes
+       whose data it uses.
+     - Bound checker ``epc_align_failover_checker`` (latch set, clear, one latch per point) in every
+       top-level test. Failover tests planned
    * - 4
      - A chip relays the corner tower from its right neighbour in its down halo. When that tower
        came from a lane flagged degraded two chips away, the relay dropped the flag.

@@ -406,8 +406,10 @@ latch for every logical lane. The latches are not banked, are cleared by reset a
 across commits.
 
 Each point evaluates a crossing in the cycle after its check cycle, at offset 1 for the main release,
-2 for the left halo and 9 for the down halo. With failover enabled, the latch of a live logical lane
-``l`` at a point is set when all of these hold:
+2 for the left halo and 9 for the down halo. It evaluates only the live lanes whose data it uses
+(section 7.2), which are every live lane for the main release, logical lane 0 for the left halo and
+logical lanes 0 to 15 and 17 for the down halo. In selector mode the halo points evaluate no lane.
+With failover enabled, the latch of an evaluated lane ``l`` at a point is set when all of these hold:
 
 * no latch of that point is set;
 * the primary ``REMAP[l]`` fails the checks of section 7.1 for ``l``;
@@ -423,11 +425,10 @@ primary, no latch is set and the latches keep their state. A disabled or unused 
 latch, and a latched lane that is disabled later reads zero and is not degraded. The spare's frame carries one lane ID, so at most one latch per point can
 be set, and at most one logical lane per point reads the spare in any crossing.
 
-A point evaluates every live lane of the mode, including lanes whose data it does not use, so the
-three points latch the same lane at the same BX ID. Each point switches at the first crossing it
-reads whose primary fails and whose spare frame passes, so crossings that still wait in the buffer
-for a later point keep their good primary data. The points can switch at different BX IDs only when
-a frame became valid between the checks of two points (section 5.3).
+Each point switches at the first crossing it reads whose primary fails and whose spare frame passes,
+so crossings that still wait in the buffer for a later point keep their good primary data. The
+points that use a lane therefore latch it at the same BX ID. They can switch at different BX IDs only
+when a frame became valid between the checks of two points (section 5.3).
 
 A lane is zeroed and the crossing degraded, as in section 7.2, exactly when the source read for it
 fails. The degraded crossings of a lane at a point are therefore the following:
@@ -462,8 +463,8 @@ The following cases follow from these rules.
 * FAILOVER_EN or SPARE_EN is clear. The failed lane stays zeroed and degraded.
 * HCAL mode. The same rules apply with the HCAL types of section 4.1, including the unerased ECAL
   maxima lanes 18 to 21.
-* Selector mode. The same rules apply to source lanes 0 to 15 with type 5. Only the main point uses
-  their data, and the halo lanes send idle frames.
+* Selector mode. The same rules apply to source lanes 0 to 15 with type 5 at the main release
+  point. The halo lanes send idle frames.
 * A logical lane mapped by REMAP to the spare lane itself, or a spare that carries another logical
   lane through REMAP, never passes the spare check for a failed lane other than its own ID.
 
@@ -475,9 +476,13 @@ first two frames to lock (section 6.1) and writes the third, so crossings ``b`` 
 degraded, three in all. This meets the limit of four degraded crossings per failover, and every
 crossing of the cost is flagged.
 
-To move a lane back, the sender returns it to its primary and software writes FAILOVER_CLEAR at
-least ALIGN + 1 crossings later, once every crossing in the buffer holds good primary data. An
-earlier clear latches the lane again at each point that still reads a crossing sent on the spare.
+A lane is moved back without loss when the sender carries it on both its primary and the spare, and
+software writes FAILOVER_CLEAR once every crossing that a point can still read has a good primary
+frame, which is ALIGN + 1 crossings after the primary resumed. The sender then leaves the spare. A
+clear written earlier latches the lane again at each point that still reads a crossing sent on the
+spare alone. A sender that moves the lane from the spare straight to its primary costs every crossing
+from the move to the clear, because the latched points read a spare that no longer carries the lane.
+These crossings are flagged degraded.
 
 8. Tower Image and Clusters
 ===========================

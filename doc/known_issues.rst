@@ -9,8 +9,6 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-* Spare failover is not built. CNT_FAILOVER reads zero, and MODE.FAILOVER_EN, SPARE and
-  CONTROL.FAILOVER_CLEAR have no effect yet.
 * The HCAL combiner is not built. HCAL maxima carry flags 0 and no ECAL energy, ROUTE has no effect,
   and the HCAL match LUT window answers with PSLVERR.
 * The top-n selector is not built. In selector mode the maxima and candidate lanes send idle frames,
@@ -21,7 +19,7 @@ expected failure names its line here.
 ===========================
 
 * Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
-* Target 4 (failover within four crossings) waits for spare failover.
+* Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
 
@@ -47,7 +45,18 @@ None at present.
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* ``epc_align`` has no lane-count parameter, so it cannot yet be laid out at a reduced size.
+* After a DELAY write that lowers ALIGN or RELEASE_PHASE, the slots of the crossings that the main
+  point skips stay valid. On a lane that then stops sending, such a slot matches again when its
+  sequence number and BX ID repeat (after 64 crossings at orbit length 64, eight orbits at 3564), and
+  an old frame is released without a flag.
+* After a DELAY write that changes H_LEFT, the left point skips or repeats epoch ring entries. The
+  main and down points can then read an entry written 32 crossings earlier, or one rewritten after a
+  commit. Those crossings fall in the degraded window of the write, but one of them can be computed
+  with a bank that software is writing.
+* A setup write made before the first BCR flags no crossing, although it moves the timeline of the
+  frames sent before that BCR.
+* The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
+  The testbench lane monitors take it as a framing error.
 * The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a

@@ -121,7 +121,16 @@ The timer keeps the phase, the BX counter (wrapping at ORBIT_LEN), the free-runn
 counter and the schedule offset, and loads the point values on entering offset 0. The point of a
 read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 32``, where ``bx``
 and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
-schedule crossings that start after a BCR error.
+schedule crossings that start after a BCR error, or after ``cfg_setup_moved`` while the timer is
+synced. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
+whose value differs from the register in any field.
+
+The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
+the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
+the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
+like the offset 0 it replaces, because the left stream picks the high word of its last row on an
+even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that moves
+the timeline takes RELEASE_PHASE at once.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -163,6 +172,8 @@ when failover is enabled and either ``latched[l]`` is set or the latch sets in t
 one spare row taken by the spare lane number, and a two-way select per logical lane picks between
 them after the crossbar. This keeps the latch decision off the crossbar select lines.
 
+The latch logic sees only the lanes whose data the point uses (all for the main release, lane 0 for
+the left halo, lanes 0 to 15 and 17 for the down halo, none at the halo points in selector mode).
 The choice of every lane is registered with the point's other results, so the eight rows of a
 crossing all come from the source chosen at its evaluation. The three latch sets are flops of 24
 bits each, one hot or zero, cleared together by ``cfg_failover_clear`` with a latch set in the same

@@ -51,6 +51,7 @@ module epc_top (
   wire [             4:0] cfg_align;
   wire [             3:0] cfg_release_phase;
   wire [NL*EPC_LAT_W-1:0] cfg_lane_latency;
+  wire                    cfg_setup_moved;
   wire [          NL-1:0] cfg_force_hunt;
 
   wire [             3:0] cfg_chip_mode;
@@ -65,18 +66,19 @@ module epc_top (
   wire [          1023:0] cfg_join_up;
   wire [          1535:0] cfg_pid_lut;
 
-  // Failover, selector and HCAL combiner settings have no consumer until
-  // those units are built.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    cfg_failover_clear;
   wire [             1:0] cfg_failover_en;
   wire [             9:0] cfg_spare_lane;
   wire [             1:0] cfg_spare_en;
+  wire [        NL*4-1:0] cfg_cnt_clear;
+  wire [          NL-1:0] cfg_failover_cnt_clear;
+
+  // Selector and HCAL combiner settings have no consumer until those units
+  // are built.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [            31:0] cfg_source_kind;
   wire [            89:0] cfg_sel_slot;
   wire [       2*768-1:0] cfg_route;
-  // Bit 3 of each lane's clear pulses is the failover counter's.
-  wire [        NL*4-1:0] cfg_cnt_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [             3:0] cfg_left_epoch;
@@ -110,6 +112,7 @@ module epc_top (
       .cfg_h_down_i       (cfg_h_down),
       .cfg_align_i        (cfg_align),
       .cfg_release_phase_i(cfg_release_phase),
+      .cfg_setup_moved_i  (cfg_setup_moved),
       .bxt_phase_o        (bxt_phase),
       .bxt_bx_o           (bxt_bx),
       .bxt_offset_o       (bxt_offset),
@@ -141,6 +144,7 @@ module epc_top (
   wire [     NL*EPC_CNT_W-1:0] rx_cnt_bx;
   wire [     NL*EPC_CNT_W-1:0] rx_cnt_lock;
   wire [               NL-1:0] rx_lock_loss;
+  wire [     NL*EPC_CNT_W-1:0] aln_cnt_failover;
 
   genvar lane;
   generate
@@ -173,6 +177,9 @@ module epc_top (
           .rx_cnt_lock_o    (rx_cnt_lock[lane*EPC_CNT_W+:EPC_CNT_W]),
           .rx_lock_loss_o   (rx_lock_loss[lane])
       );
+
+      // bit 3 of each lane's clear pulses is the failover counter's
+      assign cfg_failover_cnt_clear[lane] = cfg_cnt_clear[lane*4+3];
     end
   endgenerate
 
@@ -197,47 +204,55 @@ module epc_top (
   wire [              3:0] aln_down_epoch;
   wire                     aln_down_degraded;
 
-  epc_align u_align (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .rx_buf_we_i        (rx_buf_we),
-      .rx_buf_waddr_i     (rx_buf_waddr),
-      .rx_buf_wdata_i     (rx_buf_wdata),
-      .rx_tag_we_i        (rx_tag_we),
-      .rx_tag_waddr_i     (rx_tag_waddr),
-      .rx_tag_wdata_i     (rx_tag_wdata),
-      .rx_slot_valid_i    (rx_slot_valid),
-      .bxt_offset_i       (bxt_offset),
-      .bxt_left_bx_i      (bxt_left_bx),
-      .bxt_left_seq_i     (bxt_left_seq),
-      .bxt_down_bx_i      (bxt_down_bx),
-      .bxt_down_seq_i     (bxt_down_seq),
-      .bxt_main_bx_i      (bxt_main_bx),
-      .bxt_main_seq_i     (bxt_main_seq),
-      .bxt_disturbed_i    (bxt_disturbed),
-      .cfg_left_epoch_i   (cfg_left_epoch),
-      .cfg_down_epoch_i   (cfg_down_epoch),
-      .cfg_main_epoch_i   (cfg_main_epoch),
-      .cfg_chip_mode_i    (cfg_chip_mode),
-      .cfg_lane_enable_i  (cfg_lane_enable),
-      .cfg_remap_i        (cfg_remap),
-      .aln_main_valid_o   (aln_main_valid),
-      .aln_main_idx_o     (aln_main_idx),
-      .aln_main_data_o    (aln_main_data),
-      .aln_main_bx_o      (aln_main_bx),
-      .aln_main_epoch_o   (aln_main_epoch),
-      .aln_main_degraded_o(aln_main_degraded),
-      .aln_left_valid_o   (aln_left_valid),
-      .aln_left_idx_o     (aln_left_idx),
-      .aln_left_data_o    (aln_left_data),
-      .aln_left_bx_o      (aln_left_bx),
-      .aln_left_epoch_o   (aln_left_epoch),
-      .aln_left_degraded_o(aln_left_degraded),
-      .aln_down_valid_o   (aln_down_valid),
-      .aln_down_data_o    (aln_down_data),
-      .aln_down_bx_o      (aln_down_bx),
-      .aln_down_epoch_o   (aln_down_epoch),
-      .aln_down_degraded_o(aln_down_degraded)
+  epc_align #(
+      .LANES(NL)
+  ) u_align (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .rx_buf_we_i         (rx_buf_we),
+      .rx_buf_waddr_i      (rx_buf_waddr),
+      .rx_buf_wdata_i      (rx_buf_wdata),
+      .rx_tag_we_i         (rx_tag_we),
+      .rx_tag_waddr_i      (rx_tag_waddr),
+      .rx_tag_wdata_i      (rx_tag_wdata),
+      .rx_slot_valid_i     (rx_slot_valid),
+      .bxt_offset_i        (bxt_offset),
+      .bxt_left_bx_i       (bxt_left_bx),
+      .bxt_left_seq_i      (bxt_left_seq),
+      .bxt_down_bx_i       (bxt_down_bx),
+      .bxt_down_seq_i      (bxt_down_seq),
+      .bxt_main_bx_i       (bxt_main_bx),
+      .bxt_main_seq_i      (bxt_main_seq),
+      .bxt_disturbed_i     (bxt_disturbed),
+      .cfg_left_epoch_i    (cfg_left_epoch),
+      .cfg_down_epoch_i    (cfg_down_epoch),
+      .cfg_main_epoch_i    (cfg_main_epoch),
+      .cfg_chip_mode_i     (cfg_chip_mode),
+      .cfg_lane_enable_i   (cfg_lane_enable),
+      .cfg_remap_i         (cfg_remap),
+      .cfg_failover_en_i   (cfg_failover_en),
+      .cfg_spare_lane_i    (cfg_spare_lane),
+      .cfg_spare_en_i      (cfg_spare_en),
+      .cfg_failover_clear_i(cfg_failover_clear),
+      .cfg_cnt_clear_i     (cfg_failover_cnt_clear),
+      .aln_cnt_failover_o  (aln_cnt_failover),
+      .aln_main_valid_o    (aln_main_valid),
+      .aln_main_idx_o      (aln_main_idx),
+      .aln_main_data_o     (aln_main_data),
+      .aln_main_bx_o       (aln_main_bx),
+      .aln_main_epoch_o    (aln_main_epoch),
+      .aln_main_degraded_o (aln_main_degraded),
+      .aln_left_valid_o    (aln_left_valid),
+      .aln_left_idx_o      (aln_left_idx),
+      .aln_left_data_o     (aln_left_data),
+      .aln_left_bx_o       (aln_left_bx),
+      .aln_left_epoch_o    (aln_left_epoch),
+      .aln_left_degraded_o (aln_left_degraded),
+      .aln_down_valid_o    (aln_down_valid),
+      .aln_down_data_o     (aln_down_data),
+      .aln_down_bx_o       (aln_down_bx),
+      .aln_down_epoch_o    (aln_down_epoch),
+      .aln_down_degraded_o (aln_down_degraded)
   );
 
   // --------------------------------------------------------------------------
@@ -473,9 +488,6 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Configuration and commit
   // --------------------------------------------------------------------------
-  // Failover is not built yet, so its counters read zero.
-  wire [NL*EPC_CNT_W-1:0] aln_cnt_failover = {NL * EPC_CNT_W{1'b0}};
-
   epc_cfg u_cfg (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -497,6 +509,7 @@ module epc_top (
       .cfg_align_o         (cfg_align),
       .cfg_release_phase_o (cfg_release_phase),
       .cfg_lane_latency_o  (cfg_lane_latency),
+      .cfg_setup_moved_o   (cfg_setup_moved),
       .cfg_force_hunt_o    (cfg_force_hunt),
       .cfg_cnt_clear_o     (cfg_cnt_clear),
       .cfg_failover_clear_o(cfg_failover_clear),

@@ -185,6 +185,110 @@ module epc_align_checker (
 
 endmodule
 
+// The failover and halo transmitter checkers share this file with the release
+// checker.
+/* verilator lint_off DECLFILENAME */
+module epc_align_failover_checker #(
+    parameter int LANES = 24
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             main_eval,
+    input logic             left_eval,
+    input logic             down_eval,
+    input logic             enable,
+    input logic [LANES-1:0] live,
+    input logic [LANES-1:0] primary_pass,
+    input logic [LANES-1:0] spare_pass,
+    input logic             failover_clear,
+    input logic [LANES-1:0] use_spare,
+    input logic [LANES-1:0] main_latch,
+    input logic [LANES-1:0] left_latch,
+    input logic [LANES-1:0] down_latch,
+    input logic             count,
+    input logic [      4:0] count_lane
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // --------------------------------------------------------------------------
+  // Latch set and clear
+  // --------------------------------------------------------------------------
+  // A latch may only rise in the cycle after its point's evaluation, on a
+  // live lane whose primary failed and whose spare passed, and only while
+  // the point held no latch.
+  logic [LANES-1:0] failover_case;
+  logic [LANES-1:0] main_allowed;
+  logic [LANES-1:0] left_allowed;
+  logic [LANES-1:0] down_allowed;
+
+  assign failover_case = enable ? live & ~primary_pass & spare_pass : '0;
+  assign main_allowed = (main_eval && main_latch == '0) ? failover_case : '0;
+  assign left_allowed = (left_eval && left_latch == '0) ? failover_case : '0;
+  assign down_allowed = (down_eval && down_latch == '0) ? failover_case : '0;
+
+  a_main_latch_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (main_latch & ~$past(main_latch) & ~$past(main_allowed)) == '0);
+
+  a_left_latch_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (left_latch & ~$past(left_latch) & ~$past(left_allowed)) == '0);
+
+  a_down_latch_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (down_latch & ~$past(down_latch) & ~$past(down_allowed)) == '0);
+
+  // a failover found by an evaluation is always taken
+  a_failover_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      main_allowed != '0 |=> (main_latch & $past(main_allowed)) != '0);
+
+  a_latch_falls_on_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(main_latch) & ~main_latch) != '0 || ($past(left_latch) & ~left_latch) != '0 ||
+      ($past(down_latch) & ~down_latch) != '0 |-> $past(failover_clear));
+
+  // only a latch set by the evaluation in the clear cycle survives a clear
+  a_clear_returns_all :
+  assert property (@(posedge clk) disable iff (!rst_n) failover_clear |=>
+      (main_latch & ~$past(main_allowed)) == '0 && (left_latch & ~$past(left_allowed)) == '0 &&
+      (down_latch & ~$past(down_allowed)) == '0);
+
+  // --------------------------------------------------------------------------
+  // One spare user per point
+  // --------------------------------------------------------------------------
+  a_main_one_latch :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(main_latch));
+
+  a_left_one_latch :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(left_latch));
+
+  a_down_one_latch :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(down_latch));
+
+  a_one_spare_reader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      main_eval || left_eval || down_eval |-> $onehot0(use_spare));
+
+  // --------------------------------------------------------------------------
+  // Counter pulse
+  // --------------------------------------------------------------------------
+  a_count_on_main_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count |-> $past(main_eval) && (main_latch & ~$past(main_latch)) != '0);
+
+  a_count_every_main_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (main_latch & ~$past(main_latch)) != '0 |-> count);
+
+  a_count_lane_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) count |-> int'(count_lane) < LANES);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
 // The halo transmitter checker shares this file with the release checker.
 /* verilator lint_off DECLFILENAME */
 module epc_halo_tx_checker (
@@ -324,6 +428,27 @@ bind epc_align epc_align_checker u_align_checker (
     .left_epoch   (aln_left_epoch_o),
     .left_degraded(aln_left_degraded_o),
     .down_valid   (aln_down_valid_o)
+);
+
+bind epc_align_failover epc_align_failover_checker #(
+    .LANES(LANES)
+) u_align_failover_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .main_eval     (aln_main_eval_i),
+    .left_eval     (aln_left_eval_i),
+    .down_eval     (aln_down_eval_i),
+    .enable        (aln_enable_i),
+    .live          (aln_live_i),
+    .primary_pass  (aln_primary_pass_i),
+    .spare_pass    (aln_spare_pass_i),
+    .failover_clear(cfg_failover_clear_i),
+    .use_spare     (aln_use_spare_o),
+    .main_latch    (fov_main_q),
+    .left_latch    (fov_left_q),
+    .down_latch    (fov_down_q),
+    .count         (fov_count_q),
+    .count_lane    (fov_count_lane_q)
 );
 
 bind epc_halo_tx epc_halo_tx_checker u_halo_tx_checker (

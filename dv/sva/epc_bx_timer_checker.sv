@@ -12,10 +12,12 @@ module epc_bx_timer_checker (
     input logic [ 4:0] cfg_h_down_i,
     input logic [ 4:0] cfg_align_i,
     input logic [ 3:0] cfg_release_phase_i,
+    input logic        cfg_setup_moved_i,
     input logic [ 3:0] phase,
     input logic [11:0] bx,
     input logic [ 4:0] seq,
     input logic [ 3:0] offset,
+    input logic [ 3:0] release_phase,
     input logic [11:0] left_bx,
     input logic [ 4:0] left_seq,
     input logic [11:0] down_bx,
@@ -29,6 +31,8 @@ module epc_bx_timer_checker (
 
   default clocking cb @(posedge clk);
   endclocking
+
+  localparam logic [3:0] OFFSET_WAIT = 4'd10;
 
   // --------------------------------------------------------------------------
   // Reference arithmetic
@@ -105,22 +109,32 @@ module epc_bx_timer_checker (
   // --------------------------------------------------------------------------
   // Schedule offset
   // --------------------------------------------------------------------------
+  // A new release phase is taken after offset 9, through a wait that ends in
+  // the first cycle of the new phase. A BCR that moves the timeline takes it
+  // at once.
   a_offset_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_release_phase_i < 4'd10 |-> offset < 4'd10);
+      cfg_release_phase_i < 4'd10 |-> offset < 4'd10 || offset == OFFSET_WAIT);
 
   a_offset_step :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q && !bcr_i && $stable(
-      cfg_release_phase_i
-  ) |=> offset == next_of(
-      $past(offset)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q && !bcr_i && offset < 4'd9 |=> offset == $past(offset) + 4'd1);
+
+  a_offset_last :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && !bcr_i && offset == 4'd9 |=>
+      offset == ((release_phase == $past(cfg_release_phase_i)) ? 4'd0 : OFFSET_WAIT));
+
+  a_offset_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i && offset == OFFSET_WAIT |=>
+      offset == ((phase == $past(cfg_release_phase_i)) ? 4'd0 : OFFSET_WAIT));
 
   a_offset_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q && $stable(
-      cfg_release_phase_i
-  ) && cfg_release_phase_i < 4'd10 |-> offset ==
-      4'((int'(phase) + 10 - int'(cfg_release_phase_i)) % 10));
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && offset != OFFSET_WAIT |->
+      offset == 4'((int'(phase) + 10 - int'(release_phase)) % 10));
+
+  a_release_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && $changed(release_phase) |->
+      release_phase == $past(cfg_release_phase_i) && (offset == 4'd0 || $past(bcr_i)));
 
   // --------------------------------------------------------------------------
   // Read points
@@ -182,6 +196,11 @@ module epc_bx_timer_checker (
       bcr_error && !bcr_i && cfg_release_phase_i < 4'd10
       |-> ##[0:9] (offset == 4'd0 && disturbed));
 
+  a_disturbed_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_setup_moved_i && synced && !bcr_i && cfg_release_phase_i < 4'd10
+      |-> ##[1:20] (offset == 4'd0 && disturbed));
+
 endmodule
 
 bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
@@ -194,10 +213,12 @@ bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
     .cfg_h_down_i       (cfg_h_down_i),
     .cfg_align_i        (cfg_align_i),
     .cfg_release_phase_i(cfg_release_phase_i),
+    .cfg_setup_moved_i  (cfg_setup_moved_i),
     .phase              (bxt_phase_o),
     .bx                 (bxt_bx_o),
     .seq                (bxt_seq_q),
     .offset             (bxt_offset_o),
+    .release_phase      (bxt_release_q),
     .left_bx            (bxt_left_bx_o),
     .left_seq           (bxt_left_seq_o),
     .down_bx            (bxt_down_bx_o),

@@ -1,4 +1,5 @@
 rtl/align/epc_bx_timer.v
 rtl/align/epc_align_xbar.v
+rtl/align/epc_align_failover.v
 rtl/align/epc_align.v
 rtl/align/epc_halo_tx.v

@@ -2,58 +2,67 @@
 // epc_align.v : delay buffers, lane remap and crossing release
 // ============================================================================
 
-module epc_align (
-    input  wire          clk,
-    input  wire          rst_n,
+module epc_align #(
+    parameter integer LANES = 24
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
     // receiver write ports
-    input  wire [  23:0] rx_buf_we_i,
-    input  wire [ 167:0] rx_buf_waddr_i,
-    input  wire [1535:0] rx_buf_wdata_i,
-    input  wire [  23:0] rx_tag_we_i,
-    input  wire [ 119:0] rx_tag_waddr_i,
-    input  wire [1103:0] rx_tag_wdata_i,
-    input  wire [ 767:0] rx_slot_valid_i,
+    input  wire [    LANES-1:0] rx_buf_we_i,
+    input  wire [  LANES*7-1:0] rx_buf_waddr_i,
+    input  wire [ LANES*64-1:0] rx_buf_wdata_i,
+    input  wire [    LANES-1:0] rx_tag_we_i,
+    input  wire [  LANES*5-1:0] rx_tag_waddr_i,
+    input  wire [ LANES*46-1:0] rx_tag_wdata_i,
+    input  wire [ LANES*32-1:0] rx_slot_valid_i,
     // crossing timeline
-    input  wire [   3:0] bxt_offset_i,
-    input  wire [  11:0] bxt_left_bx_i,
-    input  wire [   4:0] bxt_left_seq_i,
-    input  wire [  11:0] bxt_down_bx_i,
-    input  wire [   4:0] bxt_down_seq_i,
-    input  wire [  11:0] bxt_main_bx_i,
-    input  wire [   4:0] bxt_main_seq_i,
-    input  wire          bxt_disturbed_i,
+    input  wire [          3:0] bxt_offset_i,
+    input  wire [         11:0] bxt_left_bx_i,
+    input  wire [          4:0] bxt_left_seq_i,
+    input  wire [         11:0] bxt_down_bx_i,
+    input  wire [          4:0] bxt_down_seq_i,
+    input  wire [         11:0] bxt_main_bx_i,
+    input  wire [          4:0] bxt_main_seq_i,
+    input  wire                 bxt_disturbed_i,
     // configuration
-    input  wire [   3:0] cfg_left_epoch_i,
-    input  wire [   3:0] cfg_down_epoch_i,
-    input  wire [   3:0] cfg_main_epoch_i,
-    input  wire [   3:0] cfg_chip_mode_i,
-    input  wire [  47:0] cfg_lane_enable_i,
-    input  wire [ 239:0] cfg_remap_i,
+    input  wire [          3:0] cfg_left_epoch_i,
+    input  wire [          3:0] cfg_down_epoch_i,
+    input  wire [          3:0] cfg_main_epoch_i,
+    input  wire [          3:0] cfg_chip_mode_i,
+    input  wire [  2*LANES-1:0] cfg_lane_enable_i,
+    input  wire [2*LANES*5-1:0] cfg_remap_i,
+    input  wire [          1:0] cfg_failover_en_i,
+    input  wire [          9:0] cfg_spare_lane_i,
+    input  wire [          1:0] cfg_spare_en_i,
+    input  wire                 cfg_failover_clear_i,
+    input  wire [    LANES-1:0] cfg_cnt_clear_i,
+    // failover counters
+    output wire [ LANES*16-1:0] aln_cnt_failover_o,
     // main release stream
-    output wire          aln_main_valid_o,
-    output wire [   2:0] aln_main_idx_o,
-    output wire [ 767:0] aln_main_data_o,
-    output wire [  11:0] aln_main_bx_o,
-    output wire [   3:0] aln_main_epoch_o,
-    output wire          aln_main_degraded_o,
+    output wire                 aln_main_valid_o,
+    output wire [          2:0] aln_main_idx_o,
+    output wire [ LANES*32-1:0] aln_main_data_o,
+    output wire [         11:0] aln_main_bx_o,
+    output wire [          3:0] aln_main_epoch_o,
+    output wire                 aln_main_degraded_o,
     // left-halo stream
-    output wire          aln_left_valid_o,
-    output wire [   2:0] aln_left_idx_o,
-    output wire [  31:0] aln_left_data_o,
-    output wire [  11:0] aln_left_bx_o,
-    output wire [   3:0] aln_left_epoch_o,
-    output wire          aln_left_degraded_o,
+    output wire                 aln_left_valid_o,
+    output wire [          2:0] aln_left_idx_o,
+    output wire [         31:0] aln_left_data_o,
+    output wire [         11:0] aln_left_bx_o,
+    output wire [          3:0] aln_left_epoch_o,
+    output wire                 aln_left_degraded_o,
     // down-halo word
-    output wire          aln_down_valid_o,
-    output wire [ 543:0] aln_down_data_o,
-    output wire [  11:0] aln_down_bx_o,
-    output wire [   3:0] aln_down_epoch_o,
-    output wire          aln_down_degraded_o
+    output wire                 aln_down_valid_o,
+    output wire [        543:0] aln_down_data_o,
+    output wire [         11:0] aln_down_bx_o,
+    output wire [          3:0] aln_down_epoch_o,
+    output wire                 aln_down_degraded_o
 );
 
   `include "epc_defs.vh"
 
-  localparam integer NL = EPC_NUM_LANES;
+  localparam integer NL = LANES;
   localparam integer SEL_W = EPC_LANE_IDX_W;
   localparam integer REMAP_W = NL * SEL_W;
   localparam integer ROW_W = EPC_BUF_W;
@@ -92,6 +101,8 @@ module epc_align (
   // logical lanes consumed by the down halo: tower columns and the right halo
   localparam integer DOWN_MASK_INT = (1 << EPC_LL_HALO_COL) | ((1 << EPC_COLS) - 1);
   localparam [NL-1:0] DOWN_MASK = DOWN_MASK_INT[NL-1:0];
+  localparam integer LEFT_MASK_INT = 1 << EPC_LL_TOWER0;
+  localparam [NL-1:0] LEFT_MASK = LEFT_MASK_INT[NL-1:0];
 
   localparam [EPC_WORD_IDX_W-1:0] IDX_FIRST = {EPC_WORD_IDX_W{1'b0}};
   localparam [EPC_WORD_IDX_W-1:0] IDX_LAST = {EPC_WORD_IDX_W{1'b1}};
@@ -251,9 +262,17 @@ module epc_align (
   wire [NL-1:0] aln_check_enable = aln_check_bank ? cfg_lane_enable_i[NL+:NL] :
                                                     cfg_lane_enable_i[0+:NL];
   wire aln_check_sel_mode = (aln_check_mode == EPC_MODE_SEL);
+  wire aln_check_failover = aln_check_bank ? cfg_failover_en_i[1] & cfg_spare_en_i[1] :
+                                             cfg_failover_en_i[0] & cfg_spare_en_i[0];
 
-  // Physical lane of every logical lane. Spare failover will place its per
-  // point, per logical lane latches on these selects.
+  // spare lane of each use
+  wire [SEL_W-1:0] aln_spare0 = cfg_spare_lane_i[0+:SEL_W];
+  wire [SEL_W-1:0] aln_spare1 = cfg_spare_lane_i[SEL_W+:SEL_W];
+  wire [SEL_W-1:0] aln_check_spare = aln_check_bank ? aln_spare1 : aln_spare0;
+  wire [SEL_W-1:0] aln_data_spare = aln_data_bank ? aln_spare1 : aln_spare0;
+  wire [SEL_W-1:0] aln_left_spare = aln_left_bank ? aln_spare1 : aln_spare0;
+
+  // physical lane of every logical lane
   wire [REMAP_W-1:0] aln_check_select = aln_check_bank ? aln_remap1 : aln_remap0;
   wire [REMAP_W-1:0] aln_data_select = aln_data_bank ? aln_remap1 : aln_remap0;
   wire [SEL_W-1:0] aln_left_select = aln_left_bank ? aln_remap1[0+:SEL_W] : aln_remap0[0+:SEL_W];
@@ -262,6 +281,11 @@ module epc_align (
   // Logical lane checks
   // --------------------------------------------------------------------------
   wire [NL*CHK_W-1:0] aln_check;
+  wire [CHK_W-1:0] aln_spare_check;
+  wire [NL-1:0] aln_live;
+  wire [NL-1:0] aln_primary_pass;
+  wire [NL-1:0] aln_spare_pass;
+  wire [NL-1:0] aln_use_spare;
   wire [NL-1:0] aln_keep;
   wire [NL-1:0] aln_bad;
 
@@ -276,23 +300,70 @@ module epc_align (
       .data_o  (aln_check)
   );
 
+  epc_align_xbar #(
+      .IN_LANES (NL),
+      .OUT_LANES(1),
+      .WIDTH    (CHK_W),
+      .SELECT_W (SEL_W)
+  ) u_spare_check_xbar (
+      .data_i  (aln_chk_q),
+      .select_i(aln_check_spare),
+      .data_o  (aln_spare_check)
+  );
+
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
       localparam [SEL_W-1:0] LANE_CODE = lane;
 
       wire [CHK_W-1:0] chk = aln_check[lane*CHK_W+:CHK_W];
       wire [EPC_HDR_TYPE_W:0] expected = lane_expect(lane, aln_check_mode);
-      wire pass = chk[CHK_OK] & (chk[CHK_LANE_LSB+:SEL_W] == LANE_CODE) &
-                  (chk[CHK_TYPE_LSB+:EPC_HDR_TYPE_W] == expected[EPC_HDR_TYPE_W-1:0]);
-      wire live = expected[EPC_HDR_TYPE_W] & aln_check_enable[lane];
+      wire [EPC_HDR_TYPE_W-1:0] expected_type = expected[EPC_HDR_TYPE_W-1:0];
+      wire primary_pass = chk[CHK_OK] & (chk[CHK_LANE_LSB+:SEL_W] == LANE_CODE) &
+                          (chk[CHK_TYPE_LSB+:EPC_HDR_TYPE_W] == expected_type);
+      wire spare_pass = aln_spare_check[CHK_OK] &
+                        (aln_spare_check[CHK_LANE_LSB+:SEL_W] == LANE_CODE) &
+                        (aln_spare_check[CHK_TYPE_LSB+:EPC_HDR_TYPE_W] == expected_type);
+      wire use_spare = aln_use_spare[lane];
+      wire pass = use_spare ? spare_pass : primary_pass;
+      wire degraded = use_spare ? aln_spare_check[CHK_DEGR] : chk[CHK_DEGR];
 
-      assign aln_keep[lane] = live & pass;
-      assign aln_bad[lane]  = live & (~pass | chk[CHK_DEGR]);
+      assign aln_live[lane] = expected[EPC_HDR_TYPE_W] & aln_check_enable[lane];
+      assign aln_primary_pass[lane] = primary_pass;
+      assign aln_spare_pass[lane] = spare_pass;
+      assign aln_keep[lane] = aln_live[lane] & pass;
+      assign aln_bad[lane] = aln_live[lane] & (~pass | degraded);
     end
   endgenerate
 
+  // --------------------------------------------------------------------------
+  // Spare failover
+  // --------------------------------------------------------------------------
+  // A point fails over only the lanes whose data it uses.
+  wire [NL-1:0] aln_halo_lanes = aln_check_sel_mode ? {NL{1'b0}} :
+                                 aln_at_left_select ? LEFT_MASK : DOWN_MASK;
+  wire [NL-1:0] aln_point_lanes = aln_at_main_select ? {NL{1'b1}} : aln_halo_lanes;
+
+  epc_align_failover #(
+      .LANES(NL)
+  ) u_failover (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .aln_main_eval_i     (aln_at_main_select),
+      .aln_left_eval_i     (aln_at_left_select),
+      .aln_down_eval_i     (aln_at_down_select),
+      .aln_enable_i        (aln_check_failover),
+      .aln_live_i          (aln_live & aln_point_lanes),
+      .aln_primary_pass_i  (aln_primary_pass),
+      .aln_spare_pass_i    (aln_spare_pass),
+      .aln_primary_lane_i  (aln_check_select),
+      .cfg_failover_clear_i(cfg_failover_clear_i),
+      .cfg_cnt_clear_i     (cfg_cnt_clear_i),
+      .aln_use_spare_o     (aln_use_spare),
+      .aln_cnt_failover_o  (aln_cnt_failover_o)
+  );
+
   wire aln_main_bad = |aln_bad;
-  wire aln_left_bad = aln_bad[EPC_LL_TOWER0] & ~aln_check_sel_mode;
+  wire aln_left_bad = (|(aln_bad & LEFT_MASK)) & ~aln_check_sel_mode;
   wire aln_down_bad = (|(aln_bad & DOWN_MASK)) & ~aln_check_sel_mode;
 
   // --------------------------------------------------------------------------
@@ -304,12 +375,15 @@ module epc_align (
   reg [NL*HALF_W-1:0] aln_xbar_q;
   reg [NL*HALF_W-1:0] aln_main_data_q;
   reg [NL-1:0] aln_main_keep_q;
+  reg [NL-1:0] aln_main_use_q;
   wire [NL*HALF_W-1:0] aln_buf_high;
   wire [NL*HALF_W-1:0] aln_xbar_in;
   wire [NL*HALF_W-1:0] aln_xbar_out;
+  wire [HALF_W-1:0] aln_xbar_spare;
   wire [NL*HALF_W-1:0] aln_xbar_kept;
-  wire [NL-1:0] aln_xbar_keep = (aln_at_main_select | aln_at_down_select) ?
-                                aln_keep : aln_main_keep_q;
+  wire aln_xbar_select = aln_at_main_select | aln_at_down_select;
+  wire [NL-1:0] aln_xbar_keep = aln_xbar_select ? aln_keep : aln_main_keep_q;
+  wire [NL-1:0] aln_xbar_use = aln_xbar_select ? aln_use_spare : aln_main_use_q;
 
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_half
@@ -317,8 +391,9 @@ module epc_align (
       assign aln_buf_high[lane*HALF_W+:HALF_W] = aln_buf_rdata[lane*ROW_W+HALF_W+:HALF_W];
       assign aln_xbar_in[lane*HALF_W+:HALF_W] =
           aln_offset[0] ? low : aln_main_high_q[lane*HALF_W+:HALF_W];
-      assign aln_xbar_kept[lane*HALF_W+:HALF_W] =
-          aln_xbar_out[lane*HALF_W+:HALF_W] & {HALF_W{aln_xbar_keep[lane]}};
+      wire [HALF_W-1:0] word = aln_xbar_use[lane] ? aln_xbar_spare :
+                                                    aln_xbar_out[lane*HALF_W+:HALF_W];
+      assign aln_xbar_kept[lane*HALF_W+:HALF_W] = word & {HALF_W{aln_xbar_keep[lane]}};
     end
   endgenerate
 
@@ -333,6 +408,19 @@ module epc_align (
       .data_o  (aln_xbar_out)
   );
 
+  // The spare word is taken beside the crossbar, so the failover choice only
+  // drives a two-way select after it.
+  epc_align_xbar #(
+      .IN_LANES (NL),
+      .OUT_LANES(1),
+      .WIDTH    (HALF_W),
+      .SELECT_W (SEL_W)
+  ) u_spare_data_xbar (
+      .data_i  (aln_xbar_in),
+      .select_i(aln_data_spare),
+      .data_o  (aln_xbar_spare)
+  );
+
   always @(posedge clk) begin
     aln_main_high_q <= aln_buf_high;
     aln_xbar_q      <= aln_xbar_kept;
@@ -343,12 +431,17 @@ module epc_align (
   // Left-halo lane
   // --------------------------------------------------------------------------
   // Left rows arrive at offsets 2, 4, 6 and 8 and leave a word per cycle.
-  reg  [ ROW_W-1:0] aln_left_row_q;
-  reg  [HALF_W-1:0] aln_left_data_q;
-  reg               aln_left_keep_q;
-  wire [ ROW_W-1:0] aln_left_row;
-  wire              aln_left_load = ~aln_offset[0] & (aln_offset != {EPC_PHASE_W{1'b0}});
-  wire              aln_left_keep = aln_at_left_select ? aln_keep[EPC_LL_TOWER0] : aln_left_keep_q;
+  reg [ROW_W-1:0] aln_left_row_q;
+  reg [HALF_W-1:0] aln_left_data_q;
+  reg aln_left_keep_q;
+  reg aln_left_use_q;
+  wire [ROW_W-1:0] aln_left_primary;
+  wire [ROW_W-1:0] aln_left_spare_row;
+  wire aln_left_load = ~aln_offset[0] & (aln_offset != {EPC_PHASE_W{1'b0}}) &
+                       (aln_offset <= OFS_DOWN_CHECK);
+  wire aln_left_keep = aln_at_left_select ? aln_keep[EPC_LL_TOWER0] : aln_left_keep_q;
+  wire aln_left_use = aln_at_left_select ? aln_use_spare[EPC_LL_TOWER0] : aln_left_use_q;
+  wire [ROW_W-1:0] aln_left_row = aln_left_use ? aln_left_spare_row : aln_left_primary;
 
   epc_align_xbar #(
       .IN_LANES (NL),
@@ -358,7 +451,18 @@ module epc_align (
   ) u_left_xbar (
       .data_i  (aln_buf_rdata),
       .select_i(aln_left_select),
-      .data_o  (aln_left_row)
+      .data_o  (aln_left_primary)
+  );
+
+  epc_align_xbar #(
+      .IN_LANES (NL),
+      .OUT_LANES(1),
+      .WIDTH    (ROW_W),
+      .SELECT_W (SEL_W)
+  ) u_left_spare_xbar (
+      .data_i  (aln_buf_rdata),
+      .select_i(aln_left_spare),
+      .data_o  (aln_left_spare_row)
   );
 
   always @(posedge clk) begin
@@ -390,10 +494,12 @@ module epc_align (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aln_main_keep_q     <= {NL{1'b0}};
+      aln_main_use_q      <= {NL{1'b0}};
       aln_main_bx_q       <= {EPC_BX_W{1'b0}};
       aln_main_epoch_q    <= {EPC_EPOCH_W{1'b0}};
       aln_main_degraded_q <= 1'b0;
       aln_left_keep_q     <= 1'b0;
+      aln_left_use_q      <= 1'b0;
       aln_left_bx_q       <= {EPC_BX_W{1'b0}};
       aln_left_epoch_q    <= {EPC_EPOCH_W{1'b0}};
       aln_left_degraded_q <= 1'b0;
@@ -403,12 +509,14 @@ module epc_align (
     end else begin
       if (aln_at_main_select) begin
         aln_main_keep_q     <= aln_keep;
+        aln_main_use_q      <= aln_use_spare;
         aln_main_bx_q       <= bxt_main_bx_i;
         aln_main_epoch_q    <= cfg_main_epoch_i;
         aln_main_degraded_q <= bxt_disturbed_i | aln_main_bad;
       end
       if (aln_at_left_select) begin
         aln_left_keep_q     <= aln_keep[EPC_LL_TOWER0];
+        aln_left_use_q      <= aln_use_spare[EPC_LL_TOWER0];
         aln_left_bx_q       <= bxt_left_bx_i;
         aln_left_epoch_q    <= cfg_left_epoch_i;
         aln_left_degraded_q <= bxt_disturbed_i | aln_left_bad;
@@ -468,11 +576,22 @@ module epc_align (
   assign aln_left_epoch_o = aln_left_epoch_q;
   assign aln_left_degraded_o = aln_left_degraded_q;
 
-  // the down word is read straight from the crossbar register at offset 10
+  // The down word is read straight from the crossbar register at offset 10.
+  // Lanes that do not exist at a reduced size read zero.
   assign aln_down_valid_o = aln_down_valid_q;
-  assign aln_down_data_o = {
-    aln_xbar_q[EPC_LL_HALO_COL*HALF_W+:HALF_W], aln_xbar_q[0+:EPC_COLS*HALF_W]
-  };
+
+  genvar column;
+  generate
+    for (column = 0; column < EPC_HALO_COLS; column = column + 1) begin : g_down
+      localparam integer SOURCE = (column < EPC_COLS) ? column : EPC_LL_HALO_COL;
+
+      if (SOURCE < NL) begin : g_lane
+        assign aln_down_data_o[column*HALF_W+:HALF_W] = aln_xbar_q[SOURCE*HALF_W+:HALF_W];
+      end else begin : g_absent
+        assign aln_down_data_o[column*HALF_W+:HALF_W] = {HALF_W{1'b0}};
+      end
+    end
+  endgenerate
   assign aln_down_bx_o = aln_down_bx_q;
   assign aln_down_epoch_o = aln_down_epoch_q;
   assign aln_down_degraded_o = aln_down_degraded_q;

@@ -13,6 +13,7 @@ module epc_bx_timer (
     input  wire [ 4:0] cfg_h_down_i,
     input  wire [ 4:0] cfg_align_i,
     input  wire [ 3:0] cfg_release_phase_i,
+    input  wire        cfg_setup_moved_i,
     // local time
     output wire [ 3:0] bxt_phase_o,
     output wire [11:0] bxt_bx_o,
@@ -32,6 +33,7 @@ module epc_bx_timer (
 );
 
   `include "epc_defs.vh"
+  `include "epc_regs.vh"
 
   localparam integer BXE_W = EPC_BX_W + 1;
   localparam integer DISTURB_W = 6;
@@ -42,11 +44,17 @@ module epc_bx_timer (
   localparam [EPC_PHASE_W-1:0] PHASE_COUNT = EPC_PHASES[EPC_PHASE_W-1:0];
   localparam [DISTURB_W-1:0] DISTURB_COUNT = EPC_BCR_DISTURB[DISTURB_W-1:0];
 
+  // Offset held while a new release phase waits for its first cycle. It is
+  // even, like the offset-0 cycle it replaces, and no unit acts on it.
+  localparam [EPC_PHASE_W-1:0] OFFSET_WAIT = PHASE_COUNT;
+
   reg [EPC_PHASE_W-1:0] bxt_phase_q;
   reg [EPC_PHASE_W-1:0] bxt_offset_q;
   reg [EPC_BX_W-1:0] bxt_bx_q;
   reg [EPC_BX_W-1:0] bxt_bx_succ_q;
   reg [EPC_SEQ_W-1:0] bxt_seq_q;
+  reg [EPC_PHASE_W-1:0] bxt_release_q;
+  reg bxt_wait_q;
   reg bxt_synced_q;
   reg bxt_bcr_error_q;
   reg bxt_restart_q;
@@ -77,10 +85,25 @@ module epc_bx_timer (
   wire bxt_bx_wrap = (bxt_bx_plus >= {1'b0, cfg_orbit_len_i});
   wire [EPC_BX_W-1:0] bxt_bx_succ = bxt_bx_wrap ? {EPC_BX_W{1'b0}} : bxt_bx_plus[EPC_BX_W-1:0];
 
-  // schedule offset by compare and add
-  wire [EPC_PHASE_W-1:0] bxt_offset_d = (bxt_phase_d >= cfg_release_phase_i) ?
-                                        bxt_phase_d - cfg_release_phase_i :
-                                        bxt_phase_d + PHASE_COUNT - cfg_release_phase_i;
+  // --------------------------------------------------------------------------
+  // Schedule offset
+  // --------------------------------------------------------------------------
+  // A BCR that moves the timeline takes a new release phase at once. Otherwise
+  // the schedule crossing in progress runs to offset 9, and the next one
+  // starts in the first cycle whose phase is the new release phase.
+  wire bxt_bcr_jump;
+  wire [EPC_PHASE_W-1:0] bxt_release = bxt_bcr_jump ? cfg_release_phase_i : bxt_release_q;
+  wire bxt_release_new = (cfg_release_phase_i != bxt_release_q);
+  wire bxt_wait_enter = ~bxt_bcr_jump & bxt_release_new & (bxt_offset_q == PHASE_LAST);
+  wire bxt_waiting = ~bxt_bcr_jump & (bxt_wait_q | bxt_wait_enter);
+  wire bxt_wait_done = bxt_waiting & (bxt_phase_d == cfg_release_phase_i);
+
+  // offset by compare and add
+  wire [EPC_PHASE_W-1:0] bxt_offset_run = (bxt_phase_d >= bxt_release) ?
+                                          bxt_phase_d - bxt_release :
+                                          bxt_phase_d + PHASE_COUNT - bxt_release;
+  wire [EPC_PHASE_W-1:0] bxt_offset_d = bxt_wait_done ? PHASE_ZERO :
+                                        bxt_waiting ? OFFSET_WAIT : bxt_offset_run;
   wire bxt_offset_enter = (bxt_offset_d == PHASE_ZERO);
 
   always @(posedge clk or negedge rst_n) begin
@@ -90,12 +113,16 @@ module epc_bx_timer (
       bxt_bx_q      <= {EPC_BX_W{1'b0}};
       bxt_bx_succ_q <= {{(EPC_BX_W - 1) {1'b0}}, 1'b1};
       bxt_seq_q     <= {EPC_SEQ_W{1'b0}};
+      bxt_release_q <= EPC_RST_PHASE;
+      bxt_wait_q    <= 1'b0;
     end else begin
       bxt_phase_q   <= bxt_phase_d;
       bxt_offset_q  <= bxt_offset_d;
       bxt_bx_q      <= bxt_bx_d;
       bxt_bx_succ_q <= bxt_bx_succ;
       bxt_seq_q     <= bxt_seq_d;
+      bxt_release_q <= (bxt_bcr_jump | bxt_wait_done) ? cfg_release_phase_i : bxt_release_q;
+      bxt_wait_q    <= bxt_waiting & ~bxt_wait_done;
     end
   end
 
@@ -103,14 +130,17 @@ module epc_bx_timer (
   // BCR check and disturbed crossings
   // --------------------------------------------------------------------------
   // Any BCR that moves the timeline cuts the crossings in flight, which the
-  // framer flags. Only a jump after the first BCR is an error that disturbs
-  // the crossings that follow.
-  wire                 bxt_bcr_natural = bxt_phase_last & (bxt_bx_succ_q == cfg_bcr_offset_i);
-  wire                 bxt_bcr_jump = bcr_i & ~bxt_bcr_natural;
-  wire                 bxt_bcr_error = bxt_bcr_jump & bxt_synced_q;
+  // framer flags. A jump after the first BCR is an error, and a setup write
+  // that moves the timeline after it disturbs the crossings that follow too.
+  wire bxt_bcr_natural = bxt_phase_last & (bxt_bx_succ_q == cfg_bcr_offset_i);
+  wire bxt_bcr_error = bxt_bcr_jump & bxt_synced_q;
+  wire bxt_setup_error = cfg_setup_moved_i & bxt_synced_q;
 
-  wire [DISTURB_W-1:0] bxt_disturb_count = bxt_bcr_error ? DISTURB_COUNT : bxt_disturb_count_q;
-  wire                 bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
+  assign bxt_bcr_jump = bcr_i & ~bxt_bcr_natural;
+
+  wire [DISTURB_W-1:0] bxt_disturb_count = (bxt_bcr_error | bxt_setup_error) ? DISTURB_COUNT :
+                                           bxt_disturb_count_q;
+  wire bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -33,6 +33,7 @@ module epc_cfg_setup (
     output reg  [  4:0] cfg_align_o,
     output reg  [  3:0] cfg_release_phase_o,
     output wire [383:0] cfg_lane_latency_o,
+    output reg          cfg_setup_moved_o,
     // pulses
     output wire [ 23:0] cfg_force_hunt_o,
     output wire [ 95:0] cfg_cnt_clear_o,
@@ -154,6 +155,24 @@ module epc_cfg_setup (
         end
         default:       ;
       endcase
+    end
+  end
+
+  // A write that changes the orbit length or a delay field moves the timeline.
+  wire [EPC_BX_W-1:0] cfg_wr_orbit = cfg_wr_data_i[EPC_BX_W-1:0];
+  wire [EPC_DELAY_W-1:0] cfg_wr_h_left = cfg_wr_data_i[EPC_DLY_H_LEFT_LSB+:EPC_DELAY_W];
+  wire [EPC_DELAY_W-1:0] cfg_wr_h_down = cfg_wr_data_i[EPC_DLY_H_DOWN_LSB+:EPC_DELAY_W];
+  wire [EPC_DELAY_W-1:0] cfg_wr_align = cfg_wr_data_i[EPC_DLY_ALIGN_LSB+:EPC_DELAY_W];
+  wire [EPC_PHASE_W-1:0] cfg_wr_phase = cfg_wr_data_i[EPC_DLY_PHASE_LSB+:EPC_PHASE_W];
+
+  always @(*) begin
+    cfg_setup_moved_o = 1'b0;
+    if (cfg_wr_global && cfg_wr_word == GW_ORBIT_LEN) begin
+      cfg_setup_moved_o = (cfg_wr_orbit != cfg_orbit_len_o);
+    end
+    if (cfg_wr_global && cfg_wr_word == GW_DELAY) begin
+      cfg_setup_moved_o = (cfg_wr_h_left != cfg_h_left_o) || (cfg_wr_h_down != cfg_h_down_o) ||
+          (cfg_wr_align != cfg_align_o) || (cfg_wr_phase != cfg_release_phase_o);
     end
   end
 

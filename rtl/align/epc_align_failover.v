@@ -1,0 +1,111 @@
+// ============================================================================
+// epc_align_failover.v : spare failover latches and counters
+// ============================================================================
+
+module epc_align_failover #(
+    parameter integer LANES = 24
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    // evaluation cycle of each read point
+    input  wire                aln_main_eval_i,
+    input  wire                aln_left_eval_i,
+    input  wire                aln_down_eval_i,
+    // checks of the point being evaluated
+    input  wire                aln_enable_i,
+    input  wire [   LANES-1:0] aln_live_i,
+    input  wire [   LANES-1:0] aln_primary_pass_i,
+    input  wire [   LANES-1:0] aln_spare_pass_i,
+    input  wire [ LANES*5-1:0] aln_primary_lane_i,
+    // control
+    input  wire                cfg_failover_clear_i,
+    input  wire [   LANES-1:0] cfg_cnt_clear_i,
+    // source choice and counters
+    output wire [   LANES-1:0] aln_use_spare_o,
+    output wire [LANES*16-1:0] aln_cnt_failover_o
+);
+
+  `include "epc_defs.vh"
+
+  localparam integer SEL_W = EPC_LANE_IDX_W;
+
+  // --------------------------------------------------------------------------
+  // Latches of the evaluated point
+  // --------------------------------------------------------------------------
+  reg [LANES-1:0] fov_main_q;
+  reg [LANES-1:0] fov_left_q;
+  reg [LANES-1:0] fov_down_q;
+
+  wire [LANES-1:0] fov_latched = aln_left_eval_i ? fov_left_q :
+                                 aln_down_eval_i ? fov_down_q : fov_main_q;
+  wire fov_eval = aln_main_eval_i | aln_left_eval_i | aln_down_eval_i;
+  wire fov_free = ~|fov_latched;
+
+  // A lane takes the spare only while no other lane of the point holds it,
+  // and the spare's frame carries one lane ID, so at most one bit sets.
+  wire [LANES-1:0] fov_set = {LANES{fov_eval & aln_enable_i & fov_free}} & aln_live_i &
+                             ~aln_primary_pass_i & aln_spare_pass_i;
+
+  assign aln_use_spare_o = {LANES{aln_enable_i}} & (fov_latched | fov_set);
+
+  // A clear meeting an evaluation keeps the latch that evaluation sets.
+  wire [LANES-1:0] fov_keep = {LANES{~cfg_failover_clear_i}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fov_main_q <= {LANES{1'b0}};
+      fov_left_q <= {LANES{1'b0}};
+      fov_down_q <= {LANES{1'b0}};
+    end else begin
+      fov_main_q <= (fov_main_q & fov_keep) | (fov_set & {LANES{aln_main_eval_i}});
+      fov_left_q <= (fov_left_q & fov_keep) | (fov_set & {LANES{aln_left_eval_i}});
+      fov_down_q <= (fov_down_q & fov_keep) | (fov_set & {LANES{aln_down_eval_i}});
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Primary lane of a main-point failover
+  // --------------------------------------------------------------------------
+  reg                 fov_count_q;
+  reg     [SEL_W-1:0] fov_count_lane_q;
+  reg     [SEL_W-1:0] fov_primary;
+
+  integer             logical;
+
+  always @(*) begin
+    fov_primary = {SEL_W{1'b0}};
+    for (logical = 0; logical < LANES; logical = logical + 1) begin
+      fov_primary = fov_primary |
+          (aln_primary_lane_i[logical*SEL_W+:SEL_W] & {SEL_W{fov_set[logical]}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fov_count_q      <= 1'b0;
+      fov_count_lane_q <= {SEL_W{1'b0}};
+    end else begin
+      fov_count_q      <= aln_main_eval_i & (|fov_set);
+      fov_count_lane_q <= fov_primary;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Counters per physical lane
+  // --------------------------------------------------------------------------
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_cnt
+      localparam [SEL_W-1:0] LANE_CODE = lane;
+
+      epc_rx_counter u_cnt_failover (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear_i(cfg_cnt_clear_i[lane]),
+          .incr_i (fov_count_q && fov_count_lane_q == LANE_CODE),
+          .count_o(aln_cnt_failover_o[lane*EPC_CNT_W+:EPC_CNT_W])
+      );
+    end
+  endgenerate
+
+endmodule
