@@ -252,8 +252,9 @@ The delays must satisfy H_LEFT <= H_DOWN < ALIGN <= 31. A write to DELAY that br
 ------------------------------
 
 RELEASE_PHASE (0 to 9) rotates the read schedule within the crossing, so that the alignment delay can
-be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE) mod 10``. A schedule
-crossing runs from offset 0 to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
+be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE) mod 10``, except in
+the wait that follows a change of RELEASE_PHASE (section 5.4). A schedule crossing runs from offset 0
+to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
 schedule crossing ``b`` the read points read the crossings ``(b - H_LEFT)``, ``(b - H_DOWN)`` and
 ``(b - ALIGN)``, modulo ORBIT_LEN.
 
@@ -268,6 +269,43 @@ Main release    0
 Left halo       1
 Down halo       8
 ==============  ============
+
+5.4 Setup writes under traffic
+------------------------------
+
+ORBIT_LEN, BCR_OFFSET, DELAY and LANE_LATENCY can be written while frames flow. Every output lane
+keeps sending one whole frame per schedule crossing, and no frame is cut short by such a write. A
+write completes in its second access cycle ``w`` (section 1.3). Its outcome per register is the
+following.
+
+* BCR_OFFSET is used only by the next BCR, which loads it and compares it with the BX ID that follows
+  (section 5.1). The write touches no crossing and flags nothing.
+* LANE_LATENCY of lane ``p`` applies to every header of lane ``p`` that reaches the pins in cycle ``w``
+  or later. A frame that fails the latency check with the new value is dropped and counted in CNT_BX
+  (section 6.2), and the lane is zeroed in that crossing, which is degraded (section 7.2). A frame
+  that passes is stored by its own BX ID, so no crossing is silently wrong. No other lane, counter or
+  crossing is affected.
+* ORBIT_LEN and the delays H_LEFT, H_DOWN and ALIGN apply at once. The receivers check headers that
+  reach the pins in cycle ``w`` or later against the new orbit length, the BX ID wraps at the new
+  orbit length from its first step in cycle ``w + 2`` or later, and the read points take the new
+  values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose delay grows by ``k`` reads its last ``k`` crossings again, and a point
+  whose delay shrinks by ``k`` skips ``k`` crossings, which then have no frame from that point.
+* A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
+  crossing starts at the first later cycle whose phase equals the new value, which is
+  ``(new - old) mod 10`` cycles after offset 9, 1 to 9 cycles. No offset is repeated or skipped, and
+  in those cycles nothing is read. Each output lane sends zero words with ``out_valid`` high for the
+  same number of cycles, once, between two frames. When the wait passes the end of a crossing (a lower
+  RELEASE_PHASE), the BX ID that names the next schedule crossing is two above the last one, so each
+  point skips one crossing.
+
+A write to ORBIT_LEN or DELAY whose value differs from the register in at least one field moves the
+timeline. While STATUS.BX_SYNCED is set, it marks as degraded every crossing read by any read point
+during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR error. Frames
+of crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
+IRQ_STATUS.BCR_ERROR and BX_SYNCED do not change, and the lane counters count by their own rules
+under the new values, for example CNT_BX for frames outside the new window. Before the first BCR
+(BX_SYNCED clear) the same values apply but nothing is marked, because the first BCR aligns the
+timeline to the senders. A write that repeats the current values has no effect.
 
 6. Lane Receiver
 ================
@@ -334,22 +372,24 @@ increments both counters. All counters saturate at 0xFFFF.
 7.1 Release checks
 ------------------
 
-At each read point and for each logical lane ``l``, the data of the physical lane ``p = REMAP[l]``
-pass only if all of these hold:
+At each read point and for each logical lane ``l``, the data of the lane's source pass only if all
+of these hold. The source is the physical lane ``REMAP[l]``, called the primary, or the spare lane
+when the point has failed the lane over (section 7.3).
 
 * the slot of the crossing being read is valid at the check cycle;
 * the slot holds exactly the BX ID being read;
 * the frame's lane ID equals ``l``;
 * the frame's type is the one expected for ``l`` in the chip mode (section 4.1).
 
-Otherwise the lane's words are released as zero. Configuration (REMAP, LANE_ENABLE, MODE) is taken
-from the bank of the crossing's epoch.
+Otherwise the lane's words are released as zero. Configuration (REMAP, LANE_ENABLE, MODE, SPARE) is
+taken from the bank of the crossing's epoch at that point. A logical lane is live in a crossing if it
+is used in the chip mode (section 4.1) and enabled in LANE_ENABLE.
 
 7.2 Degraded bit
 ----------------
 
-A crossing read by a point is degraded if any used and enabled logical lane that the point consumes
-fails its checks, or passes with the sender's degraded bit set, or if the read falls within the 32
+A crossing read by a point is degraded if any live logical lane that the point consumes fails the
+checks of its source, or passes with the sender's degraded bit set, or if the read falls within the 32
 schedule crossings after a BCR error. The main release consumes every used lane of the mode. The left
 halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
 ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
@@ -359,6 +399,94 @@ kept. A crossing whose PID LUT read or HCAL match LUT lookup has a parity error 
 The degraded bit of a crossing is carried to every frame that the crossing produces. Idle frames are
 never degraded. An idle frame carries the BX ID and epoch of its crossing, the lane ID of its output
 lane, type 0 and a zero payload.
+
+7.3 Spare failover
+------------------
+
+Failover is enabled for a crossing at a read point when MODE.FAILOVER_EN and SPARE.SPARE_EN are both
+set in the bank of the crossing's epoch at that point. The spare lane is the physical lane in
+SPARE bits 4:0 of the same bank. Each read point (main release, left halo, down halo) keeps its own
+latch for every logical lane. The latches are not banked, are cleared by reset and keep their state
+across commits.
+
+Each point evaluates a crossing in the cycle after its check cycle, at offset 1 for the main release,
+2 for the left halo and 9 for the down halo. It evaluates only the live lanes whose data it uses
+(section 7.2), which are every live lane for the main release, logical lane 0 for the left halo and
+logical lanes 0 to 15 and 17 for the down halo. In selector mode the halo points evaluate no lane.
+With failover enabled, the latch of an evaluated lane ``l`` at a point is set when all of these hold:
+
+* no latch of that point is set;
+* the primary ``REMAP[l]`` fails the checks of section 7.1 for ``l``;
+* the frame of the spare lane passes the checks of section 7.1 for ``l``, which means its slot is
+  valid at the check cycle, it holds exactly the BX ID being read, its lane ID is ``l`` and its type
+  is the one expected for ``l`` in the chip mode.
+
+The crossing that sets the latch is already read from the spare. While a latch is set and failover is
+enabled for the crossing, the point reads lane ``l`` from the spare and does not look at the primary.
+A latched lane reads the spare lane named by the crossing's bank, so a commit that changes SPARE
+moves it to the new spare lane. With failover disabled in the crossing's bank, every lane reads its
+primary, no latch is set and the latches keep their state. A disabled or unused lane never sets a
+latch, and a latched lane that is disabled later reads zero and is not degraded. The spare's frame carries one lane ID, so at most one latch per point can
+be set, and at most one logical lane per point reads the spare in any crossing.
+
+Each point switches at the first crossing it reads whose primary fails and whose spare frame passes,
+so crossings that still wait in the buffer for a later point keep their good primary data. The
+points that use a lane therefore latch it at the same BX ID. They can switch at different BX IDs only
+when a frame became valid between the checks of two points (section 5.3).
+
+A lane is zeroed and the crossing degraded, as in section 7.2, exactly when the source read for it
+fails. The degraded crossings of a lane at a point are therefore the following:
+
+* before its latch is set, every crossing whose primary fails and for which the spare frame does not
+  pass for the lane, failover is disabled or another lane holds the point's latch;
+* while its latch is set, every crossing whose spare frame fails the checks for the lane, including
+  frames that carry another lane ID, even when the primary frame would pass.
+
+A crossing whose lane is read from a spare frame that passes is not degraded unless the frame carries
+the sender's degraded bit. Data from the spare are never used without passing every check, so no
+crossing is silently wrong.
+
+CNT_FAILOVER of the physical lane ``REMAP[l]``, in the main point's bank, increments by one when the
+latch of ``l`` at the main release point is set. The latches of the halo points do not count. The new
+value can be read from offset 3 of the schedule crossing whose evaluation set the latch.
+
+A write of 1 to CONTROL.FAILOVER_CLEAR clears every latch of every point on the clock edge that ends
+the write. A crossing whose evaluation has already been made keeps the source chosen for it. Each
+point then reads every lane from its primary from its next evaluation, and a lane whose primary still
+fails while the spare frame passes for it is latched and counted again. A clear that completes in
+the evaluation cycle of a point clears the latches that were set before, but a latch set by that
+evaluation stays set (section 13.2).
+
+The following cases follow from these rules.
+
+* Two lanes fail. Only the lane whose ID the spare's frames carry can be latched. The other is zeroed
+  and degraded in every crossing until its primary passes again.
+* The spare also fails. No latch is set, and the lane is zeroed and degraded.
+* The spare changes to another lane ID while a lane is latched. The latched lane is zeroed and
+  degraded, and the new lane cannot be latched until FAILOVER_CLEAR.
+* FAILOVER_EN or SPARE_EN is clear. The failed lane stays zeroed and degraded.
+* HCAL mode. The same rules apply with the HCAL types of section 4.1, including the unerased ECAL
+  maxima lanes 18 to 21.
+* Selector mode. The same rules apply to source lanes 0 to 15 with type 5 at the main release
+  point. The halo lanes send idle frames.
+* A logical lane mapped by REMAP to the spare lane itself, or a spare that carries another logical
+  lane through REMAP, never passes the spare check for a failed lane other than its own ID.
+
+The cost of a failover is counted from the first crossing ``b`` whose primary frame fails. The sender
+must move the lane onto the spare no later than crossing ``b + 1``, and the spare lane's LANE_LATENCY
+must already match its link. A spare receiver that is locked on standby frames writes the first
+frame that carries the lane, so at most crossing ``b`` is degraded. A spare receiver in hunt uses the
+first two frames to lock (section 6.1) and writes the third, so crossings ``b`` to ``b + 2`` are
+degraded, three in all. This meets the limit of four degraded crossings per failover, and every
+crossing of the cost is flagged.
+
+A lane is moved back without loss when the sender carries it on both its primary and the spare, and
+software writes FAILOVER_CLEAR once every crossing that a point can still read has a good primary
+frame, which is ALIGN + 1 crossings after the primary resumed. The sender then leaves the spare. A
+clear written earlier latches the lane again at each point that still reads a crossing sent on the
+spare alone. A sender that moves the lane from the spare straight to its primary costs every crossing
+from the move to the clear, because the latched points read a spare that no longer carries the lane.
+These crossings are flagged degraded.
 
 8. Tower Image and Clusters
 ===========================
@@ -865,6 +993,10 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The read shows the bank active in the first access cycle
    * - Counter write (clear) in the cycle of a count
      - The counter reads 0 afterwards and the event is lost
+   * - FAILOVER_CLEAR write completing in the evaluation cycle of a point that sets a latch
+     - The latch set by that evaluation stays set and is counted, and every other latch is cleared
+   * - FAILOVER_CLEAR write while a point reads a crossing from the spare
+     - That crossing keeps the spare, and the point reads primaries from its next evaluation
    * - IRQ_STATUS clear in the cycle of a new event
      - The bit stays set
    * - PARITY_STATUS clear in the cycle of a new error
@@ -879,8 +1011,19 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The PID error is recorded (section 9.3)
    * - PARITY_INJECT pending and a refused LUT write
      - The refused write stores nothing and the injection stays pending
-   * - Setup write (ORBIT_LEN, BCR_OFFSET, DELAY, LANE_LATENCY) under traffic
-     - Takes effect at once. Crossings in flight may be degraded or lost, and the order of effects is free
+   * - BCR_OFFSET write under traffic
+     - Used from the next BCR on. No crossing is touched (section 5.4)
+   * - LANE_LATENCY write under traffic
+     - Headers of that lane at the pins from the write's last access cycle are checked with the new
+       value. Frames that fail are dropped, counted in CNT_BX and zeroed at release (section 5.4)
+   * - ORBIT_LEN or DELAY write that changes a field, with BX_SYNCED set
+     - The timeline moves without cutting a frame, and every crossing read in the next 32 schedule
+       crossings is degraded. BCR_ERRORS and BX_SYNCED do not change (section 5.4)
+   * - RELEASE_PHASE change and a BCR that moves the timeline during the wait
+     - The BCR restarts the timeline with the new RELEASE_PHASE, as in section 5.1
+   * - DELAY or ORBIT_LEN write and a BCR error, or two such writes, close together
+     - The window of 32 degraded schedule crossings is counted from the later event, and BCR_ERRORS
+       counts only the BCR
 
 14. Error Cases
 ===============
@@ -896,6 +1039,9 @@ Header BX ID fails the latency or window check    Lane zeroed, crossing degraded
 Lane in realignment (hunt or confirm)             Lane zeroed, crossing degraded          CNT_LOCK_LOSS
 Missed marker while locked                        Lane zeroed, crossing degraded          None
 Wrong lane ID or frame type in the tag            Lane zeroed, crossing degraded          None
+Primary fails, spare passes, failover enabled     Spare data used, not degraded           CNT_FAILOVER
+                                                                                          (at the latch)
+Latched lane whose spare frame fails              Lane zeroed, crossing degraded          None
 Frame arrived too late for a read point           Lane zeroed at that point, degraded     None
 Sender's degraded bit set                         Data kept, crossing degraded            None
 Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
@@ -910,21 +1056,9 @@ Disabled or unused lane                           Zero data, not degraded       
 15. Features Not Yet Built
 ==========================
 
-The units listed here have their registers in the map and their rules fixed, but no logic yet. Their
-banked registers (SPARE, MODE.FAILOVER_EN) read and write normally.
+The unit listed here has its registers in the map and its rules fixed, but no logic yet.
 
-15.1 Spare failover
--------------------
-
-When MODE.FAILOVER_EN is set and a logical lane's primary frame fails its checks at a read point
-while the spare's frame for the same BX ID passes them with that logical lane's ID, the spare's frame
-is used. Each read point keeps its own latch per logical lane, so every point switches at the same
-BX ID. A latched point keeps reading the spare until CONTROL.FAILOVER_CLEAR. A failover increments
-CNT_FAILOVER of the primary lane. A lane failed over to the spare costs at most four crossings, all
-degraded.
-
-
-15.2 Spy, inject and monitor
+15.1 Spy, inject and monitor
 ----------------------------
 
 The spy captures the PHY words of all lanes and the output words, 256 cycles deep, around a trigger

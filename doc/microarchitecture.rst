@@ -146,7 +146,16 @@ The timer keeps the phase, the BX counter (wrapping at ORBIT_LEN), the free-runn
 counter and the schedule offset, and loads the point values on entering offset 0. The point of a
 read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 32``, where ``bx``
 and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
-schedule crossings that start after a BCR error.
+schedule crossings that start after a BCR error, or after ``cfg_setup_moved`` while the timer is
+synced. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
+whose value differs from the register in any field.
+
+The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
+the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
+the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
+like the offset 0 it replaces, because the left stream picks the high word of its last row on an
+even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that moves
+the timeline takes RELEASE_PHASE at once.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -178,8 +187,28 @@ The point's degraded bit is the OR, over the logical lanes that are used in the 
 of a failed check or a set sender's degraded bit, ORed with ``bxt_disturbed``. The left point uses
 logical lane 0 and the down point logical lanes 0 to 15 and 17. Disabled or unused lanes read zero.
 
-Failover to the spare is not built yet. It will add per-point, per-logical-lane latches in front of
-the remap mux.
+The physical lane checks are made once per point, in the check cycle, for all lanes at once and
+registered. The check of the spare lane of the point's bank is taken from them in the same cycle and
+registered separately, so the evaluation cycle compares only its lane ID and type against each
+logical lane. In the evaluation cycle each logical lane ``l`` forms three terms from the registered
+checks: ``primary_pass``, ``spare_pass`` and the point's latch ``latched[l]``. The lane reads the spare
+when failover is enabled and either ``latched[l]`` is set or the latch sets in that cycle, which is
+``~|latched & ~primary_pass & spare_pass``. The data path keeps the remap crossbar as it is and adds
+one spare row taken by the spare lane number, and a two-way select per logical lane picks between
+them after the crossbar. This keeps the latch decision off the crossbar select lines.
+
+The latch logic sees only the lanes whose data the point uses (all for the main release, lane 0 for
+the left halo, lanes 0 to 15 and 17 for the down halo, none at the halo points in selector mode).
+The choice of every lane is registered with the point's other results, so the eight rows of a
+crossing all come from the source chosen at its evaluation. The three latch sets are flops of 24
+bits each, one hot or zero, cleared together by ``cfg_failover_clear`` with a latch set in the same
+cycle winning. The main point's set is decoded into the primary's physical lane through the main
+bank's REMAP and drives one ``epc_rx_counter`` per physical lane, cleared by bit 3 of that lane's
+``cfg_cnt_clear``.
+
+The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
+and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not
+exist at a reduced size drop out of the down-halo word, which then carries zero in their place.
 
 3.6 Halo transmitter (``epc_halo_tx``)
 --------------------------------------
