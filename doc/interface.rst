@@ -66,8 +66,9 @@ Port             Direction  Width  Function
 1.3 APB timing
 --------------
 
-The APB slave follows AMBA APB4. Every access has exactly one wait state, so ``apb_pready`` is low in
-the first cycle of the access phase and high in the second. A write takes effect at the end of the
+The APB slave follows AMBA APB4. Every access outside the HCAL match LUT window has exactly one wait
+state, so ``apb_pready`` is low in the first cycle of the access phase and high in the second. An
+access to the window waits longer (section 12.6). A write takes effect at the end of the
 second access cycle. Read data are taken in the first access cycle and presented in the second.
 ``apb_pslverr`` is valid with ``apb_pready`` high. A refused write (section 12.5) completes with
 ``apb_pslverr`` high and changes nothing. A read of an unmapped address, or a write to a read-only
@@ -157,7 +158,7 @@ Bits     Field     Meaning
 =======  ========  ===================================================================
 9:0      ET        Cluster ET, saturated at 1023
 15:10    Address   Position in the block, ``{row[2:0], column[2:0]}``
-17:16    Flags     Cluster mode: bit 16 photon, bit 17 electron. HCAL mode: section 9.4
+17:16    Flags     Cluster mode: bit 16 photon, bit 17 electron. HCAL mode: section 9.5
 =======  ========  ===================================================================
 
 The 16 x 32 towers of a chip form eight blocks of 8 x 8. Tower ``(c, r)`` lies in block
@@ -251,8 +252,9 @@ The delays must satisfy H_LEFT <= H_DOWN < ALIGN <= 31. A write to DELAY that br
 ------------------------------
 
 RELEASE_PHASE (0 to 9) rotates the read schedule within the crossing, so that the alignment delay can
-be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE) mod 10``. A schedule
-crossing runs from offset 0 to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
+be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE) mod 10``, except in
+the wait that follows a change of RELEASE_PHASE (section 5.4). A schedule crossing runs from offset 0
+to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
 schedule crossing ``b`` the read points read the crossings ``(b - H_LEFT)``, ``(b - H_DOWN)`` and
 ``(b - ALIGN)``, modulo ORBIT_LEN.
 
@@ -267,6 +269,43 @@ Main release    0
 Left halo       1
 Down halo       8
 ==============  ============
+
+5.4 Setup writes under traffic
+------------------------------
+
+ORBIT_LEN, BCR_OFFSET, DELAY and LANE_LATENCY can be written while frames flow. Every output lane
+keeps sending one whole frame per schedule crossing, and no frame is cut short by such a write. A
+write completes in its second access cycle ``w`` (section 1.3). Its outcome per register is the
+following.
+
+* BCR_OFFSET is used only by the next BCR, which loads it and compares it with the BX ID that follows
+  (section 5.1). The write touches no crossing and flags nothing.
+* LANE_LATENCY of lane ``p`` applies to every header of lane ``p`` that reaches the pins in cycle ``w``
+  or later. A frame that fails the latency check with the new value is dropped and counted in CNT_BX
+  (section 6.2), and the lane is zeroed in that crossing, which is degraded (section 7.2). A frame
+  that passes is stored by its own BX ID, so no crossing is silently wrong. No other lane, counter or
+  crossing is affected.
+* ORBIT_LEN and the delays H_LEFT, H_DOWN and ALIGN apply at once. The receivers check headers that
+  reach the pins in cycle ``w`` or later against the new orbit length, the BX ID wraps at the new
+  orbit length from its first step in cycle ``w + 2`` or later, and the read points take the new
+  values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose delay grows by ``k`` reads its last ``k`` crossings again, and a point
+  whose delay shrinks by ``k`` skips ``k`` crossings, which then have no frame from that point.
+* A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
+  crossing starts at the first later cycle whose phase equals the new value, which is
+  ``(new - old) mod 10`` cycles after offset 9, 1 to 9 cycles. No offset is repeated or skipped, and
+  in those cycles nothing is read. Each output lane sends zero words with ``out_valid`` high for the
+  same number of cycles, once, between two frames. When the wait passes the end of a crossing (a lower
+  RELEASE_PHASE), the BX ID that names the next schedule crossing is two above the last one, so each
+  point skips one crossing.
+
+A write to ORBIT_LEN or DELAY whose value differs from the register in at least one field moves the
+timeline. While STATUS.BX_SYNCED is set, it marks as degraded every crossing read by any read point
+during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR error. Frames
+of crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
+IRQ_STATUS.BCR_ERROR and BX_SYNCED do not change, and the lane counters count by their own rules
+under the new values, for example CNT_BX for frames outside the new window. Before the first BCR
+(BX_SYNCED clear) the same values apply but nothing is marked, because the first BCR aligns the
+timeline to the senders. A write that repeats the current values has no effect.
 
 6. Lane Receiver
 ================
@@ -333,30 +372,121 @@ increments both counters. All counters saturate at 0xFFFF.
 7.1 Release checks
 ------------------
 
-At each read point and for each logical lane ``l``, the data of the physical lane ``p = REMAP[l]``
-pass only if all of these hold:
+At each read point and for each logical lane ``l``, the data of the lane's source pass only if all
+of these hold. The source is the physical lane ``REMAP[l]``, called the primary, or the spare lane
+when the point has failed the lane over (section 7.3).
 
 * the slot of the crossing being read is valid at the check cycle;
 * the slot holds exactly the BX ID being read;
 * the frame's lane ID equals ``l``;
 * the frame's type is the one expected for ``l`` in the chip mode (section 4.1).
 
-Otherwise the lane's words are released as zero. Configuration (REMAP, LANE_ENABLE, MODE) is taken
-from the bank of the crossing's epoch.
+Otherwise the lane's words are released as zero. Configuration (REMAP, LANE_ENABLE, MODE, SPARE) is
+taken from the bank of the crossing's epoch at that point. A logical lane is live in a crossing if it
+is used in the chip mode (section 4.1) and enabled in LANE_ENABLE.
 
 7.2 Degraded bit
 ----------------
 
-A crossing read by a point is degraded if any used and enabled logical lane that the point consumes
-fails its checks, or passes with the sender's degraded bit set, or if the read falls within the 32
+A crossing read by a point is degraded if any live logical lane that the point consumes fails the
+checks of its source, or passes with the sender's degraded bit set, or if the read falls within the 32
 schedule crossings after a BCR error. The main release consumes every used lane of the mode. The left
 halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
 ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
-kept. A crossing whose PID LUT read has a parity error is also degraded (section 9.3).
+kept. A crossing whose PID LUT read or HCAL match LUT lookup has a parity error is also degraded
+(sections 9.3 and 9.6).
 
 The degraded bit of a crossing is carried to every frame that the crossing produces. Idle frames are
 never degraded. An idle frame carries the BX ID and epoch of its crossing, the lane ID of its output
 lane, type 0 and a zero payload.
+
+7.3 Spare failover
+------------------
+
+Failover is enabled for a crossing at a read point when MODE.FAILOVER_EN and SPARE.SPARE_EN are both
+set in the bank of the crossing's epoch at that point. The spare lane is the physical lane in
+SPARE bits 4:0 of the same bank. Each read point (main release, left halo, down halo) keeps its own
+latch for every logical lane. The latches are not banked, are cleared by reset and keep their state
+across commits.
+
+Each point evaluates a crossing in the cycle after its check cycle, at offset 1 for the main release,
+2 for the left halo and 9 for the down halo. It evaluates only the live lanes whose data it uses
+(section 7.2), which are every live lane for the main release, logical lane 0 for the left halo and
+logical lanes 0 to 15 and 17 for the down halo. In selector mode the halo points evaluate no lane.
+With failover enabled, the latch of an evaluated lane ``l`` at a point is set when all of these hold:
+
+* no latch of that point is set;
+* the primary ``REMAP[l]`` fails the checks of section 7.1 for ``l``;
+* the frame of the spare lane passes the checks of section 7.1 for ``l``, which means its slot is
+  valid at the check cycle, it holds exactly the BX ID being read, its lane ID is ``l`` and its type
+  is the one expected for ``l`` in the chip mode.
+
+The crossing that sets the latch is already read from the spare. While a latch is set and failover is
+enabled for the crossing, the point reads lane ``l`` from the spare and does not look at the primary.
+A latched lane reads the spare lane named by the crossing's bank, so a commit that changes SPARE
+moves it to the new spare lane. With failover disabled in the crossing's bank, every lane reads its
+primary, no latch is set and the latches keep their state. A disabled or unused lane never sets a
+latch, and a latched lane that is disabled later reads zero and is not degraded. The spare's frame carries one lane ID, so at most one latch per point can
+be set, and at most one logical lane per point reads the spare in any crossing.
+
+Each point switches at the first crossing it reads whose primary fails and whose spare frame passes,
+so crossings that still wait in the buffer for a later point keep their good primary data. The
+points that use a lane therefore latch it at the same BX ID. They can switch at different BX IDs only
+when a frame became valid between the checks of two points (section 5.3).
+
+A lane is zeroed and the crossing degraded, as in section 7.2, exactly when the source read for it
+fails. The degraded crossings of a lane at a point are therefore the following:
+
+* before its latch is set, every crossing whose primary fails and for which the spare frame does not
+  pass for the lane, failover is disabled or another lane holds the point's latch;
+* while its latch is set, every crossing whose spare frame fails the checks for the lane, including
+  frames that carry another lane ID, even when the primary frame would pass.
+
+A crossing whose lane is read from a spare frame that passes is not degraded unless the frame carries
+the sender's degraded bit. Data from the spare are never used without passing every check, so no
+crossing is silently wrong.
+
+CNT_FAILOVER of the physical lane ``REMAP[l]``, in the main point's bank, increments by one when the
+latch of ``l`` at the main release point is set. The latches of the halo points do not count. The new
+value can be read from offset 3 of the schedule crossing whose evaluation set the latch.
+
+A write of 1 to CONTROL.FAILOVER_CLEAR clears every latch of every point on the clock edge that ends
+the write. A crossing whose evaluation has already been made keeps the source chosen for it. Each
+point then reads every lane from its primary from its next evaluation, and a lane whose primary still
+fails while the spare frame passes for it is latched and counted again. A clear that completes in
+the evaluation cycle of a point clears the latches that were set before, but a latch set by that
+evaluation stays set (section 13.2).
+
+The following cases follow from these rules.
+
+* Two lanes fail. Only the lane whose ID the spare's frames carry can be latched. The other is zeroed
+  and degraded in every crossing until its primary passes again.
+* The spare also fails. No latch is set, and the lane is zeroed and degraded.
+* The spare changes to another lane ID while a lane is latched. The latched lane is zeroed and
+  degraded, and the new lane cannot be latched until FAILOVER_CLEAR.
+* FAILOVER_EN or SPARE_EN is clear. The failed lane stays zeroed and degraded.
+* HCAL mode. The same rules apply with the HCAL types of section 4.1, including the unerased ECAL
+  maxima lanes 18 to 21.
+* Selector mode. The same rules apply to source lanes 0 to 15 with type 5 at the main release
+  point. The halo lanes send idle frames.
+* A logical lane mapped by REMAP to the spare lane itself, or a spare that carries another logical
+  lane through REMAP, never passes the spare check for a failed lane other than its own ID.
+
+The cost of a failover is counted from the first crossing ``b`` whose primary frame fails. The sender
+must move the lane onto the spare no later than crossing ``b + 1``, and the spare lane's LANE_LATENCY
+must already match its link. A spare receiver that is locked on standby frames writes the first
+frame that carries the lane, so at most crossing ``b`` is degraded. A spare receiver in hunt uses the
+first two frames to lock (section 6.1) and writes the third, so crossings ``b`` to ``b + 2`` are
+degraded, three in all. This meets the limit of four degraded crossings per failover, and every
+crossing of the cost is flagged.
+
+A lane is moved back without loss when the sender carries it on both its primary and the spare, and
+software writes FAILOVER_CLEAR once every crossing that a point can still read has a good primary
+frame, which is ALIGN + 1 crossings after the primary resumed. The sender then leaves the spare. A
+clear written earlier latches the lane again at each point that still reads a crossing sent on the
+spare alone. A sender that moves the lane from the spare straight to its primary costs every crossing
+from the move to the clear, because the latched points read a spare that no longer carries the lane.
+These crossings are flagged degraded.
 
 8. Tower Image and Clusters
 ===========================
@@ -421,8 +551,8 @@ qualifies, so a block of zeros also reports ET 0 at address 0. In 3x3 mode a cen
 qualify when no neighbour that precedes it is included, and the block then reports ET 0 at that
 center's address. MODE.CLUSTER_3X3 applies in ECAL and HCAL mode alike.
 
-9. Particle ID
-==============
+9. Particle ID and HCAL Combination
+===================================
 
 9.1 Cells of a maximum
 ----------------------
@@ -451,19 +581,79 @@ maximum with ET 0 gets flags 0 and makes no LUT read.
 Every LUT entry carries one parity bit, written by the block, which makes the parity of the entry's
 two flags and the parity bit even. A PID LUT read whose parity fails returns flags 0, marks the
 crossing degraded and records the LUT, bank and address in PARITY_STATUS with IRQ_STATUS.PARITY set.
-PARITY_STATUS keeps the first error until it is cleared. When two reads fail in the same cycle, the
-one of the lower block is recorded. Status and interrupt are set before the maxima frame of the
-crossing leaves. A maximum whose read failed has flags 0, so erase applies to it.
-CONTROL.PARITY_INJECT makes the next LUT write store inverted parity in every entry it writes, to
-test this path.
+PARITY_STATUS keeps the first error until it is cleared. When several reads fail in the same cycle,
+the error with the lowest LUT code is recorded, and between two PID reads the one of the lower block.
+Status and interrupt are set before the maxima frame of the crossing leaves. A maximum whose read failed has flags 0, so erase applies to it.
+CONTROL.PARITY_INJECT makes the next LUT write that takes effect, to the PID LUT or to the HCAL match
+LUT, store inverted parity in every entry it writes, to test this path.
 
 9.4 Erase and HCAL flags
 ------------------------
 
 When MODE.ERASE is set in ECAL mode, a maximum with neither flag is sent on the maxima lane with ET 0,
 its address kept and flags 0. The unerased maxima frame carries every maximum as found, with its
-flags. In HCAL mode
-the flags are zero until the HCAL combiner is built (section 15), and erase does not apply.
+flags. In HCAL mode no PID LUT read is made and erase does not apply. The HCAL maxima take their
+flags from the combination of section 9.5.
+
+9.5 HCAL combination
+--------------------
+
+In HCAL mode the eight HCAL block maxima of a crossing are combined with the 32 ECAL maxima of the same
+crossing, which arrive as unerased maxima frames on logical lanes 18 to 21. ECAL maximum ``i`` is
+payload word ``k + 1`` of logical lane ``18 + j``, where ``i = 8j + k``. Only its ET (bits 9:0) and
+address (bits 15:10) are used. Its flags and bits 31:18 are ignored. A lane that fails its checks is
+zeroed and a disabled lane reads zero (section 7.1), so all its maxima have ET 0.
+
+The HCAL maximum of block ``B`` with ET ``h`` at address ``a`` lies in quadrant ``Q = {a[5], a[2]}``.
+Word ``4B + Q`` of ROUTE in the crossing's bank names four slots. Byte ``s`` of that word describes
+slot ``s`` (0 to 3): bit 5 is set when the slot is used, and bits 4:0 give the index of its ECAL
+maximum ``e``. A lookup is made for slot ``s`` when all of these hold:
+
+* ``h`` is not 0;
+* bit 5 of byte ``s`` is set;
+* the ET of ``e`` is not 0.
+
+The lookup reads row ``r = {a[5:0], e.address[5]}`` of slot ``s`` of the match LUT in the crossing's
+bank (section 9.6). ECAL maximum ``e`` matches when bit ``e.address[4:0]`` of that row is set and the
+row passes its parity check. The maxima word of block ``B`` is then formed as given in the following
+table, where ``m`` is the highest ET among the matching ECAL maxima of the four slots.
+
+=====================================  ========================  ============  =========
+Case                                   ET (bits 9:0)             Bit 16        Bit 17
+=====================================  ========================  ============  =========
+``h`` is 0                             0                         0             0
+No slot matches                        ``h``                     0             0
+At least one slot matches              ``min(h + m, 1023)``      1             0
+=====================================  ========================  ============  =========
+
+The address field is always ``a``. Bit 16 is set exactly when ECAL energy was added. Because an ECAL
+maximum of ET 0 makes no lookup, it never matches, so a set bit 16 always means ``m > 0``. Bit 16 is
+also set when ``h`` is already 1023.
+
+9.6 Match LUT contents and parity
+---------------------------------
+
+The match LUT has four slots, each of 128 rows of 32 match bits in each bank. Bit ``n`` of row ``r``
+of slot ``s`` is the match bit for an ECAL maximum of that slot whose address bits 4:0 equal ``n``.
+Every row also stores two parity bits, written by the block. The first makes match bits 15:0 and
+itself even, and the second does the same for match bits 31:16. After a reset every row of both banks
+reads as zero with good parity until it is written.
+
+A lookup whose row fails either parity check gives no match for its slot, while the other slots of
+the block still count. It marks the crossing degraded and records in PARITY_STATUS the LUT code
+``1 + s``, the bank and the row ``r`` in address bits 14:8 (bit 15 is zero), with IRQ_STATUS.PARITY
+set. The lookups of one block are made in one cycle and the blocks follow in order 0 to 7 in separate
+cycles, so the first error of a crossing in PARITY_STATUS is that of the lowest failing block, and
+within the block that of the lowest failing slot. The other rules of section 9.3 apply unchanged. A
+write stored while CONTROL.PARITY_INJECT is pending inverts both parity bits of the row it writes.
+
+9.7 Errors in HCAL mode
+-----------------------
+
+A crossing computed in HCAL mode is degraded by any failed check of an enabled logical lane 0 to 21
+(ECAL maxima lanes included), by a sender's degraded bit on any of them (section 7.2), and by a parity
+error in any lookup of the crossing. The ECAL chips' own degraded bits therefore reach the HCAL
+maxima frame.
 
 10. Output Lanes
 ================
@@ -721,15 +911,40 @@ Read-only registers               Always
 12.6 HCAL match LUT window
 --------------------------
 
-The HCAL match LUT has four slots of 128 rows per bank. Row ``{HCAL address[5:0], ECAL address[5]}``
-of slot ``s`` is at ``base + 0x200 * s + 4 * row``. Its 32 bits are the match bits for ECAL address
-bits 4:0. The window is not built yet (section 15).
+The match LUT (section 9.6) has four slots of 128 rows per bank. Row ``row`` of slot ``s`` is at
+``base + 0x200 * s + 4 * row``. All 32 bits are stored, and the parity bits are not visible. The two
+views are given in the following table.
+
+======  ==============  ======  =====  ===================================================
+Base    View            Access  Reset  Bank
+======  ==============  ======  =====  ===================================================
+0x4000  Shadow view     RW      0      The bank that is not active
+0x6000  Active view     RO      0      The active bank (STATUS.ACTIVE_BANK)
+======  ==============  ======  =====  ===================================================
+
+The view is resolved to a bank in the first access cycle, as for the banked registers. A write to the
+shadow view is refused under the same rules as every shadow bank write (section 12.5). A write to the
+active view completes with one wait state and ``apb_pslverr`` high, like any read-only register.
+
+The LUT is held in single-port RAMs that the HCAL lookups also read, and a lookup always goes first.
+An access to the window therefore keeps ``apb_pready`` low until its slot's RAM has a cycle without a
+lookup, and then completes. In HCAL mode the lookups of a crossing take at most eight consecutive
+cycles, so every access completes with at least 2 and at most 11 wait states. Around a BCR that moves
+the timeline (section 5.1) the lookups of a cut crossing and the next one can run together, and an
+access can then wait longer, but it still completes. Accesses are never lost or reordered. A read returns
+what the last write stored in that row of that bank, or zero if the row has not been written since
+reset. A write with some strobes low keeps the other bytes of the row, and parity is always computed
+over the whole new row.
+
+A write to the shadow view takes effect in the cycle the RAM is written, which can be up to ten
+cycles after the first access cycle. The refusal rules are applied in that cycle, so a write that
+waits while a commit fires is refused.
 
 12.7 Unbuilt regions
 --------------------
 
-Accesses to the spy, monitor and HCAL match LUT registers complete with ``apb_pslverr`` high until
-those units are built (section 15).
+Accesses to the spy and monitor registers complete with ``apb_pslverr`` high until those units are
+built (section 15).
 
 13. Commit and Epoch
 ====================
@@ -778,16 +993,37 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The read shows the bank active in the first access cycle
    * - Counter write (clear) in the cycle of a count
      - The counter reads 0 afterwards and the event is lost
+   * - FAILOVER_CLEAR write completing in the evaluation cycle of a point that sets a latch
+     - The latch set by that evaluation stays set and is counted, and every other latch is cleared
+   * - FAILOVER_CLEAR write while a point reads a crossing from the spare
+     - That crossing keeps the spare, and the point reads primaries from its next evaluation
    * - IRQ_STATUS clear in the cycle of a new event
      - The bit stays set
    * - PARITY_STATUS clear in the cycle of a new error
      - The new error is recorded
    * - PID LUT write against a pipeline read
      - Never the same bank, because the shadow bank is written only while no crossing uses it
-   * - HCAL LUT access against a pipeline read
-     - The APB access waits for one of the two free cycles of the crossing (section 15)
-   * - Setup write (ORBIT_LEN, BCR_OFFSET, DELAY, LANE_LATENCY) under traffic
-     - Takes effect at once. Crossings in flight may be degraded or lost, and the order of effects is free
+   * - HCAL LUT access against a lookup in the same slot
+     - The lookup is made and the access waits for the next cycle without a lookup (section 12.6)
+   * - HCAL LUT shadow write against a lookup of the same row
+     - Never the same bank, because the shadow bank is written only while no crossing uses it
+   * - PID and HCAL parity errors in the same cycle
+     - The PID error is recorded (section 9.3)
+   * - PARITY_INJECT pending and a refused LUT write
+     - The refused write stores nothing and the injection stays pending
+   * - BCR_OFFSET write under traffic
+     - Used from the next BCR on. No crossing is touched (section 5.4)
+   * - LANE_LATENCY write under traffic
+     - Headers of that lane at the pins from the write's last access cycle are checked with the new
+       value. Frames that fail are dropped, counted in CNT_BX and zeroed at release (section 5.4)
+   * - ORBIT_LEN or DELAY write that changes a field, with BX_SYNCED set
+     - The timeline moves without cutting a frame, and every crossing read in the next 32 schedule
+       crossings is degraded. BCR_ERRORS and BX_SYNCED do not change (section 5.4)
+   * - RELEASE_PHASE change and a BCR that moves the timeline during the wait
+     - The BCR restarts the timeline with the new RELEASE_PHASE, as in section 5.1
+   * - DELAY or ORBIT_LEN write and a BCR error, or two such writes, close together
+     - The window of 32 degraded schedule crossings is counted from the later event, and BCR_ERRORS
+       counts only the BCR
 
 14. Error Cases
 ===============
@@ -803,9 +1039,13 @@ Header BX ID fails the latency or window check    Lane zeroed, crossing degraded
 Lane in realignment (hunt or confirm)             Lane zeroed, crossing degraded          CNT_LOCK_LOSS
 Missed marker while locked                        Lane zeroed, crossing degraded          None
 Wrong lane ID or frame type in the tag            Lane zeroed, crossing degraded          None
+Primary fails, spare passes, failover enabled     Spare data used, not degraded           CNT_FAILOVER
+                                                                                          (at the latch)
+Latched lane whose spare frame fails              Lane zeroed, crossing degraded          None
 Frame arrived too late for a read point           Lane zeroed at that point, degraded     None
 Sender's degraded bit set                         Data kept, crossing degraded            None
 Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
+Parity error in an HCAL match LUT lookup          No match in that slot, degraded         PARITY_STATUS
 BCR moving the timeline                           Timeline restarted, crossings in        None
                                                   flight degraded
 BCR error (after the first BCR)                   As above, and 32 more crossings         BCR_ERRORS
@@ -816,31 +1056,9 @@ Disabled or unused lane                           Zero data, not degraded       
 15. Features Not Yet Built
 ==========================
 
-The units listed here have their registers in the map and their rules fixed, but no logic yet. Their
-banked registers (SPARE, ROUTE, MODE.FAILOVER_EN) read and write normally.
+The unit listed here has its registers in the map and its rules fixed, but no logic yet.
 
-15.1 Spare failover
--------------------
-
-When MODE.FAILOVER_EN is set and a logical lane's primary frame fails its checks at a read point
-while the spare's frame for the same BX ID passes them with that logical lane's ID, the spare's frame
-is used. Each read point keeps its own latch per logical lane, so every point switches at the same
-BX ID. A latched point keeps reading the spare until CONTROL.FAILOVER_CLEAR. A failover increments
-CNT_FAILOVER of the primary lane. A lane failed over to the spare costs at most four crossings, all
-degraded.
-
-15.2 HCAL combiner
-------------------
-
-In HCAL mode the 32 ECAL maxima of logical lanes 18 to 21 have index ``8 * (lane - 18) + block``. A
-maximum of HCAL block ``B`` at address ``a`` lies in quadrant ``Q = {a[5], a[2]}``. A 2x2 HCAL cluster
-in one quadrant reaches at most four ECAL blocks, so ROUTE word ``4B + Q`` names four slots, each one
-ECAL maximum or none. ECAL maximum ``e`` in slot ``s`` matches if bit ``e.address[4:0]`` of row
-``{a, e.address[5]}`` of LUT slot ``s`` in the crossing's bank is set. The combined ET is the HCAL ET
-plus the highest matching ECAL ET, saturated at 1023, and flag bit 16 reports that ECAL energy was
-added. Until this is built, HCAL maxima carry flags 0 and no ECAL energy.
-
-15.3 Spy, inject and monitor
+15.1 Spy, inject and monitor
 ----------------------------
 
 The spy captures the PHY words of all lanes and the output words, 256 cycles deep, around a trigger

@@ -33,6 +33,7 @@ module epc_cfg_setup (
     output reg  [  4:0] cfg_align_o,
     output reg  [  3:0] cfg_release_phase_o,
     output wire [383:0] cfg_lane_latency_o,
+    output reg          cfg_setup_moved_o,
     // pulses
     output wire [ 23:0] cfg_force_hunt_o,
     output wire [ 95:0] cfg_cnt_clear_o,
@@ -49,9 +50,10 @@ module epc_cfg_setup (
     input  wire [383:0] rx_cnt_lock_i,
     input  wire [ 23:0] rx_lock_loss_i,
     input  wire [383:0] aln_cnt_failover_i,
-    input  wire         pid_parity_err_i,
-    input  wire         pid_parity_bank_i,
-    input  wire [  7:0] pid_parity_addr_i
+    input  wire         lut_parity_err_i,
+    input  wire [  2:0] lut_parity_code_i,
+    input  wire         lut_parity_bank_i,
+    input  wire [  7:0] lut_parity_addr_i
 );
 
   `include "epc_defs.vh"
@@ -157,6 +159,24 @@ module epc_cfg_setup (
     end
   end
 
+  // A write that changes the orbit length or a delay field moves the timeline.
+  wire [EPC_BX_W-1:0] cfg_wr_orbit = cfg_wr_data_i[EPC_BX_W-1:0];
+  wire [EPC_DELAY_W-1:0] cfg_wr_h_left = cfg_wr_data_i[EPC_DLY_H_LEFT_LSB+:EPC_DELAY_W];
+  wire [EPC_DELAY_W-1:0] cfg_wr_h_down = cfg_wr_data_i[EPC_DLY_H_DOWN_LSB+:EPC_DELAY_W];
+  wire [EPC_DELAY_W-1:0] cfg_wr_align = cfg_wr_data_i[EPC_DLY_ALIGN_LSB+:EPC_DELAY_W];
+  wire [EPC_PHASE_W-1:0] cfg_wr_phase = cfg_wr_data_i[EPC_DLY_PHASE_LSB+:EPC_PHASE_W];
+
+  always @(*) begin
+    cfg_setup_moved_o = 1'b0;
+    if (cfg_wr_global && cfg_wr_word == GW_ORBIT_LEN) begin
+      cfg_setup_moved_o = (cfg_wr_orbit != cfg_orbit_len_o);
+    end
+    if (cfg_wr_global && cfg_wr_word == GW_DELAY) begin
+      cfg_setup_moved_o = (cfg_wr_h_left != cfg_h_left_o) || (cfg_wr_h_down != cfg_h_down_o) ||
+          (cfg_wr_align != cfg_align_o) || (cfg_wr_phase != cfg_release_phase_o);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Per-lane latency and pulses
   // --------------------------------------------------------------------------
@@ -209,7 +229,7 @@ module epc_cfg_setup (
   // a new event wins over a clear in the same cycle
   always @(*) begin
     cfg_irq_event                    = {EPC_IRQ_W{1'b0}};
-    cfg_irq_event[EPC_IRQ_PARITY]    = pid_parity_err_i;
+    cfg_irq_event[EPC_IRQ_PARITY]    = lut_parity_err_i;
     cfg_irq_event[EPC_IRQ_BCR_ERROR] = bxt_bcr_error_i;
     cfg_irq_event[EPC_IRQ_LOCK_LOSS] = |rx_lock_loss_i;
     cfg_irq_event[EPC_IRQ_COMMIT]    = cfg_commit_fire_i;
@@ -253,11 +273,11 @@ module epc_cfg_setup (
       cfg_par_lut_q   <= 3'd0;
       cfg_par_bank_q  <= 1'b0;
       cfg_par_addr_q  <= 8'd0;
-    end else if (pid_parity_err_i && (!cfg_par_valid_q || cfg_par_clear)) begin
+    end else if (lut_parity_err_i && (!cfg_par_valid_q || cfg_par_clear)) begin
       cfg_par_valid_q <= 1'b1;
-      cfg_par_lut_q   <= EPC_LUT_PID;
-      cfg_par_bank_q  <= pid_parity_bank_i;
-      cfg_par_addr_q  <= pid_parity_addr_i;
+      cfg_par_lut_q   <= lut_parity_code_i;
+      cfg_par_bank_q  <= lut_parity_bank_i;
+      cfg_par_addr_q  <= lut_parity_addr_i;
     end else if (cfg_par_clear) begin
       cfg_par_valid_q <= 1'b0;
       cfg_par_lut_q   <= 3'd0;
