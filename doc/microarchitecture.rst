@@ -279,15 +279,16 @@ clears ``tied`` where ``et[k]`` is 0. A cleared bit sets ``above`` to the reach 
 equal to T, and T itself is never stored.
 
 Counts up to four are thermometer coded in four bits (bit ``j`` set when the count is at least
-``j + 1``), so a saturating add of two counts is a single AND-OR level per bit. The population count
-(``epc_topn_count``) is a tree of 127 such adders, seven levels deep. Tie selection takes the
-count of ``above`` bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Sklansky
-tree, seven levels) and keeps a tie while the two together stay below COUNT. The rank step repeats
-the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot pick vectors.
-Extraction ANDs each pick vector with every ET, index and address plane and ORs the 128 results.
-Because the words come out in address order and a selected input has ET 1 or more, the sort
-compares the four ETs pairwise, a word moving behind an equal word only if that word came first,
-and empty words sort last.
+``j + 1``) and held as four planes, so a saturating add of two counts is a single AND-OR level per
+bit on whole vectors. The population count (``epc_topn_count``) adds the upper half of the counts
+to the lower half seven times, a tree of 127 adders. Tie selection takes the count of ``above``
+bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Kogge-Stone tree of seven
+levels with a fan-out of two) and keeps a tie while the two together stay below COUNT. The rank
+step repeats the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot
+pick vectors. Extraction ANDs each pick vector with every ET, index and address plane and ORs the
+128 results. Because the words come out in address order and a selected input has ET 1 or more,
+the sort compares the four ETs pairwise, a word moving behind an equal word only if that word came
+first, and empty words sort last.
 
 The search stage is the longest path: the AND-OR of the reach bit, seven adder levels, the COUNT
 select and the fan-out of the kept bit to 256 flop inputs, about twenty gate levels. Tie selection

@@ -53,7 +53,6 @@ module epc_topn #(
   integer             src;
   integer             slot;
   integer             word;
-  integer             blk;
   integer             k;
 
   // --------------------------------------------------------------------------
@@ -173,22 +172,36 @@ module epc_topn #(
   reg [  ET_W*NI-1:0] sel_snap_et_q;
   reg [ADDR_W*NI-1:0] sel_snap_addr_q;
 
+  // Every source field is spread over the eight block positions of its
+  // source, and the block mask picks the column being written.
+  localparam integer CAP_W = ET_W + ADDR_W + SLOTS;
+
+  reg [CAP_W*NI-1:0] sel_spread_s1;
+  reg [      NI-1:0] sel_block_mask_s1;
+
+  always @* begin
+    for (src = 0; src < NS; src = src + 1) begin
+      sel_block_mask_s1[src*EPC_NUM_BLOCKS+:EPC_NUM_BLOCKS] = 8'd1 << sel_idx_s1;
+      for (k = 0; k < ET_W; k = k + 1)
+      sel_spread_s1[k*NI+src*EPC_NUM_BLOCKS+:EPC_NUM_BLOCKS] =
+            {EPC_NUM_BLOCKS{sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ET_LSB+k]}};
+      for (k = 0; k < ADDR_W; k = k + 1)
+      sel_spread_s1[(ET_W+k)*NI+src*EPC_NUM_BLOCKS+:EPC_NUM_BLOCKS] =
+            {EPC_NUM_BLOCKS{sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ADDR_LSB+k]}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1)
+      sel_spread_s1[(ET_W+ADDR_W+slot)*NI+src*EPC_NUM_BLOCKS+:EPC_NUM_BLOCKS] =
+            {EPC_NUM_BLOCKS{sel_eligible_s1[slot*NS+src]}};
+    end
+  end
+
   always @(posedge clk) begin
     if (sel_valid_s1) begin
-      for (src = 0; src < NS; src = src + 1) begin
-        for (blk = 0; blk < EPC_NUM_BLOCKS; blk = blk + 1) begin
-          if (sel_idx_s1 == blk[2:0]) begin
-            for (k = 0; k < ET_W; k = k + 1)
-            sel_cap_et_q[k*NI+src*EPC_NUM_BLOCKS+blk] <=
-                  sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ET_LSB+k];
-            for (k = 0; k < ADDR_W; k = k + 1)
-            sel_cap_addr_q[k*NI+src*EPC_NUM_BLOCKS+blk] <=
-                  sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ADDR_LSB+k];
-            for (slot = 0; slot < SLOTS; slot = slot + 1)
-            sel_cap_eligible_q[slot*NI+src*EPC_NUM_BLOCKS+blk] <= sel_eligible_s1[slot*NS+src];
-          end
-        end
-      end
+      sel_cap_et_q <= (sel_cap_et_q & ~{ET_W{sel_block_mask_s1}}) |
+          (sel_spread_s1[0+:ET_W*NI] & {ET_W{sel_block_mask_s1}});
+      sel_cap_addr_q <= (sel_cap_addr_q & ~{ADDR_W{sel_block_mask_s1}}) |
+          (sel_spread_s1[ET_W*NI+:ADDR_W*NI] & {ADDR_W{sel_block_mask_s1}});
+      sel_cap_eligible_q <= (sel_cap_eligible_q & ~{SLOTS{sel_block_mask_s1}}) |
+          (sel_spread_s1[(ET_W+ADDR_W)*NI+:SLOTS*NI] & {SLOTS{sel_block_mask_s1}});
     end
 
     if (sel_age_q[CYC_SNAP-1]) begin

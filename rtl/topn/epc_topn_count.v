@@ -9,40 +9,54 @@ module epc_topn_count #(
     output wire [      3:0] count_o
 );
 
-  // Counts up to four are thermometer coded, bit k set when the count is at
-  // least k + 1, so a saturating add is one AND-OR level per bit.
-  function automatic [3:0] sat_add;
-    input [3:0] left;
-    input [3:0] right;
+  function automatic integer levels_for;
+    input integer width;
+    integer span;
     begin
-      sat_add[0] = left[0] | right[0];
-      sat_add[1] = left[1] | right[1] | (left[0] & right[0]);
-      sat_add[2] = left[2] | right[2] | (left[0] & right[1]) | (left[1] & right[0]);
-      sat_add[3] = left[3] | right[3] | (left[0] & right[2]) | (left[1] & right[1]) |
-          (left[2] & right[0]);
+      levels_for = 0;
+      for (span = 1; span < width; span = span * 2) levels_for = levels_for + 1;
     end
   endfunction
+
+  localparam integer LEVELS = levels_for(WIDTH);
+  localparam integer PADDED = 1 << LEVELS;
 
   // --------------------------------------------------------------------------
   // Adder tree
   // --------------------------------------------------------------------------
-  // Node n adds nodes 2n+1 and 2n+2. The leaves are nodes WIDTH-1 up, so any
-  // width gives a full tree of 2*WIDTH-1 nodes.
-  localparam integer NODES = 2 * WIDTH - 1;
+  // Counts are thermometer coded, bit k set when the count is at least k + 1,
+  // and kept as four planes, plane k holding bit k of every count. Each pass
+  // adds the upper half of the counts to the lower half, one AND-OR level per
+  // plane, and inputs past WIDTH count zero.
+  reg [PADDED-1:0] plane0;
+  reg [PADDED-1:0] plane1;
+  reg [PADDED-1:0] plane2;
+  reg [PADDED-1:0] plane3;
+  reg [PADDED-1:0] upper0;
+  reg [PADDED-1:0] upper1;
+  reg [PADDED-1:0] upper2;
+  reg [PADDED-1:0] upper3;
 
-  wire [NODES*4-1:0] node  /* verilator split_var */;
+  integer level;
 
-  genvar n;
-  generate
-    for (n = 0; n < WIDTH; n = n + 1) begin : g_leaf
-      assign node[(WIDTH-1+n)*4+:4] = {3'b000, bits_i[n]};
+  always @* begin
+    plane0 = {PADDED{1'b0}};
+    plane0[WIDTH-1:0] = bits_i;
+    plane1 = {PADDED{1'b0}};
+    plane2 = {PADDED{1'b0}};
+    plane3 = {PADDED{1'b0}};
+    for (level = LEVELS - 1; level >= 0; level = level - 1) begin
+      upper0 = plane0 >> (1 << level);
+      upper1 = plane1 >> (1 << level);
+      upper2 = plane2 >> (1 << level);
+      upper3 = plane3 >> (1 << level);
+      plane3 = plane3 | upper3 | (plane0 & upper2) | (plane1 & upper1) | (plane2 & upper0);
+      plane2 = plane2 | upper2 | (plane0 & upper1) | (plane1 & upper0);
+      plane1 = plane1 | upper1 | (plane0 & upper0);
+      plane0 = plane0 | upper0;
     end
+  end
 
-    for (n = 0; n < WIDTH - 1; n = n + 1) begin : g_node
-      assign node[n*4+:4] = sat_add(node[(2*n+1)*4+:4], node[(2*n+2)*4+:4]);
-    end
-  endgenerate
-
-  assign count_o = node[3:0];
+  assign count_o = {plane3[0], plane2[0], plane1[0], plane0[0]};
 
 endmodule

@@ -19,34 +19,6 @@ module epc_topn_slot #(
 
   `include "epc_defs.vh"
 
-  // Counts up to four are thermometer coded, bit k set when the count is at
-  // least k + 1, as in epc_topn_count.
-  function automatic [3:0] saturated_sum;
-    input [3:0] left;
-    input [3:0] right;
-    begin
-      saturated_sum[0] = left[0] | right[0];
-      saturated_sum[1] = left[1] | right[1] | (left[0] & right[0]);
-      saturated_sum[2] = left[2] | right[2] | (left[0] & right[1]) | (left[1] & right[0]);
-      saturated_sum[3] = left[3] | right[3] | (left[0] & right[2]) | (left[1] & right[1]) |
-          (left[2] & right[0]);
-    end
-  endfunction
-
-  // count at least target, targets above four treated as four
-  function automatic reaches;
-    input [3:0] count;
-    input [2:0] target;
-    begin
-      case (target)
-        3'd0:    reaches = 1'b1;
-        3'd1:    reaches = count[0];
-        3'd2:    reaches = count[1];
-        3'd3:    reaches = count[2];
-        default: reaches = count[3];
-      endcase
-    end
-  endfunction
 
   localparam integer ET_W = EPC_SUM_W;
   localparam integer IDX_W = EPC_SEL_IDX_W;
@@ -55,6 +27,7 @@ module epc_topn_slot #(
 
   integer i;
   integer j;
+  integer k;
   integer plane;
 
 
@@ -91,12 +64,14 @@ module epc_topn_slot #(
   // Tie selection
   // --------------------------------------------------------------------------
   // A tie is taken while the inputs above the threshold and the ties before
-  // it leave a place free.
+  // it leave a place free. Counts are thermometer planes as in
+  // epc_topn_count, and a prefix shifted up by one counts the bits below.
   wire [  WIDTH-1:0] sel_above_s19 = above[0+:WIDTH];
   wire [  WIDTH-1:0] sel_tied_s19 = tied[0+:WIDTH];
   wire [        3:0] sel_above_count_s19;
-  wire [WIDTH*4-5:0] sel_tie_upto_s19;
-  wire [WIDTH*4-1:0] sel_tie_prefix_s19 = {sel_tie_upto_s19, 4'b0000};
+  wire [WIDTH*4-1:0] sel_tie_prefix_s19;
+  reg  [WIDTH*4-1:0] sel_before_s19;
+  reg  [  WIDTH-1:0] sel_full_s19;
   reg  [  WIDTH-1:0] sel_chosen_s19;
   reg  [  WIDTH-1:0] sel_chosen_s20;
 
@@ -107,20 +82,41 @@ module epc_topn_slot #(
       .count_o(sel_above_count_s19)
   );
 
-  // input i counts the ties below it
   epc_topn_prefix #(
-      .WIDTH(WIDTH - 1)
+      .WIDTH(WIDTH)
   ) u_tie_prefix (
-      .bits_i  (sel_tied_s19[WIDTH-2:0]),
-      .prefix_o(sel_tie_upto_s19)
+      .bits_i  (sel_tied_s19),
+      .prefix_o(sel_tie_prefix_s19)
   );
 
+  // places used before each input, the ties below it plus the inputs above
   always @* begin
-    for (i = 0; i < WIDTH; i = i + 1) begin
-      sel_chosen_s19[i] = sel_above_s19[i] |
-          (sel_tied_s19[i] & !reaches(
-           saturated_sum(sel_tie_prefix_s19[i*4+:4], sel_above_count_s19), select_count_i));
-    end
+    for (k = 0; k < 4; k = k + 1)
+    sel_before_s19[k*WIDTH+:WIDTH] = sel_tie_prefix_s19[k*WIDTH+:WIDTH] << 1;
+    sel_before_s19[3*WIDTH+:WIDTH] = sel_before_s19[3*WIDTH+:WIDTH] |
+        ({WIDTH{sel_above_count_s19[0]}} & sel_before_s19[2*WIDTH+:WIDTH]) |
+        ({WIDTH{sel_above_count_s19[1]}} & sel_before_s19[1*WIDTH+:WIDTH]) |
+        ({WIDTH{sel_above_count_s19[2]}} & sel_before_s19[0*WIDTH+:WIDTH]) |
+        {WIDTH{sel_above_count_s19[3]}};
+    sel_before_s19[2*WIDTH+:WIDTH] = sel_before_s19[2*WIDTH+:WIDTH] |
+        ({WIDTH{sel_above_count_s19[0]}} & sel_before_s19[1*WIDTH+:WIDTH]) |
+        ({WIDTH{sel_above_count_s19[1]}} & sel_before_s19[0*WIDTH+:WIDTH]) |
+        {WIDTH{sel_above_count_s19[2]}};
+    sel_before_s19[1*WIDTH+:WIDTH] = sel_before_s19[1*WIDTH+:WIDTH] |
+        ({WIDTH{sel_above_count_s19[0]}} & sel_before_s19[0*WIDTH+:WIDTH]) |
+        {WIDTH{sel_above_count_s19[1]}};
+    sel_before_s19[0*WIDTH+:WIDTH] = sel_before_s19[0*WIDTH+:WIDTH] |
+        {WIDTH{sel_above_count_s19[0]}};
+
+    case (select_count_i)
+      3'd0:    sel_full_s19 = {WIDTH{1'b1}};
+      3'd1:    sel_full_s19 = sel_before_s19[0*WIDTH+:WIDTH];
+      3'd2:    sel_full_s19 = sel_before_s19[1*WIDTH+:WIDTH];
+      3'd3:    sel_full_s19 = sel_before_s19[2*WIDTH+:WIDTH];
+      default: sel_full_s19 = sel_before_s19[3*WIDTH+:WIDTH];
+    endcase
+
+    sel_chosen_s19 = sel_above_s19 | (sel_tied_s19 & ~sel_full_s19);
   end
 
   always @(posedge clk) begin
@@ -131,25 +127,28 @@ module epc_topn_slot #(
   // Rank in address order
   // --------------------------------------------------------------------------
   // Pick bit j * WIDTH + i sends input i to word j.
-  wire [    WIDTH*4-5:0] sel_rank_upto_s20;
-  wire [    WIDTH*4-1:0] sel_rank_s20 = {sel_rank_upto_s20, 4'b0000};
+  wire [    WIDTH*4-1:0] sel_rank_prefix_s20;
+  reg  [    WIDTH*4-1:0] sel_rank_s20;
   reg  [WORDS*WIDTH-1:0] sel_pick_s20;
   reg  [WORDS*WIDTH-1:0] sel_pick_s21;
 
   epc_topn_prefix #(
-      .WIDTH(WIDTH - 1)
+      .WIDTH(WIDTH)
   ) u_rank_prefix (
-      .bits_i  (sel_chosen_s20[WIDTH-2:0]),
-      .prefix_o(sel_rank_upto_s20)
+      .bits_i  (sel_chosen_s20),
+      .prefix_o(sel_rank_prefix_s20)
   );
 
   always @* begin
-    for (i = 0; i < WIDTH; i = i + 1) begin
-      sel_pick_s20[0*WIDTH+i] = sel_chosen_s20[i] & !sel_rank_s20[i*4];
-      sel_pick_s20[1*WIDTH+i] = sel_chosen_s20[i] & sel_rank_s20[i*4] & !sel_rank_s20[i*4+1];
-      sel_pick_s20[2*WIDTH+i] = sel_chosen_s20[i] & sel_rank_s20[i*4+1] & !sel_rank_s20[i*4+2];
-      sel_pick_s20[3*WIDTH+i] = sel_chosen_s20[i] & sel_rank_s20[i*4+2] & !sel_rank_s20[i*4+3];
-    end
+    for (k = 0; k < 4; k = k + 1)
+    sel_rank_s20[k*WIDTH+:WIDTH] = sel_rank_prefix_s20[k*WIDTH+:WIDTH] << 1;
+    sel_pick_s20[0*WIDTH+:WIDTH] = sel_chosen_s20 & ~sel_rank_s20[0*WIDTH+:WIDTH];
+    sel_pick_s20[1*WIDTH+:WIDTH] = sel_chosen_s20 & sel_rank_s20[0*WIDTH+:WIDTH] &
+        ~sel_rank_s20[1*WIDTH+:WIDTH];
+    sel_pick_s20[2*WIDTH+:WIDTH] = sel_chosen_s20 & sel_rank_s20[1*WIDTH+:WIDTH] &
+        ~sel_rank_s20[2*WIDTH+:WIDTH];
+    sel_pick_s20[3*WIDTH+:WIDTH] = sel_chosen_s20 & sel_rank_s20[2*WIDTH+:WIDTH] &
+        ~sel_rank_s20[3*WIDTH+:WIDTH];
   end
 
   always @(posedge clk) begin
@@ -160,7 +159,20 @@ module epc_topn_slot #(
   // Extraction
   // --------------------------------------------------------------------------
   // Each word bit is the OR over the inputs of pick AND data bit plane.
-  reg [ IDX_W*WIDTH-1:0] sel_index_plane;
+  function automatic [IDX_W*WIDTH-1:0] index_planes;
+    input integer width;
+    integer bit_num;
+    integer entry;
+    begin
+      index_planes = {IDX_W * WIDTH{1'b0}};
+      for (bit_num = 0; bit_num < IDX_W; bit_num = bit_num + 1)
+      for (entry = 0; entry < width; entry = entry + 1)
+      index_planes[bit_num*WIDTH+entry] = ((entry >> bit_num) % 2) == 1;
+    end
+  endfunction
+
+  localparam [IDX_W*WIDTH-1:0] INDEX_PLANE = index_planes(WIDTH);
+
   reg [  WORDS*ET_W-1:0] sel_et_s21;
   reg [ WORDS*IDX_W-1:0] sel_index_s21;
   reg [WORDS*ADDR_W-1:0] sel_addr_s21;
@@ -169,15 +181,11 @@ module epc_topn_slot #(
   reg [WORDS*ADDR_W-1:0] sel_addr_s22;
 
   always @* begin
-    for (plane = 0; plane < IDX_W; plane = plane + 1) begin
-      for (i = 0; i < WIDTH; i = i + 1) sel_index_plane[plane*WIDTH+i] = ((i >> plane) % 2) == 1;
-    end
-
     for (j = 0; j < WORDS; j = j + 1) begin
       for (plane = 0; plane < ET_W; plane = plane + 1)
       sel_et_s21[j*ET_W+plane] = |(sel_pick_s21[j*WIDTH+:WIDTH] & select_et_i[plane*WIDTH+:WIDTH]);
       for (plane = 0; plane < IDX_W; plane = plane + 1)
-      sel_index_s21[j*IDX_W+plane] = |(sel_pick_s21[j*WIDTH+:WIDTH] & sel_index_plane[plane*WIDTH+:WIDTH]);
+      sel_index_s21[j*IDX_W+plane] = |(sel_pick_s21[j*WIDTH+:WIDTH] & INDEX_PLANE[plane*WIDTH+:WIDTH]);
       for (plane = 0; plane < ADDR_W; plane = plane + 1)
       sel_addr_s21[j*ADDR_W+plane] = |(sel_pick_s21[j*WIDTH+:WIDTH] & select_addr_i[plane*WIDTH+:WIDTH]);
     end
