@@ -98,13 +98,15 @@ module epc_topn_checker #(
   // --------------------------------------------------------------------------
   // Inputs held per crossing
   // --------------------------------------------------------------------------
-  logic [NUM_SOURCES*32-1:0] held_data_q                             [  DEPTH] [BLOCKS];
-  logic [              11:0] held_bx_q                               [  DEPTH];
-  logic [               3:0] held_epoch_q                            [  DEPTH];
-  logic                      held_degr_q                             [  DEPTH];
-  logic [               1:0] write_q;
-  logic [               1:0] entry_history_q                         [LATENCY];
-  wire  [               1:0] read_entry = entry_history_q[LATENCY-1];
+  // Bits 17:0 of input 8 * source + block are kept per entry.
+  logic [17:0] held_input_q                                  [  DEPTH] [INPUTS];
+  logic [11:0] held_bx_q                                     [  DEPTH];
+  logic [ 3:0] held_epoch_q                                  [  DEPTH];
+  logic        held_degr_q                                   [  DEPTH];
+  logic [ 1:0] write_q;
+  logic [ 1:0] entry_history_q                               [LATENCY];
+  wire  [ 1:0] read_entry = entry_history_q[LATENCY-1];
+  wire  [ 1:0] fill_entry = first ? write_q : write_q - 2'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,12 +124,13 @@ module epc_topn_checker #(
   // index-0 word opened.
   always_ff @(posedge clk) begin
     if (first) begin
-      held_data_q[write_q][0] <= sel_in_data_i;
-      held_bx_q[write_q]      <= sel_in_bx_i;
-      held_epoch_q[write_q]   <= sel_in_epoch_i;
-      held_degr_q[write_q]    <= sel_in_degraded_i;
-    end else if (sel_in_valid_i) begin
-      held_data_q[write_q-2'd1][sel_in_idx_i] <= sel_in_data_i;
+      held_bx_q[write_q]    <= sel_in_bx_i;
+      held_epoch_q[write_q] <= sel_in_epoch_i;
+      held_degr_q[write_q]  <= sel_in_degraded_i;
+    end
+    if (sel_in_valid_i) begin
+      for (int source = 0; source < NUM_SOURCES; source++)
+      held_input_q[fill_entry][source*BLOCKS+int'(sel_in_idx_i)] <= sel_in_data_i[source*32+:18];
     end
   end
 
@@ -225,7 +228,7 @@ module epc_topn_checker #(
             if (index >= INPUTS) begin
               fail[BAD_SOURCE] = 1'b1;
             end else begin
-              source_word = held_data_q[read_entry][index%BLOCKS][(index/BLOCKS)*32+:18];
+              source_word = held_input_q[read_entry][index];
               kind_type = input_type(cfg_source_kind_i[bank*NUM_SOURCES+index/BLOCKS],
                                      source_word[17:16], typed);
               if (source_word[9:0] != et || source_word[15:10] != word[12:7] || !typed ||
@@ -238,8 +241,8 @@ module epc_topn_checker #(
 
           // exactly the highest: no input left out beats the last word sent
           eligible = 0;
-          for (int in = 0; in < INPUTS; in++) begin
-            source_word = held_data_q[read_entry][in%BLOCKS][(in/BLOCKS)*32+:18];
+          for (int in = 0; in < (count == 3'd0 ? 0 : INPUTS); in++) begin
+            source_word = held_input_q[read_entry][in];
             kind_type = input_type(cfg_source_kind_i[bank*NUM_SOURCES+in/BLOCKS],
                                    source_word[17:16], typed);
             if (!typed || kind_type != slot_type || source_word[9:0] <= min_et) continue;
