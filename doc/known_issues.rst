@@ -66,6 +66,13 @@ None at present.
   timeline, and no test measures the wait in that case.
 * No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
   a PID and an HCAL parity error meet in one cycle.
+* The port contract of ``epc_topn`` does not say how long the bank of a crossing must hold. The unit
+  testbench holds it from the index-0 word to the result strobe, as the top level does, and refuses
+  a stimulus that changes it in flight.
+* The selector's tie order on the address within a block is never exercised, because every source
+  block carries one maximum. Ties are decided by lane and block alone.
+* Selector mode has no top-level reset under traffic. Reset in mid-crossing is tested on the
+  selector unit only, and the top-level reset test runs in ECAL mode.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.

@@ -7,6 +7,7 @@ from typing import Callable, List, Optional, Sequence
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import sim
 from model import frames, selector
@@ -432,6 +433,39 @@ async def no_dead_time(dut):
     dut._log.info("%d consecutive selector crossings checked", len(crossings))
 
 
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Reset in mid-traffic in selector mode: quiet output lanes, then a clean restart."""
+    rng = np.random.default_rng(407)
+    plan = random_plan(407, crossings=30)
+    run = await selector_run(dut, plan, [selector_bank(0x3003, random_slots(rng))], full_sources,
+                             crossings=20)
+    env = run.env
+    assert run.pins[env.cycle - 1][5], "no output frame in flight"
+
+    # rst_n low for four cycles in the middle of the frames, then two cycles of synchronization
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for monitor in env.monitors:
+        monitor.reset()
+    quiet = []
+    for cycle in range(7):
+        await RisingEdge(dut.clk)
+        if cycle == 4:
+            dut.rst_n.value = 1
+        await ReadOnly()
+        quiet.append((dut.out_valid.value.to_unsigned(), dut.out_data.value.to_unsigned()))
+    assert all(sample == (0, 0) for sample in quiet), quiet
+
+    after = SelectorPath(dut, random_plan(408, crossings=40),
+                         [selector_bank(0xC0C0, random_slots(rng))], full_sources, env)
+    await after.follow(run, reset=False)
+    await after.sync()
+    await after.crossings(after.plan.crossings)
+    await finish_and_check(after)
+    assert len(selector_crossings(after)) > 25
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
@@ -442,6 +476,7 @@ TESTS = [
     "slot_commit_under_traffic",
     "three_types_above_count",
     "no_dead_time",
+    "reset_under_traffic",
 ]
 
 
