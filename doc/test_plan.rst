@@ -68,7 +68,7 @@ them.
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
        under traffic with every crossing matched against both banks, three particle types with more
-       than COUNT inputs each, 2,000 fully occupied crossings
+       than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
 
 2. Targets
 ==========
