@@ -41,7 +41,9 @@ them.
      - Reset, ID registers, idle output framing and lane lock
    * - ``dv/tests/test_registers.py``
      - Reset values, both bank views, refused writes, byte strobes, wait states, pulse and clear
-       registers, interrupts, reset under traffic and an access in the first cycle after reset
+       registers, interrupts, reset under traffic and an access in the first cycle after reset, the
+       HCAL match LUT window (views, strobes, refusals, wait states against lookups) and an HCAL
+       lookup parity error
    * - ``dv/tests/test_commit.py``
      - Commit at a programmed BX ID, epoch ring across the orbit wrap, H_DOWN = ALIGN - 1, DISARM,
        requests meeting at the commit, a mode change under traffic
