@@ -64,8 +64,8 @@ None at present.
   run.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
-* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
-  a PID and an HCAL parity error meet in one cycle.
+* No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
+  commit with both LUTs holding bad parity.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.

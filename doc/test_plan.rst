@@ -42,8 +42,8 @@ them.
    * - ``dv/tests/test_registers.py``
      - Reset values, both bank views, refused writes, byte strobes, wait states, pulse and clear
        registers, interrupts, reset under traffic and an access in the first cycle after reset, the
-       HCAL match LUT window (views, strobes, refusals, wait states against lookups) and an HCAL
-       lookup parity error
+       HCAL match LUT window (views, strobes, refusals, wait states against lookups, a write waiting
+       across a commit) and an HCAL lookup parity error
    * - ``dv/tests/test_commit.py``
      - Commit at a programmed BX ID, epoch ring across the orbit wrap, H_DOWN = ALIGN - 1, DISARM,
        requests meeting at the commit, a mode change under traffic

@@ -1067,21 +1067,19 @@ async def lut_window(dut):
     bench.finish()
 
 
-@cocotb.test()
-async def lut_window_under_lookups(dut):
-    """Window accesses against HCAL lookups in every block and slot keep the wait-state bound."""
-    bench = await synced(dut, orbit=ORBIT_MIN)
-    env, reg_map, regs, rng = bench.env, bench.map, bench.regs, bench.rng
-    shadow = reg_map.shadow
+async def hcal_lookup_traffic(bench: Bench, crossings: int):
+    """HCAL traffic and an active bank in which every block makes a lookup in every slot.
 
-    # every tower 10 and every ECAL maximum ET 20, so every routed slot makes a lookup
+    Every tower is 10 and every ECAL maximum has ET 20.
+    """
+    env, reg_map, regs = bench.env, bench.map, bench.regs
+    shadow = reg_map.shadow
     lanes = frames.used_lanes(Mode.HCAL)
     latency = 2
     env.serializer.setup_mode(Mode.HCAL, latencies=latency)
     for lane in lanes:
         await bench.put(reg_map.lane(lane, regs.LANE_LATENCY), latency)
     first = env.timeline.locate(env.cycle)[0] + 1
-    crossings = 120
     for crossing in range(first, first + crossings):
         for lane in lanes:
             word = 20 if lane >= ECAL_LANE0 else 0x0A0A0A0A
@@ -1094,6 +1092,16 @@ async def lut_window_under_lookups(dut):
         await bench.put(shadow(regs.BK_ROUTE0 + 4 * word), 0x23222120)
     await bench.commit()
     await wait_locked(bench, lanes)
+    return first
+
+
+@cocotb.test()
+async def lut_window_under_lookups(dut):
+    """Window accesses against HCAL lookups in every block and slot keep the wait-state bound."""
+    bench = await synced(dut, orbit=ORBIT_MIN)
+    env, reg_map, regs, rng = bench.env, bench.map, bench.regs, bench.rng
+    crossings = 120
+    first = await hcal_lookup_traffic(bench, crossings)
 
     # accesses spread over every cycle of the crossing, every slot and both views
     waits = []
@@ -1123,6 +1131,46 @@ async def lut_window_under_lookups(dut):
     bench.check(len(waits) >= 50, f"only {len(waits)} window accesses")
     bench.check(max(waits) >= 9, f"longest wait {max(waits)} cycles, lookups never blocked "
                                  f"an access for eight cycles")
+    bench.finish()
+
+
+@cocotb.test()
+async def lut_write_across_commit(dut):
+    """A LUT write that waits for a free RAM cycle while a commit fires is refused."""
+    bench = await synced(dut, orbit=ORBIT_MIN)
+    reg_map, regs = bench.map, bench.regs
+    await hcal_lookup_traffic(bench, 200)
+
+    # both banks make lookups, so the RAMs stay busy across every commit
+    lanes = frames.used_lanes(Mode.HCAL)
+    await bench.put(reg_map.shadow(regs.BK_MODE), int(Mode.HCAL))
+    await bench.put(reg_map.shadow(regs.BK_LANE_ENABLE), sum(1 << lane for lane in lanes))
+    for word in range(ROUTE_WORDS):
+        await bench.put(reg_map.shadow(regs.BK_ROUTE0 + 4 * word), 0x23222120)
+
+    def shadow(cell):
+        return reg_map.hlut(regs.HLUT_SHADOW_BASE, *cell)
+
+    def active(cell):
+        return reg_map.hlut(regs.HLUT_ACTIVE_BASE, *cell)
+
+    # the first access cycle falls one and three cycles before the commit fires, while the lookups
+    # of the last crossings of the old bank hold the RAMs
+    for lead, cell in ((1, (1, 5)), (3, (2, 77))):
+        await bench.put(shadow(cell), 0x11111111 * (cell[0] + 1), what="before the commit")
+        crossing = bench.crossing_ahead(60)
+        await bench.arm(crossing)
+        fire = bench.fire_cycle(crossing)
+        access = await bench.put(shadow(cell), 0x5A5A5A5A, error=True, setup=fire - lead - 1,
+                                 what=f"first access cycle {lead} before the commit fires")
+        bench.check(access.last > fire,
+                    f"write meant to wait across the commit in cycle {fire} completed in cycle "
+                    f"{access.last}")
+        await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(),
+                                "shadow bank free after the commit")
+        await bench.expect(active(cell), 0x11111111 * (cell[0] + 1),
+                           what="old shadow bank, now active, kept its row")
+        await bench.expect(shadow(cell), 0, what="old active bank not written")
     bench.finish()
 
 
@@ -1618,6 +1666,7 @@ TESTS = [
     "wait_states",
     "lut_window",
     "lut_window_under_lookups",
+    "lut_write_across_commit",
     "control_pulses",
     "counters_and_clears",
     "interrupts",
