@@ -287,8 +287,9 @@ following.
 * ORBIT_LEN and the delays H_LEFT, H_DOWN and ALIGN apply at once. The receivers check headers that
   reach the pins in cycle ``w`` or later against the new orbit length, the BX ID wraps at the new
   orbit length from its first step in cycle ``w + 2`` or later, and the read points take the new
-  values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose delay grows by ``k`` reads its last ``k`` crossings again, and a point
-  whose delay shrinks by ``k`` skips ``k`` crossings, which then have no frame from that point.
+  values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose
+  delay grows by ``k`` reads its last ``k`` crossings again, and a point whose delay shrinks by ``k``
+  skips ``k`` crossings, which then have no frame from that point.
 * A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
   crossing starts at the first later cycle whose phase equals the new value, which is
   ``(new - old) mod 10`` cycles after offset 9, 1 to 9 cycles. No offset is repeated or skipped, and
@@ -298,13 +299,19 @@ following.
   point skips one crossing.
 
 A write to ORBIT_LEN or DELAY whose value differs from the register in at least one field moves the
-timeline. While STATUS.BX_SYNCED is set, it marks as degraded every crossing read by any read point
-during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR error. Frames
-of crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
+timeline. It discards every frame held in the delay buffers, because a shortened delay would leave
+slots that no point clears. A frame whose header reached the pins in cycle ``w - 1`` or earlier is
+released as zero by every point that has not read it yet, and fails its checks there. A frame whose
+header reaches the pins in cycle ``w`` or later is stored as usual.
+
+While STATUS.BX_SYNCED is set, such a write also marks as degraded every crossing read by any read
+point during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR error.
+Crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
 IRQ_STATUS.BCR_ERROR and BX_SYNCED do not change, and the lane counters count by their own rules
 under the new values, for example CNT_BX for frames outside the new window. Before the first BCR
-(BX_SYNCED clear) the same values apply but nothing is marked, because the first BCR aligns the
-timeline to the senders. A write that repeats the current values has no effect.
+(BX_SYNCED clear) the values apply and frames are discarded in the same way, but no window is
+marked, because the first BCR aligns the timeline to the senders. A write that repeats the current
+values has no effect.
 
 6. Lane Receiver
 ================
@@ -853,8 +860,9 @@ The outcome of requests that meet on one register or resource is given in the fo
      - Headers of that lane at the pins from the write's last access cycle are checked with the new
        value. Frames that fail are dropped, counted in CNT_BX and zeroed at release (section 5.4)
    * - ORBIT_LEN or DELAY write that changes a field, with BX_SYNCED set
-     - The timeline moves without cutting a frame, and every crossing read in the next 32 schedule
-       crossings is degraded. BCR_ERRORS and BX_SYNCED do not change (section 5.4)
+     - The timeline moves without cutting a frame, the frames in the delay buffers are discarded
+       and every crossing read in the next 32 schedule crossings is degraded. BCR_ERRORS and
+       BX_SYNCED do not change (section 5.4)
    * - RELEASE_PHASE change and a BCR that moves the timeline during the wait
      - The BCR restarts the timeline with the new RELEASE_PHASE, as in section 5.1
    * - DELAY or ORBIT_LEN write and a BCR error, or two such writes, close together

@@ -45,16 +45,12 @@ None at present.
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* After a DELAY write that lowers ALIGN or RELEASE_PHASE, the slots of the crossings that the main
-  point skips stay valid. On a lane that then stops sending, such a slot matches again when its
-  sequence number and BX ID repeat (after 64 crossings at orbit length 64, eight orbits at 3564), and
-  an old frame is released without a flag.
 * After a DELAY write that changes H_LEFT, the left point skips or repeats epoch ring entries. The
   main and down points can then read an entry written 32 crossings earlier, or one rewritten after a
   commit. Those crossings fall in the degraded window of the write, but one of them can be computed
   with a bank that software is writing.
-* A setup write made before the first BCR flags no crossing, although it moves the timeline of the
-  frames sent before that BCR.
+* A setup write made before the first BCR marks no degraded window. The frames it discards are
+  flagged by the lane checks, but a crossing that it repeats or skips is not.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
   The testbench lane monitors take it as a framing error.
 * The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on

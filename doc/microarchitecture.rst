@@ -123,7 +123,8 @@ read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 
 and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
 schedule crossings that start after a BCR error, or after ``cfg_setup_moved`` while the timer is
 synced. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
-whose value differs from the register in any field.
+whose value differs from the register in any field. Each receiver registers it and in the next cycle
+clears all its slot valid and pending bits, which wins over a header accepted in that cycle.
 
 The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
 the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before

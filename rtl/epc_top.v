@@ -162,6 +162,7 @@ module epc_top (
           .cfg_orbit_len_i  (cfg_orbit_len),
           .cfg_latency_i    (cfg_lane_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
           .cfg_force_hunt_i (cfg_force_hunt[lane]),
+          .cfg_flush_i      (cfg_setup_moved),
           .cfg_cnt_clear_i  (cfg_cnt_clear[lane*4+:3]),
           .rx_buf_we_o      (rx_buf_we[lane]),
           .rx_buf_waddr_o   (rx_buf_waddr[lane*EPC_BUF_ADDR_W+:EPC_BUF_ADDR_W]),

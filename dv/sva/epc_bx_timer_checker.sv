@@ -196,10 +196,19 @@ module epc_bx_timer_checker (
       bcr_error && !bcr_i && cfg_release_phase_i < 4'd10
       |-> ##[0:9] (offset == 4'd0 && disturbed));
 
+  // Repeated release phase writes can stretch the wait without bound, so the
+  // window is checked at the first offset 0 after the write, whenever it comes.
+  logic setup_window_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) setup_window_due_q <= 1'b0;
+    else if (cfg_setup_moved_i && synced) setup_window_due_q <= 1'b1;
+    else if (offset == 4'd0) setup_window_due_q <= 1'b0;
+  end
+
   a_disturbed_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_setup_moved_i && synced && !bcr_i && cfg_release_phase_i < 4'd10
-      |-> ##[1:20] (offset == 4'd0 && disturbed));
+      offset == 4'd0 && setup_window_due_q |-> disturbed);
 
 endmodule
 

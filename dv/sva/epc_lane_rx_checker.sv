@@ -14,6 +14,7 @@ module epc_lane_rx_checker (
     input logic [ 4:0] rx_tag_waddr_o,
     input logic [31:0] rx_slot_valid_o,
     input logic [31:0] rx_pending_q,
+    input logic        rx_flush_q,
     input logic [ 1:0] rx_sync_state_o,
     input logic [15:0] rx_cnt_crc_o,
     input logic [15:0] rx_cnt_bx_o,
@@ -80,6 +81,10 @@ module epc_lane_rx_checker (
   )] && !rx_pending_q[$past(
       bxt_main_seq_i
   )]);
+
+  a_flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_flush_q |=> rx_slot_valid_o == '0 && rx_pending_q == '0);
 
   // at most one header accepted per frame period
   int unsigned tag_gap;
@@ -153,6 +158,7 @@ bind epc_lane_rx epc_lane_rx_checker u_lane_rx_checker (
     .rx_tag_waddr_o (rx_tag_waddr_o),
     .rx_slot_valid_o(rx_slot_valid_o),
     .rx_pending_q   (rx_pending_q),
+    .rx_flush_q     (rx_flush_q),
     .rx_sync_state_o(rx_sync_state_o),
     .rx_cnt_crc_o   (rx_cnt_crc_o),
     .rx_cnt_bx_o    (rx_cnt_bx_o),

@@ -21,6 +21,7 @@ module epc_lane_rx (
     input  wire [15:0] cfg_latency_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        cfg_force_hunt_i,
+    input  wire        cfg_flush_i,
     input  wire [ 2:0] cfg_cnt_clear_i,
     // delay buffer write port
     output wire        rx_buf_we_o,
@@ -414,8 +415,11 @@ module epc_lane_rx (
   // --------------------------------------------------------------------------
   // Slot valid and pending
   // --------------------------------------------------------------------------
-  // Priority, lowest first: CRC result, header acceptance, main clear.
+  // Priority, lowest first: CRC result, header acceptance, main clear and
+  // flush. A flush follows a setup write that moved the timeline by a cycle,
+  // so it also drops the header accepted in that cycle.
   reg [EPC_SLOTS-1:0] rx_valid_q;
+  reg rx_flush_q;
 
   wire [EPC_SLOTS-1:0] rx_main_mask = (bxt_offset_i == MAIN_CHECK) ?
       SLOT_ONE << bxt_main_seq_i : {EPC_SLOTS{1'b0}};
@@ -428,9 +432,16 @@ module epc_lane_rx (
     if (!rst_n) begin
       rx_valid_q   <= {EPC_SLOTS{1'b0}};
       rx_pending_q <= {EPC_SLOTS{1'b0}};
+      rx_flush_q   <= 1'b0;
     end else begin
-      rx_valid_q   <= (rx_valid_q | rx_set_mask) & ~rx_accept_mask & ~rx_main_mask;
-      rx_pending_q <= ((rx_pending_q & ~rx_finish_mask) | rx_accept_mask) & ~rx_main_mask;
+      rx_flush_q <= cfg_flush_i;
+      if (rx_flush_q) begin
+        rx_valid_q   <= {EPC_SLOTS{1'b0}};
+        rx_pending_q <= {EPC_SLOTS{1'b0}};
+      end else begin
+        rx_valid_q   <= (rx_valid_q | rx_set_mask) & ~rx_accept_mask & ~rx_main_mask;
+        rx_pending_q <= ((rx_pending_q & ~rx_finish_mask) | rx_accept_mask) & ~rx_main_mask;
+      end
     end
   end
 

@@ -123,7 +123,8 @@ class Bench:
     def _drive_idle(self):
         dut = self.dut
         for name in ("phy_data_i", "phy_valid_i", "bxt_bx_i", "bxt_phase_i", "bxt_offset_i",
-                     "bxt_main_bx_i", "bxt_main_seq_i", "cfg_force_hunt_i", "cfg_cnt_clear_i"):
+                     "bxt_main_bx_i", "bxt_main_seq_i", "cfg_force_hunt_i", "cfg_flush_i",
+                     "cfg_cnt_clear_i"):
             getattr(dut, name).value = 0
         dut.cfg_orbit_len_i.value = self.setup.orbit_len
         dut.cfg_latency_i.value = latency_register(self.setup.lane_latency[0])
