@@ -305,6 +305,12 @@ slots that no point clears. A frame whose header reached the pins in cycle ``w -
 released as zero by every point that has not read it yet, and fails its checks there. A frame whose
 header reaches the pins in cycle ``w`` or later is stored as usual.
 
+A DELAY write is refused while a commit is armed or the old bank is still in use (section 12.5), so
+when it is accepted every crossing that a point has still to read belongs to the active epoch. A
+crossing that a point reads again, or one that the left halo point skipped and so never recorded,
+is computed with the epoch active at the write, or with that of a commit armed after it. No crossing
+uses a bank that software can write.
+
 While STATUS.BX_SYNCED is set, such a write also marks as degraded every crossing read by any read
 point during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR error.
 Crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
@@ -433,8 +439,9 @@ enabled for the crossing, the point reads lane ``l`` from the spare and does not
 A latched lane reads the spare lane named by the crossing's bank, so a commit that changes SPARE
 moves it to the new spare lane. With failover disabled in the crossing's bank, every lane reads its
 primary, no latch is set and the latches keep their state. A disabled or unused lane never sets a
-latch, and a latched lane that is disabled later reads zero and is not degraded. The spare's frame carries one lane ID, so at most one latch per point can
-be set, and at most one logical lane per point reads the spare in any crossing.
+latch, and a latched lane that is disabled later reads zero and is not degraded. The spare's frame
+carries one lane ID, so at most one latch per point can be set, and at most one logical lane per
+point reads the spare in any crossing.
 
 Each point switches at the first crossing it reads whose primary fails and whose spare frame passes,
 so crossings that still wait in the buffer for a later point keep their good primary data. The
@@ -907,7 +914,8 @@ CONTROL with ARM set              SHADOW_FREE is 0
 COMMIT_BX                         Value >= ORBIT_LEN, or ARMED is set
 ORBIT_LEN                         Value < 64, value <= BCR_OFFSET, value <= COMMIT_BX, or ARMED is set
 BCR_OFFSET                        Value >= ORBIT_LEN
-DELAY                             Not H_LEFT <= H_DOWN < ALIGN, or RELEASE_PHASE > 9
+DELAY                             Not H_LEFT <= H_DOWN < ALIGN, RELEASE_PHASE > 9, ARMED is set, or
+                                  SHADOW_FREE is 0
 LANE_LATENCY                      Cycles field > 9
 MODE                              Chip mode 3
 SPARE, REMAP                      Lane > 23

@@ -41,10 +41,6 @@ None at present.
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* After a DELAY write that changes H_LEFT, the left point skips or repeats epoch ring entries. The
-  main and down points can then read an entry written 32 crossings earlier, or one rewritten after a
-  commit. Those crossings fall in the degraded window of the write, but one of them can be computed
-  with a bank that software is writing.
 * A setup write made before the first BCR marks no degraded window. The frames it discards are
   flagged by the lane checks, but a crossing that it repeats or skips is not.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.

@@ -107,6 +107,10 @@ The epoch rules are the following.
   schedule crossing. ``cfg_main_epoch`` is the ring entry ``bxt_main_seq``, registered on the edge
   that ends offset 0, and holds over the same cycles. ``cfg_down_epoch`` is the ring entry
   ``bxt_down_seq``, registered on the edge that ends offset 1, and holds from offset 2 to offset 1.
+* A DELAY write that changes a field sets every ring entry to the epoch after the commit logic of
+  that cycle. Such a write is accepted only while nothing is armed and the shadow bank is free, so
+  the entries that points still have to read hold that epoch already, and the entries behind them,
+  which a longer delay reads again or a skipped crossing leaves stale, get it too.
 * The shadow bank is bank ``~epoch[0]``. It is busy from the commit until ``frm_out_epoch`` equals
   the epoch counter, which happens when the first maxima frame of the new epoch has left the
   framer, because the maxima lane is the last user of every crossing.

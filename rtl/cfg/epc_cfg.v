@@ -107,6 +107,7 @@ module epc_cfg (
   wire [3:0] cfg_wr_strb;
 
   wire cfg_armed;
+  wire cfg_delay_moved;
   wire cfg_shadow_free;
   wire [3:0] cfg_epoch;
   wire cfg_commit_fire;
@@ -199,6 +200,7 @@ module epc_cfg (
       .cfg_release_phase_o (cfg_release_phase_o),
       .cfg_lane_latency_o  (cfg_lane_latency_o),
       .cfg_setup_moved_o   (cfg_setup_moved_o),
+      .cfg_delay_moved_o   (cfg_delay_moved),
       .cfg_force_hunt_o    (cfg_force_hunt_o),
       .cfg_cnt_clear_o     (cfg_cnt_clear_o),
       .cfg_failover_clear_o(cfg_failover_clear_o),
@@ -269,6 +271,7 @@ module epc_cfg (
       .bxt_down_seq_i   (bxt_down_seq_i),
       .bxt_main_seq_i   (bxt_main_seq_i),
       .frm_out_epoch_i  (frm_out_epoch_i),
+      .cfg_delay_moved_i(cfg_delay_moved),
       .cfg_armed_o      (cfg_armed),
       .cfg_shadow_free_o(cfg_shadow_free),
       .cfg_epoch_o      (cfg_epoch),

@@ -201,9 +201,13 @@ module epc_cfg_apb (
           apb_need_idle = 1'b1;
         end
         GW_BCR_OFFSET: apb_bad_value = apb_new_bx >= cfg_orbit_len_i;
+        // A new delay makes the points read epoch ring entries again or skip
+        // them, which is safe only while every entry holds the active epoch.
         GW_DELAY: begin
           apb_bad_value = (apb_new_h_left > apb_new_h_down) || (apb_new_h_down >= apb_new_align) ||
                           (apb_new_phase > PHASE_LAST);
+          apb_need_idle = 1'b1;
+          apb_need_free = 1'b1;
         end
         GW_IRQ_STATUS, GW_IRQ_ENABLE, GW_PARITY_STATUS, GW_BCR_ERRORS: ;
         default: apb_mapped = 1'b0;

@@ -16,6 +16,7 @@ module epc_cfg_commit (
     input  wire [ 4:0] bxt_down_seq_i,
     input  wire [ 4:0] bxt_main_seq_i,
     input  wire [ 3:0] frm_out_epoch_i,
+    input  wire        cfg_delay_moved_i,
     // commit state
     output reg         cfg_armed_o,
     output reg         cfg_shadow_free_o,
@@ -71,6 +72,9 @@ module epc_cfg_commit (
 
   // H_LEFT <= H_DOWN < ALIGN, so the main point never reads the entry written
   // in the same cycle, and the down point reads one cycle after the write.
+  // A new delay can make a point read an entry that the left point skipped or
+  // wrote a lap earlier. It is accepted only while no commit is armed or in
+  // flight, so every entry is stamped with the active epoch then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_ring_q       <= {EPC_SLOTS * EPC_EPOCH_W{1'b0}};
@@ -78,6 +82,9 @@ module epc_cfg_commit (
       cfg_main_epoch_o <= {EPC_EPOCH_W{1'b0}};
       cfg_down_epoch_o <= {EPC_EPOCH_W{1'b0}};
     end else begin
+      if (cfg_delay_moved_i) begin
+        cfg_ring_q <= {EPC_SLOTS{cfg_epoch_d}};
+      end
       if (cfg_at_entry) begin
         cfg_ring_q[bxt_left_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W] <= cfg_epoch_d;
         cfg_left_epoch_o <= cfg_epoch_d;

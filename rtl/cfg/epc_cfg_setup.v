@@ -34,6 +34,7 @@ module epc_cfg_setup (
     output reg  [  3:0] cfg_release_phase_o,
     output wire [383:0] cfg_lane_latency_o,
     output reg          cfg_setup_moved_o,
+    output reg          cfg_delay_moved_o,
     // pulses
     output wire [ 23:0] cfg_force_hunt_o,
     output wire [ 95:0] cfg_cnt_clear_o,
@@ -167,13 +168,14 @@ module epc_cfg_setup (
   wire [EPC_PHASE_W-1:0] cfg_wr_phase = cfg_wr_data_i[EPC_DLY_PHASE_LSB+:EPC_PHASE_W];
 
   always @(*) begin
-    cfg_setup_moved_o = 1'b0;
+    cfg_delay_moved_o = 1'b0;
+    if (cfg_wr_global && cfg_wr_word == GW_DELAY) begin
+      cfg_delay_moved_o = (cfg_wr_h_left != cfg_h_left_o) || (cfg_wr_h_down != cfg_h_down_o) ||
+          (cfg_wr_align != cfg_align_o) || (cfg_wr_phase != cfg_release_phase_o);
+    end
+    cfg_setup_moved_o = cfg_delay_moved_o;
     if (cfg_wr_global && cfg_wr_word == GW_ORBIT_LEN) begin
       cfg_setup_moved_o = (cfg_wr_orbit != cfg_orbit_len_o);
-    end
-    if (cfg_wr_global && cfg_wr_word == GW_DELAY) begin
-      cfg_setup_moved_o = (cfg_wr_h_left != cfg_h_left_o) || (cfg_wr_h_down != cfg_h_down_o) ||
-          (cfg_wr_align != cfg_align_o) || (cfg_wr_phase != cfg_release_phase_o);
     end
   end
 
