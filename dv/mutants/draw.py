@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py : one-time draw of the mutant lines
+# ============================================================================
+"""Draw the mutant lines with shuf and pick a fault for each.
+
+    python dv/mutants/draw.py UNIT [UNIT ...]
+
+appends the share of each named unit to dv/mutants/mutants.tsv. A unit that
+already has rows is refused, so every later draw only adds rows.
+"""
+
+from __future__ import annotations
+
+import argparse
+import hashlib
+import random
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT  = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+TOTAL = 30
+SEED  = "epicenter-l0calo-mutants"
+
+# ----------------------------------------------------------------------------
+# Units of the first release
+# ----------------------------------------------------------------------------
+# Built units are sized from their files. Units not yet built carry the line
+# count estimated from the architecture, so that their later draws keep the
+# same share of the 30.
+BUILT = {
+    "lane_rx":  ["rtl/rx/epc_lane_rx.v", "rtl/rx/epc_rx_counter.v", "rtl/common/epc_crc16_d32.v"],
+    "bx_timer": ["rtl/align/epc_bx_timer.v"],
+    "align":    ["rtl/align/epc_align.v", "rtl/align/epc_align_xbar.v", "rtl/align/epc_halo_tx.v"],
+    "tower":    ["rtl/cluster/epc_tower.v"],
+    "cluster":  ["rtl/cluster/epc_cluster.v"],
+    "maxfind":  ["rtl/pid/epc_maxfind.v"],
+    "pid":      ["rtl/pid/epc_pid.v"],
+    "framer":   ["rtl/out/epc_out_framer.v"],
+    "cfg":      ["rtl/cfg/epc_cfg.v", "rtl/cfg/epc_cfg_apb.v", "rtl/cfg/epc_cfg_bank.v",
+                 "rtl/cfg/epc_cfg_commit.v", "rtl/cfg/epc_cfg_setup.v"],
+}
+PLANNED = {
+    "topn":          3200,
+    "hcal":          1400,
+    "spy":           2000,
+    "monitor":        600,
+    "failover":       800,
+    "cfg_growth":    1200,
+}
+
+# first catching test of each unit, changed per row only when a run needs it
+TESTS = {
+    "lane_rx":  "dv/unit/lane_rx/test_lane_rx_unit.py::test_lane_rx_unit[tags_and_rows]",
+    "bx_timer": "dv/tests/test_lane_path.py::test_lane_path[short_orbit]",
+    "align":    "dv/tests/test_lane_path.py::test_lane_path[lane_errors]",
+    "tower":    "dv/tests/test_cluster_path.py::test_cluster_path[random_crossings_2x2]",
+    "cluster":  "dv/unit/cluster/test_cluster_unit.py::test_cluster_unit[random_masks_3x3]",
+    "maxfind":  "dv/unit/cluster/test_cluster_unit.py::test_cluster_unit[random_showers_both_modes]",
+    "pid":      "dv/tests/test_cluster_path.py::test_cluster_path[pid_lut_and_erase]",
+    "framer":   "dv/tests/test_cluster_path.py::test_cluster_path[random_crossings_2x2]",
+    "cfg":      "dv/tests/test_registers.py::test_registers[bank_views]",
+}
+
+# ----------------------------------------------------------------------------
+# Line pools
+# ----------------------------------------------------------------------------
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|inout\b|parameter\b|"
+                  r"localparam\b|genvar\b|integer\b|for\s*\(|function\b|task\b|\.)")
+DECLARATION = re.compile(r"^\s*(reg|wire)\b[^=]*;")
+CONTROL = re.compile(r"\bif\s*\(|\bcase\b|valid|_en\b|_en_|enable|state|phase|strobe|first|"
+                     r"last|lock|commit|arm|cnt|count|seq|sync|restart|we_|re_|ready|err|"
+                     r"hunt|miss|pending|busy|shift|emit|done|clear|irq|mode|hold|select")
+
+
+def logic_lines(path: Path) -> list:
+    """(line number, text) of the lines that hold logic, comments stripped."""
+    lines = []
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        code = text.split("//")[0].rstrip()
+        if not code.strip() or SKIP.match(code) or DECLARATION.match(code):
+            continue
+        lines.append((number, code))
+    return lines
+
+
+def unit_size(files: list) -> int:
+    return sum(len((ROOT / name).read_text().splitlines()) for name in files)
+
+
+# ----------------------------------------------------------------------------
+# Operators
+# ----------------------------------------------------------------------------
+def close_paren(text: str, start: int) -> int:
+    depth = 0
+    for position in range(start, len(text)):
+        if text[position] == "(":
+            depth += 1
+        elif text[position] == ")":
+            depth -= 1
+            if depth == 0:
+                return position
+    return -1
+
+
+def invert_condition(code: str):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    start = match.end() - 1
+    end = close_paren(code, start)
+    if end < 0:
+        return None
+    return code[:start + 1] + "!(" + code[start + 1:end] + ")" + code[end:]
+
+
+def swap_and_or(code: str):
+    for old, new in (("&&", "||"), ("||", "&&"), (" & ", " | "), (" | ", " & ")):
+        if old in code:
+            return code.replace(old, new, 1)
+    return None
+
+
+def change_compare(code: str):
+    rhs_start = code.find("<=") + 2 if re.search(r"\w\s*<=", code) else 0
+    for old, new in ((" == ", " != "), (" != ", " == "), (" >= ", " > "), (" > ", " >= "),
+                     (" < ", " <= ")):
+        position = code.find(old, rhs_start)
+        if position >= 0:
+            return code[:position] + new + code[position + len(old):]
+    return None
+
+
+def change_constant(code: str):
+    rhs_start = max(code.find("="), 0)
+    match = re.compile(r"(\d+)'([dh])([0-9a-fA-F]+)\b").search(code, rhs_start)
+    if not match:
+        return None
+    width, base, digits = int(match.group(1)), match.group(2), match.group(3)
+    value = int(digits, 16 if base == "h" else 10)
+    value = value - 1 if value > 0 else value + 1
+    if value >= 1 << width:
+        return None
+    digits = f"{value:x}" if base == "h" else str(value)
+    return code[:match.start()] + f"{width}'{base}{digits}" + code[match.end():]
+
+
+def swap_mux(code: str):
+    match = re.search(r"\?\s*([^?:;]+?)\s*:\s*([^?:;]+?)\s*;", code)
+    if not match or match.group(1) == match.group(2):
+        return None
+    return (code[:match.start()] + f"? {match.group(2)} : {match.group(1)};"
+            + code[match.end():])
+
+
+OPERATORS = {
+    "invert condition": invert_condition,
+    "swap and/or":      swap_and_or,
+    "change compare":   change_compare,
+    "constant by one":  change_constant,
+    "swap mux inputs":  swap_mux,
+}
+
+
+def faults(code: str) -> list:
+    return [(name, new) for name, operator in OPERATORS.items()
+            if (new := operator(code)) is not None and new != code]
+
+
+# ----------------------------------------------------------------------------
+# Draw
+# ----------------------------------------------------------------------------
+def shares() -> dict:
+    """Share of the 30 per unit, largest remainder over built and planned sizes."""
+    sizes = {unit: unit_size(files) for unit, files in BUILT.items()}
+    sizes.update(PLANNED)
+    total = sum(sizes.values())
+    exact = {unit: TOTAL * size / total for unit, size in sizes.items()}
+    counts = {unit: int(value) for unit, value in exact.items()}
+    spare = TOTAL - sum(counts.values())
+    for unit in sorted(exact, key=lambda unit: exact[unit] - counts[unit], reverse=True)[:spare]:
+        counts[unit] += 1
+    return counts
+
+
+def shuf(items: list, count: int, label: str) -> list:
+    """``count`` items drawn by shuf with a fixed random source."""
+    if count == 0 or not items:
+        return []
+    with tempfile.NamedTemporaryFile() as source:
+        for block in range(4096):
+            source.write(hashlib.sha256(f"{SEED}/{label}/{block}".encode()).digest())
+        source.flush()
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                                input="\n".join(items) + "\n", capture_output=True, text=True,
+                                check=True)
+    return result.stdout.splitlines()
+
+
+def draw(unit: str, count: int, control_first: bool) -> list:
+    pools = {"control": [], "data": []}
+    for name in BUILT[unit]:
+        for number, code in logic_lines(ROOT / name):
+            if faults(code):
+                kind = "control" if CONTROL.search(code) else "data"
+                pools[kind].append(f"{name}:{number}")
+
+    control = (count + (1 if control_first else 0)) // 2
+    picks = shuf(pools["control"], control, f"{unit}/control")
+    picks += shuf(pools["data"], count - len(picks), f"{unit}/data")
+
+    rows = []
+    chooser = random.Random(f"{SEED}/{unit}")
+    for pick in picks:
+        name, number = pick.rsplit(":", 1)
+        code = (ROOT / name).read_text().splitlines()[int(number) - 1].split("//")[0].rstrip()
+        operator, new = chooser.choice(faults(code))
+        kind = "control" if CONTROL.search(code) else "data"
+        rows.append([unit, name, number, kind, operator, code.strip(), new.strip(), TESTS[unit]])
+    return rows
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description="Append the mutant rows of units to the table.")
+    parser.add_argument("units", nargs="+", choices=sorted(BUILT))
+    arguments = parser.parse_args()
+
+    existing = []
+    if TABLE.is_file():
+        existing = [line.split("\t") for line in TABLE.read_text().splitlines()
+                    if line and not line.startswith("#")]
+    drawn = {row[1] for row in existing}
+    for unit in arguments.units:
+        if unit in drawn:
+            print(f"error: {unit} already has rows, a unit is drawn once", file=sys.stderr)
+            return 1
+
+    counts = shares()
+    next_id = len(existing) + 1
+    control_first = sum(1 for row in existing if row[4] == "control") <= len(existing) / 2
+    lines = []
+    for unit in arguments.units:
+        for row in draw(unit, counts[unit], control_first):
+            lines.append("\t".join([f"m{next_id:02d}", *row]))
+            next_id += 1
+            control_first = not control_first if counts[unit] % 2 else control_first
+
+    header = ("# Deliberate test bugs. Each row is one fault that the runner applies to a copy of\n"
+              "# rtl/, never to the design itself.\n"
+              "# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
+    with TABLE.open("a") as table:
+        if not existing:
+            table.write(header)
+        table.write("".join(line + "\n" for line in lines))
+    for unit in arguments.units:
+        print(f"{unit}: {counts[unit]} rows")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
