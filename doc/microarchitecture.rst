@@ -204,6 +204,11 @@ The PID unit looks up the flags of up to two maxima per cycle, applies erase and
 complete crossing result until its strobe at offset 30. A maximum with ET 0 gets flags 0 and makes
 no LUT read. In HCAL and selector mode the flags are zero and no LUT read is made.
 
+The PID unit keeps no copy of the preshower image. It reads the tower unit's image while the block
+pairs of the crossing pass its first stage, two to eight cycles after the crossing's
+``twr_ps_valid`` pulse, and the next image is loaded ten cycles after that pulse. A change that
+delays the maxima by two cycles or more must bring the copy back.
+
 3.11 Output framer (``epc_out_framer``)
 ---------------------------------------
 

@@ -37,11 +37,15 @@ if str(DV) not in sys.path:
 # Simulator options
 # ----------------------------------------------------------------------------
 # Warnings do not stop a model build because make lint already fails on them.
+# gcc 12 vectorizes the copy of a wide signal that sits 8 bytes off a 16-byte
+# boundary with an aligned store, and the model crashes at its first
+# evaluation, so loop vectorization is switched off.
 BUILD_ARGS = [
     "--assert",
     "--x-initial", "unique",
     "--x-assign", "unique",
     "-Wno-fatal",
+    "-CFLAGS", "-fno-tree-vectorize",
 ]
 # Verilator's make takes these as command-line overrides. Run-once code keeps
 # the default -O0, which saves most of the compile time.
@@ -120,15 +124,17 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # Build
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
-          jobs: int | None = None) -> Path:
+          jobs: int | None = None, base: Path = ROOT,
+          make_overrides: str = MAKE_OVERRIDES) -> Path:
     """Build the Verilator model of ``toplevel`` and return its folder.
 
-    Sources come from ``file_list`` (a .f file) followed by ``extra`` files
-    (checkers, wrappers). The build log is written to build.log in the folder.
+    Sources come from ``file_list`` (a .f file, its paths taken from ``base``)
+    followed by ``extra`` files (checkers, wrappers). The build log is written
+    to build.log in the folder.
     """
     from cocotb_tools import runner as cocotb_runner
 
-    files = read_file_list(file_list) if file_list else FileList()
+    files = read_file_list(file_list, base) if file_list else FileList()
     sources = [*WAIVERS, *files.sources, *(Path(item).resolve() for item in extra)]
     all_defines = {**files.defines, **(defines or {})}
     folder = model_dir(toplevel, build_dir)
@@ -141,7 +147,7 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     simulator = cocotb_runner.get_runner("verilator")
     log = folder / "build.log"
     make_flags = os.environ.get("MAKEFLAGS")
-    os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MAKE_OVERRIDES}".strip()
+    os.environ["MAKEFLAGS"] = f"{make_flags or ''} {make_overrides}".strip()
     try:
         simulator.build(sources=sources, includes=files.includes, defines=all_defines,
                         hdl_toplevel=toplevel, build_dir=folder, build_args=BUILD_ARGS,

@@ -12,6 +12,7 @@ module epc_pid_checker (
     input logic        twr_ps_valid_i,
     input logic [11:0] twr_ps_bx_i,
     input logic        pid_valid_s1,
+    input logic [ 1:0] pid_pair_s1,
     input logic [ 1:0] pid_mode_s1,
     input logic [11:0] pid_bx_s1,
     input logic        pid_valid_s2,
@@ -55,23 +56,31 @@ module epc_pid_checker (
   // --------------------------------------------------------------------------
   // Preshower image of the crossing being looked up
   // --------------------------------------------------------------------------
-  logic        image_seen_q;
-  logic [11:0] image_bx_q;
+  // The tower unit loads the image and its BX in the cycle before it raises
+  // twr_ps_valid, and the PID unit reads the image without a copy. Every
+  // lookup must see its own crossing's BX on the image, and no image may be
+  // loaded while the pairs of one crossing are being read.
+  logic image_seen_q;
+  logic reading_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       image_seen_q <= 1'b0;
-      image_bx_q   <= 12'd0;
-    end else if (twr_ps_valid_i) begin
-      image_seen_q <= 1'b1;
-      image_bx_q   <= twr_ps_bx_i;
+      reading_q    <= 1'b0;
+    end else begin
+      if (twr_ps_valid_i) image_seen_q <= 1'b1;
+      if (pid_valid_s1 && pid_pair_s1 == 2'd0) reading_q <= 1'b1;
+      else if (pid_valid_s1 && pid_pair_s1 == 2'd3) reading_q <= 1'b0;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
       regular && pid_valid_s1 && pid_mode_s1 == MODE_ECAL |->
-      image_seen_q && image_bx_q == pid_bx_s1)
+      image_seen_q && twr_ps_bx_i == pid_bx_s1)
   else $error("pid: preshower image belongs to another crossing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) regular && twr_ps_valid_i |-> !reading_q)
+  else $error("pid: preshower image reloaded while a crossing was being read");
 
   // --------------------------------------------------------------------------
   // Crossing completeness
@@ -138,6 +147,7 @@ bind epc_pid epc_pid_checker u_pid_checker (
     .twr_ps_valid_i  (twr_ps_valid_i),
     .twr_ps_bx_i     (twr_ps_bx_i),
     .pid_valid_s1    (pid_valid_s1),
+    .pid_pair_s1     (pid_pair_s1),
     .pid_mode_s1     (pid_mode_s1),
     .pid_bx_s1       (pid_bx_s1),
     .pid_valid_s2    (pid_valid_s2),

@@ -14,13 +14,14 @@ module epc_pid (
     input  wire [  11:0] mxf_bx_i,
     input  wire [   3:0] mxf_epoch_i,
     input  wire          mxf_degraded_i,
-    input  wire          twr_ps_valid_i,
-    input  wire [ 626:0] twr_ps_i,
-    input  wire [ 626:0] twr_bp_i,
-    // The image BX is compared with the maxima BX by the bound checker only.
+    // The image strobe and BX are checked against the lookups by the bound
+    // checker only.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  wire          twr_ps_valid_i,
     input  wire [  11:0] twr_ps_bx_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 626:0] twr_ps_i,
+    input  wire [ 626:0] twr_bp_i,
     input  wire [   3:0] cfg_chip_mode_i,
     input  wire [   1:0] cfg_erase_i,
     input  wire [   1:0] cfg_polarity_i,
@@ -59,35 +60,22 @@ module epc_pid (
   // result strobe, main stream word 1 to the result
   localparam integer STROBE_DELAY = EPC_RES_OFS - EPC_MAIN_W1_OFS;
 
-  integer                    blk;
-  integer                    row;
-  integer                    col;
-  integer                    pos;
-
-  // --------------------------------------------------------------------------
-  // Preshower image latch
-  // --------------------------------------------------------------------------
-  reg     [EPC_PS_CELLS-1:0] pid_ps_q;
-  reg     [EPC_PS_CELLS-1:0] pid_bp_q;
-
-  always @(posedge clk) begin
-    if (twr_ps_valid_i) begin
-      pid_ps_q <= twr_ps_i;
-      pid_bp_q <= twr_bp_i;
-    end
-  end
+  integer                              blk;
+  integer                              row;
+  integer                              col;
+  integer                              pos;
 
   // --------------------------------------------------------------------------
   // Stage 1: block pair in
   // --------------------------------------------------------------------------
-  reg                              pid_valid_s1;
-  reg [                       1:0] pid_pair_s1;
-  reg [ PAIR_BLOCKS*EPC_SUM_W-1:0] pid_et_s1;
-  reg [PAIR_BLOCKS*EPC_ADDR_W-1:0] pid_addr_s1;
-  reg [PAIR_BLOCKS*EPC_QUAD_W-1:0] pid_quad_s1;
-  reg [              EPC_BX_W-1:0] pid_bx_s1;
-  reg [           EPC_EPOCH_W-1:0] pid_epoch_s1;
-  reg                              pid_degraded_s1;
+  reg                                  pid_valid_s1;
+  reg     [                       1:0] pid_pair_s1;
+  reg     [ PAIR_BLOCKS*EPC_SUM_W-1:0] pid_et_s1;
+  reg     [PAIR_BLOCKS*EPC_ADDR_W-1:0] pid_addr_s1;
+  reg     [PAIR_BLOCKS*EPC_QUAD_W-1:0] pid_quad_s1;
+  reg     [              EPC_BX_W-1:0] pid_bx_s1;
+  reg     [           EPC_EPOCH_W-1:0] pid_epoch_s1;
+  reg                                  pid_degraded_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,6 +101,10 @@ module epc_pid (
   // --------------------------------------------------------------------------
   // Cell gather and electron match
   // --------------------------------------------------------------------------
+  // The image is read straight from the tower unit, which holds it until the
+  // next crossing's last word. The block pairs are read in the second to the
+  // eighth cycle after the image is loaded, and the next image is loaded in
+  // the tenth, so the gather must not move later.
   wire                              pid_bank_s1 = pid_epoch_s1[0];
   wire [                       1:0] pid_mode_s1 = cfg_chip_mode_i[pid_bank_s1*2+:2];
   wire                              pid_bend_left_s1 = cfg_polarity_i[pid_bank_s1];
@@ -143,8 +135,8 @@ module epc_pid (
           pid_pad_ps_s1[row*PAD_COLS+col] = 1'b0;
           pid_pad_bp_s1[row*PAD_COLS+col] = 1'b0;
         end else begin
-          pid_pad_ps_s1[row*PAD_COLS+col] = pid_ps_q[(row-1)*EPC_PS_COLS+col-1];
-          pid_pad_bp_s1[row*PAD_COLS+col] = pid_bp_q[(row-1)*EPC_PS_COLS+col-1];
+          pid_pad_ps_s1[row*PAD_COLS+col] = twr_ps_i[(row-1)*EPC_PS_COLS+col-1];
+          pid_pad_bp_s1[row*PAD_COLS+col] = twr_bp_i[(row-1)*EPC_PS_COLS+col-1];
         end
       end
     end
