@@ -316,17 +316,19 @@ module epc_cluster (
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: fraction product, quadrant and mode selection
+  // Stage 3: fraction test, quadrant and mode selection
   // --------------------------------------------------------------------------
-  wire [    CANDS*PROD_W-1:0] clu_product_c3;
+  // The product and the center are compared in the stage that forms the
+  // product, so only the one-bit result is registered per candidate. A
+  // saturated center always passes, because its true energy is unknown.
   wire [ CANDS*EPC_SUM_W-1:0] clu_et_c3;
   wire [CANDS*EPC_QUAD_W-1:0] clu_quad_c3;
   wire [           CANDS-1:0] clu_candidate_c3;
-  reg  [    CANDS*PROD_W-1:0] clu_product_s3;
+  wire [           CANDS-1:0] clu_fraction_ok_c3;
   reg  [ CANDS*EPC_SUM_W-1:0] clu_et_s3;
   reg  [CANDS*EPC_QUAD_W-1:0] clu_quad_s3;
   reg  [           CANDS-1:0] clu_candidate_s3;
-  reg  [  CANDS*EPC_ET_W-1:0] clu_center_s3;
+  reg  [           CANDS-1:0] clu_fraction_ok_s3;
 
   wire                        clu_lowest_row_s2 = (clu_idx_s2 == FIRST_GROUP);
 
@@ -336,12 +338,19 @@ module epc_cluster (
         localparam integer CAND = (slot - 1) * EPC_COLS + col;
         localparam integer OWN = slot * EPC_COLS + col;
 
-        wire [ EPC_SUM_W-1:0] clu_own_et2 = clu_et2_s2[OWN*EPC_SUM_W+:EPC_SUM_W];
-        wire [ EPC_SUM_W-1:0] clu_et3 = clu_et3_s2[CAND*EPC_SUM_W+:EPC_SUM_W];
+        wire [EPC_SUM_W-1:0] clu_own_et2 = clu_et2_s2[OWN*EPC_SUM_W+:EPC_SUM_W];
+        wire [EPC_SUM_W-1:0] clu_et3 = clu_et3_s2[CAND*EPC_SUM_W+:EPC_SUM_W];
         wire [EPC_RAW3_W-1:0] clu_raw3 = clu_raw3_s2[CAND*EPC_RAW3_W+:EPC_RAW3_W];
-        wire                  clu_edge_row = (slot == 1) & clu_lowest_row_s2;
+        wire clu_edge_row = (slot == 1) & clu_lowest_row_s2;
 
-        assign clu_product_c3[CAND*PROD_W+:PROD_W] = clu_fraction_s2 * clu_raw3;
+        wire [EPC_ET_W-1:0] clu_center = clu_center_s2[CAND*EPC_ET_W+:EPC_ET_W];
+        wire [PROD_W-1:0] clu_center_x = {
+          {(PROD_W - EPC_ET_W - CENTER_SHIFT) {1'b0}}, clu_center, {CENTER_SHIFT{1'b0}}
+        };
+        wire [PROD_W-1:0] clu_product = clu_fraction_s2 * clu_raw3;
+
+        assign clu_fraction_ok_c3[CAND] = (clu_center == EPC_ET_SAT) |
+            (clu_center_x >= clu_product);
         assign clu_et_c3[CAND*EPC_SUM_W+:EPC_SUM_W] = clu_mode3_s2 ? clu_et3 : clu_own_et2;
 
         assign clu_candidate_c3[CAND] = clu_local_max_s2[CAND] & ~clu_edge_row;
@@ -369,31 +378,16 @@ module epc_cluster (
   endgenerate
 
   always @(posedge clk) begin
-    clu_product_s3   <= clu_product_c3;
-    clu_et_s3        <= clu_et_c3;
-    clu_quad_s3      <= clu_quad_c3;
-    clu_candidate_s3 <= clu_candidate_c3;
-    clu_center_s3    <= clu_center_s2;
+    clu_et_s3          <= clu_et_c3;
+    clu_quad_s3        <= clu_quad_c3;
+    clu_candidate_s3   <= clu_candidate_c3;
+    clu_fraction_ok_s3 <= clu_fraction_ok_c3;
   end
 
   // --------------------------------------------------------------------------
-  // Stage 4: fraction test and outputs
+  // Stage 4: qualification and outputs
   // --------------------------------------------------------------------------
-  // A saturated center always passes, because its true energy is unknown.
-  wire [CANDS-1:0] clu_qual_c4;
-
-  generate
-    for (item = 0; item < CANDS; item = item + 1) begin : g_qual
-      wire [EPC_ET_W-1:0] clu_center = clu_center_s3[item*EPC_ET_W+:EPC_ET_W];
-      wire [PROD_W-1:0] clu_center_x = {
-        {(PROD_W - EPC_ET_W - CENTER_SHIFT) {1'b0}}, clu_center, {CENTER_SHIFT{1'b0}}
-      };
-      wire clu_fraction_ok = (clu_center == EPC_ET_SAT) |
-          (clu_center_x >= clu_product_s3[item*PROD_W+:PROD_W]);
-
-      assign clu_qual_c4[item] = ~clu_mode3_s3 | (clu_candidate_s3[item] & clu_fraction_ok);
-    end
-  endgenerate
+  wire [CANDS-1:0] clu_qual_c4 = {CANDS{~clu_mode3_s3}} | (clu_candidate_s3 & clu_fraction_ok_s3);
 
   always @(posedge clk) begin
     clu_et_o   <= clu_et_s3;
