@@ -9,6 +9,7 @@ WORKERS     ?= -n $(JOBS)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
+STA         ?= sta
 
 TOP         := epc_top
 TOP_LIST    := rtl/epc_top.f
@@ -19,7 +20,7 @@ UNITS       := $(patsubst dv/unit/%/sim.f,%,$(sort $(wildcard dv/unit/*/sim.f)))
 
 VLT_LINT    := $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(WAIVERS)
 
-.PHONY: all lint lint-verilator lint-slang lint-checkers elab models test clean
+.PHONY: all lint lint-verilator lint-slang lint-checkers elab models test mutants synth clean
 
 all: lint test elab
 
@@ -61,6 +62,30 @@ test:
 	$(MODELS) || status=1; \
 	$(PYTEST) || status=1; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing, outside CI
+# ----------------------------------------------------------------------------
+SYN_DIR     := $(BUILD)/syn
+
+# Loop variables shared by several always blocks show up as multiply driven
+# nets until they are removed as unused, which make elab checks, so those
+# warnings stay in the log only.
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@for tool in $(YOSYS) $(STA) gzip; do \
+	    command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+	@mkdir -p $(SYN_DIR)
+	TMPDIR=/tmp SYN_DIR=$(SYN_DIR) $(YOSYS) -q -w "multiple conflicting drivers" -l $(SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_DIR=$(SYN_DIR) $(STA) -no_init -exit syn/sta.tcl > $(SYN_DIR)/timing.rpt
+	$(PYTHON) syn/report.py $(SYN_DIR)
 
 clean:
 	rm -rf $(BUILD)

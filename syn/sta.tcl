@@ -1,0 +1,82 @@
+# ============================================================================
+# sta.tcl : slow-corner timing of the synthesized epc_top
+# ============================================================================
+
+set out_dir   $::env(SYN_DIR)
+set period_ps 2500
+set io_ps     500
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+set libs [lsort [glob -nocomplain $out_dir/lib/*.lib]]
+if {[llength $libs] == 0 || ![file readable $out_dir/epc_top.v]} {
+    puts "error: no netlist or libraries in $out_dir, run synthesis first"
+    exit 1
+}
+# The macro libraries are in nanoseconds, so the cell libraries are read first
+# and the command units are set to theirs.
+foreach lib $libs {
+    read_liberty $lib
+}
+set_cmd_units -time ps
+read_verilog $out_dir/epc_top.v
+link_design epc_top
+
+# ----------------------------------------------------------------------------
+# Constraints
+# ----------------------------------------------------------------------------
+create_clock -name clk -period $period_ps [get_ports clk]
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay  $io_ps -clock clk $data_inputs
+set_output_delay $io_ps -clock clk [all_outputs]
+
+# The reset tree is not buffered until placement, so recovery and removal
+# through the synchronized reset are left to the layout flow.
+set_false_path -from [get_ports rst_n]
+set_false_path -through [get_pins u_reset_sync/rst_n_o]
+
+# ----------------------------------------------------------------------------
+# Worst path per unit
+# ----------------------------------------------------------------------------
+proc unit_of {pin_name} {
+    set parts [split $pin_name /]
+    if {[llength $parts] < 2} {
+        return ports
+    }
+    set unit [lindex $parts 0]
+    regsub {^g_rx\[[0-9]+\]\.} $unit {} unit
+    return $unit
+}
+
+set ends [find_timing_paths -path_delay max -sort_by_slack \
+              -group_path_count 1000000 -endpoint_path_count 1]
+
+set units {}
+foreach end $ends {
+    set unit [unit_of [get_full_name [get_property $end endpoint]]]
+    set slack [get_property $end slack]
+    if {[lsearch -exact $units $unit] < 0} {
+        lappend units $unit
+        set worst($unit) $end
+        set failing($unit) 0
+        set total($unit) 0.0
+    }
+    if {$slack < 0} {
+        incr failing($unit)
+        set total($unit) [expr {$total($unit) + $slack}]
+    }
+}
+
+puts ""
+puts [format "%-16s %12s %10s %14s" unit "worst (ps)" failing "total (ps)"]
+foreach unit $units {
+    puts [format "%-16s %12.1f %10d %14.1f" $unit \
+              [get_property $worst($unit) slack] $failing($unit) $total($unit)]
+}
+
+foreach unit $units {
+    puts ""
+    puts "---- $unit"
+    sta::report_path_end $worst($unit)
+}
