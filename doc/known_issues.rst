@@ -23,7 +23,9 @@ expected failure names its line here.
 * Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
 * Target 4 (failover within four crossings) waits for spare failover.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
-* Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
+* Coverage and formal runs and ``make pnr`` are not set up yet.
+* The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
+  when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
 
 3. Known test failures
 ======================
@@ -33,11 +35,16 @@ None at present.
 4. Weaknesses
 =============
 
-* A generic Yosys synthesis of the cluster former, run outside the make targets, came out at about
-  twice the size that the plan allotted, mostly in the 64 per-candidate fraction products. No make
-  target measures area yet.
-* The particle ID unit latches its own copy of the preshower image although the tower unit already
-  holds it until the next crossing, which costs about 1,250 flops.
+* The 64 fraction products are the largest part of the cluster former, about a third of its area
+  after the product registers were removed. They cannot be shared, because every candidate of a
+  row group can be a local maximum when the masks clear its links.
+* ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
+  only, so a net that leaves a unit is driven by a single gate. The worst paths of every unit start
+  at such a net in ``epc_bx_timer`` (about 870 ps on one inverter), and the slack figures assume the
+  layout flow buffers it.
+* gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
+  is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
+  with ``-fno-tree-vectorize`` to avoid it.
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.

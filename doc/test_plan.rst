@@ -95,3 +95,104 @@ The tests below wait for units that are not built yet.
   non-electromagnetic ECAL cluster in front of an HCAL cluster.
 * 200 random commits under traffic.
 * Spy capture and playback, and monitor occupancy counts.
+
+4. Mutants
+==========
+
+The table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults, each with the test that must
+catch it. Its lines were drawn once by ``dv/mutants/draw.py`` with ``shuf`` and a fixed random
+source, out of 30 for the units of the first release, in proportion to each unit's size. A unit's
+share joins the table when its own tests first pass, and a later draw only adds rows.
+
+4.1 Shares
+----------
+
+The sizes behind the shares are given in the following table. Built units are counted from their
+files. The sizes of the units not built yet are estimated from the architecture, which together
+with about 1,800 lines of top level and shared files puts the first release near 15,300 lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Lines
+     - Basis
+     - Rows
+   * - Lane receiver
+     - 519
+     - Counted
+     - 1
+   * - BX timer
+     - 190
+     - Counted
+     - 0
+   * - Aligner and halo transmitter
+     - 709
+     - Counted
+     - 2
+   * - Tower image
+     - 266
+     - Counted
+     - 1
+   * - Cluster former
+     - 404
+     - Counted
+     - 1
+   * - Maximum finder
+     - 214
+     - Counted
+     - 0
+   * - Particle ID
+     - 365
+     - Counted
+     - 1
+   * - Output framer
+     - 229
+     - Counted
+     - 1
+   * - Configuration unit
+     - 1,375
+     - Counted
+     - 3
+   * - Top-n selector
+     - 3,200
+     - Estimated
+     - 7
+   * - Spy and inject
+     - 2,000
+     - Estimated
+     - 4
+   * - HCAL combiner
+     - 1,400
+     - Estimated
+     - 3
+   * - Configuration registers of the new units
+     - 1,200
+     - Estimated
+     - 3
+   * - Spare failover
+     - 800
+     - Estimated
+     - 2
+   * - Monitor
+     - 600
+     - Estimated
+     - 1
+
+Within a unit, a line that holds a condition or a valid, enable, state, phase, strobe, counter or
+lock signal is a control line, and every other logic line is a data line. The draw alternates the
+odd row of each unit between the two pools, so half of all rows are control lines. Each row's
+fault is picked from five operators: invert a condition, swap and with or, change a comparison,
+change a constant by one and swap the inputs of a mux.
+
+4.2 Runner
+----------
+
+``make mutants`` applies every row to a copy of ``rtl/`` in ``build/mutants/<id>``, found by the
+text of its line, builds the model that the row's test needs and runs that one test. A top-level
+model is built with only the mutated module's checker and without C++ optimization. A failing test
+kills the mutant. A model that does not build, a test error or a run past 600 s is not a kill.
+Every catching test is also run on the unmodified design, and a test that fails there fails the
+target. The target fails unless every row is killed or waived, and at most two rows may be waived.
+A row whose line cannot be found any more is reported and leaves the table.

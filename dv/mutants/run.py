@@ -14,6 +14,7 @@ from __future__ import annotations
 
 import argparse
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -232,7 +233,9 @@ def main() -> int:
     gone = [result["row"]["id"] for result in results if result["status"] == "line gone"]
     if gone:
         print(f"note: the lines of {' '.join(gone)} are gone, so their rows leave the table")
-    print(f"{len(results) + len(waived)} mutants in {time.monotonic() - start:.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(results) + len(waived)} mutants in {time.monotonic() - start:.0f} s, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s of processor time")
     return 1 if failed else 0
 
 

@@ -49,7 +49,7 @@ The features not built yet are listed in `doc/known_issues.rst`.
 The test command is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. `bash .ci/run`
@@ -61,6 +61,12 @@ targets need Verilator 5.052, slang and Yosys with `read_slang` on the path. Sin
 | `make lint` | Verilator `-Wall` and slang on the design, and Verilator on the design with the bound checkers |
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | Applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+
+`make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
+corner, with the register-file macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
+It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it reads, and
+writes the netlist, the timing report and a per-unit summary to `build/syn/`.
 
 ## Measured results
 
