@@ -10,7 +10,7 @@ link lanes of 32 bits per 400 MHz cycle, checks and aligns them, finds 2x2 or 3x
 through a two-bank commit, and every crossing is computed under exactly one configuration epoch.
 
 This document specifies what is seen at the ports and through the registers. It is complete enough
-to verify the block without reading the RTL. Where a feature is not built yet, section 15 says so.
+to verify the block without reading the RTL.
 
 1. Clock, Reset and Ports
 =========================
@@ -66,9 +66,11 @@ Port             Direction  Width  Function
 1.3 APB timing
 --------------
 
-The APB slave follows AMBA APB4. Every access outside the HCAL match LUT window has exactly one wait
-state, so ``apb_pready`` is low in the first cycle of the access phase and high in the second. An
-access to the window waits longer (section 12.6). A write takes effect at the end of the
+The APB slave follows AMBA APB4. Every access outside the HCAL match LUT window and the spy and
+monitor registers has exactly one wait state, so ``apb_pready`` is low in the first cycle of the
+access phase and high in the second. An access to the spy and monitor registers (0x040 to 0x0BF)
+has exactly two wait states, and its write takes effect and its read data are taken in the second
+access cycle. An access to the window waits longer (section 12.6). A write takes effect at the end of the
 second access cycle. Read data are taken in the first access cycle and presented in the second.
 ``apb_pslverr`` is valid with ``apb_pready`` high. A refused write (section 12.5) completes with
 ``apb_pslverr`` high and changes nothing. A read of an unmapped address, or a write to a read-only
@@ -839,16 +841,17 @@ Offset   Name              Access  Reset        Fields
 0x028    PARITY_STATUS     W1C     0            0 VALID, 3:1 LUT (0 PID, 1 to 4 HCAL slot 0 to 3), 4 bank,
                                                 15:8 address. Writing 1 to bit 0 clears the register
 0x02C    BCR_ERRORS        WC      0            15:0 BCR errors, saturating
-0x040    SPY_CTRL          RW      0            Spy and inject control (section 15)
+0x040    SPY_CTRL          RW      0            0 CAPTURE, 1 PLAYBACK (section 15.1)
 0x044    SPY_TRIGGER_BX    RW      0            11:0 trigger BX ID
-0x048    SPY_POST          RW      0            7:0 cycles captured after the trigger
+0x048    SPY_POST          RW      0            7:0 cycles captured after the trigger cycle
 0x04C    SPY_INJECT        RW      0            23:0 physical lanes replaced by playback
-0x050    SPY_ADDR          RW      0            Spy RAM and row for staging access
-0x054    SPY_STATUS        RO      0            Capture state
-0x060    SPY_DATA0-7       RW      0            Staging register, eight words
-0x080    MON_CTRL          W1P     0            0 SNAPSHOT
-0x084    MON_THRESHOLD     RW      0            7:0 tower ET counted as occupied
-0x0A0    MON_COUNT0-7      RO      0            Occupancy count per block, snapshot
+0x050    SPY_ADDR          RW      0            7:0 ROW, 9:8 RAM (0 to 2 input, 3 output)
+0x054    SPY_STATUS        RO      0            0 CAPTURING, 1 TRIGGERED, 2 WRAPPED, 3 PLAYING, 15:8 START,
+                                                23:16 END
+0x060    SPY_DATA0-7       RW      0            Staging register, word ``i`` holds row bits ``32i+31:32i``
+0x080    MON_CTRL          W1P     0            0 SNAPSHOT, 1 CLEAR
+0x084    MON_THRESHOLD     RW      0            7:0 lowest tower ET counted as occupied
+0x0A0    MON_COUNT0-7      RO      0            Occupancy count of block ``i``, snapshot
 =======  ================  ======  ===========  =================================================================
 
 STATUS resets to 0x00000002 (shadow bank free, bank 0 active, epoch 0). OUT_EPOCH is the epoch of the
@@ -920,6 +923,8 @@ LANE_LATENCY                      Cycles field > 9
 MODE                              Chip mode 3
 SPARE, REMAP                      Lane > 23
 SEL_SLOT                          Type 3, or COUNT > 4
+SPY_CTRL                          CAPTURE and PLAYBACK both set, or one set while the other mode runs
+SPY_ADDR, SPY_DATA0-7             CAPTURING or PLAYING is set
 Read-only registers               Always
 ================================  =============================================================================
 
@@ -954,12 +959,6 @@ over the whole new row.
 A write to the shadow view takes effect in the cycle the RAM is written, which can be up to ten
 cycles after the first access cycle. The refusal rules are applied in that cycle, so a write that
 waits while a commit fires is refused.
-
-12.7 Unbuilt regions
---------------------
-
-Accesses to the spy and monitor registers complete with ``apb_pslverr`` high until those units are
-built (section 15).
 
 13. Commit and Epoch
 ====================
@@ -1037,6 +1036,14 @@ The outcome of requests that meet on one register or resource is given in the fo
        BX_SYNCED do not change (section 5.4)
    * - RELEASE_PHASE change and a BCR that moves the timeline during the wait
      - The BCR restarts the timeline with the new RELEASE_PHASE, as in section 5.1
+   * - MON_CTRL.CLEAR in the cycle a crossing is added to the counts
+     - The live counts are 0 afterwards and that crossing is lost (section 15.4)
+   * - MON_CTRL.SNAPSHOT in the cycle a crossing is added to the counts
+     - The snapshot holds the counts without that crossing, which the next snapshot includes
+   * - MON_CTRL with SNAPSHOT and CLEAR both set
+     - The snapshot takes the counts before the clear
+   * - SPY_CTRL write clearing CAPTURE in the cycle of the trigger or the last captured cycle
+     - The capture stops at the write. TRIGGERED shows whether the trigger cycle was captured
    * - DELAY or ORBIT_LEN write and a BCR error, or two such writes, close together
      - The window of 32 degraded schedule crossings is counted from the later event, and BCR_ERRORS
        counts only the BCR
@@ -1069,14 +1076,125 @@ BCR error (after the first BCR)                   As above, and 32 more crossing
 Disabled or unused lane                           Zero data, not degraded                 None
 ===============================================  ======================================  ==================
 
-15. Features Not Yet Built
-==========================
+15. Spy, Inject and Monitor
+===========================
 
-The unit listed here has its registers in the map and its rules fixed, but no logic yet.
+15.1 Capture
+------------
 
-15.1 Spy, inject and monitor
-----------------------------
+The spy holds four single-port RAMs of 256 rows. Input RAM ``k`` (0 to 2) holds the PHY words of
+physical lanes ``8k`` to ``8k+7``, lane ``8k+j`` in row bits ``32j+31:32j``. The output RAM holds
+``out_data`` in the layout of the port, in 128-bit rows. ``phy_valid`` and ``out_valid`` are not
+captured.
 
-The spy captures the PHY words of all lanes and the output words, 256 cycles deep, around a trigger
-BX ID, and can replay a pattern in place of chosen lanes. The monitor counts, per block, the towers at
-or above MON_THRESHOLD. Until these are built their registers are refused.
+A write to SPY_CTRL that sets CAPTURE starts a capture. If the write completes in cycle ``w``, row 0
+of every RAM receives the words seen at the pins in cycle ``w + 1``, row 1 those of cycle ``w + 2``,
+and so on. The row wraps from 255 to 0, and SPY_STATUS.WRAPPED is set when row 0 is written for the
+second time. The start clears TRIGGERED and WRAPPED. A write that sets CAPTURE while a capture runs
+changes nothing.
+
+The trigger cycle is the first captured cycle whose local BX ID equals SPY_TRIGGER_BX, whatever its
+phase. SPY_POST is sampled in the trigger cycle, and the capture stops after the cycle SPY_POST
+cycles later, which is the last row written. The trigger cycle is therefore always in the window.
+SPY_TRIGGER_BX and SPY_POST can be written during a capture. A new SPY_TRIGGER_BX applies to the
+cycles after the write, and a new SPY_POST applies only to a trigger that has not happened yet.
+
+When the capture stops, CAPTURE and CAPTURING clear, TRIGGERED is set and SPY_STATUS holds the window.
+END is the row of the last captured cycle. START is the row of the oldest captured cycle, which is
+``END + 1`` (modulo 256) when WRAPPED is set and 0 otherwise. The trigger cycle is in row
+``END - SPY_POST`` (modulo 256).
+
+A trigger BX ID that never comes leaves the capture running as a ring, and CAPTURING stays set. A
+write that clears CAPTURE stops the capture, and the cycle of that write is the last one captured.
+TRIGGERED then stays clear and START and END describe the window as above. A value of
+SPY_TRIGGER_BX at or above ORBIT_LEN never matches.
+
+15.2 Readout and load
+---------------------
+
+The RAMs are read and written through the staging register SPY_DATA0-7, one row at a time. The row
+is selected by SPY_ADDR, with the RAM in field RAM and the row in field ROW. The access types are
+given in the following table.
+
+=======================  =================================================================================
+Access                   Effect
+=======================  =================================================================================
+Write to SPY_ADDR        The addressed row is copied into SPY_DATA0-7 within three cycles of the write
+Write to SPY_DATA0-6     Stores the word in the staging register only
+Write to SPY_DATA7       Stores the word, then writes the whole staging register into the addressed row
+Read of SPY_DATA0-7      Returns the staging register
+=======================  =================================================================================
+
+The output RAM uses words 0 to 3 of the staging register. A row of it read into the staging register
+sets words 4 to 7 to zero, and a store to it ignores words 4 to 7. A row that has not been written
+since reset, by a capture or by a store, reads as zero. The next APB access always sees the result of
+the previous one, because an access takes at least three cycles.
+
+The RAMs are read and written by the staging register only while neither CAPTURING nor PLAYING is
+set. A write to SPY_ADDR or to SPY_DATA0-7 during a capture or playback completes with
+``apb_pslverr`` high and changes nothing (section 12.5). A read of SPY_DATA0-7 at that time returns
+the staging register as it stands, and touches no RAM.
+
+15.3 Playback
+-------------
+
+A write to SPY_CTRL that sets PLAYBACK starts a playback. The input RAMs then replay rows 0 to 249 in
+a loop, one row per cycle, as 25 ten-word frames. Rows 250 to 255 are not played. Row 0 is presented
+in the first cycle at phase 0 that is at least three cycles after the write, and row ``n`` follows
+``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while the timeline
+is not moved.
+
+The words of every physical lane in SPY_INJECT are presented to its receiver in place of
+``phy_data``, with ``phy_valid`` high. Lanes outside SPY_INJECT keep their PHY input, and SPY_INJECT
+applies from the cycle after the write that changes it. The played words are changed in two places,
+so the frames pass the receivers with the latency programmed in LANE_LATENCY.
+
+* A word at phase 0 whose bits 31:25 carry the marker is a header. Its BX ID is replaced by
+  ``(x - q - (f < r ? 1 : 0)) mod ORBIT_LEN``, with the local BX ID ``x`` and phase ``f`` of the cycle
+  in which the word reaches the receiver and ``q`` and ``r`` from LANE_LATENCY of the lane
+  (section 6.2). All other bits are played as stored.
+* The word nine cycles after such a header is replaced by a CRC word computed over the played header
+  and the eight played payload words (section 2.1). The CRC word of a frame whose header has no
+  marker is played as stored.
+
+The replaced BX ID uses the local timeline as predicted two cycles ahead. A BCR that moves the
+timeline, or an ORBIT_LEN write, within two cycles of a header can make that header fail its
+latency check. Playback follows the crossing rhythm from its start and does not realign to a moved
+timeline, so after such a move the headers reach the receivers at another phase, still with a BX ID
+that passes the latency check. A row that has not been written since reset plays as a zero word.
+
+A write that clears PLAYBACK returns every lane to its PHY input from the next cycle, and the frame
+then in progress is cut. A receiver that was locked to the PHY frames sees the pattern headers at
+phase 0, so a lane whose PHY frames have another phase loses lock and locks again on the pattern
+(section 6.1). FORCE_HUNT can be written at the start of playback to make that faster. Capture and
+playback never run together. Neither changes the latency or the throughput of the trigger path.
+
+15.4 Occupancy monitor
+----------------------
+
+The monitor keeps a 32-bit live count for each of the eight blocks (section 3.4) of the tower image.
+For every crossing released by the main release point in ECAL or HCAL mode (mode of the crossing's
+epoch), each live count grows by the number of the block's 64 towers whose ET is at or above
+MON_THRESHOLD. Only the chip's own towers (columns 0 to 15, rows 0 to 31) are counted, and a
+threshold of 0 counts every tower. The counts saturate at 0xFFFFFFFF. Crossings released in selector
+mode are not counted.
+
+A crossing is added to all eight counts in one cycle, after its last row group has passed the tower
+image and before its maxima frame header leaves. A crossing released degraded (section 7.2) is not
+counted. Parity errors in the PID or HCAL LUTs arise later in the pipeline and do not prevent the
+count.
+
+The live counts are not readable. Writing 1 to MON_CTRL.SNAPSHOT copies all eight live counts into
+MON_COUNT0-7 in the cycle the write takes effect, so a snapshot always holds whole crossings and the
+same crossings for every block. Writing 1 to MON_CTRL.CLEAR sets the live counts to zero in the same
+cycle. A write with both bits set takes the snapshot before the clear. MON_COUNT0-7 keep their value
+until the next snapshot or reset. MON_THRESHOLD applies to every crossing added after the write.
+
+15.5 Reset
+----------
+
+A reset during a capture stops it. CAPTURE, PLAYBACK and SPY_STATUS are cleared, and every row of
+every spy RAM reads as zero until it is written again, so data captured before the reset are lost. A
+reset during a playback returns every lane to its PHY input. A reset clears the live counts and
+MON_COUNT0-7. The first APB access after reset (section 1.1) finds every spy and monitor register at
+its reset value, and a write to SPY_ADDR then loads zero into the staging register.

@@ -9,7 +9,7 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-* Spy, inject and monitor are not built. Their registers answer with PSLVERR.
+None at present.
 
 2. Targets not yet measured
 ===========================

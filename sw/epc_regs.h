@@ -27,7 +27,7 @@
 #define EPC_REG_PARITY_STATUS               0x0028u
 #define EPC_REG_BCR_ERRORS                  0x002Cu
 
-// spy, inject and monitor, refused until built
+// spy, inject and monitor
 #define EPC_REG_SPY_CTRL                    0x0040u
 #define EPC_REG_SPY_TRIGGER_BX              0x0044u
 #define EPC_REG_SPY_POST                    0x0048u
@@ -139,11 +139,36 @@
 #define EPC_BCR_ERRORS_MASK                 0x0000FFFFu
 
 // spy and monitor fields
+#define EPC_SPY_CTRL_CAPTURE_SHIFT          0
+#define EPC_SPY_CTRL_CAPTURE_MASK           0x00000001u
+#define EPC_SPY_CTRL_PLAYBACK_SHIFT         1
+#define EPC_SPY_CTRL_PLAYBACK_MASK          0x00000002u
 #define EPC_SPY_TRIGGER_BX_MASK             0x00000FFFu
 #define EPC_SPY_POST_MASK                   0x000000FFu
 #define EPC_SPY_INJECT_MASK                 0x00FFFFFFu
+#define EPC_SPY_ADDR_ROW_SHIFT              0
+#define EPC_SPY_ADDR_ROW_MASK               0x000000FFu
+#define EPC_SPY_ADDR_RAM_SHIFT              8
+#define EPC_SPY_ADDR_RAM_MASK               0x00000300u
+#define EPC_SPY_RAM_OUTPUT                  3
+#define EPC_SPY_STATUS_CAPTURING_SHIFT      0
+#define EPC_SPY_STATUS_CAPTURING_MASK       0x00000001u
+#define EPC_SPY_STATUS_TRIGGERED_SHIFT      1
+#define EPC_SPY_STATUS_TRIGGERED_MASK       0x00000002u
+#define EPC_SPY_STATUS_WRAPPED_SHIFT        2
+#define EPC_SPY_STATUS_WRAPPED_MASK         0x00000004u
+#define EPC_SPY_STATUS_PLAYING_SHIFT        3
+#define EPC_SPY_STATUS_PLAYING_MASK         0x00000008u
+#define EPC_SPY_STATUS_START_SHIFT          8
+#define EPC_SPY_STATUS_START_MASK           0x0000FF00u
+#define EPC_SPY_STATUS_END_SHIFT            16
+#define EPC_SPY_STATUS_END_MASK             0x00FF0000u
+#define EPC_SPY_ROWS                        256
+#define EPC_SPY_PLAY_ROWS                   250
 #define EPC_MON_CTRL_SNAPSHOT_SHIFT         0
 #define EPC_MON_CTRL_SNAPSHOT_MASK          0x00000001u
+#define EPC_MON_CTRL_CLEAR_SHIFT            1
+#define EPC_MON_CTRL_CLEAR_MASK             0x00000002u
 #define EPC_MON_THRESHOLD_MASK              0x000000FFu
 
 // ---------------------------------------------------------------------------

@@ -32,6 +32,7 @@ localparam integer EPC_SPY_DATA_WORDS    = 8;
 localparam [15:0] EPC_REG_MON_CTRL       = 16'h0080;
 localparam [15:0] EPC_REG_MON_THRESHOLD  = 16'h0084;
 localparam [15:0] EPC_REG_MON_COUNT0     = 16'h00A0;
+localparam integer EPC_MON_COUNT_WORDS   = 8;
 
 // ---------------------------------------------------------------------------
 // Per physical lane, base + lane * stride
@@ -135,6 +136,25 @@ localparam integer EPC_SLOT_MIN_ET_LSB   = 0;
 localparam integer EPC_SLOT_TYPE_LSB     = 16;
 localparam integer EPC_SLOT_COUNT_LSB    = 20;
 localparam integer EPC_SLOT_COUNT_MAX    = 4;
+
+// SPY_CTRL, SPY_ADDR and SPY_STATUS
+localparam integer EPC_SPY_CTRL_CAPTURE_SHIFT     = 0;
+localparam integer EPC_SPY_CTRL_PLAYBACK_SHIFT    = 1;
+localparam integer EPC_SPY_ADDR_ROW_SHIFT         = 0;
+localparam integer EPC_SPY_ADDR_RAM_SHIFT         = 8;
+localparam integer EPC_SPY_RAM_OUTPUT             = 3;
+localparam integer EPC_SPY_STATUS_CAPTURING_SHIFT = 0;
+localparam integer EPC_SPY_STATUS_TRIGGERED_SHIFT = 1;
+localparam integer EPC_SPY_STATUS_WRAPPED_SHIFT   = 2;
+localparam integer EPC_SPY_STATUS_PLAYING_SHIFT   = 3;
+localparam integer EPC_SPY_STATUS_START_SHIFT     = 8;
+localparam integer EPC_SPY_STATUS_END_SHIFT       = 16;
+localparam integer EPC_SPY_ROWS                   = 256;
+localparam integer EPC_SPY_PLAY_ROWS              = 250;
+
+// MON_CTRL
+localparam integer EPC_MON_CTRL_SNAPSHOT_SHIFT    = 0;
+localparam integer EPC_MON_CTRL_CLEAR_SHIFT       = 1;
 
 // LANE_LATENCY and LANE_STATUS
 localparam integer EPC_LAT_CYCLES_LSB    = 0;
