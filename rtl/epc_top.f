@@ -8,4 +8,5 @@
 -f rtl/topn/topn.f
 -f rtl/hcal/hcal.f
 -f rtl/out/out.f
+-f rtl/spy/spy.f
 rtl/epc_top.v

@@ -27,6 +27,7 @@ module epc_top (
 );
 
   `include "epc_defs.vh"
+  `include "epc_regs.vh"
 
   localparam integer NL = EPC_NUM_LANES;
 
@@ -140,6 +141,8 @@ module epc_top (
   wire [     NL*EPC_CNT_W-1:0] rx_cnt_lock;
   wire [               NL-1:0] rx_lock_loss;
   wire [     NL*EPC_CNT_W-1:0] aln_cnt_failover;
+  wire [    NL*EPC_WORD_W-1:0] spy_phy_data;
+  wire [               NL-1:0] spy_phy_valid;
 
   genvar lane;
   generate
@@ -147,8 +150,8 @@ module epc_top (
       epc_lane_rx u_lane_rx (
           .clk              (clk),
           .rst_n            (rst_sync_n),
-          .phy_data_i       (phy_data[lane*EPC_WORD_W+:EPC_WORD_W]),
-          .phy_valid_i      (phy_valid[lane]),
+          .phy_data_i       (spy_phy_data[lane*EPC_WORD_W+:EPC_WORD_W]),
+          .phy_valid_i      (spy_phy_valid[lane]),
           .bxt_bx_i         (bxt_bx),
           .bxt_phase_i      (bxt_phase),
           .bxt_offset_i     (bxt_offset),
@@ -489,6 +492,10 @@ module epc_top (
   wire [  3:0] cfg_ext_strb;
   wire         cfg_ext_wr_allow;
   wire         cfg_ext_parity_inject;
+  wire         hcb_ext_req;
+  wire         ext_ready;
+  wire [ 31:0] ext_rdata;
+  wire         ext_err;
   wire         hcb_ext_ready;
   wire [ 31:0] hcb_ext_rdata;
   wire [255:0] hcb_max_payload;
@@ -524,7 +531,7 @@ module epc_top (
       .hcb_parity_slot_o(hcb_parity_slot),
       .hcb_parity_bank_o(hcb_parity_bank),
       .hcb_parity_row_o(hcb_parity_row),
-      .cfg_ext_req_i(cfg_ext_req),
+      .cfg_ext_req_i(hcb_ext_req),
       .cfg_ext_write_i(cfg_ext_write),
       .cfg_ext_addr_i(cfg_ext_addr),
       .cfg_ext_bank_i(cfg_ext_bank),
@@ -654,8 +661,69 @@ module epc_top (
       .cfg_ext_strb_o         (cfg_ext_strb),
       .cfg_ext_wr_allow_o     (cfg_ext_wr_allow),
       .cfg_ext_parity_inject_o(cfg_ext_parity_inject),
-      .ext_ready_i            (hcb_ext_ready),
-      .ext_rdata_i            (hcb_ext_rdata)
+      .ext_ready_i            (ext_ready),
+      .ext_rdata_i            (ext_rdata),
+      .ext_err_i              (ext_err)
+  );
+
+  // --------------------------------------------------------------------------
+  // Spy, inject and monitor
+  // --------------------------------------------------------------------------
+  // The spy and monitor registers lie below the lane region, the LUT window
+  // above it.
+  wire         ext_spy_sel = cfg_ext_addr < EPC_REG_LANE_BASE[15:2];
+  wire         spy_ext_ready;
+  wire [ 31:0] spy_ext_rdata;
+  wire         spy_ext_err;
+  wire [  7:0] mon_threshold;
+  wire         mon_snapshot;
+  wire         mon_clear;
+  wire [255:0] mon_count;
+
+  assign hcb_ext_req = cfg_ext_req & ~ext_spy_sel;
+  assign ext_ready   = ext_spy_sel ? spy_ext_ready : hcb_ext_ready;
+  assign ext_rdata   = ext_spy_sel ? spy_ext_rdata : hcb_ext_rdata;
+  assign ext_err     = ext_spy_sel & spy_ext_err;
+
+  epc_spy u_spy (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .phy_data_i        (phy_data),
+      .phy_valid_i       (phy_valid),
+      .out_data_i        (out_data),
+      .bxt_bx_i          (bxt_bx),
+      .bxt_phase_i       (bxt_phase),
+      .cfg_orbit_len_i   (cfg_orbit_len),
+      .cfg_lane_latency_i(cfg_lane_latency),
+      .spy_req_i         (cfg_ext_req & ext_spy_sel),
+      .spy_write_i       (cfg_ext_write),
+      .spy_addr_i        (cfg_ext_addr),
+      .spy_wdata_i       (cfg_ext_wdata),
+      .spy_strb_i        (cfg_ext_strb),
+      .spy_ready_o       (spy_ext_ready),
+      .spy_rdata_o       (spy_ext_rdata),
+      .spy_err_o         (spy_ext_err),
+      .mon_threshold_o   (mon_threshold),
+      .mon_snapshot_o    (mon_snapshot),
+      .mon_clear_o       (mon_clear),
+      .mon_count_i       (mon_count),
+      .spy_phy_data_o    (spy_phy_data),
+      .spy_phy_valid_o   (spy_phy_valid)
+  );
+
+  epc_monitor u_monitor (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .twr_valid_i    (twr_valid),
+      .twr_idx_i      (twr_idx),
+      .twr_rows_i     (twr_rows),
+      .twr_epoch_i    (twr_epoch),
+      .twr_degraded_i (twr_degraded),
+      .cfg_chip_mode_i(cfg_chip_mode),
+      .mon_threshold_i(mon_threshold),
+      .mon_snapshot_i (mon_snapshot),
+      .mon_clear_i    (mon_clear),
+      .mon_count_o    (mon_count)
   );
 
 endmodule

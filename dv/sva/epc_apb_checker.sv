@@ -70,9 +70,25 @@ module epc_apb_checker (
   wire in_active_window = paddr >= HLUT_ACTIVE && paddr < HLUT_ACTIVE + HLUT_SIZE;
   wire window_wait = in_shadow_window || (in_active_window && !pwrite);
 
+  // Spy and monitor registers answer through the same window port, so every
+  // access to them takes two wait states, except a write to a read-only one.
+  localparam logic [15:0] SPY_DATA0 = 16'h0060;
+  localparam logic [15:0] MON_COUNT0 = 16'h00A0;
+  wire [15:0] word_addr = {paddr[15:2], 2'b00};
+  wire spy_writable = word_addr inside {16'h0040, 16'h0044, 16'h0048, 16'h004C, 16'h0050,
+                                        16'h0080, 16'h0084} ||
+                      (word_addr >= SPY_DATA0 && word_addr < SPY_DATA0 + 16'h0020);
+  wire spy_read_only = word_addr == 16'h0054 ||
+                       (word_addr >= MON_COUNT0 && word_addr < MON_COUNT0 + 16'h0020);
+  wire spy_wait = spy_writable || (spy_read_only && !pwrite);
+
   a_one_wait_state :
-  assert property (setup_phase && !window_wait |=> !pready ##1 pready)
+  assert property (setup_phase && !window_wait && !spy_wait |=> !pready ##1 pready)
   else $error("access did not take exactly one wait state");
+
+  a_spy_two_waits :
+  assert property (setup_phase && spy_wait |=> !pready ##1 !pready ##1 pready)
+  else $error("spy or monitor access did not take exactly two wait states");
 
   a_window_two_waits :
   assert property (setup_phase && window_wait |=> !pready ##1 !pready)

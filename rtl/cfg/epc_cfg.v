@@ -88,7 +88,8 @@ module epc_cfg (
     output wire          cfg_ext_wr_allow_o,
     output wire          cfg_ext_parity_inject_o,
     input  wire          ext_ready_i,
-    input  wire [  31:0] ext_rdata_i
+    input  wire [  31:0] ext_rdata_i,
+    input  wire          ext_err_i
 );
 
   `include "epc_regs.vh"
@@ -168,7 +169,8 @@ module epc_cfg (
       .cfg_ext_wr_allow_o(cfg_ext_wr_allow_o),
       .cfg_hlut_written_o(cfg_hlut_written),
       .ext_ready_i       (ext_ready_i),
-      .ext_rdata_i       (ext_rdata_i)
+      .ext_rdata_i       (ext_rdata_i),
+      .ext_err_i         (ext_err_i)
   );
 
   // --------------------------------------------------------------------------

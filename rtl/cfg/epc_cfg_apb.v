@@ -46,7 +46,8 @@ module epc_cfg_apb (
     output wire        cfg_ext_wr_allow_o,
     output wire        cfg_hlut_written_o,
     input  wire        ext_ready_i,
-    input  wire [31:0] ext_rdata_i
+    input  wire [31:0] ext_rdata_i,
+    input  wire        ext_err_i
 );
 
   `include "epc_defs.vh"
@@ -68,6 +69,9 @@ module epc_cfg_apb (
   localparam [15:0] ACTIVE_END = EPC_BANK_ACTIVE_BASE + EPC_BANK_SIZE;
   localparam [15:0] HLUT_SHADOW_END = EPC_HLUT_SHADOW_BASE + EPC_HLUT_SIZE;
   localparam [15:0] HLUT_ACTIVE_END = EPC_HLUT_ACTIVE_BASE + EPC_HLUT_SIZE;
+  localparam [15:0] SPY_END = EPC_REG_MON_COUNT0 + 16'd4 * EPC_MON_COUNT_WORDS[15:0];
+  localparam [15:0] SPY_DATA_END = EPC_REG_SPY_DATA0 + 16'd4 * EPC_SPY_DATA_WORDS[15:0];
+  localparam [15:0] MON_COUNT_END = SPY_END;
 
   localparam [GLOBAL_WORD_W-1:0] GW_ID = EPC_REG_ID[7:2];
   localparam [GLOBAL_WORD_W-1:0] GW_VERSION = EPC_REG_VERSION[7:2];
@@ -127,7 +131,8 @@ module epc_cfg_apb (
   wire apb_in_active = (apb_addr >= EPC_BANK_ACTIVE_BASE) && (apb_addr < ACTIVE_END);
   wire apb_in_hlut_shadow = (apb_addr >= EPC_HLUT_SHADOW_BASE) && (apb_addr < HLUT_SHADOW_END);
   wire apb_in_hlut_active = (apb_addr >= EPC_HLUT_ACTIVE_BASE) && (apb_addr < HLUT_ACTIVE_END);
-  wire apb_in_ext = apb_in_hlut_shadow | apb_in_hlut_active;
+  wire apb_in_spy = (apb_addr >= EPC_REG_SPY_CTRL) && (apb_addr < SPY_END);
+  wire apb_in_ext = apb_in_hlut_shadow | apb_in_hlut_active | apb_in_spy;
 
   wire [GLOBAL_WORD_W-1:0] apb_global_word = apb_addr[2+:GLOBAL_WORD_W];
   // the lane base is aligned to the stride
@@ -167,7 +172,6 @@ module epc_cfg_apb (
   // --------------------------------------------------------------------------
   // Access classification
   // --------------------------------------------------------------------------
-  // Unmapped covers the unbuilt spy and monitor regions as well.
   reg apb_mapped;
   reg apb_read_only;
   reg apb_bad_value;
@@ -249,9 +253,30 @@ module epc_cfg_apb (
     end
 
     // window accesses check their state rules when the unit answers
-    if (apb_in_ext) begin
+    if (apb_in_hlut_shadow || apb_in_hlut_active) begin
       apb_mapped    = 1'b1;
       apb_read_only = apb_in_hlut_active;
+    end
+
+    if (apb_in_spy) begin
+      apb_mapped = 1'b0;
+      case (apb_addr)
+        EPC_REG_SPY_CTRL, EPC_REG_SPY_TRIGGER_BX, EPC_REG_SPY_POST, EPC_REG_SPY_INJECT,
+            EPC_REG_SPY_ADDR, EPC_REG_MON_CTRL, EPC_REG_MON_THRESHOLD:
+        apb_mapped = 1'b1;
+        EPC_REG_SPY_STATUS: begin
+          apb_mapped    = 1'b1;
+          apb_read_only = 1'b1;
+        end
+        default: ;
+      endcase
+      if (apb_addr >= EPC_REG_SPY_DATA0 && apb_addr < SPY_DATA_END) begin
+        apb_mapped = 1'b1;
+      end
+      if (apb_addr >= EPC_REG_MON_COUNT0 && apb_addr < MON_COUNT_END) begin
+        apb_mapped    = 1'b1;
+        apb_read_only = 1'b1;
+      end
     end
   end
 
@@ -263,9 +288,13 @@ module epc_cfg_apb (
   wire apb_go_ext = apb_first & apb_in_ext & ~apb_err_d;
   wire apb_ext_done = cfg_ext_req_o & ext_ready_i;
 
+  // the spy and monitor registers are not banked and refuse on their own rules
+  reg  cfg_ext_spy_q;
+  wire apb_ext_refused = cfg_ext_spy_q ? ext_err_i : cfg_ext_write_o & ~cfg_ext_wr_allow_o;
+
   // the same rules as every shadow bank write, in the cycle the unit writes
   assign cfg_ext_wr_allow_o = ~cfg_armed_i & cfg_shadow_free_i;
-  assign cfg_hlut_written_o = apb_ext_done & cfg_ext_write_o & cfg_ext_wr_allow_o;
+  assign cfg_hlut_written_o = apb_ext_done & cfg_ext_write_o & cfg_ext_wr_allow_o & ~cfg_ext_spy_q;
 
   reg apb_write_q;
   reg apb_err_q;
@@ -292,6 +321,7 @@ module epc_cfg_apb (
       cfg_ext_bank_o    <= 1'b0;
       cfg_ext_wdata_o   <= 32'd0;
       cfg_ext_strb_o    <= 4'd0;
+      cfg_ext_spy_q     <= 1'b0;
     end else begin
       apb_pready_o <= (apb_first & ~apb_go_ext) | apb_ext_done;
 
@@ -303,6 +333,7 @@ module epc_cfg_apb (
         cfg_ext_bank_o  <= apb_in_hlut_active ? cfg_active_bank_i : ~cfg_active_bank_i;
         cfg_ext_wdata_o <= apb_pwdata_i;
         cfg_ext_strb_o  <= apb_pstrb_i;
+        cfg_ext_spy_q   <= apb_in_spy;
       end
 
       // The unit has already written, so the second cycle writes no register.
@@ -310,7 +341,7 @@ module epc_cfg_apb (
         cfg_ext_req_o     <= 1'b0;
         apb_prdata_o      <= cfg_ext_write_o ? 32'd0 : ext_rdata_i;
         apb_write_q       <= 1'b0;
-        apb_err_q         <= cfg_ext_write_o & ~cfg_ext_wr_allow_o;
+        apb_err_q         <= apb_ext_refused;
         apb_need_idle_q   <= 1'b0;
         apb_need_free_q   <= 1'b0;
         apb_need_nofire_q <= 1'b0;

@@ -22,6 +22,9 @@ module epc_ram_1rw #(
 `endif
 
   localparam SHAPE_256X34 = (TARGET_ASAP7 == 1) && (DEPTH == 256) && (WIDTH == 34);
+  localparam SHAPE_256X256 = (TARGET_ASAP7 == 1) && (DEPTH == 256) && (WIDTH == 256);
+  localparam SHAPE_256X128 = (TARGET_ASAP7 == 1) && (DEPTH == 256) && (WIDTH == 128);
+  localparam SHAPE_MACRO = SHAPE_256X34 || SHAPE_256X256 || SHAPE_256X128;
 
   // --------------------------------------------------------------------------
   // Behavioural model
@@ -29,7 +32,7 @@ module epc_ram_1rw #(
   // The macro drives unknown read data after a cycle without a read, so the
   // model does the same and a user that relies on held data fails in test.
   generate
-    if (!SHAPE_256X34) begin : g_model
+    if (!SHAPE_MACRO) begin : g_model
       reg [WIDTH-1:0] mem_q   [0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
@@ -58,6 +61,28 @@ module epc_ram_1rw #(
   generate
     if (SHAPE_256X34) begin : g_sram_256x34
       fakeram7_256x34 u_macro (
+          .clk    (clk),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+
+    if (SHAPE_256X256) begin : g_sram_256x256
+      fakeram7_256x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+
+    if (SHAPE_256X128) begin : g_sram_256x128
+      fakeram_256x128 u_macro (
           .clk    (clk),
           .ce_in  (ce_i),
           .we_in  (we_i),

@@ -1,0 +1,99 @@
+// ============================================================================
+// epc_spy_play.v : playback header BX and CRC regeneration
+// ============================================================================
+
+module epc_spy_play (
+    input  wire         clk,
+    input  wire         rst_n,
+    // pattern row, one cycle before it reaches the receivers
+    input  wire         spy_row_valid_i,
+    input  wire         spy_row_header_i,
+    input  wire         spy_row_crc_i,
+    input  wire [767:0] spy_row_data_i,
+    // local timeline of the presentation cycle
+    input  wire [ 11:0] spy_next_bx_i,
+    input  wire [  3:0] spy_next_phase_i,
+    input  wire [ 11:0] cfg_orbit_len_i,
+    // bits 15:10 of each lane's latency are not stored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [383:0] cfg_lane_latency_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // played words
+    output reg          spy_play_valid_o,
+    output reg  [767:0] spy_play_data_o
+);
+
+  `include "epc_defs.vh"
+  `include "epc_regs.vh"
+
+  localparam integer NL = EPC_NUM_LANES;
+  localparam integer WW = EPC_WORD_W;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spy_play_valid_o <= 1'b0;
+    end else begin
+      spy_play_valid_o <= spy_row_valid_i;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
+      wire [WW-1:0] word_in = spy_row_data_i[lane*WW+:WW];
+      wire [     EPC_PHASE_W-1:0] lat_cycles =
+          cfg_lane_latency_i[lane*EPC_LAT_W+EPC_LAT_CYCLES_LSB+:EPC_PHASE_W];
+      wire [ EPC_LAT_CROSS_W-1:0] lat_cross =
+          cfg_lane_latency_i[lane*EPC_LAT_W+EPC_LAT_CROSS_LSB+:EPC_LAT_CROSS_W];
+
+      // expected header BX ID
+      wire [        EPC_BX_W-1:0] behind = {
+        {(EPC_BX_W - EPC_LAT_CROSS_W) {1'b0}}, lat_cross
+      } + {{(EPC_BX_W - 1) {1'b0}}, spy_next_phase_i < lat_cycles};
+      wire [EPC_BX_W:0] bx_diff = {1'b0, spy_next_bx_i} - {1'b0, behind};
+      wire [EPC_BX_W-1:0] bx_wrap = bx_diff[EPC_BX_W-1:0] + cfg_orbit_len_i;
+      wire [EPC_BX_W-1:0] bx_new = bx_diff[EPC_BX_W] ? bx_wrap : bx_diff[EPC_BX_W-1:0];
+
+      wire marker = word_in[EPC_HDR_MARKER_LSB+:EPC_HDR_MARKER_W] == EPC_MARKER;
+
+      reg [15:0] crc_q;
+      reg marked_q;
+      reg [WW-1:0] word_out;
+      wire [15:0] crc_next;
+
+      // word substitution
+      always @(*) begin
+        word_out = word_in;
+        if (spy_row_header_i && marker) begin
+          word_out[EPC_HDR_BX_LSB+:EPC_BX_W] = bx_new;
+        end
+        if (spy_row_crc_i && marked_q) begin
+          word_out = {16'd0, crc_q};
+        end
+      end
+
+      epc_crc16_d32 u_crc (
+          .crc_i (spy_row_header_i ? EPC_CRC_INIT : crc_q),
+          .data_i(word_out),
+          .crc_o (crc_next)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          crc_q    <= EPC_CRC_INIT;
+          marked_q <= 1'b0;
+        end else if (spy_row_valid_i) begin
+          crc_q <= crc_next;
+          if (spy_row_header_i) begin
+            marked_q <= marker;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        spy_play_data_o[lane*WW+:WW] <= word_out;
+      end
+    end
+  endgenerate
+
+endmodule

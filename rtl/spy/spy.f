@@ -1,0 +1,3 @@
+rtl/spy/epc_spy_play.v
+rtl/spy/epc_spy.v
+rtl/spy/epc_monitor.v
