@@ -68,9 +68,9 @@ Port             Direction  Width  Function
 
 The APB slave follows AMBA APB4. Every access outside the HCAL match LUT window and the spy and
 monitor registers has exactly one wait state, so ``apb_pready`` is low in the first cycle of the
-access phase and high in the second. An access to the spy and monitor registers (0x040 to 0x0BF)
-has exactly two wait states, and its write takes effect and its read data are taken in the second
-access cycle. An access to the window waits longer (section 12.6). A write takes effect at the end of the
+access phase and high in the second. An access to one of the spy and monitor registers of section
+12.2 has exactly two wait states, except a write to a read-only one, which is refused after one. Its
+write takes effect and its read data are taken in the second access cycle. An access to the window waits longer (section 12.6). A write takes effect at the end of the
 second access cycle. Read data are taken in the first access cycle and presented in the second.
 ``apb_pslverr`` is valid with ``apb_pready`` high. A refused write (section 12.5) completes with
 ``apb_pslverr`` high and changes nothing. A read of an unmapped address, or a write to a read-only
@@ -1042,8 +1042,9 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The snapshot holds the counts without that crossing, which the next snapshot includes
    * - MON_CTRL with SNAPSHOT and CLEAR both set
      - The snapshot takes the counts before the clear
-   * - SPY_CTRL write clearing CAPTURE in the cycle of the trigger or the last captured cycle
-     - The capture stops at the write. TRIGGERED shows whether the trigger cycle was captured
+   * - SPY_CTRL write clearing CAPTURE in the last captured cycle of a triggered capture
+     - The capture stops in that cycle and TRIGGERED is set. A write in any earlier cycle leaves
+       TRIGGERED clear, even when the trigger cycle has been captured
    * - DELAY or ORBIT_LEN write and a BCR error, or two such writes, close together
      - The window of 32 degraded schedule crossings is counted from the later event, and BCR_ERRORS
        counts only the BCR
@@ -1100,6 +1101,7 @@ SPY_TRIGGER_BX and SPY_POST can be written during a capture. A new SPY_TRIGGER_B
 cycles after the write, and a new SPY_POST applies only to a trigger that has not happened yet.
 
 When the capture stops, CAPTURE and CAPTURING clear, TRIGGERED is set and SPY_STATUS holds the window.
+During a capture END follows the last row written.
 END is the row of the last captured cycle. START is the row of the oldest captured cycle, which is
 ``END + 1`` (modulo 256) when WRAPPED is set and 0 otherwise. The trigger cycle is in row
 ``END - SPY_POST`` (modulo 256).
@@ -1149,7 +1151,8 @@ The words of every physical lane in SPY_INJECT are presented to its receiver in 
 applies from the cycle after the write that changes it. The played words are changed in two places,
 so the frames pass the receivers with the latency programmed in LANE_LATENCY.
 
-* A word at phase 0 whose bits 31:25 carry the marker is a header. Its BX ID is replaced by
+* The first word of each frame of the pattern (rows 0, 10, 20 and so on) is a header if its bits
+  31:25 carry the marker. Its BX ID is replaced by
   ``(x - q - (f < r ? 1 : 0)) mod ORBIT_LEN``, with the local BX ID ``x`` and phase ``f`` of the cycle
   in which the word reaches the receiver and ``q`` and ``r`` from LANE_LATENCY of the lane
   (section 6.2). All other bits are played as stored.

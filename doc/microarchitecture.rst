@@ -135,12 +135,16 @@ Signal                       Direction  Meaning
 ``cfg_ext_parity_inject_o``  out        CONTROL.PARITY_INJECT is pending
 ``ext_ready_i``              in         The unit has done the access in this cycle
 ``ext_rdata_i``              in         Read data, valid with ``ext_ready_i``
+``ext_err_i``                in         Spy and monitor refusal, valid with ``ext_ready_i``
 ===========================  =========  =====================================================
 
 A unit answers every request exactly once. It writes only in the cycle of ``ext_ready_i`` and only
 when ``cfg_ext_wr_allow_o`` is high in that cycle, and the APB slave completes the transfer one
 cycle later, with PSLVERR for a write that was not allowed. A write to the active view is refused
-in the first access cycle and never reaches the unit. The PID and HCAL parity reports are merged in
+in the first access cycle and never reaches the unit. The spy and monitor registers (0x040 to
+0x0BF) use the same port. For them the shadow bank rules do not apply, and the unit's own refusal
+comes back on ``ext_err_i``. The top level routes a request to ``epc_spy`` when its word address is
+below the lane region and to the HCAL combiner otherwise. The PID and HCAL parity reports are merged in
 ``epc_cfg`` before PARITY_STATUS, the PID report first.
 
 3.3 BX timer (``epc_bx_timer``)
@@ -414,3 +418,44 @@ Age chain, headers and input control    99
 Total                                   15,127
 ======================================  ======
 
+3.14 Spy and inject (``epc_spy``)
+---------------------------------
+
+``epc_spy`` answers the spy and monitor registers on the window port in the cycle of the request,
+holds the spy registers and the staging register, and drives the four spy RAMs (three 256 x 256
+input RAMs and one 256 x 128 output RAM, ``epc_ram_1rw``). In every cycle each RAM has at most one
+user, chosen as given in the following table.
+
+==================  =====================================  ==============================================
+User                Cycle                                  Access
+==================  =====================================  ==============================================
+Capture             ``spy_cap_we_s1``, one after the pins  Write row ``spy_cap_row_s1`` of all four RAMs
+Playback            ``spy_play_read``                      Read the play row of the three input RAMs
+Staging load        One cycle after the SPY_ADDR write     Read the addressed row
+Staging store       One cycle after the SPY_DATA7 write    Write the staging register to the addressed row
+==================  =====================================  ==============================================
+
+Staging accesses are refused while CAPTURING or PLAYING is set, and capture and playback refuse to
+start while the other runs, so the users never meet. A flop per RAM row records that the row has
+been written since reset. Staging loads and playback use it to return zero for an unwritten row,
+because the macros power up with unknown contents.
+
+Playback reads row 0 at phase 8 so that it reaches the receivers at phase 0. The row read in cycle
+``a`` is in the RAM output in cycle ``a + 1``, where ``epc_spy_play`` replaces the header BX ID and
+the CRC word, and its register presents the word in cycle ``a + 2``. The local BX ID and phase of
+that cycle are predicted from ``bxt_bx`` and ``bxt_phase`` two cycles ahead and registered, so the
+per-lane subtraction of LANE_LATENCY and the orbit wrap are the only arithmetic in the RAM output
+cycle. The CRC of each lane runs over the words as they are presented and replaces the tenth word of
+every frame whose header carried the marker. The presented words pass a 2:1 multiplexer per lane in
+front of the receiver input register, selected by SPY_INJECT while the played rows are valid.
+
+3.15 Occupancy monitor (``epc_monitor``)
+----------------------------------------
+
+``epc_monitor`` taps the tower image stream. For row group ``k`` it compares the 64 own towers of
+rows ``4k`` to ``4k+3`` with MON_THRESHOLD (stage 1), counts the hits of the left and right block
+(stage 2) and adds the two counts to the crossing totals of blocks ``2(k div 2)`` and
+``2(k div 2) + 1`` (stage 3). One cycle after row group 7 the eight totals are added to the 32-bit
+live counts with saturation, unless a row group of the crossing was degraded or its epoch's mode
+is the selector. A snapshot copies the live counts into the MON_COUNT registers on the edge that
+ends the write, before that edge's add, and a clear on the same edge wins over the add.

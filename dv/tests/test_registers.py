@@ -36,6 +36,7 @@ HLUT_ROWS       = 128
 ECAL_LANE0      = 18
 WAIT_STATES     = 1
 WINDOW_WAITS    = (2, 11)
+SPY_WAITS       = 2
 RESET_SYNC      = 2
 PHASES          = frames.PHASES
 MAIN_TO_HEADER  = 32
@@ -114,14 +115,16 @@ class RegisterMap:
             Register("BCR_ERRORS",    regs.REG_BCR_ERRORS,     0,             "WC"),
         ]
 
-        # spy and monitor are refused until built
-        unbuilt = [("SPY_CTRL", regs.REG_SPY_CTRL), ("SPY_TRIGGER_BX", regs.REG_SPY_TRIGGER_BX),
-                   ("SPY_POST", regs.REG_SPY_POST), ("SPY_INJECT", regs.REG_SPY_INJECT),
-                   ("SPY_ADDR", regs.REG_SPY_ADDR), ("SPY_STATUS", regs.REG_SPY_STATUS),
-                   ("MON_CTRL", regs.REG_MON_CTRL), ("MON_THRESHOLD", regs.REG_MON_THRESHOLD)]
-        unbuilt += [(f"SPY_DATA{index}", regs.REG_SPY_DATA0 + 4 * index) for index in range(8)]
-        unbuilt += [(f"MON_COUNT{index}", regs.REG_MON_COUNT0 + 4 * index) for index in range(8)]
-        self.unbuilt = [Register(name, address, 0, "NONE") for name, address in unbuilt]
+        # spy and monitor, answered through the window port
+        spy = [("SPY_CTRL", regs.REG_SPY_CTRL, "RW"),
+               ("SPY_TRIGGER_BX", regs.REG_SPY_TRIGGER_BX, "RW"),
+               ("SPY_POST", regs.REG_SPY_POST, "RW"), ("SPY_INJECT", regs.REG_SPY_INJECT, "RW"),
+               ("SPY_ADDR", regs.REG_SPY_ADDR, "RW"), ("SPY_STATUS", regs.REG_SPY_STATUS, "RO"),
+               ("MON_CTRL", regs.REG_MON_CTRL, "W1P"),
+               ("MON_THRESHOLD", regs.REG_MON_THRESHOLD, "RW")]
+        spy += [(f"SPY_DATA{index}", regs.REG_SPY_DATA0 + 4 * index, "RW") for index in range(8)]
+        spy += [(f"MON_COUNT{index}", regs.REG_MON_COUNT0 + 4 * index, "RO") for index in range(8)]
+        self.spy = [Register(name, address, 0, access) for name, address, access in spy]
 
         # HCAL match LUT rows, a few per slot in each view
         self.window = []
@@ -154,7 +157,7 @@ class RegisterMap:
         self.bank_by_name = {register.name: register for register in self.bank}
 
         self.names = {register.address: register.name
-                      for register in self.globals + self.unbuilt + self.window
+                      for register in self.globals + self.spy + self.window
                       + [item for lane in self.lanes for item in lane]}
         for register in self.bank:
             self.names[self.shadow(register.address)] = f"shadow {register.name}"
@@ -182,6 +185,11 @@ class RegisterMap:
         active = regs.HLUT_ACTIVE_BASE <= address < regs.HLUT_ACTIVE_BASE + regs.HLUT_SIZE
         return shadow or (active and not write)
 
+    def spy_wait(self, address: int, write: bool) -> bool:
+        """Spy and monitor accesses, two wait states except writes to read-only ones."""
+        register = next((item for item in self.spy if item.address == address & ~3), None)
+        return register is not None and not (write and register.access == "RO")
+
     def offset(self, name: str) -> int:
         return self.bank_by_name[name].address
 
@@ -191,7 +199,7 @@ class RegisterMap:
     def unmapped(self) -> List[int]:
         """Word addresses that the map does not define, gaps and empty regions."""
         regs = self.regs
-        used = {register.address for register in self.globals + self.unbuilt}
+        used = {register.address for register in self.globals + self.spy}
         addresses = [address for address in range(0, regs.REG_LANE_BASE, 4) if address not in used]
         lane_used = {register.address - self.lane(0, 0) for register in self.lanes[0]}
         for lane in range(NUM_LANES):
@@ -275,11 +283,12 @@ class Apb:
 
     MAX_WAITS = 40
 
-    def __init__(self, env: Env, names=None, window=None):
+    def __init__(self, env: Env, names=None, window=None, spy=None):
         self.env = env
         self.dut = env.dut
         self.names = names
         self.window = window
+        self.spy = spy
         self.strict = True
         self.problems = []
         self.accesses = []
@@ -348,11 +357,14 @@ class Apb:
         access = Access(address, write, wdata, strobe, data, error, waits, first, last)
         self.accesses.append(access)
         in_window = self.window is not None and self.window(address, write)
+        in_spy = self.spy is not None and self.spy(address, write)
         low, high = WINDOW_WAITS if in_window else (WAIT_STATES, WAIT_STATES)
+        if in_spy:
+            low, high = SPY_WAITS, SPY_WAITS
         if self.strict and not low <= waits <= high:
             name = self.names(address) if self.names else f"0x{address:04x}"
             kind = "write" if write else "read"
-            expected = f"{low} to {high}" if in_window else f"{WAIT_STATES}"
+            expected = f"{low} to {high}" if in_window else f"{high}"
             self.problems.append(f"{kind} of {name} in cycle {first}: {waits} wait states, "
                                  f"expected {expected}")
         if setup is not None and first != setup + 1:
@@ -381,7 +393,7 @@ class Bench:
         env = self.env
         await env.start()
         self.map = RegisterMap(env.regs)
-        self.apb = Apb(env, self.map.name, self.map.window_wait)
+        self.apb = Apb(env, self.map.name, self.map.window_wait, self.map.spy_wait)
         env.add_sampler(self._sample)
         await env.reset()
 
@@ -601,13 +613,11 @@ async def synced(dut, delay: Optional[Delay] = None, orbit: Optional[int] = None
 # Checks shared by the tests
 # ----------------------------------------------------------------------------
 async def check_reset_values(bench: Bench, status: int = STATUS_RESET):
-    """Every register at its reset value in both bank views, refused regions read zero."""
+    """Every register at its reset value in both bank views."""
     reg_map = bench.map
-    for register in reg_map.globals:
+    for register in reg_map.globals + reg_map.spy:
         expected = status if register.name == "STATUS" else register.reset
         await bench.expect(register.address, expected, what="reset value")
-    for register in reg_map.unbuilt:
-        await bench.expect(register.address, 0, error=True, what="unbuilt")
     for register in reg_map.window:
         await bench.expect(register.address, 0, what="LUT row not written since reset")
     for lane in reg_map.lanes:
@@ -654,10 +664,10 @@ async def reset_values(dut):
 
 @cocotb.test()
 async def unmapped_addresses(dut):
-    """Unmapped and unbuilt addresses complete with PSLVERR, read zero and change nothing."""
+    """Unmapped addresses complete with PSLVERR, read zero and change nothing."""
     bench = await started(dut)
     reg_map = bench.map
-    targets = reg_map.unmapped() + [register.address for register in reg_map.unbuilt]
+    targets = reg_map.unmapped()
     for address in targets:
         await bench.expect(address, 0, error=True, what="unmapped")
     for address in targets:
@@ -958,16 +968,17 @@ async def strobe_merge(dut):
 
 @cocotb.test()
 async def wait_states(dut):
-    """Random reads and writes over the whole map, one wait state outside the LUT window."""
+    """Random reads and writes over the whole map with the wait states of section 1.3."""
     bench = await synced(dut)
     reg_map, regs = bench.map, bench.regs
-    addresses = ([register.address for register in reg_map.globals + reg_map.unbuilt
+    addresses = ([register.address for register in reg_map.globals + reg_map.spy
                   + reg_map.window]
                  + [register.address for lane in reg_map.lanes for register in lane]
                  + [reg_map.shadow(register.address) for register in reg_map.bank]
                  + [reg_map.active(register.address) for register in reg_map.bank]
                  + reg_map.unmapped())
-    harmless = {regs.REG_CONTROL, regs.REG_ORBIT_LEN, regs.REG_BCR_OFFSET, regs.REG_DELAY}
+    harmless = {regs.REG_CONTROL, regs.REG_ORBIT_LEN, regs.REG_BCR_OFFSET, regs.REG_DELAY,
+                regs.REG_SPY_CTRL}
     for _ in range(300):
         address = bench.rng.choice(addresses)
         if bench.rng.random() < 0.5 and address not in harmless:

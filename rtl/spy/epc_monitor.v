@@ -31,6 +31,7 @@ module epc_monitor (
   localparam integer HALF      = EPC_BLOCK_DIM;
   localparam integer GROUP     = EPC_ROWS_PER_WORD;
   localparam integer HITS      = GROUP * EPC_COLS;
+  localparam integer HALF_HITS = GROUP * HALF;
   localparam integer PART_W    = 7;
   localparam integer HALF_W    = 6;
   localparam integer COUNT_W   = 32;
@@ -81,21 +82,28 @@ module epc_monitor (
   // --------------------------------------------------------------------------
   // Population counts, left and right block of the group
   // --------------------------------------------------------------------------
-  reg [HALF_W-1:0] mon_left_sum;
-  reg [HALF_W-1:0] mon_right_sum;
-  integer hit_idx;
+  // hit counts per half
+  wire [HALF_HITS-1:0] mon_left_hits;
+  wire [HALF_HITS-1:0] mon_right_hits;
+  wire [   HALF_W-1:0] mon_left_sum;
+  wire [   HALF_W-1:0] mon_right_sum;
 
-  always @(*) begin
-    mon_left_sum  = {HALF_W{1'b0}};
-    mon_right_sum = {HALF_W{1'b0}};
-    for (hit_idx = 0; hit_idx < HITS; hit_idx = hit_idx + 1) begin
-      if ((hit_idx % EPC_COLS) < HALF) begin
-        mon_left_sum = mon_left_sum + {{(HALF_W - 1) {1'b0}}, mon_hit_s1[hit_idx]};
-      end else begin
-        mon_right_sum = mon_right_sum + {{(HALF_W - 1) {1'b0}}, mon_hit_s1[hit_idx]};
-      end
+  generate
+    for (row = 0; row < GROUP; row = row + 1) begin : g_split
+      assign mon_left_hits[row*HALF+:HALF]  = mon_hit_s1[row*EPC_COLS+:HALF];
+      assign mon_right_hits[row*HALF+:HALF] = mon_hit_s1[row*EPC_COLS+HALF+:HALF];
     end
-  end
+  endgenerate
+
+  epc_monitor_popcount u_left_count (
+      .hits_i (mon_left_hits),
+      .count_o(mon_left_sum)
+  );
+
+  epc_monitor_popcount u_right_count (
+      .hits_i (mon_right_hits),
+      .count_o(mon_right_sum)
+  );
 
   reg              mon_valid_s2;
   reg [       2:0] mon_idx_s2;

@@ -1,3 +1,4 @@
 rtl/spy/epc_spy_play.v
 rtl/spy/epc_spy.v
+rtl/spy/epc_monitor_popcount.v
 rtl/spy/epc_monitor.v
