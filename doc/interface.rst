@@ -1191,7 +1191,10 @@ The live counts are not readable. Writing 1 to MON_CTRL.SNAPSHOT copies all eigh
 MON_COUNT0-7 in the cycle the write takes effect, so a snapshot always holds whole crossings and the
 same crossings for every block. Writing 1 to MON_CTRL.CLEAR sets the live counts to zero in the same
 cycle. A write with both bits set takes the snapshot before the clear. MON_COUNT0-7 keep their value
-until the next snapshot or reset. MON_THRESHOLD applies to every crossing added after the write.
+until the next snapshot or reset. MON_THRESHOLD is taken once per crossing, so a crossing is
+never counted with two thresholds. Every crossing added 11 or more cycles after the write uses the
+new value, so MON_THRESHOLD must be written at least 11 cycles before the MON_CTRL.CLEAR that starts
+a measurement with it.
 
 15.5 Reset
 ----------

@@ -50,12 +50,24 @@ module epc_monitor (
   wire [     1:0] mon_mode = cfg_chip_mode_i[mon_bank*2+:2];
   wire [HITS-1:0] mon_hit;
 
+  // one threshold per crossing, taken with its first row group
+  reg  [     7:0] mon_threshold_q;
+  wire [     7:0] mon_threshold = (twr_idx_i == 3'd0) ? mon_threshold_i : mon_threshold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_threshold_q <= 8'd0;
+    end else if (twr_valid_i && twr_idx_i == 3'd0) begin
+      mon_threshold_q <= mon_threshold_i;
+    end
+  end
+
   // hit bit row*16 + col for the group's own rows
   generate
     for (row = 0; row < GROUP; row = row + 1) begin : g_row
       for (col = 0; col < EPC_COLS; col = col + 1) begin : g_col
         assign mon_hit[row*EPC_COLS+col] =
-            twr_rows_i[(row+1)*ROW_W+col*EPC_ET_W+:EPC_ET_W] >= mon_threshold_i;
+            twr_rows_i[(row+1)*ROW_W+col*EPC_ET_W+:EPC_ET_W] >= mon_threshold;
       end
     end
   endgenerate
