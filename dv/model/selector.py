@@ -17,11 +17,9 @@ from .config import BankConfig
 # ----------------------------------------------------------------------------
 NUM_SOURCES     = 16
 NUM_BLOCKS      = 8
-PAYLOAD_WORDS   = 8
 NUM_SLOTS       = 3
 SLOT_WORDS      = 4
 COUNT_MAX       = 4
-ET_MAX          = 1023
 
 PHOTON, ELECTRON, HADRON = 0, 1, 2
 FLAG_PHOTON     = 1 << 16
