@@ -45,6 +45,9 @@ them.
        apart, every input nonzero back to back, 128 equal inputs, ties at the threshold, COUNT 0 to
        4 with fewer eligible inputs, ET at and above MIN_ET, saturated inputs, slot types, changes of
        the bank not in use, reset in mid-crossing and a crossing in the first cycle after it
+   * - ``dv/unit/topn_small``
+     - The same selector at four sources (``NUM_SOURCES`` = 4): random crossings, gaps, back to back,
+       changes of the bank not in use and reset under traffic
    * - ``dv/tests/test_smoke.py``
      - Reset, ID registers, idle output framing and lane lock
    * - ``dv/tests/test_registers.py``

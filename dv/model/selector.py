@@ -145,9 +145,10 @@ def crossing_result(lanes: Sequence[Sequence[int]], bank: BankConfig, bx: int) -
 # ----------------------------------------------------------------------------
 # Unit configuration buses
 # ----------------------------------------------------------------------------
-def pack_source_kind(kinds: Sequence[int]) -> int:
+def pack_source_kind(kinds: Sequence[int], sources: int = NUM_SOURCES) -> int:
     """cfg_source_kind_i from the SOURCE_KIND of bank 0 and bank 1."""
-    return (kinds[0] & 0xFFFF) | (kinds[1] & 0xFFFF) << NUM_SOURCES
+    mask = (1 << sources) - 1
+    return (kinds[0] & mask) | (kinds[1] & mask) << sources
 
 
 def pack_slots(banks: Sequence[Sequence[Slot]]) -> int:

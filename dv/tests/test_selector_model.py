@@ -90,3 +90,4 @@ def test_slot_fields():
     bus = selector.pack_slots([[Slot(), Slot(), Slot()], [Slot(), slot, Slot()]])
     assert bus >> (45 + 15) & 0x7FFF == slot.field()
     assert selector.pack_source_kind([0x0001, 0x8000]) == 0x1 | 0x8000 << 16
+    assert selector.pack_source_kind([0xFFF5, 0x000A], 4) == 0x5 | 0xA << 4

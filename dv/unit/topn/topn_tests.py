@@ -33,8 +33,8 @@ class Config:
     kinds: List[int] = field(default_factory=lambda: [0, 0])
     slots: List[List[Slot]] = field(default_factory=lambda: [[Slot()] * 3, [Slot()] * 3])
 
-    def buses(self) -> tuple:
-        return selector.pack_source_kind(self.kinds), selector.pack_slots(self.slots)
+    def buses(self, sources: int = NUM_SOURCES) -> tuple:
+        return selector.pack_source_kind(self.kinds, sources), selector.pack_slots(self.slots)
 
 
 @dataclass
@@ -65,8 +65,8 @@ def payload_bus(words: Sequence[int]) -> int:
     return sum(int(value) << (32 * index) for index, value in enumerate(words))
 
 
-def block_bus(sources: Sequence[Sequence[int]], block: int) -> int:
-    return sum(int(sources[lane][block]) << (32 * lane) for lane in range(NUM_SOURCES))
+def block_bus(sources: Sequence[Sequence[int]], block: int, count: int = NUM_SOURCES) -> int:
+    return sum(int(sources[lane][block]) << (32 * lane) for lane in range(count))
 
 
 def random_sources(rng, low: int = 0, high: int = ET_MAX + 1, flags_high: int = 4,
@@ -104,6 +104,7 @@ class Bench:
 
     def __init__(self, dut, seed: int, config: Optional[Config] = None):
         self.dut = dut
+        self.sources = len(dut.sel_in_data_i) // 32
         self.rng = np.random.default_rng(seed)
         self.crossings: List[Crossing] = []
         self.configs: Dict[int, Config] = {0: config or Config()}
@@ -120,7 +121,10 @@ class Bench:
             degraded: Optional[int] = None, label: str = "") -> Crossing:
         if self.crossings and start < self.crossings[-1].start + CROSSING_CYCLES:
             raise ValueError(f"crossing at {start} closer than {CROSSING_CYCLES} cycles")
-        crossing = Crossing(start=start, sources=[list(map(int, lane)) for lane in sources],
+        # a reduced-size selector has no inputs beyond its own sources
+        sources = [list(map(int, lane)) if index < self.sources else [0] * NUM_BLOCKS
+                   for index, lane in enumerate(sources)]
+        crossing = Crossing(start=start, sources=sources,
                             bx=int(self.rng.integers(0, 4096)) if bx is None else bx,
                             epoch=int(self.rng.integers(0, 16)) if epoch is None else epoch,
                             degraded=int(self.rng.integers(0, 2)) if degraded is None
@@ -204,8 +208,8 @@ class Bench:
             elif t - 1 in low:
                 dut.rst_n.value = 1
             config = self.config_at(t)
-            if config.buses() != buses:
-                buses = config.buses()
+            if config.buses(self.sources) != buses:
+                buses = config.buses(self.sources)
                 dut.cfg_source_kind_i.value = buses[0]
                 dut.cfg_sel_slot_i.value = buses[1]
 
@@ -213,7 +217,7 @@ class Bench:
             if entry is None:
                 dut.sel_in_valid_i.value = 0
                 dut.sel_in_idx_i.value = int(rng.integers(0, 8))
-                dut.sel_in_data_i.value = int.from_bytes(rng.bytes(64), "little")
+                dut.sel_in_data_i.value = int.from_bytes(rng.bytes(4 * self.sources), "little")
                 dut.sel_in_bx_i.value = int(rng.integers(0, 4096))
                 dut.sel_in_epoch_i.value = int(rng.integers(0, 16))
                 dut.sel_in_degraded_i.value = int(rng.integers(0, 2))
@@ -221,7 +225,7 @@ class Bench:
                 crossing, block = entry
                 dut.sel_in_valid_i.value = 1
                 dut.sel_in_idx_i.value = block
-                dut.sel_in_data_i.value = block_bus(crossing.sources, block)
+                dut.sel_in_data_i.value = block_bus(crossing.sources, block, self.sources)
                 if block == 0:
                     dut.sel_in_bx_i.value = crossing.bx
                     dut.sel_in_epoch_i.value = crossing.epoch
