@@ -71,8 +71,6 @@ None at present.
   a stimulus that changes it in flight.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
-* Selector mode has no top-level reset under traffic. Reset in mid-crossing is tested on the
-  selector unit only, and the top-level reset test runs in ECAL mode.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.
