@@ -66,6 +66,14 @@ None at present.
   timeline, and no test measures the wait in that case.
 * No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
   a PID and an HCAL parity error meet in one cycle.
+* The top-n selector copies its capture planes to a snapshot in the last cycle before the next
+  crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
+  moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
+  falls inside the flagged restart window, but the selector itself does not detect the overlap.
+* The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
+  relies on the commit rule that a bank in use is never written.
+* The top-n selector checker holds its result checks off for 37 cycles after a cut stream or an
+  early crossing, so a fault in those crossings is not seen by it.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.
