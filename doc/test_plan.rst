@@ -37,11 +37,21 @@ them.
    * - ``dv/unit/cluster``
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes
+   * - ``dv/tests/test_selector_model.py``
+     - The selector model's sort against a threshold count of the highest eligible inputs, typing,
+       the candidate word layout and the SEL_SLOT fields
+   * - ``dv/unit/topn``
+     - Top-n selector unit: random crossings with a random epoch each, crossings 10 to 16 cycles
+       apart, every input nonzero back to back, 128 equal inputs, ties at the threshold, COUNT 0 to
+       4 with fewer eligible inputs, ET at and above MIN_ET, saturated inputs, slot types, changes of
+       the bank not in use, reset in mid-crossing and a crossing in the first cycle after it
    * - ``dv/tests/test_smoke.py``
      - Reset, ID registers, idle output framing and lane lock
    * - ``dv/tests/test_registers.py``
      - Reset values, both bank views, refused writes, byte strobes, wait states, pulse and clear
-       registers, interrupts, reset under traffic and an access in the first cycle after reset
+       registers, interrupts, reset under traffic and an access in the first cycle after reset, the
+       HCAL match LUT window (views, strobes, refusals, wait states against lookups, a write waiting
+       across a commit) and an HCAL lookup parity error
    * - ``dv/tests/test_commit.py``
      - Commit at a programmed BX ID, epoch ring across the orbit wrap, H_DOWN = ALIGN - 1, DISARM,
        requests meeting at the commit, a mode change under traffic
@@ -50,11 +60,17 @@ them.
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
        BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic
    * - ``dv/tests/test_latency.py``
-     - Latency at every arrival phase 0 to 9 at the minimum alignment setting
+     - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL and selector
+       mode
    * - ``dv/tests/test_cluster_path.py``
      - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
        at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
        active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
+   * - ``dv/tests/test_selector.py``
+     - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
+       sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
+       under traffic with every crossing matched against both banks, three particle types with more
+       than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
 
 2. Targets
 ==========
@@ -70,10 +86,10 @@ The requirements' targets and the tests that measure them are listed in the foll
      - State
    * - Latency at most 40 cycles in every mode, identical for every crossing
      - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``
-     - ECAL and HCAL measured, selector mode not built
+     - Measured in all three modes
    * - No dead time over 2,000 fully occupied crossings
-     - ``test_cluster_path.py::no_dead_time``
-     - Measured in ECAL mode
+     - ``test_cluster_path.py::no_dead_time``, ``test_selector.py::no_dead_time``
+     - Measured in ECAL and selector mode
    * - 200 random commits under traffic with no mixed crossing
      - Planned
      - Not written
@@ -89,9 +105,109 @@ The tests below wait for units that are not built yet.
 * Spare failover mid-run with a large ALIGN - H_LEFT in each mode, counting the degraded crossings.
 * HCAL combiner with the routing quadrants, including a cluster at an HCAL block's edge whose ECAL
   maximum lies in front of the neighbouring block.
-* Top-n selector with three type slots, ties and fewer eligible inputs than COUNT.
 * Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
   a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
   non-electromagnetic ECAL cluster in front of an HCAL cluster.
 * 200 random commits under traffic.
 * Spy capture and playback, and monitor occupancy counts.
+
+4. Mutants
+==========
+
+The table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults, each with the test that must
+catch it. Its lines were drawn once by ``dv/mutants/draw.py`` with ``shuf`` and a fixed random
+source, out of 30 for the units of the first release, in proportion to each unit's size. A unit's
+share joins the table when its own tests first pass, and a later draw only adds rows.
+
+4.1 Shares
+----------
+
+The sizes behind the shares are given in the following table. Built units are counted from their
+files. The sizes of the units not built yet are estimated from the architecture, which together
+with about 1,800 lines of top level and shared files puts the first release near 15,300 lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Lines
+     - Basis
+     - Rows
+   * - Lane receiver
+     - 519
+     - Counted
+     - 1
+   * - BX timer
+     - 190
+     - Counted
+     - 0
+   * - Aligner and halo transmitter
+     - 709
+     - Counted
+     - 2
+   * - Tower image
+     - 266
+     - Counted
+     - 1
+   * - Cluster former
+     - 404
+     - Counted
+     - 1
+   * - Maximum finder
+     - 214
+     - Counted
+     - 0
+   * - Particle ID
+     - 365
+     - Counted
+     - 1
+   * - Output framer
+     - 229
+     - Counted
+     - 1
+   * - Configuration unit
+     - 1,375
+     - Counted
+     - 3
+   * - Top-n selector
+     - 3,200
+     - Estimated
+     - 7
+   * - Spy and inject
+     - 2,000
+     - Estimated
+     - 4
+   * - HCAL combiner
+     - 1,400
+     - Estimated
+     - 3
+   * - Configuration registers of the new units
+     - 1,200
+     - Estimated
+     - 3
+   * - Spare failover
+     - 800
+     - Estimated
+     - 2
+   * - Monitor
+     - 600
+     - Estimated
+     - 1
+
+Within a unit, a line that holds a condition or a valid, enable, state, phase, strobe, counter or
+lock signal is a control line, and every other logic line is a data line. The draw alternates the
+odd row of each unit between the two pools, so half of all rows are control lines. Each row's
+fault is picked from five operators: invert a condition, swap and with or, change a comparison,
+change a constant by one and swap the inputs of a mux.
+
+4.2 Runner
+----------
+
+``make mutants`` applies every row to a copy of ``rtl/`` in ``build/mutants/<id>``, found by the
+text of its line, builds the model that the row's test needs and runs that one test. A top-level
+model is built with only the mutated module's checker and without C++ optimization. A failing test
+kills the mutant. A model that does not build, a test error or a run past 600 s is not a kill.
+Every catching test is also run on the unmodified design, and a test that fails there fails the
+target. The target fails unless every row is killed or waived, and at most two rows may be waived.
+A row whose line cannot be found any more is reported and leaves the table.
