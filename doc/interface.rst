@@ -713,6 +713,7 @@ presents zero words. Payload word ``w`` of logical lane ``l`` is input ``i = 8l 
 block ``w - 1`` of source chip ``l``. Because every source block has one maximum, the input index
 is also the address order ``(lane, block, address)`` in which ties are broken. The ET, address and
 flags of an input are bits 9:0, 15:10 and 17:16 of its word (section 3.4). Bits 31:18 are ignored.
+MODE.CLUSTER_3X3, ERASE and MAGNET_POLARITY have no effect in selector mode.
 
 Each input takes its type from the SOURCE_KIND bit of its lane and from its flags, both of the
 crossing's bank, as given in the following table.
