@@ -344,7 +344,8 @@ Port                     Dir  Width            Meaning
 ``sel_valid_o`` pulses ``EPC_SEL_LAT`` (27) cycles after the index-0 word, with the payload, BX ID,
 epoch and degraded bit valid in that cycle. At the top level this is offset 30, the cycle of the
 particle ID result strobe. Crossings may start every ten cycles or later, and nothing is carried
-from one crossing to the next.
+from one crossing to the next. SOURCE_KIND and SEL_SLOT of the crossing's bank (bit 0 of its epoch)
+must hold from the index-0 word to the strobe, which the commit rules guarantee at the top level.
 
 The pipeline is counted in cycles from the index-0 word (cycle 0), and each signal's stage suffix
 names the cycle in which it is present. The steps are given in the following table.
