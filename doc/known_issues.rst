@@ -57,8 +57,6 @@ None at present.
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* The ECAL maxima staging register of the HCAL combiner also stores word 8, which is never read from
-  it (64 flops).
 * In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
   multiplexer on a path from the particle ID result register. No synthesis of that path has been
   run.

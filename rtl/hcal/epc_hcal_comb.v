@@ -69,6 +69,8 @@ module epc_hcal_comb (
   localparam integer SUM_W = EPC_SUM_W + 1;
   localparam [2:0] LAST_IDX = 3'd7;
   localparam [2:0] LAST_BLOCK = 3'd7;
+  localparam integer STAGED_BLOCKS = EPC_NUM_BLOCKS - 1;
+  localparam integer STAGED = LANES * STAGED_BLOCKS;
 
   integer                     lane;
   integer                     blk;
@@ -82,7 +84,7 @@ module epc_hcal_comb (
   // being looked up. Each complete set therefore moves into one of two
   // entries with its last word, and a block pair picks the entry holding its
   // own BX ID. This leaves ten cycles of margin if the cluster path deepens.
-  reg     [MAXIMA*ECAL_W-1:0] hcb_ecal_stage_q;
+  reg     [STAGED*ECAL_W-1:0] hcb_ecal_stage_q;
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal_next;
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal0_q;
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal1_q;
@@ -93,18 +95,27 @@ module epc_hcal_comb (
   reg     [     EPC_BX_W-1:0] hcb_ecal1_bx_q;
   reg                         hcb_ecal_entry_q;
   wire                        hcb_ecal_last = aln_main_valid_i && aln_main_idx_i == LAST_IDX;
+  wire    [             31:0] hcb_word_idx = {29'd0, aln_main_idx_i};
 
   // ECAL maximum 8 * lane + block keeps ET and address only
   always @(*) begin
-    hcb_ecal_next = hcb_ecal_stage_q;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      hcb_ecal_next[{lane[1:0], aln_main_idx_i}*ECAL_W+:ECAL_W] =
+      for (blk = 0; blk < STAGED_BLOCKS; blk = blk + 1) begin
+        hcb_ecal_next[(lane*EPC_NUM_BLOCKS+blk)*ECAL_W+:ECAL_W] =
+            hcb_ecal_stage_q[(lane*STAGED_BLOCKS+blk)*ECAL_W+:ECAL_W];
+      end
+      hcb_ecal_next[(lane*EPC_NUM_BLOCKS+STAGED_BLOCKS)*ECAL_W+:ECAL_W] =
           aln_main_data_i[lane*EPC_WORD_W+:ECAL_W];
     end
   end
 
   always @(posedge clk) begin
-    if (aln_main_valid_i) hcb_ecal_stage_q <= hcb_ecal_next;
+    if (aln_main_valid_i && aln_main_idx_i != LAST_IDX) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        hcb_ecal_stage_q[(lane*STAGED_BLOCKS+hcb_word_idx)*ECAL_W+:ECAL_W] <=
+            aln_main_data_i[lane*EPC_WORD_W+:ECAL_W];
+      end
+    end
     if (hcb_ecal_last && !hcb_ecal_entry_q) hcb_ecal0_q <= hcb_ecal_next;
     if (hcb_ecal_last && hcb_ecal_entry_q) hcb_ecal1_q <= hcb_ecal_next;
   end
