@@ -17,7 +17,9 @@ expected failure names its line here.
 * Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
 * Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
-* Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
+* Coverage and formal runs and ``make pnr`` are not set up yet.
+* The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
+  when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
 
 3. Known test failures
 ======================
@@ -27,11 +29,16 @@ None at present.
 4. Weaknesses
 =============
 
-* A generic Yosys synthesis of the cluster former, run outside the make targets, came out at about
-  twice the size that the plan allotted, mostly in the 64 per-candidate fraction products. No make
-  target measures area yet.
-* The particle ID unit latches its own copy of the preshower image although the tower unit already
-  holds it until the next crossing, which costs about 1,250 flops.
+* The 64 fraction products are the largest part of the cluster former, about a third of its area
+  after the product registers were removed. They cannot be shared, because every candidate of a
+  row group can be a local maximum when the masks clear its links.
+* ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
+  only, so a net that leaves a unit is driven by a single gate. The worst paths of every unit start
+  at such a net in ``epc_bx_timer`` (about 870 ps on one inverter), and the slack figures assume the
+  layout flow buffers it.
+* gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
+  is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
+  with ``-fno-tree-vectorize`` to avoid it.
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
@@ -41,16 +48,8 @@ None at present.
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* After a DELAY write that lowers ALIGN or RELEASE_PHASE, the slots of the crossings that the main
-  point skips stay valid. On a lane that then stops sending, such a slot matches again when its
-  sequence number and BX ID repeat (after 64 crossings at orbit length 64, eight orbits at 3564), and
-  an old frame is released without a flag.
-* After a DELAY write that changes H_LEFT, the left point skips or repeats epoch ring entries. The
-  main and down points can then read an entry written 32 crossings earlier, or one rewritten after a
-  commit. Those crossings fall in the degraded window of the write, but one of them can be computed
-  with a bank that software is writing.
-* A setup write made before the first BCR flags no crossing, although it moves the timeline of the
-  frames sent before that BCR.
+* A setup write made before the first BCR marks no degraded window. The frames it discards are
+  flagged by the lane checks, but a crossing that it repeats or skips is not.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
   The testbench lane monitors take it as a framing error.
 * The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on
@@ -62,6 +61,15 @@ None at present.
   run.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
+* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
+  a PID and an HCAL parity error meet in one cycle.
+* The port contract of ``epc_topn`` does not say how long the bank of a crossing must hold. The unit
+  testbench holds it from the index-0 word to the result strobe, as the top level does, and refuses
+  a stimulus that changes it in flight.
+* The selector's tie order on the address within a block is never exercised, because every source
+  block carries one maximum. Ties are decided by lane and block alone.
+* Selector mode has no top-level reset under traffic. Reset in mid-crossing is tested on the
+  selector unit only, and the top-level reset test runs in ECAL mode.
 * No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
   commit with both LUTs holding bad parity.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a

@@ -107,6 +107,10 @@ The epoch rules are the following.
   schedule crossing. ``cfg_main_epoch`` is the ring entry ``bxt_main_seq``, registered on the edge
   that ends offset 0, and holds over the same cycles. ``cfg_down_epoch`` is the ring entry
   ``bxt_down_seq``, registered on the edge that ends offset 1, and holds from offset 2 to offset 1.
+* A DELAY write that changes a field sets every ring entry to the epoch after the commit logic of
+  that cycle. Such a write is accepted only while nothing is armed and the shadow bank is free, so
+  the entries that points still have to read hold that epoch already, and the entries behind them,
+  which a longer delay reads again or a skipped crossing leaves stale, get it too.
 * The shadow bank is bank ``~epoch[0]``. It is busy from the commit until ``frm_out_epoch`` equals
   the epoch counter, which happens when the first maxima frame of the new epoch has left the
   framer, because the maxima lane is the last user of every crossing.
@@ -148,7 +152,8 @@ read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 
 and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
 schedule crossings that start after a BCR error, or after ``cfg_setup_moved`` while the timer is
 synced. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
-whose value differs from the register in any field.
+whose value differs from the register in any field. Each receiver registers it and in the next cycle
+clears all its slot valid and pending bits, which wins over a header accepted in that cycle.
 
 The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
 the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
@@ -257,6 +262,11 @@ A block without a qualified candidate reports ET 0, address 0 and quadrant code 
 The PID unit looks up the flags of up to two maxima per cycle, applies erase and holds the
 complete crossing result until its strobe at offset 30. A maximum with ET 0 gets flags 0 and makes
 no LUT read. In HCAL and selector mode the flags are zero and no LUT read is made.
+
+The PID unit keeps no copy of the preshower image. It reads the tower unit's image while the block
+pairs of the crossing pass its first stage, two to eight cycles after the crossing's
+``twr_ps_valid`` pulse, and the next image is loaded ten cycles after that pulse. A change that
+delays the maxima by two cycles or more must bring the copy back.
 
 3.11 HCAL combiner (``epc_hcal_comb``)
 --------------------------------------
@@ -370,15 +380,16 @@ clears ``tied`` where ``et[k]`` is 0. A cleared bit sets ``above`` to the reach 
 equal to T, and T itself is never stored.
 
 Counts up to four are thermometer coded in four bits (bit ``j`` set when the count is at least
-``j + 1``), so a saturating add of two counts is a single AND-OR level per bit. The population count
-(``epc_topn_count``) is a tree of 127 such adders, seven levels deep. Tie selection takes the
-count of ``above`` bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Sklansky
-tree, seven levels) and keeps a tie while the two together stay below COUNT. The rank step repeats
-the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot pick vectors.
-Extraction ANDs each pick vector with every ET, index and address plane and ORs the 128 results.
-Because the words come out in address order and a selected input has ET 1 or more, the sort
-compares the four ETs pairwise, a word moving behind an equal word only if that word came first,
-and empty words sort last.
+``j + 1``) and held as four planes, so a saturating add of two counts is a single AND-OR level per
+bit on whole vectors. The population count (``epc_topn_count``) adds the upper half of the counts
+to the lower half seven times, a tree of 127 adders. Tie selection takes the count of ``above``
+bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Kogge-Stone tree of seven
+levels with a fan-out of two) and keeps a tie while the two together stay below COUNT. The rank
+step repeats the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot
+pick vectors. Extraction ANDs each pick vector with every ET, index and address plane and ORs the
+128 results. Because the words come out in address order and a selected input has ET 1 or more,
+the sort compares the four ETs pairwise, a word moving behind an equal word only if that word came
+first, and empty words sort last.
 
 The search stage is the longest path: the AND-OR of the reach bit, seven adder levels, the COUNT
 select and the fan-out of the kept bit to 256 flop inputs, about twenty gate levels. Tie selection
