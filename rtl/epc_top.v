@@ -92,6 +92,7 @@ module epc_top (
   wire [             4:0] bxt_down_seq;
   wire [            11:0] bxt_main_bx;
   wire [             4:0] bxt_main_seq;
+  wire [             4:0] bxt_main_seq_next;
   wire                    bxt_disturbed;
   wire                    bxt_restart;
   wire                    bxt_bcr_error;
@@ -117,6 +118,7 @@ module epc_top (
       .bxt_down_seq_o     (bxt_down_seq),
       .bxt_main_bx_o      (bxt_main_bx),
       .bxt_main_seq_o     (bxt_main_seq),
+      .bxt_main_seq_next_o(bxt_main_seq_next),
       .bxt_disturbed_o    (bxt_disturbed),
       .bxt_restart_o      (bxt_restart),
       .bxt_bcr_error_o    (bxt_bcr_error),
@@ -219,6 +221,7 @@ module epc_top (
       .bxt_down_seq_i      (bxt_down_seq),
       .bxt_main_bx_i       (bxt_main_bx),
       .bxt_main_seq_i      (bxt_main_seq),
+      .bxt_main_seq_next_i (bxt_main_seq_next),
       .bxt_disturbed_i     (bxt_disturbed),
       .cfg_left_epoch_i    (cfg_left_epoch),
       .cfg_down_epoch_i    (cfg_down_epoch),

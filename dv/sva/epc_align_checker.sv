@@ -80,14 +80,25 @@ module epc_align_checker (
       offset, main_seq, left_seq, down_seq
   ));
 
+  // Offset 10 is the BX timer's release-phase wait, whose last cycle reads
+  // the main tag like offset 9.
   a_tag_read_offsets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_re == (offset == 4'd9 || offset == 4'd0 || offset == 4'd7));
+      tag_re == (offset == 4'd9 || offset == 4'd10 || offset == 4'd0 || offset == 4'd7));
 
   a_tag_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_re |-> tag_raddr == ((offset == 4'd9) ? main_seq + 5'd1 :
-                               (offset == 4'd0) ? left_seq : down_seq));
+      tag_re && (offset == 4'd0 || offset == 4'd7)
+      |-> tag_raddr == ((offset == 4'd0) ? left_seq : down_seq));
+
+  a_main_tag_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && $past(
+      offset
+  ) == 4'd10 |-> $past(
+      tag_re
+  ) && $past(
+      tag_raddr
+  ) == main_seq);
 
   // the tag of a slot is read in the cycle before its first row
   a_main_tag_first :

@@ -23,6 +23,7 @@ module epc_align #(
     input  wire [          4:0] bxt_down_seq_i,
     input  wire [         11:0] bxt_main_bx_i,
     input  wire [          4:0] bxt_main_seq_i,
+    input  wire [          4:0] bxt_main_seq_next_i,
     input  wire                 bxt_disturbed_i,
     // configuration
     input  wire [          3:0] cfg_left_epoch_i,
@@ -88,6 +89,8 @@ module epc_align #(
   localparam integer LEFT_START_INT = EPC_LEFT_W1_OFS - 1;
 
   localparam [EPC_PHASE_W-1:0] OFS_MAIN_TAG = MAIN_TAG_INT[EPC_PHASE_W-1:0];
+  // offset held by the BX timer while a new release phase waits
+  localparam [EPC_PHASE_W-1:0] OFS_WAIT = EPC_PHASES[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_LEFT_TAG = LEFT_TAG_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_DOWN_TAG = DOWN_TAG_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_LEFT_CHECK = EPC_OFS_LEFT_CHECK[EPC_PHASE_W-1:0];
@@ -145,10 +148,12 @@ module epc_align #(
   wire [ROW_SEL_W-1:0] aln_buf_row = aln_at_down_row ? {ROW_SEL_W{1'b0}} : aln_offset[2:1];
   wire [EPC_BUF_ADDR_W-1:0] aln_buf_raddr = {aln_buf_seq, aln_buf_row};
 
-  // The main tag is read in the last cycle of the previous schedule crossing.
-  wire aln_tag_re = (aln_offset == OFS_MAIN_TAG) | (aln_offset == OFS_LEFT_TAG) |
-                    (aln_offset == OFS_DOWN_TAG);
-  wire [EPC_TAG_ADDR_W-1:0] aln_tag_raddr = (aln_offset == OFS_MAIN_TAG) ? bxt_main_seq_i + 1'b1 :
+  // The main tag is read in the last cycle of the previous schedule crossing,
+  // and in every cycle of a release-phase wait because any of them can be the
+  // last.
+  wire aln_main_tag = (aln_offset == OFS_MAIN_TAG) | (aln_offset == OFS_WAIT);
+  wire aln_tag_re = aln_main_tag | (aln_offset == OFS_LEFT_TAG) | (aln_offset == OFS_DOWN_TAG);
+  wire [EPC_TAG_ADDR_W-1:0] aln_tag_raddr = aln_main_tag ? bxt_main_seq_next_i :
                                             (aln_offset == OFS_LEFT_TAG) ? bxt_left_seq_i :
                                             bxt_down_seq_i;
 

@@ -25,6 +25,7 @@ module epc_bx_timer (
     output wire [ 4:0] bxt_down_seq_o,
     output wire [11:0] bxt_main_bx_o,
     output wire [ 4:0] bxt_main_seq_o,
+    output wire [ 4:0] bxt_main_seq_next_o,
     // status
     output wire        bxt_disturbed_o,
     output wire        bxt_restart_o,
@@ -203,15 +204,22 @@ module epc_bx_timer (
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign bxt_phase_o     = bxt_phase_q;
-  assign bxt_bx_o        = bxt_bx_q;
-  assign bxt_offset_o    = bxt_offset_q;
-  assign bxt_left_bx_o   = bxt_left_bx_q;
-  assign bxt_left_seq_o  = bxt_left_seq_q;
-  assign bxt_down_bx_o   = bxt_down_bx_q;
-  assign bxt_down_seq_o  = bxt_down_seq_q;
-  assign bxt_main_bx_o   = bxt_main_bx_q;
-  assign bxt_main_seq_o  = bxt_main_seq_q;
+  assign bxt_phase_o    = bxt_phase_q;
+  assign bxt_bx_o       = bxt_bx_q;
+  assign bxt_offset_o   = bxt_offset_q;
+  assign bxt_left_bx_o  = bxt_left_bx_q;
+  assign bxt_left_seq_o = bxt_left_seq_q;
+  assign bxt_down_bx_o  = bxt_down_bx_q;
+  assign bxt_down_seq_o = bxt_down_seq_q;
+  assign bxt_main_bx_o  = bxt_main_bx_q;
+  assign bxt_main_seq_o = bxt_main_seq_q;
+
+  // Sequence number the main point takes if the next cycle is offset 0. The
+  // aligner reads the main tag with it at offset 9 and in a release-phase
+  // wait, which may end a crossing later than offset 9 would.
+  wire [EPC_SEQ_W-1:0] bxt_seq_next = bxt_phase_last ? bxt_seq_q + 1'b1 : bxt_seq_q;
+
+  assign bxt_main_seq_next_o = bxt_seq_next - cfg_align_i;
   assign bxt_disturbed_o = bxt_disturbed_q;
   assign bxt_restart_o   = bxt_restart_q;
   assign bxt_bcr_error_o = bxt_bcr_error_q;
