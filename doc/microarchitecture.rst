@@ -159,8 +159,11 @@ The offset runs from the applied release phase ``bxt_release_q``, not from RELEA
 the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
 the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
 like the offset 0 it replaces, because the left stream picks the high word of its last row on an
-even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that moves
-the timeline takes RELEASE_PHASE at once.
+even offset. No unit acts on it except the aligner, which reads the main tag in every wait cycle as
+it does at offset 9, and the left row load is limited to offsets 2 to 8. Both main tag reads use
+``bxt_main_seq_next``, the main sequence number that the schedule takes if the next cycle is offset
+0, because a wait that passes the end of a crossing skips one. A BCR that moves the timeline takes
+RELEASE_PHASE at once.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
