@@ -20,6 +20,8 @@ expected failure names its line here.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
 * The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
   when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
+  Both waivers are taken by reset values that reach no port (rows m04 and m10), so a later survivor
+  needs a new test or an equivalence proof.
 
 3. Known test failures
 ======================

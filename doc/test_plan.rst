@@ -196,3 +196,80 @@ kills the mutant. A model that does not build, a test error or a run past 600 s 
 Every catching test is also run on the unmodified design, and a test that fails there fails the
 target. The target fails unless every row is killed or waived, and at most two rows may be waived.
 A row whose line cannot be found any more is reported and leaves the table.
+
+4.3 Results
+-----------
+
+The first run of the table gave the results in the following table. A row that survived its first
+test was given the test named in the table, which was then run against the same mutant model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 10 18 30 24
+
+   * - Row
+     - Unit
+     - Kind
+     - Operator
+     - Catching test
+     - Result
+   * - m01
+     - Lane receiver
+     - Control
+     - Swap and/or
+     - ``valid_drop_every_word``
+     - Killed by the receiver checker. ``tags_and_rows`` did not catch it.
+   * - m02
+     - Halo transmitter
+     - Control
+     - Invert condition
+     - ``test_lane_path.py::lane_errors``
+     - Killed
+   * - m03
+     - Aligner
+     - Data
+     - Swap and/or
+     - ``test_lane_path.py::lane_errors``
+     - Killed
+   * - m04
+     - Tower image
+     - Data
+     - Constant by one
+     - None
+     - Waived. The reset value of ``twr_ps_bx_o`` reaches no port or assertion.
+   * - m05
+     - Cluster former
+     - Control
+     - Invert condition
+     - ``random_masks_3x3``
+     - Killed
+   * - m06
+     - Particle ID
+     - Data
+     - Swap and/or
+     - ``test_cluster_path.py::pid_lut_and_erase``
+     - Killed
+   * - m07
+     - Output framer
+     - Control
+     - Change compare
+     - ``test_lane_path.py::bcr_errors``
+     - Killed. ``first_bcr_mid_crossing`` did not catch it.
+   * - m08
+     - Configuration
+     - Control
+     - Invert condition
+     - ``test_registers.py::reset_values``
+     - Killed
+   * - m09
+     - Configuration
+     - Data
+     - Change compare
+     - ``test_commit.py::commit_at_bx_release_phase``
+     - Killed. ``test_registers.py::bank_views`` did not catch it.
+   * - m10
+     - Configuration
+     - Data
+     - Constant by one
+     - None
+     - Waived. The reset value of ``cfg_wr_bits_o`` is never read.
