@@ -74,6 +74,10 @@ them.
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
        under traffic with every crossing matched against both banks, three particle types with more
        than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
+   * - ``dv/tests/test_spy_smoke.py``
+     - Designer's directed checks: a triggered capture read back against the pins at sampled rows of
+       all four RAMs, and a loaded tower pattern replayed on 16 lanes with wrong BX IDs and CRC words,
+       which must lock every lane without errors and give monitor counts in whole crossings
 
 2. Targets
 ==========

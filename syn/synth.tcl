@@ -29,6 +29,8 @@ set cell_libs {
 set macro_libs {
     fakeregfile_128x64.lib
     fakeregfile_32x46.lib
+    fakeram7_256x256.lib
+    fakeram_256x128.lib
 }
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
