@@ -82,3 +82,20 @@ None at present.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.
+* Playback always regenerates the CRC word of a frame whose header carries the marker, so a pattern
+  cannot replay a deliberate CRC error. ``phy_valid`` is not captured, and played lanes are valid in
+  every cycle.
+* The playback header BX ID uses the timeline predicted two cycles ahead. A BCR that moves the
+  timeline within those two cycles gives that one header a wrong BX ID, and playback does not
+  realign its frames to a moved timeline.
+* The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
+  that an unwritten row reads and plays as zero.
+* The spy and monitor tests of the specification are not written yet. The designer's directed checks
+  in ``test_spy_smoke.py`` cover one capture, one playback and one monitor measurement, and no test
+  covers a reset in mid-capture or mid-playback, a capture that never triggers or the refusal rules
+  beyond one case each.
+* No synthesis has been run with the spy and monitor. The playback path from the RAM output through
+  the header multiplexer and the CRC update of each lane, and the 2:1 multiplexer in front of every
+  receiver input register, have no timing figure.
+* The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
+  by a PID or HCAL parity error.
