@@ -26,7 +26,8 @@ None at present.
 3. Known test failures
 ======================
 
-None at present.
+* Every spy capture row holds the pins of one cycle before the one of section 15.1.
+  Both capture tests of ``test_spy.py`` fail on it.
 
 4. Weaknesses
 =============

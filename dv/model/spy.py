@@ -1,0 +1,189 @@
+# ============================================================================
+# spy.py : spy capture, inject playback and occupancy monitor
+# ============================================================================
+from dataclasses import dataclass, field
+from typing import Callable, Dict, List, Optional, Sequence
+
+import numpy as np
+
+from . import frames
+from .lanepath import MARKER, frame_crc
+
+# ----------------------------------------------------------------------------
+# Sizes
+# ----------------------------------------------------------------------------
+ROWS        = 256
+PLAY_ROWS   = 250
+RAM_LANES   = 8
+INPUT_RAMS  = 3
+OUTPUT_RAM  = 3
+PLAY_LEAD   = 3
+COUNT_MAX   = 0xFFFF_FFFF
+OWN_COLUMNS = 16
+OWN_ROWS    = 32
+
+
+# ----------------------------------------------------------------------------
+# Capture window
+# ----------------------------------------------------------------------------
+@dataclass
+class Window:
+    """Rows written by one capture and the status it leaves."""
+
+    rows: Dict[int, int] = field(default_factory=dict)
+    start: int = 0
+    end: int = 0
+    wrapped: bool = False
+    triggered: bool = False
+    running: bool = True
+    trigger_cycle: Optional[int] = None
+
+    def status(self) -> int:
+        return (int(self.running) | int(self.triggered) << 1 | int(self.wrapped) << 2
+                | self.start << 8 | self.end << 16)
+
+
+def capture(start_write: int, bx_of: Callable[[int], int], trigger_bx: int, post: int,
+            orbit: int, stop_write: Optional[int] = None, until: Optional[int] = None) -> Window:
+    """Capture started by a write completing in ``start_write``.
+
+    ``bx_of(cycle)`` gives the local BX ID of a cycle. The capture runs until
+    the trigger window closes, the cycle ``stop_write`` or the cycle ``until``.
+    """
+    window = Window()
+    cycle = start_write + 1
+    stop_at = None
+    row_count = 0
+    while True:
+        row = row_count % ROWS
+        window.rows[row] = cycle
+        if row == 0 and row_count >= ROWS:
+            window.wrapped = True
+        window.end = row
+        row_count += 1
+
+        if window.trigger_cycle is None and trigger_bx < orbit and bx_of(cycle) == trigger_bx:
+            window.trigger_cycle = cycle
+            stop_at = cycle + post
+        if stop_at is not None and cycle == stop_at:
+            window.triggered = True
+            window.running = False
+            break
+        if stop_write is not None and cycle == stop_write:
+            window.running = False
+            break
+        if until is not None and cycle == until:
+            break
+        cycle += 1
+
+    window.start = (window.end + 1) % ROWS if window.wrapped else 0
+    return window
+
+
+def row_of_lanes(words: Sequence[int], ram: int) -> int:
+    """Input RAM row from the 24 PHY words of one cycle."""
+    return sum((int(words[RAM_LANES * ram + lane]) & frames.WORD_MASK) << (32 * lane)
+               for lane in range(RAM_LANES))
+
+
+def lanes_of_rows(rows: Sequence[int]) -> List[int]:
+    """24 PHY words from the three input RAM rows of one cycle."""
+    return [(rows[lane // RAM_LANES] >> (32 * (lane % RAM_LANES))) & frames.WORD_MASK
+            for lane in range(frames.NUM_LANES)]
+
+
+# ----------------------------------------------------------------------------
+# Playback
+# ----------------------------------------------------------------------------
+def first_play_cycle(write_cycle: int, phase_of: Callable[[int], int]) -> int:
+    """Cycle in which row 0 is presented after a PLAYBACK write in ``write_cycle``."""
+    cycle = write_cycle + PLAY_LEAD
+    while phase_of(cycle) != 0:
+        cycle += 1
+    return cycle
+
+
+def played_bx(local_bx: int, phase: int, crossings: int, cycles: int, orbit: int) -> int:
+    """Header BX ID for a word reaching a receiver with latency (q, r)."""
+    return (local_bx - crossings - (1 if phase < cycles else 0)) % orbit
+
+
+def play_lane(stored: Sequence[int], first: int, cycles: int, bx_of: Callable[[int], int],
+              phase_of: Callable[[int], int], latency: int, orbit: int) -> Dict[int, int]:
+    """Words of one lane presented from ``first`` for ``cycles`` cycles.
+
+    ``stored`` holds the 250 played rows of the lane. Headers with a marker get
+    the local BX ID and the CRC word nine cycles later is recomputed.
+    """
+    crossings, residue = divmod(latency, frames.PHASES)
+    out = {}
+    frame = []
+    marked = False
+    for index in range(cycles):
+        cycle = first + index
+        row = index % PLAY_ROWS
+        word = int(stored[row]) & frames.WORD_MASK
+        position = row % frames.FRAME_WORDS
+        if position == 0:
+            marked = (word >> 25) == MARKER
+            frame = []
+            if marked:
+                bx = played_bx(bx_of(cycle), phase_of(cycle), crossings, residue, orbit)
+                word = (word & ~(0xFFF << 13)) | bx << 13
+        elif position == frames.FRAME_WORDS - 1 and marked:
+            word = frame_crc(frame)
+        frame.append(word)
+        out[cycle] = word
+    return out
+
+
+def pattern_bx(first: int, frame: int, bx_of: Callable[[int], int], phase_of, latency: int,
+               orbit: int, loop: int = 0) -> int:
+    """BX ID carried by pattern frame ``frame`` in loop ``loop`` of the playback."""
+    cycle = first + loop * PLAY_ROWS + frame * frames.FRAME_WORDS
+    crossings, residue = divmod(latency, frames.PHASES)
+    return played_bx(bx_of(cycle), phase_of(cycle), crossings, residue, orbit)
+
+
+# ----------------------------------------------------------------------------
+# Occupancy monitor
+# ----------------------------------------------------------------------------
+def block_hits(towers: np.ndarray, threshold: int) -> List[int]:
+    """Towers at or above ``threshold`` per block, from a [row, column] image."""
+    own = np.asarray(towers)[:OWN_ROWS, :OWN_COLUMNS] >= threshold
+    counts = [0] * frames.NUM_BLOCKS
+    for row in range(OWN_ROWS):
+        for column in range(OWN_COLUMNS):
+            if own[row, column]:
+                counts[frames.block_of(column, row)[0]] += 1
+    return counts
+
+
+class Monitor:
+    """Live counts and snapshot of the eight blocks."""
+
+    def __init__(self):
+        self.live = [0] * frames.NUM_BLOCKS
+        self.snapshot_counts = [0] * frames.NUM_BLOCKS
+
+    def add(self, hits: Sequence[int], degraded: bool = False, selector: bool = False):
+        if degraded or selector:
+            return
+        self.live = [min(COUNT_MAX, live + hit) for live, hit in zip(self.live, hits)]
+
+    def control(self, snapshot: bool, clear: bool):
+        if snapshot:
+            self.snapshot_counts = list(self.live)
+        if clear:
+            self.live = [0] * frames.NUM_BLOCKS
+
+    def reset(self):
+        self.__init__()
+
+
+def counted_between(hits: Sequence[Sequence[int]], first: int, last: int) -> List[int]:
+    """Counts of crossings ``first`` to ``last`` of a list of per-crossing hits."""
+    monitor = Monitor()
+    for index in range(first, last + 1):
+        monitor.add(hits[index])
+    return monitor.live

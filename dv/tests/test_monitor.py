@@ -1,0 +1,220 @@
+# ============================================================================
+# test_monitor.py : occupancy monitor counts at the pins
+# ============================================================================
+import itertools
+
+import cocotb
+import numpy as np
+import pytest
+
+import sim
+from model import frames, showers, spy
+from model.frames import Mode, OutLane
+from tb import spy as access
+from tb.env import Env, MAIN_TO_HEADER
+from tb.serializer import Fault
+from tb.spy import CLEAR, SNAPSHOT, Pins
+
+# ----------------------------------------------------------------------------
+# Setup
+# ----------------------------------------------------------------------------
+SHADOW_BASE     = 0x1000
+BK_LANE_ENABLE  = 0x008
+TOWER_LANES     = 16
+LATENCY         = 4
+THRESHOLD_DELAY = 11
+SPACING         = 6 * frames.PHASES + 1
+
+
+async def started(dut, seed: int, rng, images: dict, faults=()) -> Env:
+    env = Env(dut, seed=seed)
+    await env.start()
+    await env.reset()
+    await env.bcr()
+    await env.cycles(4)
+
+    def source(lane, crossing, bx):
+        if crossing not in images:
+            images[crossing] = showers.shower_image(rng, showers=int(rng.integers(2, 10)))
+        payload = showers.crossing_payloads(images[crossing])[lane]
+        return frames.Frame(bx=bx, lane_id=lane, ftype=frames.input_type(Mode.ECAL, lane),
+                            payload=payload)
+
+    env.serializer.setup_mode(Mode.ECAL, LATENCY)
+    for lane in range(TOWER_LANES, frames.NUM_LANES):
+        env.serializer.setup(lane, active=False)
+    env.serializer.set_source(source)
+    crossing, _ = env.timeline.locate(env.cycle)
+    for lane, offset in faults:
+        env.serializer.inject(lane, crossing + offset, Fault.crc())
+    env.serializer.start(crossing + 1)
+
+    for lane in range(TOWER_LANES):
+        await env.set_lane_latency(lane, LATENCY)
+    await env.write(SHADOW_BASE + BK_LANE_ENABLE, (1 << TOWER_LANES) - 1)
+    crossing, _ = env.timeline.locate(env.cycle)
+    await env.write(env.regs.REG_COMMIT_BX, env.timeline.bx(crossing + 3))
+    await env.write(env.regs.REG_CONTROL, 1)
+    await env.cycles(12 * frames.PHASES)
+    return env
+
+
+# ----------------------------------------------------------------------------
+# Expected counts
+# ----------------------------------------------------------------------------
+def crossings_seen(env, images, threshold_at):
+    """(header cycle, hits or None when degraded) of every maxima frame, by header cycle."""
+    by_bx = {env.timeline.bx(crossing): crossing for crossing in images}
+    seen = []
+    for item in env.monitors[OutLane.MAXIMA].frames:
+        crossing = by_bx.get(item.frame.bx)
+        if crossing is None:
+            continue
+        hits = None if item.frame.degraded else \
+            spy.block_hits(images[crossing], threshold_at(item.cycle))
+        seen.append((item.cycle, hits))
+    return sorted(seen, key=lambda entry: entry[0])
+
+
+def explain(seen, clear_cycle, snapshot_cycle, counts):
+    """Every crossing range (first, last) whose sum gives ``counts``.
+
+    A crossing is added between its release check and its maxima header, so
+    one whose header is within MAIN_TO_HEADER cycles of a write can fall on
+    either side of it.
+    """
+    firsts = [index for index, (header, _) in enumerate(seen)
+              if clear_cycle < header <= clear_cycle + MAIN_TO_HEADER + frames.PHASES]
+    lasts = [index for index, (header, _) in enumerate(seen)
+             if snapshot_cycle - frames.PHASES < header <= snapshot_cycle + MAIN_TO_HEADER]
+    found = []
+    for first, last in itertools.product(firsts, lasts):
+        monitor = spy.Monitor()
+        for _, hits in seen[first:last + 1]:
+            if hits is not None:
+                monitor.add(hits)
+        if monitor.live == counts:
+            found.append((first, last))
+    return found
+
+
+async def measure(env, pins, plan):
+    """Write MON_CTRL per ``plan`` entry (bits, gap) and read the counts after each snapshot.
+
+    Each write starts ``gap`` cycles after the start of the one before.
+    """
+    regs = env.regs
+    results = []
+    target = env.cycle
+    for bits, gap in plan:
+        target += gap
+        if env.cycle >= target:
+            raise RuntimeError(f"MON_CTRL write due in cycle {target} is late")
+        await env.until(target)
+        await env.write(regs.REG_MON_CTRL, bits)
+        cycle = pins.last_write(regs.REG_MON_CTRL)
+        counts = await access.read_counts(env) if bits & SNAPSHOT else None
+        results.append((bits, cycle, counts))
+    return results
+
+
+def check(seen, results, errors):
+    """Each snapshot holds whole crossings since the last clear, each counted once."""
+    clear_cycle = None
+    previous_last = None
+    checked = 0
+    for bits, cycle, counts in results:
+        if bits & SNAPSHOT and clear_cycle is not None:
+            checked += 1
+            found = explain(seen, clear_cycle, cycle, counts)
+            if previous_last is not None:
+                found = [pair for pair in found if pair[0] in (previous_last + 1, previous_last + 2)]
+            if not found:
+                near = [(header, hits) for header, hits in seen
+                        if clear_cycle - 40 < header < cycle + 60]
+                errors.append(f"snapshot at {cycle} after clear at {clear_cycle}: {counts} {near}")
+                previous_last = None
+            else:
+                previous_last = found[0][1] if bits & CLEAR else None
+        if bits & CLEAR:
+            clear_cycle = cycle
+            if not bits & SNAPSHOT:
+                previous_last = None
+    return checked
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def counts_over_random_crossings(dut):
+    """Snapshots taken while counting, with and without clear, at every phase."""
+    rng = np.random.default_rng(31)
+    images = {}
+    env = await started(dut, 31, rng, images, faults=[(3, 30), (9, 47)])
+    regs = env.regs
+    pins = Pins(keep=False).attach(env)
+    threshold = int(rng.integers(10, 60))
+    blocks = []
+
+    # a threshold is written 11 cycles ahead of the clear that starts its measurement
+    await env.write(regs.REG_MON_THRESHOLD, threshold)
+    await env.cycles(THRESHOLD_DELAY)
+    plan = [(CLEAR, 1)] + [(SNAPSHOT | (CLEAR if step % 3 == 0 else 0), SPACING + step % 4)
+                           for step in range(12)]
+    blocks.append((threshold, await measure(env, pins, plan)))
+
+    await env.write(regs.REG_MON_THRESHOLD, 0)
+    await env.cycles(THRESHOLD_DELAY)
+    plan = [(CLEAR, 1), (SNAPSHOT, 2 * SPACING), (SNAPSHOT | CLEAR, SPACING)]
+    blocks.append((0, await measure(env, pins, plan)))
+    await env.cycles(MAIN_TO_HEADER + 2 * frames.PHASES)
+
+    errors = []
+    checked = 0
+    for level, results in blocks:
+        seen = crossings_seen(env, images, lambda header: level)
+        checked += check(seen, results, errors)
+    assert not errors, "\n".join(errors)
+    assert checked >= 14, f"{checked} snapshots checked"
+    degraded = sum(1 for _, hits in seen if hits is None)
+    assert degraded >= 2, f"{degraded} degraded crossings, the CRC faults were not seen"
+
+
+@cocotb.test()
+async def clear_meets_a_count(dut):
+    """SNAPSHOT with CLEAR swept over ten phases never counts a crossing twice."""
+    rng = np.random.default_rng(32)
+    images = {}
+    env = await started(dut, 32, rng, images)
+    regs = env.regs
+    pins = Pins(keep=False).attach(env)
+    threshold = 25
+
+    await env.write(regs.REG_MON_THRESHOLD, threshold)
+    await env.cycles(THRESHOLD_DELAY)
+    plan = [(CLEAR, 1)] + [(SNAPSHOT | CLEAR, SPACING) for _ in range(2 * frames.PHASES)]
+    results = await measure(env, pins, plan)
+    await env.cycles(MAIN_TO_HEADER + 2 * frames.PHASES)
+
+    phases = {env.timeline.locate(cycle)[1] for _, cycle, _ in results}
+    assert len(phases) == frames.PHASES, f"writes at phases {sorted(phases)}"
+    seen = crossings_seen(env, images, lambda header: threshold)
+    errors = []
+    checked = check(seen, results, errors)
+    assert not errors, "\n".join(errors)
+    assert checked == 2 * frames.PHASES
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "counts_over_random_crossings",
+    "clear_meets_a_count",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_monitor(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)

@@ -1,0 +1,333 @@
+# ============================================================================
+# test_spy.py : spy capture and inject playback at the pins
+# ============================================================================
+import cocotb
+import numpy as np
+import pytest
+
+import sim
+from model import cluster, frames, showers, spy
+from model.config import BankConfig
+from model.frames import Mode, OutLane
+from tb import spy as access
+from tb.env import Env
+from tb.spy import CAPTURE, CAPTURING, PLAYBACK, PLAYING, TRIGGERED, WRAPPED, Pins
+
+# ----------------------------------------------------------------------------
+# Setup
+# ----------------------------------------------------------------------------
+SHORT_ORBIT     = 100
+SHADOW_BASE     = 0x1000
+BK_LANE_ENABLE  = 0x008
+TOWER_LANES     = 16
+INJECT_LATENCY  = 3
+SAMPLED_ROWS    = 10
+SPY_WAITS       = 2
+SYNC_LOCKED     = 2
+
+
+async def started(dut, seed: int, orbit: int = None) -> Env:
+    env = Env(dut, seed=seed)
+    await env.start()
+    await env.reset()
+    if orbit is not None:
+        await env.set_orbit(length=orbit)
+    await env.bcr()
+    await env.cycles(4)
+    return env
+
+
+def local_bx(env):
+    return lambda cycle: env.timeline.bx(env.timeline.locate(cycle)[0])
+
+
+def local_phase(env):
+    return lambda cycle: env.timeline.locate(cycle)[1]
+
+
+async def check_window(env, pins: Pins, window: spy.Window, rng, errors: list):
+    """Compare SPY_STATUS and sampled rows of all four RAMs with the pins."""
+    status = await env.read(env.regs.REG_SPY_STATUS)
+    if status & 0xFFFF07 != window.status():
+        errors.append(f"SPY_STATUS 0x{status:08x}, model 0x{window.status():08x}")
+        return
+
+    rows = {window.start, window.end, int(rng.integers(0, spy.ROWS))}
+    rows |= {int(row) for row in rng.choice(sorted(window.rows), SAMPLED_ROWS, replace=False)}
+    if window.trigger_cycle is not None:
+        rows.add([row for row, cycle in window.rows.items() if cycle == window.trigger_cycle][0])
+    for row in sorted(rows):
+        cycle = window.rows.get(row)
+        for ram in range(spy.INPUT_RAMS + 1):
+            seen = await access.read_row(env, ram, row)
+            if cycle is None:
+                expected = 0
+            elif ram == spy.OUTPUT_RAM:
+                expected = pins.out[cycle]
+            else:
+                expected = pins.input_row(cycle, ram)
+            if seen != expected:
+                near = [offset for offset in range(-3, 4) if cycle is not None
+                        and (pins.out[cycle + offset] if ram == spy.OUTPUT_RAM
+                             else pins.input_row(cycle + offset, ram)) == seen]
+                errors.append(f"RAM {ram} row {row}: expected cycle {cycle}, "
+                              f"matches cycle offsets {near}")
+
+
+# ----------------------------------------------------------------------------
+# Capture
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def capture_on_orbit_wrap(dut):
+    """A trigger on BX 0 after the wrap of a short orbit closes a wrapped window."""
+    env = await started(dut, 21, orbit=SHORT_ORBIT)
+    regs = env.regs
+    rng = np.random.default_rng(21)
+    pins = Pins().attach(env)
+    cocotb.start_soon(access.drive_random(env, rng))
+    post = 177
+
+    await env.write(regs.REG_SPY_TRIGGER_BX, 0)
+    await env.write(regs.REG_SPY_POST, post)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    start = pins.last_write(regs.REG_SPY_CTRL)
+
+    window = spy.capture(start, local_bx(env), 0, post, SHORT_ORBIT)
+    await env.until(max(window.rows.values()) + 20)
+    assert local_phase(env)(window.trigger_cycle) == 0
+    assert local_bx(env)(window.trigger_cycle - 1) == SHORT_ORBIT - 1
+
+    assert await env.read(regs.REG_SPY_CTRL) == 0
+    errors = []
+    await check_window(env, pins, window, rng, errors)
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def capture_without_trigger(dut):
+    """A trigger BX past the orbit runs a ring until CAPTURE is cleared."""
+    env = await started(dut, 22)
+    regs = env.regs
+    rng = np.random.default_rng(22)
+    pins = Pins().attach(env)
+    cocotb.start_soon(access.drive_random(env, rng))
+    staged = 0x5A5A1234
+
+    await env.write(regs.REG_SPY_DATA0, staged)
+    await env.write(regs.REG_SPY_TRIGGER_BX, env.timeline.orbit)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    start = pins.last_write(regs.REG_SPY_CTRL)
+    await env.cycles(2 * spy.ROWS + 37)
+
+    # refused and harmless accesses while capturing
+    status = await env.read(regs.REG_SPY_STATUS)
+    assert status & (CAPTURING | TRIGGERED | WRAPPED) == CAPTURING | WRAPPED, f"0x{status:08x}"
+    await env.write(regs.REG_SPY_ADDR, 0x105, error=True)
+    await env.write(regs.REG_SPY_DATA0 + 28, 1, error=True)
+    await env.write(regs.REG_SPY_CTRL, PLAYBACK, error=True)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE | PLAYBACK, error=True)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    assert await env.read(regs.REG_SPY_DATA0) == staged
+    assert await env.read(regs.REG_SPY_ADDR) == 0
+
+    await env.write(regs.REG_SPY_CTRL, 0)
+    stop = pins.last_write(regs.REG_SPY_CTRL)
+    window = spy.capture(start, local_bx(env), env.timeline.orbit, 0, env.timeline.orbit,
+                         stop_write=stop)
+    errors = []
+    await check_window(env, pins, window, rng, errors)
+    waits = {address: set(values) for address, values in pins.waits.items()
+             if regs.REG_SPY_CTRL <= address < regs.REG_MON_COUNT0 + 32}
+    if any(values != {SPY_WAITS} for values in waits.values()):
+        errors.append(f"wait states by address {waits}")
+    assert not errors, "\n".join(errors)
+
+
+# ----------------------------------------------------------------------------
+# Playback
+# ----------------------------------------------------------------------------
+def pattern_lanes(rng, lanes):
+    """25 shower images, each lane's frames with a stale BX ID and a bad CRC."""
+    images = [showers.shower_image(rng, showers=int(rng.integers(2, 8)))
+              for _ in range(spy.PLAY_ROWS // frames.FRAME_WORDS)]
+    words = {lane: [] for lane in lanes}
+    for image in images:
+        payloads = showers.crossing_payloads(image)
+        for lane in lanes:
+            frame = frames.Frame(bx=0x7A5, lane_id=lane, ftype=frames.input_type(Mode.ECAL, lane),
+                                 payload=payloads[lane])
+            stored = frame.words()
+            stored[-1] ^= 0x1
+            words[lane] += stored
+    return images, words
+
+
+def live_source(rng, images):
+    """Serializer frames of the live lanes, from a random image per crossing."""
+    def source(lane, crossing, bx):
+        if crossing not in images:
+            images[crossing] = showers.shower_image(rng, showers=int(rng.integers(2, 8)))
+        payload = showers.crossing_payloads(images[crossing])[lane]
+        return frames.Frame(bx=bx, lane_id=lane, ftype=frames.input_type(Mode.ECAL, lane),
+                            payload=payload)
+    return source
+
+
+async def start_ecal(env, lane_enable: int):
+    for lane in range(frames.NUM_LANES):
+        await env.set_lane_latency(lane, INJECT_LATENCY)
+    await env.write(SHADOW_BASE + BK_LANE_ENABLE, lane_enable)
+    crossing, _ = env.timeline.locate(env.cycle)
+    await env.write(env.regs.REG_COMMIT_BX, env.timeline.bx(crossing + 3))
+    await env.write(env.regs.REG_CONTROL, 1)
+
+
+def compare_maxima(env, expected_lanes, since: int, bank: BankConfig, errors: list) -> int:
+    """Compare maxima and unerased frames from ``since`` on. Returns the count compared."""
+    compared = 0
+    for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
+        for item in env.monitors[lane].frames:
+            if item.cycle < since or item.frame.degraded:
+                continue
+            lanes = expected_lanes(item.frame.bx)
+            if lanes is None:
+                continue
+            result = cluster.crossing_result(lanes, bank)
+            words = result.max_words if lane == OutLane.MAXIMA else result.unerased_words
+            compared += 1
+            if list(item.payload) != list(words) and len(errors) < 8:
+                errors.append(f"{lane.name} BX {item.frame.bx} at {item.cycle}: "
+                              f"{[hex(w) for w in item.payload]} != {[hex(w) for w in words]}")
+    return compared
+
+
+@cocotb.test()
+async def inject_showers(dut):
+    """Injected shower frames give the model's maxima with and without live lanes."""
+    env = await started(dut, 23)
+    regs = env.regs
+    rng = np.random.default_rng(23)
+    pins = Pins(keep=False).attach(env)
+    tower_lanes = list(range(TOWER_LANES))
+    images, stored = pattern_lanes(rng, tower_lanes)
+    live_images = {}
+    bank = BankConfig(chip_mode=Mode.ECAL, lane_enable=(1 << TOWER_LANES) - 1)
+    bx_of, phase_of = local_bx(env), local_phase(env)
+    orbit = env.timeline.orbit
+
+    await access.store_pattern(env, stored, spy.PLAY_ROWS)
+    env.serializer.setup_mode(Mode.ECAL, INJECT_LATENCY)
+    env.serializer.set_source(live_source(rng, live_images))
+    crossing, _ = env.timeline.locate(env.cycle)
+    env.serializer.start(crossing + 1)
+    await start_ecal(env, (1 << TOWER_LANES) - 1)
+
+    # every tower lane injected
+    await env.write(regs.REG_SPY_INJECT, (1 << TOWER_LANES) - 1)
+    await env.write(regs.REG_SPY_CTRL, PLAYBACK)
+    first = spy.first_play_cycle(pins.last_write(regs.REG_SPY_CTRL), phase_of)
+    pattern = {}
+    for loop in range(6):
+        for index in range(len(images)):
+            bx = spy.pattern_bx(first, index, bx_of, phase_of, INJECT_LATENCY, orbit, loop)
+            pattern[bx] = images[index]
+
+    def injected_only(bx):
+        return showers.crossing_payloads(pattern[bx])[:TOWER_LANES] + [[0] * 8] * 8 \
+            if bx in pattern else None
+
+    settle = first + 12 * frames.PHASES
+    await env.until(first + 45 * frames.PHASES)
+    for lane in tower_lanes:
+        status = await env.read(env.lane_address(lane, regs.LANE_STATUS))
+        assert status & 3 == SYNC_LOCKED, f"lane {lane} not locked on the pattern: 0x{status:08x}"
+    errors = []
+    compared = compare_maxima(env, injected_only, settle, bank, errors)
+    assert not errors, "\n".join(errors)
+    assert compared >= 40, f"{compared} frames compared"
+    for monitor in env.monitors:
+        monitor.clear()
+
+    # half of the lanes injected, the others live
+    half = TOWER_LANES // 2
+    await env.write(regs.REG_SPY_INJECT, (1 << half) - 1)
+    changed = env.cycle
+
+    def mixed(bx):
+        if bx not in pattern:
+            return None
+        crossings = [k for k in live_images if env.timeline.bx(k) == bx]
+        if not crossings:
+            return None
+        live = showers.crossing_payloads(live_images[crossings[-1]])
+        injected = showers.crossing_payloads(pattern[bx])
+        return injected[:half] + live[half:TOWER_LANES] + [[0] * 8] * 8
+
+    await env.until(changed + 40 * frames.PHASES)
+    for lane in tower_lanes:
+        status = await env.read(env.lane_address(lane, regs.LANE_STATUS))
+        assert status & 3 == SYNC_LOCKED, f"lane {lane} not locked after the mask change: 0x{status:08x}"
+    compared = compare_maxima(env, mixed, changed + 12 * frames.PHASES, bank, errors)
+    assert not errors, "\n".join(errors)
+    assert compared >= 30, f"{compared} frames compared"
+
+    status = await env.read(regs.REG_SPY_STATUS)
+    assert status & PLAYING, f"SPY_STATUS 0x{status:08x}"
+    await env.write(regs.REG_SPY_ADDR, 0, error=True)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE, error=True)
+    await env.write(regs.REG_SPY_CTRL, 0)
+    assert await env.read(regs.REG_SPY_STATUS) & PLAYING == 0
+
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def reset_in_capture_and_playback(dut):
+    """Reset stops a capture or a playback and leaves every spy row reading zero."""
+    env = await started(dut, 24)
+    regs = env.regs
+    rng = np.random.default_rng(24)
+    cocotb.start_soon(access.drive_random(env, rng))
+
+    await env.write(regs.REG_SPY_TRIGGER_BX, env.timeline.orbit)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    await env.cycles(60)
+    await env.reset()
+    assert await env.read(regs.REG_SPY_STATUS) == 0
+    assert await env.read(regs.REG_SPY_CTRL) == 0
+    assert await env.read(regs.REG_SPY_TRIGGER_BX) == 0
+    for ram in range(spy.INPUT_RAMS + 1):
+        for row in (0, 17, 59):
+            assert await access.read_row(env, ram, row) == 0, f"RAM {ram} row {row} after reset"
+
+    await env.bcr()
+    await access.write_row(env, 0, 0, int(rng.integers(1, 1 << 62)))
+    await env.write(regs.REG_SPY_INJECT, 0xFF)
+    await env.write(regs.REG_SPY_CTRL, PLAYBACK)
+    await env.cycles(40)
+    await env.reset()
+    await env.write(regs.REG_SPY_ADDR, 0)
+    for word in range(access.ROW_WORDS):
+        assert await env.read(regs.REG_SPY_DATA0 + 4 * word) == 0, f"word {word} after reset"
+    assert await env.read(regs.REG_SPY_STATUS) == 0
+    assert await env.read(regs.REG_SPY_INJECT) == 0
+    assert await access.read_counts(env) == [0] * frames.NUM_BLOCKS
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+EARLY_CAPTURE = "Every spy capture row holds the pins of one cycle before the one of section 15.1."
+
+TESTS = [
+    pytest.param("capture_on_orbit_wrap", marks=sim.known_issue(EARLY_CAPTURE)),
+    pytest.param("capture_without_trigger", marks=sim.known_issue(EARLY_CAPTURE)),
+    "inject_showers",
+    "reset_in_capture_and_playback",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_spy(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)
