@@ -25,6 +25,8 @@ the block through `sw/epc_regs.h`.
  APB4 ---------->| epc_cfg (banks,        +---------------------+-------+         |
  irq <-----------|   commit, epoch ring)  v                                       |
                  |                  epc_out_framer ------------------------------->|--> out_data[4]
+                 | epc_spy (capture, playback in front of the receivers)          |
+                 | epc_monitor (occupancy counts from epc_tower)                  |
                  +---------------------------------------------------------------+
 ```
 
@@ -44,6 +46,9 @@ Working now:
 * Four output lanes (maxima, halo down, halo left, candidates) at a fixed latency.
 * APB4 register file with two banks of every banked register, commit at a programmed BX ID, the
   4-bit epoch carried with every crossing, and the C register header.
+* Spy capture of all 24 input lanes and the four output lanes, 256 cycles around a trigger BX ID,
+  frame-aligned playback in place of chosen lanes with the header BX ID and CRC regenerated, and
+  per-block occupancy counts with an atomic snapshot.
 
 The features not built yet are listed in `doc/known_issues.rst`.
 
