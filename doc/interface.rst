@@ -1102,10 +1102,9 @@ SPY_TRIGGER_BX and SPY_POST can be written during a capture. A new SPY_TRIGGER_B
 cycles after the write, and a new SPY_POST applies only to a trigger that has not happened yet.
 
 When the capture stops, CAPTURE and CAPTURING clear, TRIGGERED is set and SPY_STATUS holds the window.
-During a capture END follows the last row written.
 END is the row of the last captured cycle. START is the row of the oldest captured cycle, which is
 ``END + 1`` (modulo 256) when WRAPPED is set and 0 otherwise. The trigger cycle is in row
-``END - SPY_POST`` (modulo 256).
+``END - SPY_POST`` (modulo 256). During a capture END follows the rows as they are written.
 
 A trigger BX ID that never comes leaves the capture running as a ring, and CAPTURING stays set. A
 write that clears CAPTURE stops the capture, and the cycle of that write is the last one captured.
