@@ -94,8 +94,9 @@ None at present.
   in ``test_spy_smoke.py`` cover one capture, one playback and one monitor measurement, and no test
   covers a reset in mid-capture or mid-playback, a capture that never triggers or the refusal rules
   beyond one case each.
-* No synthesis has been run with the spy and monitor. The playback path from the RAM output through
-  the header multiplexer and the CRC update of each lane, and the 2:1 multiplexer in front of every
-  receiver input register, have no timing figure.
+* The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
+  budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
+  register lies outside both and has no timing figure, and ``make synth`` of the whole block has not
+  been run with them.
 * The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
   by a PID or HCAL parity error.
