@@ -76,8 +76,10 @@ them.
        than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
    * - ``dv/tests/test_spy_smoke.py``
      - Designer's directed checks: a triggered capture read back against the pins at sampled rows of
-       all four RAMs, and a loaded tower pattern replayed on 16 lanes with wrong BX IDs and CRC words,
-       which must lock every lane without errors and give monitor counts in whole crossings
+       all four RAMs, a capture that never triggers stopped by software, a reset in mid-capture with
+       the RAM rows reading zero afterwards, and a loaded tower pattern replayed on 16 lanes with
+       wrong BX IDs and CRC words, which must lock every lane without errors and give monitor counts
+       in whole crossings
 
 2. Targets
 ==========

@@ -125,6 +125,65 @@ async def capture_window(dut):
         assert seen == out, f"output RAM row {row}: 0x{seen:x}, pins 0x{out:x}"
 
 
+@cocotb.test()
+async def capture_without_trigger(dut):
+    """A trigger that never comes leaves a ring, which a write of CAPTURE = 0 stops."""
+    env = await started(dut, 13)
+    regs = env.regs
+    labels = {}
+
+    async def drive():
+        label = 0
+        while True:
+            await RisingEdge(dut.clk)
+            label += 1
+            dut.phy_data.value = sum(cycle_word(label, lane) << (32 * lane)
+                                     for lane in range(frames.NUM_LANES))
+
+    cocotb.start_soon(drive())
+    await env.write(regs.REG_SPY_TRIGGER_BX, 4000)
+    await env.write(regs.REG_SPY_DATA0 + 12, 0x5A5A0003)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    await env.cycles(300)
+    status = await env.read(regs.REG_SPY_STATUS)
+    assert status & (CAPTURING | TRIGGERED | WRAPPED) == CAPTURING | WRAPPED, f"status 0x{status:08x}"
+    await env.write(regs.REG_SPY_CTRL, PLAYBACK, error=True)
+    await env.write(regs.REG_SPY_DATA0 + 12, 0, error=True)
+    assert await env.read(regs.REG_SPY_DATA0 + 12) == 0x5A5A0003
+
+    await env.write(regs.REG_SPY_CTRL, 0)
+    status = await env.read(regs.REG_SPY_STATUS)
+    assert status & (CAPTURING | TRIGGERED | WRAPPED) == WRAPPED, f"status 0x{status:08x}"
+    start, end = (status >> 8) & 0xFF, (status >> 16) & 0xFF
+    assert start == (end + 1) % ROWS, f"START {start}, END {end}"
+    for ram in range(3):
+        first = ((await read_row(env, ram, start)) & frames.WORD_MASK) >> 5
+        last = ((await read_row(env, ram, end)) & frames.WORD_MASK) >> 5
+        assert last - first == ROWS - 1, f"RAM {ram}: rows {start} to {end} hold {first} to {last}"
+
+
+@cocotb.test()
+async def reset_in_capture(dut):
+    """A reset in mid-capture clears the spy state, and every row then reads as zero."""
+    env = await started(dut, 14)
+    regs = env.regs
+    dut.phy_data.value = (1 << (32 * frames.NUM_LANES)) - 1
+    await env.write(regs.REG_SPY_POST, 5)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    await env.cycles(50)
+    await env.write(regs.REG_SPY_ADDR, 3, error=True)
+    await env.write(regs.REG_SPY_CTRL, 0)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    await env.cycles(20)
+
+    await env.reset()
+    for address in (regs.REG_SPY_CTRL, regs.REG_SPY_STATUS, regs.REG_SPY_POST, regs.REG_SPY_ADDR):
+        assert await env.read(address) == 0, f"0x{address:03x} not at its reset value"
+    for ram in range(4):
+        for row in (0, 3, 10):
+            assert await read_row(env, ram, row) == 0, f"RAM {ram} row {row} read before a write"
+
+
 # ----------------------------------------------------------------------------
 # Playback and monitor
 # ----------------------------------------------------------------------------
