@@ -20,6 +20,8 @@ expected failure names its line here.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
 * The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
   when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
+  Both waivers are taken by reset values that reach no port (rows m04 and m10), so a later survivor
+  needs a new test or an equivalence proof.
 
 3. Known test failures
 ======================
@@ -63,9 +65,14 @@ None at present.
   timeline, and no test measures the wait in that case.
 * No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
   a PID and an HCAL parity error meet in one cycle.
-* The port contract of ``epc_topn`` does not say how long the bank of a crossing must hold. The unit
-  testbench holds it from the index-0 word to the result strobe, as the top level does, and refuses
-  a stimulus that changes it in flight.
+* The top-n selector copies its capture planes to a snapshot in the last cycle before the next
+  crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
+  moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
+  falls inside the flagged restart window, but the selector itself does not detect the overlap.
+* The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
+  relies on the commit rule that a bank in use is never written.
+* The top-n selector checker holds its result checks off for 37 cycles after a cut stream or an
+  early crossing, so a fault in those crossings is not seen by it.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
 * Selector mode has no top-level reset under traffic. Reset in mid-crossing is tested on the
