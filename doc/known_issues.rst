@@ -58,13 +58,8 @@ None at present.
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
-  multiplexer on a path from the particle ID result register. No synthesis of that path has been
-  run.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
-* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
-  a PID and an HCAL parity error meet in one cycle.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame

@@ -294,9 +294,9 @@ h6     Sum, saturation and flag into the crossing register                     `
 
 The crossing is complete at offset 25 and holds until offset 34, which spans the PID result strobe
 at offset 30. The block pairs may therefore come up to five cycles later than they do now before the
-combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the combiner passes the PID payload through, or in HCAL mode replaces
-it with its own words and ORs its parity errors into the degraded bit, so the framer and the
-latency are the same in every mode.
+combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the
+combiner passes the PID payload through, or in HCAL mode replaces it with its own words and ORs its
+parity errors into the degraded bit, so the framer and the latency are the same in every mode.
 
 The match LUT sits in ``epc_hcal_lut`` as four ``epc_ram_1rw`` of 256 x 34, one per slot, with
 the row address ``{bank, HCAL address, ECAL address[5]}`` and the two parity bits in bits 33:32.
@@ -318,7 +318,7 @@ BX ID, epoch and degraded bit of the selector result, which is strobed in the sa
 particle ID result. ``frm_out_epoch`` is the epoch of the last maxima-lane frame whose CRC word has
 been sent.
 
-3.12 Top-n selector (``epc_topn``)
+3.13 Top-n selector (``epc_topn``)
 ----------------------------------
 
 The selector takes the main stream of logical lanes 0 to ``NUM_SOURCES - 1`` and computes every
