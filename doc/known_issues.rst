@@ -87,9 +87,9 @@ None at present.
   that an unwritten row reads and plays as zero.
 * The spy and monitor tests of the specification are not written yet. The designer's directed checks
   in ``test_spy_smoke.py`` cover one triggered capture, one capture stopped by software, a reset in
-  mid-capture, one playback and one monitor measurement. No test covers a reset in mid-playback,
-  playback across a BCR, the saturation of the counts, a degraded crossing at the monitor or the
-  requests of section 13.2 that meet at the monitor.
+  mid-capture and in mid-playback, one playback and one monitor measurement. No test covers playback
+  across a BCR, the saturation of the counts, a degraded crossing at the monitor or the requests of
+  section 13.2 that meet at the monitor.
 * The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
   budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
   register lies outside both and has no timing figure, and ``make synth`` of the whole block has not

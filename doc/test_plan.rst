@@ -77,7 +77,8 @@ them.
    * - ``dv/tests/test_spy_smoke.py``
      - Designer's directed checks: a triggered capture read back against the pins at sampled rows of
        all four RAMs, a capture that never triggers stopped by software, a reset in mid-capture with
-       the RAM rows reading zero afterwards, and a loaded tower pattern replayed on 16 lanes with
+       the RAM rows reading zero afterwards, a reset in mid-playback after which the lanes lock on
+       their PHY input, and a loaded tower pattern replayed on 16 lanes with
        wrong BX IDs and CRC words, which must lock every lane without errors and give monitor counts
        in whole crossings
 

@@ -184,6 +184,30 @@ async def reset_in_capture(dut):
             assert await read_row(env, ram, row) == 0, f"RAM {ram} row {row} read before a write"
 
 
+@cocotb.test()
+async def reset_in_playback(dut):
+    """A reset in mid-playback hands every lane back to its PHY input."""
+    env = await started(dut, 15)
+    regs = env.regs
+    await env.write(regs.REG_SPY_INJECT, (1 << frames.NUM_LANES) - 1)
+    await env.write(regs.REG_SPY_CTRL, PLAYBACK)
+    await env.cycles(30)
+    assert await env.read(regs.REG_SPY_STATUS) & PLAYING
+
+    await env.reset()
+    for address in (regs.REG_SPY_CTRL, regs.REG_SPY_STATUS, regs.REG_SPY_INJECT):
+        assert await env.read(address) == 0, f"0x{address:03x} not at its reset value"
+
+    env.serializer.setup_mode(Mode.ECAL)
+    lanes = frames.used_lanes(Mode.ECAL)
+    await env.bcr()
+    env.serializer.start(0)
+    await env.cycles(20 * frames.PHASES)
+    for lane in lanes:
+        status = await env.read(env.lane_address(lane, regs.LANE_STATUS))
+        assert status & 3 == SYNC_LOCKED, f"lane {lane}: status 0x{status:08x} after the reset"
+
+
 # ----------------------------------------------------------------------------
 # Playback and monitor
 # ----------------------------------------------------------------------------
