@@ -1084,6 +1084,9 @@ Disabled or unused lane                           Zero data, not degraded       
 15.1 Capture
 ------------
 
+In this section a write is said to complete in its second access cycle ``w``, the cycle in which it
+takes effect (section 1.3). ``apb_pready`` is high in cycle ``w + 1``.
+
 The spy holds four single-port RAMs of 256 rows. Input RAM ``k`` (0 to 2) holds the PHY words of
 physical lanes ``8k`` to ``8k+7``, lane ``8k+j`` in row bits ``32j+31:32j``. The output RAM holds
 ``out_data`` in the layout of the port, in 128-bit rows. ``phy_valid`` and ``out_valid`` are not
@@ -1107,7 +1110,7 @@ END is the row of the last captured cycle. START is the row of the oldest captur
 ``END - SPY_POST`` (modulo 256). During a capture END follows the rows as they are written.
 
 A trigger BX ID that never comes leaves the capture running as a ring, and CAPTURING stays set. A
-write that clears CAPTURE stops the capture, and the cycle of that write is the last one captured.
+write that clears CAPTURE stops the capture, and its cycle ``w`` is the last one captured.
 TRIGGERED then stays clear and START and END describe the window as above. A value of
 SPY_TRIGGER_BX at or above ORBIT_LEN never matches.
 
@@ -1142,7 +1145,7 @@ the staging register as it stands, and touches no RAM.
 
 A write to SPY_CTRL that sets PLAYBACK starts a playback. The input RAMs then replay rows 0 to 249 in
 a loop, one row per cycle, as 25 ten-word frames. Rows 250 to 255 are not played. Row 0 is presented
-in the first cycle at phase 0 that is at least three cycles after the write, and row ``n`` follows
+in the first cycle at phase 0 that is at least three cycles after cycle ``w`` of the write, and row ``n`` follows
 ``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while the timeline
 is not moved.
 

@@ -80,7 +80,7 @@ them.
        the RAM rows reading zero afterwards, a reset in mid-playback after which the lanes lock on
        their PHY input, and a loaded tower pattern replayed on 16 lanes with
        wrong BX IDs and CRC words, which must lock every lane without errors and give monitor counts
-       in whole crossings
+       in whole crossings, before and after a snapshot with a clear
 
 2. Targets
 ==========
