@@ -1145,9 +1145,9 @@ the staging register as it stands, and touches no RAM.
 
 A write to SPY_CTRL that sets PLAYBACK starts a playback. The input RAMs then replay rows 0 to 249 in
 a loop, one row per cycle, as 25 ten-word frames. Rows 250 to 255 are not played. Row 0 is presented
-in the first cycle at phase 0 that is at least three cycles after cycle ``w`` of the write, and row ``n`` follows
-``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while the timeline
-is not moved.
+in the first cycle at phase 0 that is at least three cycles after cycle ``w`` of the write, and row
+``n`` follows ``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while
+the timeline is not moved.
 
 The words of every physical lane in SPY_INJECT are presented to its receiver in place of
 ``phy_data``, with ``phy_valid`` high. Lanes outside SPY_INJECT keep their PHY input, and SPY_INJECT
