@@ -1081,11 +1081,11 @@ Disabled or unused lane                           Zero data, not degraded       
 15. Spy, Inject and Monitor
 ===========================
 
-15.1 Capture
-------------
-
 In this section a write is said to complete in its second access cycle ``w``, the cycle in which it
 takes effect (section 1.3). ``apb_pready`` is high in cycle ``w + 1``.
+
+15.1 Capture
+------------
 
 The spy holds four single-port RAMs of 256 rows. Input RAM ``k`` (0 to 2) holds the PHY words of
 physical lanes ``8k`` to ``8k+7``, lane ``8k+j`` in row bits ``32j+31:32j``. The output RAM holds
