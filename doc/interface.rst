@@ -1081,6 +1081,9 @@ Disabled or unused lane                           Zero data, not degraded       
 15. Spy, Inject and Monitor
 ===========================
 
+In this section a write is said to complete in its second access cycle ``w``, the cycle in which it
+takes effect (section 1.3). ``apb_pready`` is high in cycle ``w + 1``.
+
 15.1 Capture
 ------------
 
@@ -1102,13 +1105,12 @@ SPY_TRIGGER_BX and SPY_POST can be written during a capture. A new SPY_TRIGGER_B
 cycles after the write, and a new SPY_POST applies only to a trigger that has not happened yet.
 
 When the capture stops, CAPTURE and CAPTURING clear, TRIGGERED is set and SPY_STATUS holds the window.
-During a capture END follows the last row written.
 END is the row of the last captured cycle. START is the row of the oldest captured cycle, which is
 ``END + 1`` (modulo 256) when WRAPPED is set and 0 otherwise. The trigger cycle is in row
-``END - SPY_POST`` (modulo 256).
+``END - SPY_POST`` (modulo 256). During a capture END follows the rows as they are written.
 
 A trigger BX ID that never comes leaves the capture running as a ring, and CAPTURING stays set. A
-write that clears CAPTURE stops the capture, and the cycle of that write is the last one captured.
+write that clears CAPTURE stops the capture, and its cycle ``w`` is the last one captured.
 TRIGGERED then stays clear and START and END describe the window as above. A value of
 SPY_TRIGGER_BX at or above ORBIT_LEN never matches.
 
@@ -1143,9 +1145,9 @@ the staging register as it stands, and touches no RAM.
 
 A write to SPY_CTRL that sets PLAYBACK starts a playback. The input RAMs then replay rows 0 to 249 in
 a loop, one row per cycle, as 25 ten-word frames. Rows 250 to 255 are not played. Row 0 is presented
-in the first cycle at phase 0 that is at least three cycles after the write, and row ``n`` follows
-``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while the timeline
-is not moved.
+in the first cycle at phase 0 that is at least three cycles after cycle ``w`` of the write, and row
+``n`` follows ``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while
+the timeline is not moved.
 
 The words of every physical lane in SPY_INJECT are presented to its receiver in place of
 ``phy_data``, with ``phy_valid`` high. Lanes outside SPY_INJECT keep their PHY input, and SPY_INJECT

@@ -59,13 +59,8 @@ None at present.
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
-  multiplexer on a path from the particle ID result register. No synthesis of that path has been
-  run.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
-* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
-  a PID and an HCAL parity error meet in one cycle.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
@@ -92,11 +87,13 @@ None at present.
 * The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
   that an unwritten row reads and plays as zero.
 * The spy and monitor tests of the specification are not written yet. The designer's directed checks
-  in ``test_spy_smoke.py`` cover one capture, one playback and one monitor measurement, and no test
-  covers a reset in mid-capture or mid-playback, a capture that never triggers or the refusal rules
-  beyond one case each.
-* No synthesis has been run with the spy and monitor. The playback path from the RAM output through
-  the header multiplexer and the CRC update of each lane, and the 2:1 multiplexer in front of every
-  receiver input register, have no timing figure.
+  in ``test_spy_smoke.py`` cover one triggered capture, one capture stopped by software, a reset in
+  mid-capture and in mid-playback, one playback and one monitor measurement. No test covers playback
+  across a BCR, the saturation of the counts, a degraded crossing at the monitor or the requests of
+  section 13.2 that meet at the monitor.
+* The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
+  budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
+  register lies outside both and has no timing figure, and ``make synth`` of the whole block has not
+  been run with them.
 * The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
   by a PID or HCAL parity error.
