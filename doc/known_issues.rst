@@ -26,8 +26,7 @@ None at present.
 3. Known test failures
 ======================
 
-* Every spy capture row holds the pins of one cycle before the one of section 15.1.
-  Both capture tests of ``test_spy.py`` fail on it.
+None at present.
 
 4. Weaknesses
 =============

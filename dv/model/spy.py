@@ -44,17 +44,28 @@ class Window:
 
 
 def capture(start_write: int, bx_of: Callable[[int], int], trigger_bx: int, post: int,
-            orbit: int, stop_write: Optional[int] = None, until: Optional[int] = None) -> Window:
+            orbit: int, stop_write: Optional[int] = None, until: Optional[int] = None,
+            writes: Sequence[tuple] = ()) -> Window:
     """Capture started by a write completing in ``start_write``.
 
     ``bx_of(cycle)`` gives the local BX ID of a cycle. The capture runs until
     the trigger window closes, the cycle ``stop_write`` or the cycle ``until``.
+    ``writes`` holds (cycle, "trigger" or "post", value) register writes made
+    during the capture.
     """
     window = Window()
     cycle = start_write + 1
     stop_at = None
     row_count = 0
+    pending = sorted(writes)
     while True:
+        while pending and pending[0][0] < cycle:
+            _, name, value = pending.pop(0)
+            if name == "trigger":
+                trigger_bx = value
+            else:
+                post = value
+
         row = row_count % ROWS
         window.rows[row] = cycle
         if row == 0 and row_count >= ROWS:

@@ -26,7 +26,7 @@ ROW_WORDS  = 8
 
 @dataclass
 class Pins:
-    """PHY and output words per cycle, and completion cycles of APB writes."""
+    """PHY and output words per cycle, and the cycles in which APB writes complete."""
 
     phy: Dict[int, int] = field(default_factory=dict)
     out: Dict[int, int] = field(default_factory=dict)
@@ -49,8 +49,9 @@ class Pins:
             if int(dut.apb_pready.value):
                 address = dut.apb_paddr.value.to_unsigned() & ~3
                 self.waits.setdefault(address, []).append(state["length"] - 1)
+                # a spy or monitor write takes effect in the access cycle before the ready one
                 if int(dut.apb_pwrite.value):
-                    self.writes.setdefault(address, []).append(cycle)
+                    self.writes.setdefault(address, []).append(cycle - 1)
                 state["length"] = 0
 
         env.add_sampler(sample)

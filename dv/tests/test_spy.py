@@ -20,7 +20,7 @@ SHORT_ORBIT     = 100
 SHADOW_BASE     = 0x1000
 BK_LANE_ENABLE  = 0x008
 TOWER_LANES     = 16
-INJECT_LATENCY  = 3
+LATENCIES       = (0, 3, 9, 12, 17)
 SAMPLED_ROWS    = 10
 SPY_WAITS       = 2
 SYNC_LOCKED     = 2
@@ -143,6 +143,42 @@ async def capture_without_trigger(dut):
     assert not errors, "\n".join(errors)
 
 
+@cocotb.test()
+async def capture_rearmed(dut):
+    """SPY_TRIGGER_BX and SPY_POST written during a capture, before and after the trigger."""
+    env = await started(dut, 25)
+    regs = env.regs
+    rng = np.random.default_rng(25)
+    pins = Pins().attach(env)
+    cocotb.start_soon(access.drive_random(env, rng))
+    orbit = env.timeline.orbit
+    writes = []
+
+    async def write(address, name, value):
+        await env.write(address, value)
+        writes.append((pins.last_write(address), name, value))
+
+    await env.write(regs.REG_SPY_TRIGGER_BX, orbit)
+    await env.write(regs.REG_SPY_POST, 50)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    start = pins.last_write(regs.REG_SPY_CTRL)
+    await env.cycles(300)
+
+    await write(regs.REG_SPY_POST, "post", 30)
+    crossing, _ = env.timeline.locate(env.cycle)
+    await write(regs.REG_SPY_TRIGGER_BX, "trigger", env.timeline.bx(crossing + 3))
+    window = spy.capture(start, local_bx(env), orbit, 50, orbit, writes=writes)
+    await env.until(window.trigger_cycle + 2)
+    await write(regs.REG_SPY_POST, "post", 200)
+    window = spy.capture(start, local_bx(env), orbit, 50, orbit, writes=writes)
+    assert writes[-1][0] > window.trigger_cycle
+    await env.until(max(window.rows.values()) + 20)
+
+    errors = []
+    await check_window(env, pins, window, rng, errors)
+    assert not errors, "\n".join(errors)
+
+
 # ----------------------------------------------------------------------------
 # Playback
 # ----------------------------------------------------------------------------
@@ -173,9 +209,13 @@ def live_source(rng, images):
     return source
 
 
+def latency(lane: int) -> int:
+    return LATENCIES[lane % len(LATENCIES)]
+
+
 async def start_ecal(env, lane_enable: int):
     for lane in range(frames.NUM_LANES):
-        await env.set_lane_latency(lane, INJECT_LATENCY)
+        await env.set_lane_latency(lane, latency(lane))
     await env.write(SHADOW_BASE + BK_LANE_ENABLE, lane_enable)
     crossing, _ = env.timeline.locate(env.cycle)
     await env.write(env.regs.REG_COMMIT_BX, env.timeline.bx(crossing + 3))
@@ -216,7 +256,7 @@ async def inject_showers(dut):
     orbit = env.timeline.orbit
 
     await access.store_pattern(env, stored, spy.PLAY_ROWS)
-    env.serializer.setup_mode(Mode.ECAL, INJECT_LATENCY)
+    env.serializer.setup_mode(Mode.ECAL, [latency(lane) for lane in range(frames.NUM_LANES)])
     env.serializer.set_source(live_source(rng, live_images))
     crossing, _ = env.timeline.locate(env.cycle)
     env.serializer.start(crossing + 1)
@@ -226,21 +266,35 @@ async def inject_showers(dut):
     await env.write(regs.REG_SPY_INJECT, (1 << TOWER_LANES) - 1)
     await env.write(regs.REG_SPY_CTRL, PLAYBACK)
     first = spy.first_play_cycle(pins.last_write(regs.REG_SPY_CTRL), phase_of)
-    pattern = {}
-    for loop in range(6):
-        for index in range(len(images)):
-            bx = spy.pattern_bx(first, index, bx_of, phase_of, INJECT_LATENCY, orbit, loop)
-            pattern[bx] = images[index]
+    payloads = [showers.crossing_payloads(image) for image in images]
+    pattern = {lane: {} for lane in tower_lanes}
+    for lane in tower_lanes:
+        for loop in range(6):
+            for index in range(len(images)):
+                bx = spy.pattern_bx(first, index, bx_of, phase_of, latency(lane), orbit, loop)
+                pattern[lane][bx] = payloads[index][lane]
+
+    def injected(bx, lanes):
+        if any(bx not in pattern[lane] for lane in lanes):
+            return None
+        return [pattern[lane][bx] for lane in lanes]
 
     def injected_only(bx):
-        return showers.crossing_payloads(pattern[bx])[:TOWER_LANES] + [[0] * 8] * 8 \
-            if bx in pattern else None
+        lanes = injected(bx, tower_lanes)
+        return None if lanes is None else lanes + [[0] * 8] * 8
 
     settle = first + 12 * frames.PHASES
     await env.until(first + 45 * frames.PHASES)
     for lane in tower_lanes:
         status = await env.read(env.lane_address(lane, regs.LANE_STATUS))
         assert status & 3 == SYNC_LOCKED, f"lane {lane} not locked on the pattern: 0x{status:08x}"
+        for counter in (regs.LANE_CNT_CRC, regs.LANE_CNT_BX):
+            await env.write(env.lane_address(lane, counter), 0)
+    await env.cycles(10 * frames.PHASES)
+    for lane in tower_lanes:
+        for counter in (regs.LANE_CNT_CRC, regs.LANE_CNT_BX):
+            value = await env.read(env.lane_address(lane, counter))
+            assert value == 0, f"lane {lane}: {value} errors at 0x{counter:03x} while playing"
     errors = []
     compared = compare_maxima(env, injected_only, settle, bank, errors)
     assert not errors, "\n".join(errors)
@@ -254,14 +308,12 @@ async def inject_showers(dut):
     changed = env.cycle
 
     def mixed(bx):
-        if bx not in pattern:
-            return None
+        lanes = injected(bx, range(half))
         crossings = [k for k in live_images if env.timeline.bx(k) == bx]
-        if not crossings:
+        if lanes is None or not crossings:
             return None
         live = showers.crossing_payloads(live_images[crossings[-1]])
-        injected = showers.crossing_payloads(pattern[bx])
-        return injected[:half] + live[half:TOWER_LANES] + [[0] * 8] * 8
+        return lanes + live[half:TOWER_LANES] + [[0] * 8] * 8
 
     await env.until(changed + 40 * frames.PHASES)
     for lane in tower_lanes:
@@ -318,11 +370,10 @@ async def reset_in_capture_and_playback(dut):
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
-EARLY_CAPTURE = "Every spy capture row holds the pins of one cycle before the one of section 15.1."
-
 TESTS = [
-    pytest.param("capture_on_orbit_wrap", marks=sim.known_issue(EARLY_CAPTURE)),
-    pytest.param("capture_without_trigger", marks=sim.known_issue(EARLY_CAPTURE)),
+    "capture_on_orbit_wrap",
+    "capture_without_trigger",
+    "capture_rearmed",
     "inject_showers",
     "reset_in_capture_and_playback",
 ]
