@@ -206,12 +206,109 @@ async def clear_meets_a_count(dut):
     assert checked == 2 * frames.PHASES
 
 
+@cocotb.test()
+async def threshold_change_while_counting(dut):
+    """A threshold written during a measurement applies to whole crossings from some crossing on."""
+    rng = np.random.default_rng(33)
+    images = {}
+    env = await started(dut, 33, rng, images)
+    regs = env.regs
+    pins = Pins(keep=False).attach(env)
+    before, after = 12, 40
+
+    await env.write(regs.REG_MON_THRESHOLD, before)
+    await env.cycles(THRESHOLD_DELAY)
+    results = await measure(env, pins, [(CLEAR, 1)])
+    clear_cycle = results[0][1]
+    await env.cycles(3 * frames.PHASES + 4)
+    await env.write(regs.REG_MON_THRESHOLD, after)
+    changed = pins.last_write(regs.REG_MON_THRESHOLD)
+    results = await measure(env, pins, [(SNAPSHOT, 4 * frames.PHASES + 7)])
+    snapshot_cycle, counts = results[0][1], results[0][2]
+    await env.cycles(MAIN_TO_HEADER + 2 * frames.PHASES)
+
+    old = crossings_seen(env, images, lambda header: before)
+    new = crossings_seen(env, images, lambda header: after)
+    assert [header for header, _ in old] == [header for header, _ in new]
+
+    # every crossing added before the change plus 11 cycles may use either value
+    found = []
+    for first, last in itertools.product(range(len(old)), repeat=2):
+        if not (clear_cycle < old[first][0] <= clear_cycle + MAIN_TO_HEADER + frames.PHASES):
+            continue
+        if not (snapshot_cycle - frames.PHASES < old[last][0] <= snapshot_cycle + MAIN_TO_HEADER):
+            continue
+        for switch in range(first, last + 2):
+            # crossing ``switch`` is the first one counted with the new value
+            if switch <= last and old[switch][0] - 1 <= changed:
+                continue
+            if switch > first and old[switch - 1][0] - MAIN_TO_HEADER >= changed + THRESHOLD_DELAY:
+                continue
+            monitor = spy.Monitor()
+            for index in range(first, last + 1):
+                hits = (old if index < switch else new)[index][1]
+                if hits is not None:
+                    monitor.add(hits)
+            if monitor.live == counts:
+                found.append((first, switch, last))
+    near = [(header, hits, new[index][1]) for index, (header, hits) in enumerate(old)
+            if clear_cycle - 20 < header < snapshot_cycle + 40]
+    assert found, f"counts {counts} not explained by one threshold per crossing, " \
+        f"clear {clear_cycle}, change {changed}, snapshot {snapshot_cycle}: {near}"
+
+
+def mode_hits(env):
+    """(header cycle, hits) of every maxima lane frame at threshold 0, by its type."""
+    seen = []
+    for item in env.monitors[OutLane.MAXIMA].frames:
+        if item.frame.degraded:
+            hits = None
+        elif item.frame.ftype == frames.FrameType.MAXIMA:
+            hits = [frames.BLOCK_DIM ** 2] * frames.NUM_BLOCKS
+        else:
+            hits = [0] * frames.NUM_BLOCKS
+        seen.append((item.cycle, hits))
+    return seen
+
+
+@cocotb.test()
+async def counted_modes(dut):
+    """ECAL and HCAL crossings are counted at threshold 0, selector crossings are not."""
+    env = Env(dut, seed=34)
+    await env.start()
+    await env.reset()
+    await env.bcr()
+    await env.cycles(4)
+    regs = env.regs
+    pins = Pins(keep=False).attach(env)
+    await env.write(regs.REG_MON_THRESHOLD, 0)
+
+    errors = []
+    for epoch, mode in enumerate((Mode.SELECTOR, Mode.HCAL, Mode.ECAL), start=1):
+        await env.write(SHADOW_BASE, int(mode))
+        crossing, _ = env.timeline.locate(env.cycle)
+        await env.write(regs.REG_COMMIT_BX, env.timeline.bx(crossing + 3))
+        await env.write(regs.REG_CONTROL, 1)
+        await env.until(env.timeline.start(crossing + 3 + 6) + MAIN_TO_HEADER)
+        status = await env.read(regs.REG_STATUS)
+        assert (status >> 4) & 0xF == epoch, f"epoch {(status >> 4) & 0xF}, not {epoch}"
+
+        results = await measure(env, pins, [(CLEAR, 1), (SNAPSHOT, 3 * SPACING)])
+        await env.cycles(MAIN_TO_HEADER + 2 * frames.PHASES)
+        check(mode_hits(env), results, errors)
+        if mode == Mode.SELECTOR and results[-1][2] != [0] * frames.NUM_BLOCKS:
+            errors.append(f"selector mode counted {results[-1][2]}")
+    assert not errors, "\n".join(errors)
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [
     "counts_over_random_crossings",
     "clear_meets_a_count",
+    "threshold_change_while_counting",
+    "counted_modes",
 ]
 
 
