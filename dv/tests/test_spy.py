@@ -327,8 +327,26 @@ async def inject_showers(dut):
     assert status & PLAYING, f"SPY_STATUS 0x{status:08x}"
     await env.write(regs.REG_SPY_ADDR, 0, error=True)
     await env.write(regs.REG_SPY_CTRL, CAPTURE, error=True)
+    # every lane back on its PHY input
+    for monitor in env.monitors:
+        monitor.clear()
     await env.write(regs.REG_SPY_CTRL, 0)
+    stopped = env.cycle
     assert await env.read(regs.REG_SPY_STATUS) & PLAYING == 0
+
+    def live_only(bx):
+        crossings = [k for k in live_images if env.timeline.bx(k) == bx]
+        if not crossings:
+            return None
+        return showers.crossing_payloads(live_images[crossings[-1]])[:TOWER_LANES] + [[0] * 8] * 8
+
+    await env.until(stopped + 40 * frames.PHASES)
+    for lane in tower_lanes:
+        status = await env.read(env.lane_address(lane, regs.LANE_STATUS))
+        assert status & 3 == SYNC_LOCKED, f"lane {lane} not locked after playback: 0x{status:08x}"
+    compared = compare_maxima(env, live_only, stopped + 25 * frames.PHASES, bank, errors)
+    assert not errors, "\n".join(errors)
+    assert compared >= 20, f"{compared} frames compared"
 
 
 # ----------------------------------------------------------------------------
