@@ -10,7 +10,7 @@ from model import cluster, frames, showers, spy
 from model.config import BankConfig
 from model.frames import Mode, OutLane
 from tb import spy as access
-from tb.env import Env
+from tb.env import RESET_RELEASE, Env
 from tb.spy import CAPTURE, CAPTURING, PLAYBACK, PLAYING, TRIGGERED, WRAPPED, Pins
 
 # ----------------------------------------------------------------------------
@@ -352,6 +352,28 @@ async def inject_showers(dut):
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
+async def reset_with_access(env, address: int):
+    """Reset with a read already waiting as rst_n rises. Returns the data and the ready cycle."""
+    dut = env.dut
+    dut.rst_n.value = 0
+    for monitor in env.monitors:
+        monitor.reset()
+    await env.cycles(4)
+    dut.rst_n.value = 1
+    released = env.cycle
+    ready = []
+
+    def sample(cycle):
+        if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
+            ready.append(cycle)
+
+    env.add_sampler(sample)
+    data, error = await env.access(address)
+    assert not error, f"read of 0x{address:03x} refused after reset"
+    env.reset_release = released + 1 + RESET_RELEASE
+    return data, ready[0] - env.reset_release
+
+
 @cocotb.test()
 async def reset_in_capture_and_playback(dut):
     """Reset stops a capture or a playback and leaves every spy row reading zero."""
@@ -363,8 +385,9 @@ async def reset_in_capture_and_playback(dut):
     await env.write(regs.REG_SPY_TRIGGER_BX, env.timeline.orbit)
     await env.write(regs.REG_SPY_CTRL, CAPTURE)
     await env.cycles(60)
-    await env.reset()
-    assert await env.read(regs.REG_SPY_STATUS) == 0
+    status, ready = await reset_with_access(env, regs.REG_SPY_STATUS)
+    assert status == 0, f"SPY_STATUS 0x{status:08x} in the first access after reset"
+    assert 0 <= ready <= SPY_WAITS, f"first access ready {ready} cycles after leaving reset"
     assert await env.read(regs.REG_SPY_CTRL) == 0
     assert await env.read(regs.REG_SPY_TRIGGER_BX) == 0
     for ram in range(spy.INPUT_RAMS + 1):
