@@ -1,12 +1,14 @@
 # ============================================================================
 # test_spy.py : spy capture and inject playback at the pins
 # ============================================================================
+from typing import List
+
 import cocotb
 import numpy as np
 import pytest
 
 import sim
-from model import cluster, frames, showers, spy
+from model import cluster, frames, selector, showers, spy
 from model.config import BankConfig
 from model.frames import Mode, OutLane
 from tb import spy as access
@@ -349,6 +351,92 @@ async def inject_showers(dut):
     assert compared >= 20, f"{compared} frames compared"
 
 
+SELECTOR_SOURCES = 8
+HCAL_SOURCES     = 0xC0
+BK_MODE          = 0x000
+BK_SOURCE_KIND   = 0x014
+BK_SEL_SLOT0     = 0x020
+SLOTS            = [selector.Slot(30, selector.PHOTON, 4), selector.Slot(10, selector.ELECTRON, 3),
+                    selector.Slot(60, selector.HADRON, 4)]
+
+
+def source_maxima(rng, count: int) -> List[List[int]]:
+    """Maxima words of ``count`` ECAL crossings with showers, preshower and a random PID LUT."""
+    lut = [int(value) for value in rng.integers(0, 4, size=256)]
+    bank = BankConfig(chip_mode=Mode.ECAL, lane_enable=(1 << frames.NUM_LANES) - 1, pid_lut=lut)
+    maxima = []
+    for _ in range(count):
+        towers = showers.shower_image(rng, showers=int(rng.integers(4, 12)))
+        preshower, bipad = showers.preshower_bits(rng, towers, occupancy=0.4)
+        lanes = showers.crossing_payloads(towers, preshower, bipad)
+        maxima.append(cluster.crossing_result(lanes, bank).max_words)
+    return maxima
+
+
+@cocotb.test()
+async def inject_selector(dut):
+    """Maxima of ECAL showers played into selector lanes give the model's candidates."""
+    env = await started(dut, 26)
+    regs = env.regs
+    rng = np.random.default_rng(26)
+    pins = Pins(keep=False).attach(env)
+    source_lanes = list(range(SELECTOR_SOURCES))
+    crossings = spy.PLAY_ROWS // frames.FRAME_WORDS
+    pool = source_maxima(rng, 12)
+    sources = [[pool[int(rng.integers(0, len(pool)))] for _ in source_lanes]
+               for _ in range(crossings)]
+    stored = {lane: [] for lane in source_lanes}
+    for crossing in range(crossings):
+        for lane in source_lanes:
+            frame = frames.Frame(bx=0, lane_id=lane, ftype=frames.input_type(Mode.SELECTOR, lane),
+                                 payload=sources[crossing][lane])
+            stored[lane] += frame.words()
+    bank = BankConfig(chip_mode=Mode.SELECTOR, lane_enable=(1 << SELECTOR_SOURCES) - 1,
+                      source_kind=HCAL_SOURCES,
+                      sel_slots=[(slot.min_et, slot.ptype, slot.count) for slot in SLOTS])
+    bx_of, phase_of = local_bx(env), local_phase(env)
+
+    await access.store_pattern(env, stored, spy.PLAY_ROWS)
+    await env.write(SHADOW_BASE + BK_MODE, int(Mode.SELECTOR))
+    await env.write(SHADOW_BASE + BK_SOURCE_KIND, HCAL_SOURCES)
+    for index, slot in enumerate(SLOTS):
+        await env.write(SHADOW_BASE + BK_SEL_SLOT0 + 4 * index, slot.pack())
+    await start_ecal(env, bank.lane_enable)
+    await env.write(regs.REG_SPY_INJECT, bank.lane_enable)
+    await env.write(regs.REG_SPY_CTRL, PLAYBACK)
+    first = spy.first_play_cycle(pins.last_write(regs.REG_SPY_CTRL), phase_of)
+
+    pattern = {lane: {} for lane in source_lanes}
+    for lane in source_lanes:
+        for loop in range(4):
+            for index in range(crossings):
+                bx = spy.pattern_bx(first, index, bx_of, phase_of, latency(lane),
+                                    env.timeline.orbit, loop)
+                pattern[lane][bx] = sources[index][lane]
+
+    await env.until(first + 60 * frames.PHASES)
+    errors = []
+    compared = 0
+    selected = 0
+    for lane, field in ((OutLane.CANDIDATES, "cand_words"), (OutLane.MAXIMA, "max_words")):
+        for item in env.monitors[lane].frames:
+            bx = item.frame.bx
+            if item.cycle < first + 12 * frames.PHASES or item.frame.degraded:
+                continue
+            if any(bx not in pattern[source] for source in source_lanes):
+                continue
+            lanes = [pattern[source][bx] for source in source_lanes] + [[0] * 8] * 16
+            words = getattr(selector.crossing_result(lanes, bank, bx), field)
+            compared += 1
+            selected += sum(1 for word in words if word)
+            if list(item.payload) != list(words) and len(errors) < 8:
+                errors.append(f"{lane.name} BX {bx} at {item.cycle}: "
+                              f"{[hex(w) for w in item.payload]} != {[hex(w) for w in words]}")
+    assert not errors, "\n".join(errors)
+    assert compared >= 60, f"{compared} frames compared"
+    assert selected >= compared, f"only {selected} candidates in {compared} frames"
+
+
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
@@ -416,6 +504,7 @@ TESTS = [
     "capture_without_trigger",
     "capture_rearmed",
     "inject_showers",
+    "inject_selector",
     "reset_in_capture_and_playback",
 ]
 
