@@ -85,11 +85,19 @@ None at present.
   realign its frames to a moved timeline.
 * The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
   that an unwritten row reads and plays as zero.
-* The spy and monitor tests of the specification are not written yet. The designer's directed checks
-  in ``test_spy_smoke.py`` cover one triggered capture, one capture stopped by software, a reset in
-  mid-capture and in mid-playback, one playback and one monitor measurement. No test covers playback
-  across a BCR, the saturation of the counts, a degraded crossing at the monitor or the requests of
-  section 13.2 that meet at the monitor.
+* The monitor counts saturate after about 67 million crossings at threshold 0, and no register
+  presets them, so no test reaches the saturation of MON_COUNT0-7.
+* No spy test plays a pattern across a BCR or an ORBIT_LEN write, a header without the marker, or an
+  unwritten row. No test lets a write clearing CAPTURE meet the last cycle of a triggered capture.
+* The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
+* The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
+  or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added
+  at the wrong cycle inside that span is not seen, and no test shows which write of the phase sweep
+  met the cycle in which a crossing is added.
+* After a reset in mid-playback the tests check the spy and monitor registers and RAM rows only.
+  That the lanes return to their PHY input is tested after a playback stopped by software.
+* The selector playback test uses eight source lanes, to keep the pattern load short, and its
+  candidates do not move when every MIN_ET is raised by 5.
 * The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
   budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
   register lies outside both and has no timing figure, and ``make synth`` of the whole block has not

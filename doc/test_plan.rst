@@ -81,6 +81,20 @@ them.
        their PHY input, and a loaded tower pattern replayed on 16 lanes with
        wrong BX IDs and CRC words, which must lock every lane without errors and give monitor counts
        in whole crossings, before and after a snapshot with a clear
+   * - ``dv/tests/test_spy.py``
+     - Captures checked row by row against the pins and ``out_data`` and against the window of the
+       model: a trigger on BX 0 after the wrap of a 100-crossing orbit, a trigger that never comes
+       stopped by software, SPY_TRIGGER_BX and SPY_POST rewritten before and after the trigger.
+       Refused SPY_ADDR, SPY_DATA and SPY_CTRL writes and the two wait states. Shower frames with a
+       stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies, then into 8 of
+       them beside 8 live lanes, then stopped, with the maxima and unerased frames compared with
+       the model every time. ECAL shower maxima played into eight selector lanes against the
+       selector model. A reset in mid-capture and in mid-playback with a read waiting as rst_n rises
+   * - ``dv/tests/test_monitor.py``
+     - Snapshots with and without a clear at shifting phases over random shower crossings with two
+       CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
+       with CLEAR at all ten phases without a crossing counted twice, a threshold change while
+       counting, and threshold 0 in selector, HCAL and ECAL mode
 
 2. Targets
 ==========
@@ -119,7 +133,6 @@ The tests below wait for units that are not built yet.
   a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
   non-electromagnetic ECAL cluster in front of an HCAL cluster.
 * 200 random commits under traffic.
-* Spy capture and playback, and monitor occupancy counts.
 
 4. Mutants
 ==========
