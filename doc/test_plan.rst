@@ -86,9 +86,9 @@ them.
        model: a trigger on BX 0 after the wrap of a 100-crossing orbit, a trigger that never comes
        stopped by software, SPY_TRIGGER_BX and SPY_POST rewritten before and after the trigger.
        Refused SPY_ADDR, SPY_DATA and SPY_CTRL writes and the two wait states. Shower frames with a
-       stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies, then into 8 of
-       them beside 8 live lanes, then stopped, with the maxima and unerased frames compared with
-       the model every time. ECAL shower maxima played into eight selector lanes against the
+       stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies, across a BCR
+       that moves the timeline, then into 8 of them beside 8 live lanes, then stopped, with the
+       maxima and unerased frames compared with the model every time. ECAL shower maxima played into eight selector lanes against the
        selector model. A reset in mid-capture and in mid-playback with a read waiting as rst_n rises
    * - ``dv/tests/test_monitor.py``
      - Snapshots with and without a clear at shifting phases over random shower crossings with two

@@ -270,11 +270,19 @@ async def inject_showers(dut):
     first = spy.first_play_cycle(pins.last_write(regs.REG_SPY_CTRL), phase_of)
     payloads = [showers.crossing_payloads(image) for image in images]
     pattern = {lane: {} for lane in tower_lanes}
-    for lane in tower_lanes:
-        for loop in range(6):
-            for index in range(len(images)):
-                bx = spy.pattern_bx(first, index, bx_of, phase_of, latency(lane), orbit, loop)
-                pattern[lane][bx] = payloads[index][lane]
+
+    def map_pattern(since: int, loops: int):
+        """BX ID of every pattern frame whose header is played from ``since`` on."""
+        for lane in tower_lanes:
+            pattern[lane].clear()
+            for loop in range(loops):
+                for index in range(len(images)):
+                    if first + loop * spy.PLAY_ROWS + index * frames.FRAME_WORDS < since:
+                        continue
+                    bx = spy.pattern_bx(first, index, bx_of, phase_of, latency(lane), orbit, loop)
+                    pattern[lane][bx] = payloads[index][lane]
+
+    map_pattern(first, 3)
 
     def injected(bx, lanes):
         if any(bx not in pattern[lane] for lane in lanes):
@@ -301,6 +309,21 @@ async def inject_showers(dut):
     compared = compare_maxima(env, injected_only, settle, bank, errors)
     assert not errors, "\n".join(errors)
     assert compared >= 40, f"{compared} frames compared"
+    for monitor in env.monitors:
+        monitor.clear()
+
+    # a BCR that moves the timeline by four cycles
+    crossing, _ = env.timeline.locate(env.cycle)
+    await env.until(env.timeline.start(crossing + 1) + 3)
+    moved = await env.bcr()
+    map_pattern(moved, 12)
+    await env.until(moved + 50 * frames.PHASES)
+    for lane in tower_lanes:
+        status = await env.read(env.lane_address(lane, regs.LANE_STATUS))
+        assert status & 3 == SYNC_LOCKED, f"lane {lane} not locked after the BCR: 0x{status:08x}"
+    compared = compare_maxima(env, injected_only, moved + 36 * frames.PHASES, bank, errors)
+    assert not errors, "\n".join(errors)
+    assert compared >= 20, f"{compared} frames compared after the BCR"
     for monitor in env.monitors:
         monitor.clear()
 
