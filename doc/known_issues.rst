@@ -88,8 +88,7 @@ None at present.
 * The monitor counts saturate after about 67 million crossings at threshold 0, and no register
   presets them, so no test reaches the saturation of MON_COUNT0-7.
 * No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR, a header
-  without the marker, or an unwritten row. No test lets a write clearing CAPTURE meet the last cycle
-  of a triggered capture.
+  without the marker, or an unwritten row.
 * The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
 * The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
   or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added

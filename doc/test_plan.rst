@@ -84,7 +84,8 @@ them.
    * - ``dv/tests/test_spy.py``
      - Captures checked row by row against the pins and ``out_data`` and against the window of the
        model: a trigger on BX 0 after the wrap of a 100-crossing orbit, a trigger that never comes
-       stopped by software, SPY_TRIGGER_BX and SPY_POST rewritten before and after the trigger.
+       stopped by software, SPY_TRIGGER_BX and SPY_POST rewritten before and after the trigger, a
+       stop write in the last captured cycle and one cycle earlier.
        Refused SPY_ADDR, SPY_DATA and SPY_CTRL writes and the two wait states. Shower frames with a
        stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies, across a BCR
        that moves the timeline, then into 8 of them beside 8 live lanes, then stopped, with the

@@ -181,6 +181,40 @@ async def capture_rearmed(dut):
     assert not errors, "\n".join(errors)
 
 
+@cocotb.test()
+async def stop_meets_last_cycle(dut):
+    """A stop write in the last captured cycle keeps TRIGGERED, one a cycle earlier does not."""
+    env = await started(dut, 27)
+    regs = env.regs
+    rng = np.random.default_rng(27)
+    pins = Pins(keep=False).attach(env)
+    cocotb.start_soon(access.drive_random(env, rng))
+    post = 40
+
+    # cycles from the call of a write to the cycle in which it completes
+    called = env.cycle
+    await env.write(regs.REG_SPY_POST, post)
+    lead = pins.last_write(regs.REG_SPY_POST) - called
+
+    for early, triggered in ((0, TRIGGERED), (1, 0)):
+        crossing, _ = env.timeline.locate(env.cycle)
+        trigger_bx = env.timeline.bx(crossing + 4)
+        await env.write(regs.REG_SPY_TRIGGER_BX, trigger_bx)
+        await env.write(regs.REG_SPY_CTRL, CAPTURE)
+        start = pins.last_write(regs.REG_SPY_CTRL)
+        last = env.timeline.start(crossing + 4) + post
+
+        await env.until(last - early - lead)
+        await env.write(regs.REG_SPY_CTRL, 0)
+        stop = pins.last_write(regs.REG_SPY_CTRL)
+        assert stop == last - early, f"stop write in cycle {stop}, not {last - early}"
+        status = await env.read(regs.REG_SPY_STATUS)
+        end = (stop - start - 1) % spy.ROWS
+        expected = triggered | end << 16
+        assert status == expected, \
+            f"stop {early} cycles before the last: 0x{status:08x}, expected 0x{expected:08x}"
+
+
 # ----------------------------------------------------------------------------
 # Playback
 # ----------------------------------------------------------------------------
@@ -526,6 +560,7 @@ TESTS = [
     "capture_on_orbit_wrap",
     "capture_without_trigger",
     "capture_rearmed",
+    "stop_meets_last_cycle",
     "inject_showers",
     "inject_selector",
     "reset_in_capture_and_playback",
