@@ -92,14 +92,23 @@ async def write_row(env, ram: int, row: int, value: int):
 
 
 async def store_pattern(env, lanes: Dict[int, List[int]], rows: int):
-    """Write the played rows of the input RAMs, lane words by physical lane."""
+    """Write the played rows of the input RAMs, lane words by physical lane.
+
+    The rows must not have been written since reset.
+    """
+    regs = env.regs
     for row in range(rows):
         for ram in range(3):
             used = [lane for lane in range(RAM_LANES) if RAM_LANES * ram + lane in lanes]
             if not used:
                 continue
-            value = sum(lanes[RAM_LANES * ram + lane][row] << (32 * lane) for lane in used)
-            await write_row(env, ram, row, value)
+
+            # a fresh row loads zero into the staging register, so zero words are skipped
+            await env.write(regs.REG_SPY_ADDR, ram << 8 | row)
+            for lane in range(ROW_WORDS):
+                word = lanes[RAM_LANES * ram + lane][row] if lane in used else 0
+                if word or lane == ROW_WORDS - 1:
+                    await env.write(regs.REG_SPY_DATA0 + 4 * lane, word)
 
 
 async def read_counts(env) -> List[int]:

@@ -236,10 +236,13 @@ def pattern_lanes(rng, lanes):
 
 def live_source(rng, images):
     """Serializer frames of the live lanes, from a random image per crossing."""
+    payloads = {}
+
     def source(lane, crossing, bx):
         if crossing not in images:
             images[crossing] = showers.shower_image(rng, showers=int(rng.integers(2, 8)))
-        payload = showers.crossing_payloads(images[crossing])[lane]
+            payloads[crossing] = showers.crossing_payloads(images[crossing])
+        payload = payloads[crossing][lane]
         return frames.Frame(bx=bx, lane_id=lane, ftype=frames.input_type(Mode.ECAL, lane),
                             payload=payload)
     return source
@@ -261,6 +264,7 @@ async def start_ecal(env, lane_enable: int):
 def compare_maxima(env, expected_lanes, since: int, bank: BankConfig, errors: list) -> int:
     """Compare maxima and unerased frames from ``since`` on. Returns the count compared."""
     compared = 0
+    results = {}
     for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
         for item in env.monitors[lane].frames:
             if item.cycle < since or item.frame.degraded:
@@ -268,7 +272,10 @@ def compare_maxima(env, expected_lanes, since: int, bank: BankConfig, errors: li
             lanes = expected_lanes(item.frame.bx)
             if lanes is None:
                 continue
-            result = cluster.crossing_result(lanes, bank)
+            key = tuple(tuple(words) for words in lanes)
+            if key not in results:
+                results[key] = cluster.crossing_result(lanes, bank)
+            result = results[key]
             words = result.max_words if lane == OutLane.MAXIMA else result.unerased_words
             compared += 1
             if list(item.payload) != list(words) and len(errors) < 8:
