@@ -31,7 +31,7 @@ class Pins:
     phy: Dict[int, int] = field(default_factory=dict)
     out: Dict[int, int] = field(default_factory=dict)
     writes: Dict[int, List[int]] = field(default_factory=dict)
-    waits: Dict[int, List[int]] = field(default_factory=dict)
+    waits: Dict[tuple, List[int]] = field(default_factory=dict)
     keep: bool = True
 
     def attach(self, env):
@@ -48,7 +48,8 @@ class Pins:
             state["length"] += 1
             if int(dut.apb_pready.value):
                 address = dut.apb_paddr.value.to_unsigned() & ~3
-                self.waits.setdefault(address, []).append(state["length"] - 1)
+                write = bool(int(dut.apb_pwrite.value))
+                self.waits.setdefault((address, write), []).append(state["length"] - 1)
                 # a spy or monitor write takes effect in the access cycle before the ready one
                 if int(dut.apb_pwrite.value):
                     self.writes.setdefault(address, []).append(cycle - 1)

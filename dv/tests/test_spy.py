@@ -129,6 +129,7 @@ async def capture_without_trigger(dut):
     await env.write(regs.REG_SPY_CTRL, PLAYBACK, error=True)
     await env.write(regs.REG_SPY_CTRL, CAPTURE | PLAYBACK, error=True)
     await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    await env.write(regs.REG_SPY_STATUS, 0, error=True)
     assert await env.read(regs.REG_SPY_DATA0) == staged
     assert await env.read(regs.REG_SPY_ADDR) == 0
 
@@ -138,10 +139,11 @@ async def capture_without_trigger(dut):
                          stop_write=stop)
     errors = []
     await check_window(env, pins, window, rng, errors)
-    waits = {address: set(values) for address, values in pins.waits.items()
-             if regs.REG_SPY_CTRL <= address < regs.REG_MON_COUNT0 + 32}
-    if any(values != {SPY_WAITS} for values in waits.values()):
-        errors.append(f"wait states by address {waits}")
+    waits = {key: set(values) for key, values in pins.waits.items()
+             if regs.REG_SPY_CTRL <= key[0] < regs.REG_MON_COUNT0 + 32}
+    expected = {key: {1 if key == (regs.REG_SPY_STATUS, True) else SPY_WAITS} for key in waits}
+    if waits != expected or len(waits) < 9:
+        errors.append(f"wait states by address and write {waits}")
     assert not errors, "\n".join(errors)
 
 
