@@ -1,7 +1,7 @@
 # ============================================================================
 # test_spy.py : spy capture and inject playback at the pins
 # ============================================================================
-from typing import List
+from typing import List, Optional
 
 import cocotb
 import numpy as np
@@ -28,7 +28,7 @@ SPY_WAITS       = 2
 SYNC_LOCKED     = 2
 
 
-async def started(dut, seed: int, orbit: int = None) -> Env:
+async def started(dut, seed: int, orbit: Optional[int] = None) -> Env:
     env = Env(dut, seed=seed)
     await env.start()
     await env.reset()
@@ -50,7 +50,7 @@ def local_phase(env):
 async def check_window(env, pins: Pins, window: spy.Window, rng, errors: list):
     """Compare SPY_STATUS and sampled rows of all four RAMs with the pins."""
     status = await env.read(env.regs.REG_SPY_STATUS)
-    if status & 0xFFFF07 != window.status():
+    if status != window.status():
         errors.append(f"SPY_STATUS 0x{status:08x}, model 0x{window.status():08x}")
         return
 
