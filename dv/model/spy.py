@@ -91,18 +91,6 @@ def capture(start_write: int, bx_of: Callable[[int], int], trigger_bx: int, post
     return window
 
 
-def row_of_lanes(words: Sequence[int], ram: int) -> int:
-    """Input RAM row from the 24 PHY words of one cycle."""
-    return sum((int(words[RAM_LANES * ram + lane]) & frames.WORD_MASK) << (32 * lane)
-               for lane in range(RAM_LANES))
-
-
-def lanes_of_rows(rows: Sequence[int]) -> List[int]:
-    """24 PHY words from the three input RAM rows of one cycle."""
-    return [(rows[lane // RAM_LANES] >> (32 * (lane % RAM_LANES))) & frames.WORD_MASK
-            for lane in range(frames.NUM_LANES)]
-
-
 # ----------------------------------------------------------------------------
 # Playback
 # ----------------------------------------------------------------------------
@@ -177,8 +165,8 @@ class Monitor:
         self.live = [0] * frames.NUM_BLOCKS
         self.snapshot_counts = [0] * frames.NUM_BLOCKS
 
-    def add(self, hits: Sequence[int], degraded: bool = False, selector: bool = False):
-        if degraded or selector:
+    def add(self, hits: Optional[Sequence[int]], degraded: bool = False):
+        if degraded:
             return
         self.live = [min(COUNT_MAX, live + hit) for live, hit in zip(self.live, hits)]
 
@@ -187,14 +175,3 @@ class Monitor:
             self.snapshot_counts = list(self.live)
         if clear:
             self.live = [0] * frames.NUM_BLOCKS
-
-    def reset(self):
-        self.__init__()
-
-
-def counted_between(hits: Sequence[Sequence[int]], first: int, last: int) -> List[int]:
-    """Counts of crossings ``first`` to ``last`` of a list of per-crossing hits."""
-    monitor = Monitor()
-    for index in range(first, last + 1):
-        monitor.add(hits[index])
-    return monitor.live

@@ -90,10 +90,11 @@ def explain(seen, clear_cycle, snapshot_cycle, counts):
     found = []
     for first, last in itertools.product(firsts, lasts):
         monitor = spy.Monitor()
+        monitor.control(snapshot=False, clear=True)
         for _, hits in seen[first:last + 1]:
-            if hits is not None:
-                monitor.add(hits)
-        if monitor.live == counts:
+            monitor.add(hits, degraded=hits is None)
+        monitor.control(snapshot=True, clear=False)
+        if monitor.snapshot_counts == counts:
             found.append((first, last))
     return found
 
@@ -148,7 +149,7 @@ def check(seen, results, errors):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def counts_over_random_crossings(dut):
-    """Snapshots taken while counting, with and without clear, at every phase."""
+    """Snapshots taken while counting, with and without a clear, at two thresholds."""
     rng = np.random.default_rng(31)
     images = {}
     env = await started(dut, 31, rng, images, faults=[(3, 30), (9, 47)])
@@ -247,9 +248,9 @@ async def threshold_change_while_counting(dut):
             monitor = spy.Monitor()
             for index in range(first, last + 1):
                 hits = (old if index < switch else new)[index][1]
-                if hits is not None:
-                    monitor.add(hits)
-            if monitor.live == counts:
+                monitor.add(hits, degraded=hits is None)
+            monitor.control(snapshot=True, clear=False)
+            if monitor.snapshot_counts == counts:
                 found.append((first, switch, last))
     near = [(header, hits, new[index][1]) for index, (header, hits) in enumerate(old)
             if clear_cycle - 20 < header < snapshot_cycle + 40]
