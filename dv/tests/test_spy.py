@@ -530,7 +530,7 @@ async def reset_with_access(env, address: int):
 
 @cocotb.test()
 async def reset_in_capture_and_playback(dut):
-    """Reset stops a capture or a playback and leaves every spy row reading zero."""
+    """Reset stops a capture or a playback, zeroes every spy row and clears the monitor."""
     env = await started(dut, 24)
     regs = env.regs
     rng = np.random.default_rng(24)
@@ -552,7 +552,16 @@ async def reset_in_capture_and_playback(dut):
     await access.write_row(env, 0, 0, int(rng.integers(1, 1 << 62)))
     await env.write(regs.REG_SPY_INJECT, 0xFF)
     await env.write(regs.REG_SPY_CTRL, PLAYBACK)
-    await env.cycles(40)
+    await env.cycles(400)
+
+    # threshold 0 counts every tower of the empty crossings
+    towers = frames.BLOCK_DIM ** 2
+    pins = Pins(keep=False).attach(env)
+    await env.write(regs.REG_MON_CTRL, access.SNAPSHOT)
+    before = await access.read_counts(env)
+    assert before == [before[0]] * frames.NUM_BLOCKS and before[0] % towers == 0, \
+        f"counts {before} before reset"
+
     await env.reset()
     await env.write(regs.REG_SPY_ADDR, 0)
     for word in range(access.ROW_WORDS):
@@ -560,6 +569,14 @@ async def reset_in_capture_and_playback(dut):
     assert await env.read(regs.REG_SPY_STATUS) == 0
     assert await env.read(regs.REG_SPY_INJECT) == 0
     assert await access.read_counts(env) == [0] * frames.NUM_BLOCKS
+
+    # the timer runs from reset, so only crossings started since then may be counted
+    await env.write(regs.REG_MON_CTRL, access.SNAPSHOT)
+    after = await access.read_counts(env)
+    started_since = (pins.last_write(regs.REG_MON_CTRL) - env.reset_release) // frames.PHASES + 1
+    assert before[0] > started_since * towers, f"{before} too few to tell a kept count"
+    assert after == [after[0]] * frames.NUM_BLOCKS and after[0] <= started_since * towers, \
+        f"counts {after} after reset, at most {started_since} crossings since reset"
 
 
 # ----------------------------------------------------------------------------
