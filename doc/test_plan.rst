@@ -90,7 +90,8 @@ them.
        stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies, across a BCR
        that moves the timeline, then into 8 of them beside 8 live lanes, then stopped, with the
        maxima and unerased frames compared with the model every time. ECAL shower maxima played into eight selector lanes against the
-       selector model. A reset in mid-capture and in mid-playback with a read waiting as rst_n rises
+       selector model. A reset in mid-capture and in mid-playback with a read waiting as rst_n
+       rises, after which every spy row reads zero and the live monitor counts start again
    * - ``dv/tests/test_monitor.py``
      - Snapshots with and without a clear at shifting phases over random shower crossings with two
        CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
