@@ -55,13 +55,13 @@ module epc_out_framer (
   // Timeline restart window
   // --------------------------------------------------------------------------
   // A BCR that moves the timeline cuts the crossings whose read had begun, so
-  // their frames are flagged. Halo payloads of those crossings come within
-  // RESTART_HALO cycles of the restart pulse and result payloads within
-  // RESTART_MAIN cycles.
+  // their frames are flagged. The restart pulse comes one cycle after the BCR
+  // and a header two cycles after its strobe. Halo headers are flagged up to
+  // HALO_HEADER_LAST cycles after the BCR and result headers up to EPC_K_MAIN.
   localparam integer RESTART_W = 5;
-  localparam integer HALO_STROBE = EPC_K_LEFT - 2;
+  localparam integer HALO_HEADER_LAST = 14;
   localparam integer MAIN_LAST = EPC_RES_OFS - 1;
-  localparam integer HALO_LAST = MAIN_LAST - HALO_STROBE + 2;
+  localparam integer HALO_LAST = 1 + EPC_K_MAIN - HALO_HEADER_LAST;
   localparam [RESTART_W-1:0] RESTART_MAIN = MAIN_LAST[RESTART_W-1:0];
   localparam [RESTART_W-1:0] RESTART_HALO = HALO_LAST[RESTART_W-1:0];
 
