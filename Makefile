@@ -48,7 +48,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
-MODELS      := $(PYTHON) dv/sim.py --build $(BUILD) --jobs $(JOBS) top $(UNITS)
+MODELS      := $(PYTHON) dv/sim.py --build $(BUILD) --jobs $(JOBS) top chain $(UNITS)
 PYTEST      := cd dv && EPC_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest $(WORKERS)
 
 models:

@@ -22,7 +22,6 @@ expected failure names its line here.
 
 * Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
 * Target 4 (failover within four crossings) waits for spare failover.
-* The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
 
 3. Known test failures

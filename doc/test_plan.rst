@@ -55,6 +55,11 @@ them.
      - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
        at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
        active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
+   * - ``dv/chain/test_chain.py``
+     - Chain of four ECAL chips, an HCAL chip and a selector (``doc/chain.rst``): showers across
+       every chip boundary and the four-chip corner, halo disabled at a split, a CRC error two chips
+       away from the selector, random showers end to end to the candidates, erase in front of an
+       HCAL cluster. Every frame of every chip is compared with its own model run
 
 2. Targets
 ==========
@@ -90,8 +95,5 @@ The tests below wait for units that are not built yet.
 * HCAL combiner with the routing quadrants, including a cluster at an HCAL block's edge whose ECAL
   maximum lies in front of the neighbouring block.
 * Top-n selector with three type slots, ties and fewer eligible inputs than COUNT.
-* Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
-  a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
-  non-electromagnetic ECAL cluster in front of an HCAL cluster.
 * 200 random commits under traffic.
 * Spy capture and playback, and monitor occupancy counts.

@@ -7,10 +7,11 @@ Models are built once by ``make models`` before pytest starts, so parallel
 pytest workers only run simulations. Every pytest function that runs a cocotb
 module calls :func:`run`, which fails when the model has not been built.
 
-    python dv/sim.py [--build DIR] [--jobs N] top [UNIT ...]
+    python dv/sim.py [--build DIR] [--jobs N] top [chain] [UNIT ...]
 
 builds ``epc_top`` with every checker in dv/sva/, and each named unit from
 dv/unit/<unit>/sim.f, whose ``--top-module`` line names its top level.
+``chain`` builds the chain wrapper of dv/chain/sim.f with every checker.
 """
 
 from __future__ import annotations
@@ -46,6 +47,10 @@ BUILD_ARGS = [
 # Verilator's make takes these as command-line overrides. Run-once code keeps
 # the default -O0, which saves most of the compile time.
 MAKE_OVERRIDES = "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+# GCC 12 vectorizes at -O2 and emits aligned SSE stores to members of the
+# chain's epc_top instances that are only 8-byte aligned, which crashes the
+# model in its first evaluation. The chain model is built without it.
+CHAIN_BUILD_ARGS = ["-CFLAGS", "-fno-tree-vectorize"]
 TIMESCALE      = ("1ns", "1ps")
 RUN_PLUSARGS   = ["+verilator+rand+reset+2"]
 
@@ -120,7 +125,7 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # Build
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
-          jobs: int | None = None) -> Path:
+          jobs: int | None = None, build_args=()) -> Path:
     """Build the Verilator model of ``toplevel`` and return its folder.
 
     Sources come from ``file_list`` (a .f file) followed by ``extra`` files
@@ -144,7 +149,8 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MAKE_OVERRIDES}".strip()
     try:
         simulator.build(sources=sources, includes=files.includes, defines=all_defines,
-                        hdl_toplevel=toplevel, build_dir=folder, build_args=BUILD_ARGS,
+                        hdl_toplevel=toplevel, build_dir=folder,
+                        build_args=[*BUILD_ARGS, *build_args],
                         timescale=TIMESCALE, log_file=log)
     except (RuntimeError, SystemExit) as error:
         tail = "\n".join(log.read_text(errors="replace").splitlines()[-60:]) if log.exists() else ""
@@ -169,6 +175,17 @@ def build_top(jobs: int | None = None) -> Path:
     """Top level with every bound checker of dv/sva/."""
     checkers = sorted((DV / "sva").glob("*.sv"))
     return build(TOP, TOP_LIST, extra=checkers, jobs=jobs)
+
+
+def build_chain(jobs: int | None = None) -> Path:
+    """Chain wrapper of six chips with every bound checker of dv/sva/."""
+    file_list = DV / "chain" / "sim.f"
+    files = read_file_list(file_list)
+    if not files.toplevel:
+        raise ValueError(f"{file_list} has no --top-module line")
+    checkers = sorted((DV / "sva").glob("*.sv"))
+    return build(files.toplevel, file_list, extra=checkers, jobs=jobs,
+                 build_args=CHAIN_BUILD_ARGS)
 
 
 def build_unit(unit: str, jobs: int | None = None) -> Path:
@@ -283,7 +300,7 @@ def main() -> int:
     parser = argparse.ArgumentParser(description="Build Verilator models for the tests.")
     parser.add_argument("--build", help="build folder, default build/ in the repository")
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="C++ compile jobs")
-    parser.add_argument("models", nargs="+", help="top, or the name of a folder in dv/unit")
+    parser.add_argument("models", nargs="+", help="top, chain, or the name of a folder in dv/unit")
     arguments = parser.parse_args()
     if arguments.build:
         os.environ["EPC_BUILD"] = str(Path(arguments.build).resolve())
@@ -293,6 +310,8 @@ def main() -> int:
         try:
             if name == "top":
                 build_top(arguments.jobs)
+            elif name == "chain":
+                build_chain(arguments.jobs)
             else:
                 build_unit(name, arguments.jobs)
         except (OSError, ValueError, RuntimeError) as error:

@@ -1,0 +1,164 @@
+=====================================
+Epicenter-L0CALO Chain Testbench
+=====================================
+
+The chain testbench joins six ``epc_top`` instances as they sit in the crates: four ECAL chips in a
+2 x 2 arrangement, one HCAL chip and one selector. The wrapper ``epc_chain`` (``dv/chain``) connects
+their output lanes to the input lanes of the receiving chips through link models of a fixed delay,
+and every lane that no chip feeds is a PHY port driven from Python. The six chips share the clock,
+``rst_n`` and ``bcr``, so they run on one crossing timeline. They are configured over one APB bus,
+on which ``apb_chip`` selects the chip that gets ``psel`` and whose read data, ready and error are
+returned.
+
+1. Arrangement
+==============
+
+The ECAL chips are placed as A (lower left), B (lower right), C (upper left) and D (upper right).
+Together they cover 32 columns by 64 rows of towers, with the tower (0, 0) of each chip at the
+global positions given in the following table. The HCAL chip lies behind all four, one HCAL tower
+behind 2 x 2 ECAL towers.
+
+=====  ==========  ==================
+Chip   APB chip    Global tower (0, 0)
+=====  ==========  ==================
+A      0           (0, 0)
+B      1           (16, 0)
+C      2           (0, 32)
+D      3           (16, 32)
+HCAL   4           HCAL image
+SEL    5           None
+=====  ==========  ==================
+
+2. Links
+========
+
+Each link delays the words and ``out_valid`` of one output lane by a fixed number of cycles. The links
+and the logical lane that each one feeds are listed in the following table. The physical lane of a
+linked input equals its logical lane, and the OUT_LANE_ID of the sending lane is set to it.
+
+=============================  =================  =====
+Sender and output lane         Receiver and lane  Delay
+=============================  =================  =====
+C halo down                    A lane 16          3
+D halo down                    B lane 16          4
+B halo left                    A lane 17          2
+D halo left                    C lane 17          5
+A candidates (unerased)        HCAL lane 18       6
+B candidates (unerased)        HCAL lane 19       7
+C candidates (unerased)        HCAL lane 20       4
+D candidates (unerased)        HCAL lane 21       5
+A maxima                       SEL lane 0         3
+B maxima                       SEL lane 1         2
+C maxima                       SEL lane 2         5
+D maxima                       SEL lane 3         4
+HCAL maxima                    SEL lane 4         6
+=============================  =================  =====
+
+The corner tower (16, 32) of A is tower (0, 0) of D. D sends it to C on its left halo, and C relays
+it in word 5 of its down halo to A. The selector types lane 4 as hadrons through SOURCE_KIND bit 4.
+
+The edge halo lanes (lane 17 of B and D, lane 16 of C and D) and the halo lanes of the HCAL chip have
+no neighbour in the chain. Each test either drives the ECAL edge lanes from Python as a neighbour
+with the ECAL settings and a link delay of 3 would send them, or switches them off in LANE_ENABLE.
+The HCAL halo lanes are always switched off.
+
+3. Timing
+=========
+
+A frame of crossing ``x`` leaves an output lane ``10 D + P + K`` cycles after the start of ``x``,
+where ``D`` is the delay of the read point that produces it, ``P`` is RELEASE_PHASE, and ``K`` is 14
+for the halo lanes and 32 for the maxima and candidate lanes. The latency of the receiving lane is
+that figure plus the link delay, and LANE_LATENCY holds it as ``(q, r) = divmod(latency, 10)``.
+
+A lane is in time for a read point when its CRC word, nine cycles after the header, reaches the pins
+at least five cycles before the check cycle of that point, that is when
+``latency + 14 <= 10 D + P + offset`` with the check offsets 0 (main), 1 (left halo) and 8 (down
+halo). Two cycles after the header the window distance ``ALIGN - floor((latency + 2 - P) / 10)``
+must lie between 1 and 31. The testbench checks both rules for every enabled lane before it starts,
+and at the end compares LANE_STATUS of every linked lane with the latency worked out here.
+
+The read point settings are given in the following table.
+
+======  ======  ======  =====  =============
+Chip    H_LEFT  H_DOWN  ALIGN  RELEASE_PHASE
+======  ======  ======  =====  =============
+A to D  2       5       9      4
+HCAL    2       2       14     9
+SEL     1       1       20     3
+======  ======  ======  =====  =============
+
+H_DOWN of the ECAL chips is set so that C's down halo point finds D's left halo, which carries the
+corner that C relays. The Python lanes arrive 0 to 9 cycles after the start of their crossing. The
+latency and the margin to the latest check that consumes each linked lane are given in the following
+table.
+
+=================  =======  ============  ======
+Receiver and lane  Latency  LANE_LATENCY  Margin
+=================  =======  ============  ======
+A lane 16          71       (7, 1)        9
+B lane 16          72       (7, 2)        8
+A lane 17          40       (4, 0)        8
+C lane 17          43       (4, 3)        5
+HCAL lane 18       132      (13, 2)       3
+HCAL lane 19       133      (13, 3)       2
+HCAL lane 20       130      (13, 0)       5
+HCAL lane 21       131      (13, 1)       4
+SEL lanes 0 to 3   128-131  (12, 8)-     58-61
+                            (13, 1)
+SEL lane 4         187      (18, 7)       2
+=================  =======  ============  ======
+
+Python edge lanes have a latency of 71 (lane 16) and 41 (lane 17). With these settings the
+selector's frames of crossing ``x`` leave 235 cycles after the start of ``x``.
+
+4. Checks
+=========
+
+The testbench records the PHY words, output words and ``out_valid`` at the pins of every chip in
+every cycle. After the run, the chip model (``dv/model/chip.py``) is run per chip on the words that
+chip saw, and every output frame of every chip after the BCR is compared with it word for word.
+
+The end-to-end checks are computed over the whole calorimeter image, independent of the chip model.
+Each ECAL chip's released image is built from the global image with the relays of section 2, its 2x2
+sums and block maxima are taken with all towers joined, and its maxima and unerased maxima frames
+are compared with them. The HCAL maxima are compared the same way, and the selector candidates with
+an independent selection over the five source lanes.
+
+All chips commit their first bank at the same BX ID, which is the first crossing that carries
+showers, so no crossing along the chain mixes epochs.
+
+5. Tests
+========
+
+The tests of ``dv/chain/test_chain.py`` are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Stimulus and checks
+     - Edge lanes
+   * - ``boundary_showers``
+     - Isolated showers across every chip boundary, on the four-chip corner and across the outer
+       edges of D. The highest 2x2 cluster of each shower is reported once, with its full ET, by the
+       chip that holds its lower-left tower.
+     - Driven
+   * - ``halo_disabled_at_split``
+     - A split between A and B and between C and D. Lane 17 of A and C is switched off while B and
+       D still send, and B sends degraded halos in two crossings. A and C lose column 16 and the
+       corner and are never degraded.
+     - Off
+   * - ``crc_error_two_chips_away``
+     - CRC errors on D's column 0 in three crossings, with a shower on the relayed corner. D's frames,
+       C's down halo, the maxima of A, B, C and the HCAL chip and both selector lanes are degraded,
+       and the relayed corner is zero.
+     - Driven
+   * - ``random_showers``
+     - 40 crossings of random showers over a 5 to 10 percent background, random preshower bits and
+       HCAL showers, end to end to the selector candidates.
+     - Driven
+   * - ``erase_keeps_hcal_input``
+     - Erase on, with hadronic ECAL clusters in front of HCAL clusters. The erased maxima reach the
+       selector, and the unerased maxima reach the HCAL chip pins.
+     - Driven

@@ -1,0 +1,214 @@
+# ============================================================================
+# expect.py : chain results worked out from the placed showers
+# ============================================================================
+"""Expected maxima and candidates of the chain, computed over the whole
+calorimeter image rather than chip by chip, so that they are independent of
+the chip model.
+"""
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+from typing import Callable, Dict, Iterable, List, Optional
+
+import numpy as np
+
+from bench import ABOVE, ECAL_CHIPS, ORIGIN, RIGHT_OF, SOURCE_LANE, Scene
+from model.frames import candidate_word
+
+ET_SATURATED = 255
+CLUSTER_ET_MAX = 1023
+PHOTON_FLAG, ELECTRON_FLAG = 1, 2
+PHOTON, ELECTRON, HADRON = 0, 1, 2
+
+
+# ----------------------------------------------------------------------------
+# Released tower images
+# ----------------------------------------------------------------------------
+def chip_views(scene: Scene, drive_edges: bool, disabled: Optional[Dict[str, Iterable]] = None,
+               zeroed: Optional[Dict[str, Iterable]] = None) -> Dict[str, np.ndarray]:
+    """33 x 17 image that each ECAL chip clusters, halo included.
+
+    ``disabled`` names the halo lanes (16, 17) switched off per chip, and
+    ``zeroed`` the own tower columns that a chip drops for a failed check.
+    The chip above sends its row 0 and, as corner, its own column 16 at row 0,
+    so relays are taken from the neighbours' views in dependency order.
+    """
+    disabled = disabled or {}
+    zeroed = zeroed or {}
+    views = {}
+    for chip in ("d", "c", "b", "a"):
+        view = scene.chip_towers(chip).copy()
+        for column in zeroed.get(chip, ()):
+            view[:32, column] = 0
+        right, above = RIGHT_OF.get(chip), ABOVE.get(chip)
+        off = set(disabled.get(chip, ()))
+
+        if 17 in off or (right is None and not drive_edges):
+            view[:32, 16] = 0
+        elif right is not None:
+            view[:32, 16] = views[right][:32, 0]
+
+        if 16 in off or (above is None and not drive_edges):
+            view[32, :] = 0
+        elif above is not None:
+            view[32, :] = views[above][0, :]
+        views[chip] = view
+    return views
+
+
+def hcal_view(scene: Scene) -> np.ndarray:
+    """HCAL image with its halo lanes switched off."""
+    view = scene.hcal.copy()
+    view[32, :] = 0
+    view[:, 16] = 0
+    return view
+
+
+# ----------------------------------------------------------------------------
+# Clusters and block maxima
+# ----------------------------------------------------------------------------
+def cluster_et(view: np.ndarray) -> np.ndarray:
+    """2x2 cluster ET anchored at every tower, all towers joined, [row, column]."""
+    quad = np.stack([view[:32, :16], view[:32, 1:17], view[1:33, :16], view[1:33, 1:17]])
+    et = np.minimum(quad.sum(axis=0), CLUSTER_ET_MAX)
+    et[(quad == ET_SATURATED).any(axis=0)] = CLUSTER_ET_MAX
+    return et
+
+
+@dataclass(frozen=True)
+class Found:
+    et: int
+    address: int
+    column: int
+    row: int
+
+
+def block_maxima(et: np.ndarray) -> List[Found]:
+    """Highest ET per 8 x 8 block, ties to the lower address {row, column}."""
+    found = []
+    for block in range(8):
+        top, left = 8 * (block // 2), 8 * (block % 2)
+        values = et[top:top + 8, left:left + 8].ravel()
+        address = int(np.argmax(values))
+        found.append(Found(int(values[address]), address, left + address % 8, top + address // 8))
+    return found
+
+
+def maxima_word(et: int, address: int, flags: int) -> int:
+    return et | address << 10 | flags << 16
+
+
+@dataclass
+class EcalResult:
+    found: List[Found]
+    flags: List[int]
+    unerased: List[int]
+    maxima: List[int]
+
+
+FlagRule = Callable[[str, Found], int]
+
+
+def ecal_results(views: Dict[str, np.ndarray], flag_rule: FlagRule,
+                 erase: bool = False) -> Dict[str, EcalResult]:
+    """Unerased and maxima lane words of every ECAL chip."""
+    results = {}
+    for chip in ECAL_CHIPS:
+        found = block_maxima(cluster_et(views[chip]))
+        flags = [flag_rule(chip, item) if item.et else 0 for item in found]
+        unerased = [maxima_word(item.et, item.address, flag) for item, flag in zip(found, flags)]
+        maxima = [maxima_word(0 if erase and not flag else item.et, item.address,
+                              flag if item.et and (flag or not erase) else 0)
+                  for item, flag in zip(found, flags)]
+        results[chip] = EcalResult(found, flags, unerased, maxima)
+    return results
+
+
+def hcal_maxima(scene: Scene, unerased: Optional[Dict[str, List[int]]] = None,
+                route=None, match=None) -> List[int]:
+    """HCAL block maxima, with the highest matching ECAL ET added.
+
+    ``unerased`` holds the unerased maxima words of each ECAL chip, ``route``
+    the ROUTE table as ``route[4B + Q][s]`` and ``match`` the match LUT rows
+    of the bank as ``match[s][row]``.
+    """
+    found = block_maxima(cluster_et(hcal_view(scene)))
+    words = []
+    for block, item in enumerate(found):
+        added = 0
+        if item.et and unerased is not None and route is not None:
+            quadrant = (item.address >> 5 & 1) << 1 | (item.address >> 2 & 1)
+            for slot, index in enumerate(route[4 * block + quadrant]):
+                if index is None:
+                    continue
+                chip = ECAL_CHIPS[index // 8]
+                word = unerased[chip][index % 8]
+                et, address = word & 0x3FF, word >> 10 & 0x3F
+                row = item.address << 1 | address >> 5
+                if et and match[slot][row] >> (address & 0x1F) & 1:
+                    added = max(added, et)
+        if added:
+            words.append(maxima_word(min(item.et + added, CLUSTER_ET_MAX), item.address, 1))
+        else:
+            words.append(maxima_word(item.et, item.address, 0))
+    return words
+
+
+def constant_flags(flags: Dict[str, int]) -> FlagRule:
+    """Every maximum of a chip gets the same flags, as from a constant LUT."""
+    return lambda chip, item: flags[chip]
+
+
+def preshower_flags(scene: Scene) -> FlagRule:
+    """Photon when any of the four cells of the cluster has its preshower bit."""
+    def rule(chip: str, item: Found) -> int:
+        column, row = ORIGIN[chip]
+        column += item.column
+        row += item.row
+        cells = scene.preshower[row:row + 2, column + 1:column + 3]
+        return PHOTON_FLAG if cells.any() else 0
+    return rule
+
+
+def global_anchor(chip: str, item: Found) -> tuple:
+    column, row = ORIGIN[chip]
+    return column + item.column, row + item.row
+
+
+# ----------------------------------------------------------------------------
+# Selector
+# ----------------------------------------------------------------------------
+def particle_type(lane: int, flags: int, source_kind: int) -> Optional[int]:
+    if source_kind >> lane & 1:
+        return HADRON
+    if flags & ELECTRON_FLAG:
+        return ELECTRON
+    if flags & PHOTON_FLAG:
+        return PHOTON
+    return None
+
+
+def selection(inputs: Dict[int, List[int]], source_kind: int, slots, bx: int) -> List[List[int]]:
+    """Four candidate words per type slot from the maxima of the source lanes."""
+    typed = []
+    for lane, words in inputs.items():
+        for block, word in enumerate(words):
+            ptype = particle_type(lane, word >> 16 & 3, source_kind)
+            if ptype is not None:
+                typed.append((word & 0x3FF, ptype, lane, block, word >> 10 & 0x3F))
+
+    result = []
+    for min_et, ptype, count in slots:
+        eligible = sorted((item for item in typed if item[1] == ptype and item[0] > min_et),
+                          key=lambda item: (-item[0], item[2], item[3], item[4]))
+        words = [candidate_word(et, kind, lane, block, address, bx)
+                 for et, kind, lane, block, address in eligible[:count]]
+        result.append(words + [0] * (4 - len(words)))
+    return result
+
+
+def selector_inputs(ecal: Dict[str, EcalResult], hcal: List[int]) -> Dict[int, List[int]]:
+    inputs = {SOURCE_LANE[chip]: ecal[chip].maxima for chip in ECAL_CHIPS}
+    inputs[SOURCE_LANE["hcal"]] = hcal
+    return inputs
