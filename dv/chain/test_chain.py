@@ -4,19 +4,19 @@
 from __future__ import annotations
 
 from dataclasses import replace
-from typing import Callable, Dict, List, Optional
+from typing import Callable, Dict, List
 
 import cocotb
 import numpy as np
 import pytest
 
 import sim
-from bench import (CHIPS, ECAL_CHIPS, GLOBAL_COLUMNS, GLOBAL_ROWS, ORIGIN, SOURCE_LANE, Chain,
+from bench import (ECAL_CHIPS, GLOBAL_COLUMNS, GLOBAL_ROWS, ORIGIN, SOURCE_LANE, Chain,
                    Plan, Scene, default_bank)
-from expect import (ELECTRON, HADRON, PHOTON, chip_views, cluster_et, constant_flags,
+from expect import (ELECTRON, HADRON, PHOTON, chip_views, constant_flags,
                     ecal_results, global_anchor, hcal_maxima, preshower_flags, selection,
                     selector_inputs)
-from model import frames, showers
+from model import showers
 from model.frames import FrameType, OutLane
 from tb.serializer import Fault
 
@@ -69,7 +69,7 @@ def random_preshower(scene: Scene, rng, occupancy: float = 0.2):
 def hcal_showers(scene: Scene, rng, count: int = 3):
     for _ in range(count):
         deposit(scene.hcal, rng, int(rng.integers(0, 16)), int(rng.integers(0, 32)),
-                           int(rng.integers(40, 500)))
+                int(rng.integers(40, 500)))
 
 
 def chain_banks(**ecal_changes) -> Dict[str, object]:
@@ -183,13 +183,14 @@ async def boundary_showers(dut):
     scenes, placed = [], []
     for _ in range(20):
         scene = Scene.empty()
-        centers = [(int(rng.integers(15, 17)), int(rng.integers(3, 27))),      # A|B
-                   (int(rng.integers(15, 17)), int(rng.integers(37, 59))),     # C|D
-                   (int(rng.integers(3, 13)), int(rng.integers(31, 33))),      # A|C
-                   (int(rng.integers(19, 29)), int(rng.integers(31, 33))),     # B|D
+        # every shower has blocks of its own on every chip it touches
+        centers = [(int(rng.integers(15, 17)), int(rng.integers(3, 21))),      # A|B
+                   (int(rng.integers(15, 17)), int(rng.integers(42, 59))),     # C|D
+                   (int(rng.integers(2, 6)), int(rng.integers(31, 33))),       # A|C
+                   (int(rng.integers(26, 30)), int(rng.integers(31, 33))),     # B|D
                    (int(rng.integers(15, 17)), int(rng.integers(31, 33))),     # corner
-                   (int(rng.integers(31, 33)), int(rng.integers(36, 60))),     # D|right edge
-                   (int(rng.integers(20, 29)), int(rng.integers(63, 65)))]     # D|top edge
+                   (int(rng.integers(31, 33)), int(rng.integers(42, 55))),     # D|right edge
+                   (int(rng.integers(26, 30)), int(rng.integers(63, 65)))]     # D|top edge
         energies = rng.choice(np.arange(100, 380), size=len(centers), replace=False)
         for (column, row), energy in zip(centers, energies):
             place_shower(scene, rng, column, row, int(energy))
