@@ -51,10 +51,6 @@ BUILD_ARGS = [
 # Verilator's make takes these as command-line overrides. Run-once code keeps
 # the default -O0, which saves most of the compile time.
 MAKE_OVERRIDES = "OPT_FAST=-O2 OPT_GLOBAL=-O2"
-# GCC 12 vectorizes at -O2 and emits aligned SSE stores to members of the
-# chain's epc_top instances that are only 8-byte aligned, which crashes the
-# model in its first evaluation. The chain model is built without it.
-CHAIN_BUILD_ARGS = ["-CFLAGS", "-fno-tree-vectorize"]
 TIMESCALE      = ("1ns", "1ps")
 RUN_PLUSARGS   = ["+verilator+rand+reset+2"]
 
@@ -129,7 +125,7 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # Build
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
-          jobs: int | None = None, build_args=()) -> Path:
+          jobs: int | None = None) -> Path:
     """Build the Verilator model of ``toplevel`` and return its folder.
 
     Sources come from ``file_list`` (a .f file) followed by ``extra`` files
@@ -153,8 +149,7 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MAKE_OVERRIDES}".strip()
     try:
         simulator.build(sources=sources, includes=files.includes, defines=all_defines,
-                        hdl_toplevel=toplevel, build_dir=folder,
-                        build_args=[*BUILD_ARGS, *build_args],
+                        hdl_toplevel=toplevel, build_dir=folder, build_args=BUILD_ARGS,
                         timescale=TIMESCALE, log_file=log)
     except (RuntimeError, SystemExit) as error:
         tail = "\n".join(log.read_text(errors="replace").splitlines()[-60:]) if log.exists() else ""
@@ -188,8 +183,7 @@ def build_chain(jobs: int | None = None) -> Path:
     if not files.toplevel:
         raise ValueError(f"{file_list} has no --top-module line")
     checkers = sorted((DV / "sva").glob("*.sv"))
-    return build(files.toplevel, file_list, extra=checkers, jobs=jobs,
-                 build_args=CHAIN_BUILD_ARGS)
+    return build(files.toplevel, file_list, extra=checkers, jobs=jobs)
 
 
 def build_unit(unit: str, jobs: int | None = None) -> Path:
