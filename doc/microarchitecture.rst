@@ -107,12 +107,41 @@ The epoch rules are the following.
   schedule crossing. ``cfg_main_epoch`` is the ring entry ``bxt_main_seq``, registered on the edge
   that ends offset 0, and holds over the same cycles. ``cfg_down_epoch`` is the ring entry
   ``bxt_down_seq``, registered on the edge that ends offset 1, and holds from offset 2 to offset 1.
+* A DELAY write that changes a field sets every ring entry to the epoch after the commit logic of
+  that cycle. Such a write is accepted only while nothing is armed and the shadow bank is free, so
+  the entries that points still have to read hold that epoch already, and the entries behind them,
+  which a longer delay reads again or a skipped crossing leaves stale, get it too.
 * The shadow bank is bank ``~epoch[0]``. It is busy from the commit until ``frm_out_epoch`` equals
   the epoch counter, which happens when the first maxima frame of the new epoch has left the
   framer, because the maxima lane is the last user of every crossing.
 
 The PID LUT is held in flops with one even-parity bit per entry over its two flags. Entry ``e`` of
 bank ``b`` is ``cfg_pid_lut[(b*256 + e)*3 +: 3]`` as ``{parity, electron, photon}``.
+
+Windows held by other units, such as the HCAL match LUT, are reached through the external window
+port of ``epc_cfg``. Its signals are listed in the following table.
+
+===========================  =========  =====================================================
+Signal                       Direction  Meaning
+===========================  =========  =====================================================
+``cfg_ext_req_o``            out        Access open, from the cycle after the first access cycle
+                                        until the cycle of ``ext_ready_i``
+``cfg_ext_write_o``          out        Write
+``cfg_ext_addr_o``           out        APB word address (byte address bits 15:2)
+``cfg_ext_bank_o``           out        Bank of the view, taken in the first access cycle
+``cfg_ext_wdata_o``          out        Write data, not merged
+``cfg_ext_strb_o``           out        Byte strobes
+``cfg_ext_wr_allow_o``       out        The shadow bank rules allow a write in this cycle
+``cfg_ext_parity_inject_o``  out        CONTROL.PARITY_INJECT is pending
+``ext_ready_i``              in         The unit has done the access in this cycle
+``ext_rdata_i``              in         Read data, valid with ``ext_ready_i``
+===========================  =========  =====================================================
+
+A unit answers every request exactly once. It writes only in the cycle of ``ext_ready_i`` and only
+when ``cfg_ext_wr_allow_o`` is high in that cycle, and the APB slave completes the transfer one
+cycle later, with PSLVERR for a write that was not allowed. A write to the active view is refused
+in the first access cycle and never reaches the unit. The PID and HCAL parity reports are merged in
+``epc_cfg`` before PARITY_STATUS, the PID report first.
 
 3.3 BX timer (``epc_bx_timer``)
 -------------------------------
@@ -121,7 +150,17 @@ The timer keeps the phase, the BX counter (wrapping at ORBIT_LEN), the free-runn
 counter and the schedule offset, and loads the point values on entering offset 0. The point of a
 read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 32``, where ``bx``
 and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
-schedule crossings that start after a BCR error.
+schedule crossings that start after a BCR error, or after ``cfg_setup_moved`` while the timer is
+synced. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
+whose value differs from the register in any field. Each receiver registers it and in the next cycle
+clears all its slot valid and pending bits, which wins over a header accepted in that cycle.
+
+The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
+the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
+the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
+like the offset 0 it replaces, because the left stream picks the high word of its last row on an
+even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that moves
+the timeline takes RELEASE_PHASE at once.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -153,8 +192,28 @@ The point's degraded bit is the OR, over the logical lanes that are used in the 
 of a failed check or a set sender's degraded bit, ORed with ``bxt_disturbed``. The left point uses
 logical lane 0 and the down point logical lanes 0 to 15 and 17. Disabled or unused lanes read zero.
 
-Failover to the spare is not built yet. It will add per-point, per-logical-lane latches in front of
-the remap mux.
+The physical lane checks are made once per point, in the check cycle, for all lanes at once and
+registered. The check of the spare lane of the point's bank is taken from them in the same cycle and
+registered separately, so the evaluation cycle compares only its lane ID and type against each
+logical lane. In the evaluation cycle each logical lane ``l`` forms three terms from the registered
+checks: ``primary_pass``, ``spare_pass`` and the point's latch ``latched[l]``. The lane reads the spare
+when failover is enabled and either ``latched[l]`` is set or the latch sets in that cycle, which is
+``~|latched & ~primary_pass & spare_pass``. The data path keeps the remap crossbar as it is and adds
+one spare row taken by the spare lane number, and a two-way select per logical lane picks between
+them after the crossbar. This keeps the latch decision off the crossbar select lines.
+
+The latch logic sees only the lanes whose data the point uses (all for the main release, lane 0 for
+the left halo, lanes 0 to 15 and 17 for the down halo, none at the halo points in selector mode).
+The choice of every lane is registered with the point's other results, so the eight rows of a
+crossing all come from the source chosen at its evaluation. The three latch sets are flops of 24
+bits each, one hot or zero, cleared together by ``cfg_failover_clear`` with a latch set in the same
+cycle winning. The main point's set is decoded into the primary's physical lane through the main
+bank's REMAP and drives one ``epc_rx_counter`` per physical lane, cleared by bit 3 of that lane's
+``cfg_cnt_clear``.
+
+The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
+and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not
+exist at a reduced size drop out of the down-halo word, which then carries zero in their place.
 
 3.6 Halo transmitter (``epc_halo_tx``)
 --------------------------------------
@@ -204,7 +263,49 @@ The PID unit looks up the flags of up to two maxima per cycle, applies erase and
 complete crossing result until its strobe at offset 30. A maximum with ET 0 gets flags 0 and makes
 no LUT read. In HCAL and selector mode the flags are zero and no LUT read is made.
 
-3.11 Output framer (``epc_out_framer``)
+The PID unit keeps no copy of the preshower image. It reads the tower unit's image while the block
+pairs of the crossing pass its first stage, two to eight cycles after the crossing's
+``twr_ps_valid`` pulse, and the next image is loaded ten cycles after that pulse. A change that
+delays the maxima by two cycles or more must bring the copy back.
+
+3.11 HCAL combiner (``epc_hcal_comb``)
+--------------------------------------
+
+The combiner takes the ECAL maxima from words 1 to 8 of logical lanes 18 to 21 of the main stream
+(offsets 3 to 10) and moves the complete set, with its BX ID, into one of two entries with word 8,
+because the next crossing's first words arrive while this crossing is still being looked up. Each
+block pair takes the entry that holds its own BX ID. The block pairs of
+``epc_maxfind`` arrive at offsets 12, 14, 16 and 18. Each pair is split into one block per cycle, so
+block ``b`` passes through the stages given in the following table at offset ``13 + b`` and later.
+
+=====  ======================================================================  ============
+Stage  Work                                                                    Offset
+=====  ======================================================================  ============
+h1     Pair registered with the ROUTE words of its two blocks                  ``13 + 2p``
+h2     One block, ECAL maximum and lookup enable of each slot                  ``13 + b``
+h3     Row address to the four slot RAMs                                       ``14 + b``
+h4     RAM data, parity check and match bit                                    ``15 + b``
+h5     Highest matching ECAL ET, parity report registered                      ``16 + b``
+h6     Sum, saturation and flag into the crossing register                     ``17 + b``
+=====  ======================================================================  ============
+
+The crossing is complete at offset 25 and holds until offset 34, which spans the PID result strobe
+at offset 30. The block pairs may therefore come up to five cycles later than they do now before the
+combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the combiner passes the PID payload through, or in HCAL mode replaces
+it with its own words and ORs its parity errors into the degraded bit, so the framer and the
+latency are the same in every mode.
+
+The match LUT sits in ``epc_hcal_lut`` as four ``epc_ram_1rw`` of 256 x 34, one per slot, with
+the row address ``{bank, HCAL address, ECAL address[5]}`` and the two parity bits in bits 33:32.
+Lookups of a crossing use the RAMs at offsets 4 to 9, 0 and 1 of the schedule (stage h3 of blocks 0
+to 7), and always take the RAM in their cycle. The window port takes any cycle without a lookup in
+the addressed slot. A read answers one cycle after its RAM read. A write with all strobes answers in
+the cycle it writes. A write with some strobes low reads the row first, merges in the cycle after
+and writes then if that cycle is free, or holds the merged row until the next free cycle. Each RAM
+has a written flag per row, reset to zero, so a row not written since reset reads as zero with
+good parity.
+
+3.12 Output framer (``epc_out_framer``)
 ---------------------------------------
 
 The framer builds the four output lanes from the result and halo payloads, fills in the lane ID of
@@ -279,15 +380,16 @@ clears ``tied`` where ``et[k]`` is 0. A cleared bit sets ``above`` to the reach 
 equal to T, and T itself is never stored.
 
 Counts up to four are thermometer coded in four bits (bit ``j`` set when the count is at least
-``j + 1``), so a saturating add of two counts is a single AND-OR level per bit. The population count
-(``epc_topn_count``) is a tree of 127 such adders, seven levels deep. Tie selection takes the
-count of ``above`` bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Sklansky
-tree, seven levels) and keeps a tie while the two together stay below COUNT. The rank step repeats
-the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot pick vectors.
-Extraction ANDs each pick vector with every ET, index and address plane and ORs the 128 results.
-Because the words come out in address order and a selected input has ET 1 or more, the sort
-compares the four ETs pairwise, a word moving behind an equal word only if that word came first,
-and empty words sort last.
+``j + 1``) and held as four planes, so a saturating add of two counts is a single AND-OR level per
+bit on whole vectors. The population count (``epc_topn_count``) adds the upper half of the counts
+to the lower half seven times, a tree of 127 adders. Tie selection takes the count of ``above``
+bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Kogge-Stone tree of seven
+levels with a fan-out of two) and keeps a tie while the two together stay below COUNT. The rank
+step repeats the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot
+pick vectors. Extraction ANDs each pick vector with every ET, index and address plane and ORs the
+128 results. Because the words come out in address order and a selected input has ET 1 or more,
+the sort compares the four ETs pairwise, a word moving behind an equal word only if that word came
+first, and empty words sort last.
 
 The search stage is the longest path: the AND-OR of the reach bit, seven adder levels, the COUNT
 select and the fan-out of the kept bit to 256 flop inputs, about twenty gate levels. Tie selection

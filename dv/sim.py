@@ -125,15 +125,17 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # Build
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
-          jobs: int | None = None) -> Path:
+          jobs: int | None = None, base: Path = ROOT,
+          make_overrides: str = MAKE_OVERRIDES) -> Path:
     """Build the Verilator model of ``toplevel`` and return its folder.
 
-    Sources come from ``file_list`` (a .f file) followed by ``extra`` files
-    (checkers, wrappers). The build log is written to build.log in the folder.
+    Sources come from ``file_list`` (a .f file, its paths taken from ``base``)
+    followed by ``extra`` files (checkers, wrappers). The build log is written
+    to build.log in the folder.
     """
     from cocotb_tools import runner as cocotb_runner
 
-    files = read_file_list(file_list) if file_list else FileList()
+    files = read_file_list(file_list, base) if file_list else FileList()
     sources = [*WAIVERS, *files.sources, *(Path(item).resolve() for item in extra)]
     all_defines = {**files.defines, **(defines or {})}
     folder = model_dir(toplevel, build_dir)
@@ -146,7 +148,7 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     simulator = cocotb_runner.get_runner("verilator")
     log = folder / "build.log"
     make_flags = os.environ.get("MAKEFLAGS")
-    os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MAKE_OVERRIDES}".strip()
+    os.environ["MAKEFLAGS"] = f"{make_flags or ''} {make_overrides}".strip()
     try:
         simulator.build(sources=sources, includes=files.includes, defines=all_defines,
                         hdl_toplevel=toplevel, build_dir=folder, build_args=BUILD_ARGS,
