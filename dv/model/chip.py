@@ -16,7 +16,7 @@ from . import cluster
 from .config import BankConfig, SetupConfig
 from .lanepath import (CHECK_OFFSET, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA, FT_UNERASED,
                        MODE_ECAL, MODE_SELECTOR, NUM_LANES, OUT_AFTER_CHECK, PAYLOAD_WORDS, SLOTS,
-                       Release, Timeline, build_frame, release, run_receiver)
+                       Failover, Release, Timeline, build_frame, release, run_receiver)
 
 OUT_MAXIMA, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_CAND = 0, 1, 2, 3
 NUM_OUT_LANES = 4
@@ -56,6 +56,7 @@ class ChipResult:
     releases: Dict[str, List[Release]] = field(default_factory=dict)
     frames: List[List[OutFrame]] = field(default_factory=list)
     commit_cycles: List[int] = field(default_factory=list)
+    failover: Optional[Failover] = None
 
     def frame_at(self, lane: int, header_cycle: int) -> Optional[OutFrame]:
         for frame in self.frames[lane]:
@@ -132,8 +133,11 @@ class ChipModel:
     # ------------------------------------------------------------------------
     def run(self, words: Sequence[Sequence[int]], valid: Sequence[Sequence[int]],
             bcr: Sequence[int] = (), force_hunt: Optional[Dict[int, Sequence[int]]] = None,
-            keep_valid: bool = False) -> ChipResult:
-        """``words[t][p]`` and ``valid[t][p]`` are the PHY inputs of cycle ``t``."""
+            keep_valid: bool = False, failover_clears: Sequence[int] = ()) -> ChipResult:
+        """``words[t][p]`` and ``valid[t][p]`` are the PHY inputs of cycle ``t``.
+
+        ``failover_clears`` lists the cycles in which a FAILOVER_CLEAR write completes.
+        """
         cycles = len(words)
         timeline = Timeline(self.setup, cycles, bcr)
         force_hunt = force_hunt or {}
@@ -148,15 +152,16 @@ class ChipModel:
                                        keep_valid=keep_valid))
 
         epochs, fired = self._epochs(timeline)
+        failover = Failover(failover_clears)
         result = ChipResult(timeline=timeline, traces=traces, commit_cycles=fired,
-                            frames=[[] for _ in range(NUM_OUT_LANES)])
+                            frames=[[] for _ in range(NUM_OUT_LANES)], failover=failover)
         for name in CHECK_OFFSET:
             result.releases[name] = []
             for t in sorted(epochs[name]):
                 bx, _ = timeline.point(name, t)
                 epoch = epochs[name][t]
                 rel = release(name, t, bx, epoch, self.bank(epoch), traces,
-                              timeline.disturbed[t])
+                              timeline.disturbed[t], failover)
                 result.releases[name].append(rel)
                 self._frames(result, rel)
 

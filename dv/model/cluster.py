@@ -13,6 +13,7 @@ from typing import List, Optional
 
 import numpy as np
 
+from . import hcal
 from .config import BankConfig
 
 # ----------------------------------------------------------------------------
@@ -51,6 +52,7 @@ class ClusterResult:
     unerased_words: List[int]
     parity_error: bool
     parity_addresses: List[int] = field(default_factory=list)
+    combined: List[hcal.Combination] = field(default_factory=list)
 
 
 # ----------------------------------------------------------------------------
@@ -303,7 +305,15 @@ def crossing_result(released: List[List[int]], bank: BankConfig) -> Optional[Clu
         erased = ecal and bank.erase and flags == 0
         max_words.append(max_word(0 if erased else block_et, address, flags))
 
+    combined = []
+    if bank.chip_mode == MODE_HCAL:
+        combined = hcal.combine(maxima, released, bank)
+        max_words = [max_word(outcome.et, address, outcome.flags)
+                     for outcome, (_, address) in zip(combined, maxima)]
+        unerased_words = list(max_words)
+
     return ClusterResult(max_words=max_words,
                          unerased_words=unerased_words,
-                         parity_error=bool(parity_addresses),
-                         parity_addresses=parity_addresses)
+                         parity_error=bool(parity_addresses) or any(o.parity for o in combined),
+                         parity_addresses=parity_addresses,
+                         combined=combined)

@@ -484,24 +484,80 @@ class Release:
     lanes: List[List[int]]
     passed: List[bool]
     degraded: bool
+    spare_used: List[bool] = field(default_factory=lambda: [False] * NUM_LANES)
+    failovers: List[int] = field(default_factory=list)
+
+
+class Failover:
+    """Failover latches of every read point, one per logical lane.
+
+    A FAILOVER_CLEAR completing in cycle ``t`` clears every latch before the
+    checks of the cycles after ``t``.
+    """
+
+    def __init__(self, clears: Sequence[int] = ()):
+        self.clears = sorted(clears)
+        self.latched = {name: [False] * NUM_LANES for name in CHECK_OFFSET}
+        self.last_check = {name: -1 for name in CHECK_OFFSET}
+        self.events: List[tuple] = []      # (point, check cycle, logical lane, primary lane)
+
+    def advance(self, point: str, check_cycle: int) -> None:
+        if any(self.last_check[point] <= clear < check_cycle for clear in self.clears):
+            self.latched[point] = [False] * NUM_LANES
+        self.last_check[point] = check_cycle
+
+    def counts(self, until: Optional[int] = None) -> List[int]:
+        """CNT_FAILOVER per physical lane, one count per latch that is set."""
+        totals = [0] * NUM_LANES
+        for _, cycle, _, primary in self.events:
+            if until is None or cycle <= until:
+                totals[primary] = min(totals[primary] + 1, CNT_MAX)
+        return totals
+
+
+def _passes(sample: Optional[Sample], bx: int, lane: int, frame_type: int) -> bool:
+    return (sample is not None and sample.valid and sample.tag is not None
+            and sample.tag.bx == bx and sample.tag.lane == lane
+            and sample.tag.frame_type == frame_type)
 
 
 def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
-            traces: Sequence[ReceiverTrace], disturbed: bool) -> Release:
+            traces: Sequence[ReceiverTrace], disturbed: bool,
+            failover: Optional[Failover] = None) -> Release:
     """Apply the release checks of one read point to the sampled slots."""
     types = expected_types(bank.chip_mode)
     consumed = set(consumed_lanes(point, bank.chip_mode))
     lanes = [[0] * PAYLOAD_WORDS for _ in range(NUM_LANES)]
     passed = [False] * NUM_LANES
+    spare_used = [False] * NUM_LANES
+    new_failovers = []
     degraded = disturbed
+
+    spare_sample = None
+    latched = None
+    if failover is not None:
+        failover.advance(point, check_cycle)
+        latched = failover.latched[point]
+        if bank.failover_en and bank.spare_en:
+            spare_sample = traces[bank.spare_lane].samples[point].get(check_cycle)
 
     for lane in range(NUM_LANES):
         if types[lane] is None or not (bank.lane_enable >> lane) & 1:
             continue
-        sample = traces[bank.remap[lane]].samples[point].get(check_cycle)
-        ok = (sample is not None and sample.valid and sample.tag is not None
-              and sample.tag.bx == bx and sample.tag.lane == lane
-              and sample.tag.frame_type == types[lane])
+        primary = traces[bank.remap[lane]].samples[point].get(check_cycle)
+        sample = primary
+        if latched is not None and latched[lane] and bank.failover_en and bank.spare_en:
+            sample = spare_sample
+            spare_used[lane] = True
+        elif (spare_sample is not None and not _passes(primary, bx, lane, types[lane])
+              and _passes(spare_sample, bx, lane, types[lane])):
+            sample = spare_sample
+            spare_used[lane] = True
+            latched[lane] = True
+            new_failovers.append(lane)
+            failover.events.append((point, check_cycle, lane, bank.remap[lane]))
+
+        ok = _passes(sample, bx, lane, types[lane])
         passed[lane] = ok
         if ok:
             lanes[lane] = list(sample.payload)
@@ -509,4 +565,5 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
             degraded = True
 
     return Release(point=point, check_cycle=check_cycle, bx=bx, epoch=epoch, bank=bank,
-                   lanes=lanes, passed=passed, degraded=degraded)
+                   lanes=lanes, passed=passed, degraded=degraded, spare_used=spare_used,
+                   failovers=new_failovers)

@@ -1,0 +1,579 @@
+# ============================================================================
+# test_failover.py : spare failover at the pins
+# ============================================================================
+import random
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional, Tuple
+
+import cocotb
+import numpy as np
+import pytest
+
+import sim
+from model import cluster, frames, hcal, showers
+from model.chip import ChipModel, Commit, down_payload
+from model.config import BankConfig
+from model.frames import Frame, FrameType, Mode, OutLane
+from model.lanepath import NUM_LANES, OUT_AFTER_CHECK, PHASES, expected_types
+from tb.env import Delay
+from test_lane_path import LanePath, Plan, at_cycle, delays_for
+
+SPARE          = 23
+TARGET_COST    = 4
+DEATH          = 16
+CLEAR_OFFSET   = 4
+CNT_FAILOVER   = 0x18
+
+
+def used_lanes(mode: int) -> List[int]:
+    return [lane for lane, kind in enumerate(expected_types(mode)) if kind is not None]
+
+
+# ----------------------------------------------------------------------------
+# Plan
+# ----------------------------------------------------------------------------
+@dataclass
+class FailoverPlan(Plan):
+    mode: int = Mode.ECAL
+    spare: int = SPARE
+    failover_en: int = 1
+    spare_en: int = 1
+    spare_idle: bool = False
+    route: List[List] = field(default_factory=lambda: [[None] * 4 for _ in range(32)])
+    hcal_lut: List[List[int]] = field(default_factory=lambda: [[0] * 128 for _ in range(4)])
+
+
+def failover_plan(seed: int, mode: int = Mode.ECAL, align: Optional[int] = None,
+                  **changes) -> FailoverPlan:
+    """Used logical lanes on a shuffle of the physical lanes other than the spare."""
+    rng = random.Random(seed)
+    physical = [lane for lane in range(NUM_LANES) if lane != SPARE]
+    rng.shuffle(physical)
+    remap = physical + [SPARE]
+    latencies = [rng.randrange(0, 30) for _ in range(NUM_LANES)]
+
+    # the read delays must also cover the spare
+    covering = [max(latency, latencies[SPARE]) for latency in latencies]
+    phase = rng.randrange(PHASES)
+    delay = delays_for(covering, remap, phase, slack=rng.randrange(2))
+    if align is not None:
+        assert delay.align <= align, delay
+        delay = Delay(h_left=delay.h_left, h_down=delay.h_down, align=align, phase=phase)
+    plan = FailoverPlan(seed=seed, crossings=50, latencies=latencies, remap=remap, delay=delay,
+                        out_lane_id=rng.sample(range(32), 4), mode=mode,
+                        pid_lut=[rng.randrange(4) for _ in range(256)])
+    if mode == Mode.HCAL:
+        plan.route, plan.hcal_lut = hcal_tables(np.random.default_rng(seed))
+    for name, value in changes.items():
+        setattr(plan, name, value)
+    return plan
+
+
+def hcal_tables(rng: np.random.Generator):
+    """Every quadrant routed to four ECAL maxima, match LUT half full."""
+    route = [[int(rng.integers(0, hcal.ECAL_MAXIMA)) for _ in range(hcal.SLOTS)]
+             for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
+    lut = [[int(value) for value in rng.integers(0, 1 << 32, size=hcal.LUT_ROWS)]
+           for _ in range(hcal.SLOTS)]
+    return route, lut
+
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+class FailoverRun(LanePath):
+    """One chip with a spare lane, the senders of dead lanes and moves to the spare."""
+
+    def __init__(self, dut, plan: FailoverPlan, env=None):
+        super().__init__(dut, plan, env)
+        self.logical_of = {plan.remap[lane]: lane for lane in used_lanes(plan.mode)}
+        self.dead: Dict[int, List[Tuple[int, int]]] = {}
+        self.moves: List[Tuple[int, int, int]] = []
+        self.clears: List[int] = []
+        self.commits: List[Tuple[int, int, BankConfig]] = []
+        self.failover_counts: List[int] = []
+
+    # ------------------------------------------------------------------------
+    # Senders
+    # ------------------------------------------------------------------------
+    def kill(self, logical: int, first: int, last: int = 1 << 20):
+        """The primary of ``logical`` sends nothing for crossings first to last - 1."""
+        physical = self.plan.remap[logical]
+        self.dead.setdefault(physical, []).append((first, last))
+
+    def move(self, logical: int, first: int, last: int = 1 << 20):
+        """The spare carries ``logical`` for crossings first to last - 1."""
+        self.moves.append((first, last, logical))
+
+    def silent(self, physical: int, crossing: int) -> bool:
+        return any(first <= crossing < last for first, last in self.dead.get(physical, ()))
+
+    def spare_carries(self, crossing: int) -> Optional[int]:
+        for first, last, logical in self.moves:
+            if first <= crossing < last:
+                return logical
+        return None
+
+    def payloads(self, crossing: int) -> List[List[int]]:
+        mode = self.plan.mode
+        if mode == Mode.ECAL:
+            return super().payloads(crossing)
+        key = crossing % self.plan.pool
+        if key not in self.images:
+            towers = showers.shower_image(self.rng)
+            lanes = showers.crossing_payloads(towers)
+            if mode == Mode.HCAL:
+                for lane in range(hcal.ECAL_LANE0, hcal.ECAL_LANE0 + hcal.ECAL_LANES):
+                    lanes[lane] = [int(word) for word in self.rng.integers(0, 1 << 18, size=8)]
+            else:
+                for lane in range(16):
+                    lanes[lane] = [int(word) for word in self.rng.integers(0, 1 << 18, size=8)]
+            self.images[key] = lanes
+        return self.images[key]
+
+    def frame(self, logical: int, crossing: int, bx: int) -> Frame:
+        return Frame(bx=bx, lane_id=logical, ftype=expected_types(self.plan.mode)[logical],
+                     payload=self.payloads(crossing)[logical])
+
+    def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
+        crossing -= self.base
+        if lane == self.plan.spare:
+            logical = self.spare_carries(crossing)
+            if logical is not None:
+                return self.frame(logical, crossing, bx)
+            if self.plan.spare_idle:
+                return Frame(bx=bx, lane_id=lane, ftype=FrameType.IDLE)
+            return None
+        logical = self.logical_of.get(lane)
+        if logical is None or self.silent(lane, crossing):
+            return None
+        return self.frame(logical, crossing, bx)
+
+    # ------------------------------------------------------------------------
+    # Configuration
+    # ------------------------------------------------------------------------
+    def bank(self) -> BankConfig:
+        plan = self.plan
+        bank = super().bank()
+        bank.chip_mode = plan.mode
+        bank.lane_enable = sum(1 << lane for lane in used_lanes(plan.mode))
+        bank.failover_en = plan.failover_en
+        bank.spare_lane = plan.spare
+        bank.spare_en = plan.spare_en
+        bank.route = [list(entries) for entries in plan.route]
+        bank.hcal_lut = [list(rows) for rows in plan.hcal_lut]
+        return bank
+
+    async def configure(self):
+        await super().configure()
+        env, plan, regs = self.env, self.plan, self.regs
+        env.serializer.setup(plan.spare, lane_id=plan.spare, latency=plan.latencies[plan.spare],
+                             active=True)
+        await self.write_bank(self.bank())
+
+    async def write_bank(self, bank: BankConfig, previous: Optional[BankConfig] = None):
+        """Mode, spare and HCAL tables of a bank, where they differ from ``previous``."""
+        env, regs = self.env, self.regs
+        mode = (bank.chip_mode | bank.cluster3 << regs.BK_MODE_CLUSTER_3X3_SHIFT
+                | bank.erase << regs.BK_MODE_ERASE_SHIFT
+                | bank.polarity << regs.BK_MODE_MAGNET_POLARITY_SHIFT
+                | bank.failover_en << regs.BK_MODE_FAILOVER_EN_SHIFT)
+        await env.write(self.shadow(regs.BK_MODE), mode)
+        await env.write(self.shadow(regs.BK_SPARE),
+                        bank.spare_lane | bank.spare_en << regs.BK_SPARE_EN_SHIFT)
+        if previous is not None:
+            await env.write(self.shadow(regs.BK_LANE_ENABLE), bank.lane_enable)
+            await env.write(self.shadow(regs.BK_OUT_LANE_ID),
+                            sum(value << (8 * index) for index, value in enumerate(bank.out_lane_id)))
+            for word in range(16):
+                value = sum(bank.pid_lut[16 * word + entry] << (2 * entry) for entry in range(16))
+                await env.write(self.shadow(regs.BK_PID_LUT0) + 4 * word, value)
+        if bank.chip_mode != Mode.HCAL:
+            return
+        for index, entries in enumerate(bank.route):
+            await env.write(self.shadow(regs.BK_ROUTE0) + 4 * index, hcal.route_word(entries))
+        for slot in range(hcal.SLOTS):
+            for row in range(hcal.LUT_ROWS):
+                if previous is None or previous.hcal_lut[slot][row] != bank.hcal_lut[slot][row]:
+                    await env.write(hcal.lut_address(regs.HLUT_SHADOW_BASE, slot, row),
+                                    bank.hcal_lut[slot][row])
+
+    def schedule_cycle(self, crossing: int) -> int:
+        """Environment cycle at offset 0 of the schedule crossing ``crossing``."""
+        return self.bcr_cycles[0] + 1 + self.plan.delay.phase + PHASES * crossing
+
+    async def failover_clear(self, crossing: int):
+        """FAILOVER_CLEAR completing near offset CLEAR_OFFSET of a schedule crossing."""
+        start = self.schedule_cycle(crossing) + CLEAR_OFFSET - 3
+        await at_cycle(self.env, start)
+        await self.env.write(self.regs.REG_CONTROL, 1 << self.regs.CONTROL_FAILOVER_CLEAR_SHIFT)
+        done = self.env.cycle
+        offset = (done - self.schedule_cycle(0)) % PHASES
+        assert 2 <= offset <= 6, f"FAILOVER_CLEAR completed at schedule offset {offset}"
+        self.clears.append(done)
+
+    async def commit(self, bank: BankConfig, crossing: int):
+        """Program a second bank and arm it for ``crossing``."""
+        env, regs, plan = self.env, self.regs, self.plan
+        for _ in range(100):
+            if await env.read(regs.REG_STATUS) >> regs.STATUS_SHADOW_FREE_SHIFT & 1:
+                break
+            await env.cycles(PHASES)
+        await self.write_bank(bank, self.bank())
+        commit_bx = (plan.bcr_offset + crossing) % plan.orbit
+        await env.write(regs.REG_COMMIT_BX, commit_bx)
+        await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+        assert env.cycle + 2 < self.schedule_cycle(crossing + plan.delay.h_left), \
+            "second commit armed too late"
+        self.commits.append((env.cycle, commit_bx, bank))
+
+    async def finish(self):
+        await super().finish()
+        self.failover_counts = [await self.env.read(self.lane_address(lane, CNT_FAILOVER))
+                                for lane in range(NUM_LANES)]
+
+    # ------------------------------------------------------------------------
+    # Model
+    # ------------------------------------------------------------------------
+    def run_model(self):
+        self.origin = self.find_origin()
+        first, last = self.origin, max(self.pins)
+        words, valid, bcr = [], [], []
+        for cycle in range(first, last + 1):
+            data, lanes, pulse = self.pins[cycle][:3]
+            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
+            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
+            if pulse:
+                bcr.append(cycle - first)
+        commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle),
+                          commit_bx=(self.plan.bcr_offset + self.commit_crossing) % self.plan.orbit)]
+        banks = {0: BankConfig(), 1: self.bank()}
+        for index, (arm, commit_bx, bank) in enumerate(self.commits):
+            commits.append(Commit(arm_cycle=self.model_cycle(arm), commit_bx=commit_bx))
+            banks[2 + index] = bank
+        model = ChipModel(self.setup_config(), banks, commits)
+        self.result = model.run(words, valid, bcr,
+                                failover_clears=[self.model_cycle(c) for c in self.clears])
+        return self.result
+
+    def check(self):
+        self.run_model()
+        errors = self.compare() + self.check_counters()
+        last = len(self.result.timeline.phase) - 1
+        want = self.result.failover.counts(last)
+        if want != self.failover_counts:
+            errors.append(f"CNT_FAILOVER {self.failover_counts}, expected {want}")
+        assert not errors, "\n".join(errors)
+        self.dut._log.info(f"frames compared per output lane: {self.compared}, "
+                           f"failovers {self.result.failover.events}")
+
+    # ------------------------------------------------------------------------
+    # Checks against the data as sent
+    # ------------------------------------------------------------------------
+    def ideal(self, crossing: int, bank: BankConfig) -> List[List[int]]:
+        lanes = self.payloads(crossing)
+        enabled = [lane for lane in used_lanes(bank.chip_mode) if bank.lane_enable >> lane & 1]
+        return [list(lanes[lane]) if lane in enabled else [0] * 8 for lane in range(NUM_LANES)]
+
+    def outcome(self, crossing: int):
+        """Per output lane, (degraded, payload as sent) of ``crossing``, read at the pins."""
+        rel = self.release("main", crossing)
+        lanes = self.ideal(crossing, rel.bank)
+        result = cluster.crossing_result(lanes, rel.bank)
+        expected = {OutLane.MAXIMA: result.max_words, OutLane.HALO_LEFT: lanes[0],
+                    OutLane.HALO_DOWN: down_payload(lanes)}
+        seen = {}
+        for lane, payload in expected.items():
+            point = {OutLane.MAXIMA: "main", OutLane.HALO_LEFT: "left",
+                     OutLane.HALO_DOWN: "down"}[lane]
+            header = self.release(point, crossing).check_cycle + OUT_AFTER_CHECK[point]
+            words, present = self.out_words(lane, header)
+            parsed = frames.parse_frame(words)
+            assert all(present) and parsed.ok, f"crossing {crossing} lane {lane}: no frame"
+            seen[lane] = (bool(parsed.frame.degraded), parsed.frame.payload == list(payload))
+        return seen
+
+    def silent_errors(self, first: int, last: int) -> Tuple[List[str], List[int]]:
+        """Frames that are neither degraded nor right, and the degraded maxima crossings."""
+        errors, degraded = [], []
+        for crossing in range(first, last):
+            for lane, (flagged, right) in self.outcome(crossing).items():
+                if not flagged and not right:
+                    errors.append(f"crossing {crossing}: {OutLane(lane).name} frame wrong "
+                                  "and not degraded")
+                if lane == OutLane.MAXIMA and flagged:
+                    degraded.append(crossing)
+        return errors, degraded
+
+
+async def started(dut, plan: FailoverPlan) -> FailoverRun:
+    run = FailoverRun(dut, plan)
+    await run.start()
+    await run.sync()
+    return run
+
+
+async def finished(run: FailoverRun, crossings: Optional[int] = None):
+    await run.env.until(run.schedule_cycle(crossings or run.plan.crossings))
+    await run.finish()
+    run.check()
+
+
+def checked_range(run: FailoverRun) -> Tuple[int, int]:
+    return run.commit_crossing, run.plan.crossings - run.plan.delay.align - 2
+
+
+def degraded_at(run: FailoverRun, point: str, first: int, last: int) -> List[int]:
+    return [n for n in range(first, last) if run.release(point, n).degraded]
+
+
+# ----------------------------------------------------------------------------
+# Failover of one lane
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def link_dies_mid_run(dut):
+    """Lane 0 dies, its sender moves to the silent spare: cost within target 4."""
+    plan = failover_plan(201, align=24)
+    run = FailoverRun(dut, plan)
+    run.kill(0, DEATH)
+    run.move(0, DEATH)
+    await run.start()
+    await run.sync()
+    await finished(run)
+
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    dut._log.info(f"target 4: degraded maxima crossings {degraded}, {len(degraded)} in all")
+    assert degraded and len(degraded) <= TARGET_COST, degraded
+    assert all(DEATH <= n < DEATH + TARGET_COST for n in degraded), degraded
+
+    # crossings still in the buffer when the left point switched keep their primary data
+    for crossing in range(first, DEATH):
+        rel = run.release("main", crossing)
+        assert not rel.degraded and not rel.spare_used[0], crossing
+    for point in ("left", "down", "main"):
+        after = [n for n in range(DEATH + TARGET_COST, last)
+                 if run.release(point, n).spare_used[0] and not run.release(point, n).degraded]
+        assert after == list(range(DEATH + TARGET_COST, last)), point
+    assert run.failover_counts[plan.remap[0]] >= 1
+
+
+@cocotb.test()
+async def halo_and_preshower_lanes(dut):
+    """Halo row, halo column and a preshower lane fail over in turn, with clears between."""
+    plan = failover_plan(202, crossings=80)
+    run = FailoverRun(dut, plan)
+    spans = [(16, 12, 32), (17, 34, 54), (20, 56, 80)]
+    for logical, first, last in spans:
+        run.kill(logical, first, first + 6)
+        run.move(logical, first, last)
+    await run.start()
+    await run.sync()
+
+    # clear once the main point reads the recovered primary, before the spare stops
+    for _, first, last in spans[:-1]:
+        clear = first + 9 + plan.delay.align
+        assert clear < last - 1
+        await run.failover_clear(clear)
+    await finished(run)
+
+    start, stop = checked_range(run)
+    errors, degraded = run.silent_errors(start, stop)
+    assert not errors, "\n".join(errors[:8])
+    for logical, first, last in spans:
+        window = [n for n in degraded if first <= n < last]
+        assert window and len(window) <= TARGET_COST, (logical, window)
+        points = ["main"] + (["down"] if logical == 17 else [])
+        for point in points:
+            assert run.release(point, first + TARGET_COST).spare_used[logical], (logical, point)
+    for logical, _, last in spans[:-1]:
+        for point in ("left", "down", "main"):
+            rel = run.release(point, last)
+            assert not rel.spare_used[logical] and not rel.degraded, (logical, point)
+
+
+@cocotb.test()
+async def spare_disabled(dut):
+    """FAILOVER_EN clear, then SPARE_EN clear: the lane stays zeroed and degraded."""
+    previous = None
+    for index, changes in enumerate(({"failover_en": 0}, {"spare_en": 0})):
+        plan = failover_plan(203 + index, crossings=36, **changes)
+        run = FailoverRun(dut, plan, previous.env if previous else None)
+        run.kill(5, DEATH)
+        run.move(5, DEATH)
+        if previous is None:
+            await run.start()
+        else:
+            await run.follow(previous)
+        previous = run
+        await run.sync()
+        await finished(run)
+
+        first, last = checked_range(run)
+        for crossing in range(DEATH, last):
+            rel = run.release("main", crossing)
+            assert rel.degraded and not rel.passed[5] and rel.lanes[5] == [0] * 8, crossing
+        assert not any(run.failover_counts), run.failover_counts
+
+
+@cocotb.test()
+async def spare_also_fails(dut):
+    """After a failover the spare dies too: the lane is zeroed and degraded, no way back."""
+    plan = failover_plan(205, crossings=44)
+    run = FailoverRun(dut, plan)
+    run.kill(9, DEATH, 30)
+    run.move(9, DEATH, 26)
+    await run.start()
+    await run.sync()
+    await finished(run)
+
+    first, last = checked_range(run)
+    errors, _ = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    assert run.release("main", 24).spare_used[9] and not run.release("main", 24).degraded
+    for crossing in range(26, last):
+        rel = run.release("main", crossing)
+        assert rel.degraded and not rel.passed[9], crossing
+
+
+@cocotb.test()
+async def two_lanes_fail(dut):
+    """Two lanes die together and the spare carries one: the other stays degraded."""
+    plan = failover_plan(206, crossings=40)
+    run = FailoverRun(dut, plan)
+    run.kill(3, DEATH)
+    run.kill(11, DEATH)
+    run.move(11, DEATH)
+    await run.start()
+    await run.sync()
+    await finished(run)
+
+    first, last = checked_range(run)
+    errors, _ = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    for crossing in range(DEATH + TARGET_COST, last):
+        rel = run.release("main", crossing)
+        assert rel.degraded and not rel.passed[3] and rel.passed[11] and rel.spare_used[11]
+        assert not rel.spare_used[3]
+    assert run.failover_counts[plan.remap[3]] == 0
+
+
+@cocotb.test()
+async def clear_with_primary_healthy(dut):
+    """FAILOVER_CLEAR after the primary recovers: every point reads the primary again."""
+    plan = failover_plan(207, crossings=60, align=12)
+    run = FailoverRun(dut, plan)
+    run.kill(0, DEATH, DEATH + 6)
+    run.move(0, DEATH, 56)
+    await run.start()
+    await run.sync()
+    clear = DEATH + 9 + plan.delay.align
+    await run.failover_clear(clear)
+    await finished(run)
+
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    assert not [n for n in degraded if n >= DEATH + TARGET_COST], degraded
+    model_clear = run.model_cycle(run.clears[0])
+    for point in ("left", "down", "main"):
+        releases = [run.release(point, n) for n in range(DEATH + TARGET_COST, last)]
+        before = [rel for rel in releases if rel.check_cycle < model_clear]
+        after = [rel for rel in releases if rel.check_cycle > model_clear + PHASES]
+        assert before and all(rel.spare_used[0] for rel in before), point
+        assert after and not any(rel.spare_used[0] or rel.degraded for rel in after), point
+
+
+@cocotb.test()
+async def commit_in_failover_crossing(dut):
+    """A commit fires at the crossing whose lane fails over."""
+    plan = failover_plan(208, crossings=50)
+    run = FailoverRun(dut, plan)
+    death = DEATH + 12
+    run.kill(7, death)
+    run.move(7, death)
+    await run.start()
+    await run.sync()
+    second = run.bank()
+    second.out_lane_id = [(value + 1) % 32 for value in second.out_lane_id]
+    second.pid_lut = [(value + 1) % 4 for value in second.pid_lut]
+    await run.commit(second, death)
+    await finished(run)
+
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    for point in ("left", "down", "main"):
+        assert run.release(point, death).epoch == run.release(point, death - 1).epoch + 1
+    assert degraded and len(degraded) <= TARGET_COST, degraded
+    assert all(death <= n < death + TARGET_COST for n in degraded), degraded
+
+
+@cocotb.test()
+async def failover_hcal_mode(dut):
+    """HCAL mode: an ECAL maxima lane fails over, with the match LUT programmed."""
+    plan = failover_plan(209, mode=Mode.HCAL, crossings=44)
+    run = FailoverRun(dut, plan)
+    run.kill(19, DEATH)
+    run.move(19, DEATH)
+    await run.start()
+    await run.sync()
+    await finished(run)
+
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    assert degraded and len(degraded) <= TARGET_COST, degraded
+    added = sum(outcome.flags for n in range(DEATH + TARGET_COST, last)
+                for outcome in cluster.crossing_result(run.release("main", n).lanes,
+                                                       run.release("main", n).bank).combined)
+    assert added, "no ECAL energy added after the failover"
+
+
+@cocotb.test()
+async def failover_selector_mode(dut):
+    """Selector mode: a source lane fails over."""
+    plan = failover_plan(210, mode=Mode.SELECTOR, crossings=44)
+    run = FailoverRun(dut, plan)
+    run.kill(6, DEATH)
+    run.move(6, DEATH)
+    await run.start()
+    await run.sync()
+    await finished(run)
+
+    first, last = checked_range(run)
+    for crossing in range(DEATH + TARGET_COST, last):
+        rel = run.release("main", crossing)
+        assert rel.passed[6] and rel.spare_used[6] and not rel.degraded, crossing
+
+    # only selector frames make the failover visible at the pins
+    kinds = set()
+    for crossing in range(first, last):
+        header = run.release("main", crossing).check_cycle + OUT_AFTER_CHECK["main"]
+        words, _ = run.out_words(OutLane.CANDIDATES, header)
+        kinds.add(frames.parse_frame(words).frame.ftype)
+    assert kinds == {FrameType.CANDIDATES}, f"candidate lane frame types {sorted(kinds)}"
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "link_dies_mid_run",
+    "halo_and_preshower_lanes",
+    "spare_disabled",
+    "spare_also_fails",
+    "two_lanes_fail",
+    "clear_with_primary_healthy",
+    "commit_in_failover_crossing",
+    "failover_hcal_mode",
+    "failover_selector_mode",
+]
+KNOWN = {}
+
+
+@pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
+                                      else name for name in TESTS])
+def test_failover(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)

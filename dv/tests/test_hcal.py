@@ -1,0 +1,510 @@
+# ============================================================================
+# test_hcal.py : HCAL combiner at the pins
+# ============================================================================
+from dataclasses import dataclass, field, replace
+from typing import Dict, List, Optional, Set, Tuple
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import sim
+from model import cluster, frames, hcal, showers
+from model.config import BankConfig
+from model.frames import FrameType, Mode, OutLane
+from tb.env import Env
+from tb.serializer import Fault
+from test_cluster_path import (BK_PID_LUT0, IRQ_PARITY, PARITY_VALID, REG_CONTROL,
+                               REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS,
+                               RESET_BANK_WORDS, SHADOW, STAT_PARITY_INJ, Outcome, Plan,
+                               bank_for, commit, describe, finish, program, used_lanes,
+                               wait_shadow_free, with_masks)
+
+BK_ROUTE0      = 0x100
+HLUT_SHADOW    = 0x4000
+HLUT_ACTIVE    = 0x6000
+CTRL_PARITY    = 1 << 2
+ECAL_LANES     = list(range(hcal.ECAL_LANE0, hcal.ECAL_LANE0 + hcal.ECAL_LANES))
+EMPTY_ROUTE    = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
+EMPTY_LUT      = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
+
+
+# ----------------------------------------------------------------------------
+# Stimulus
+# ----------------------------------------------------------------------------
+def ecal_word(et: int, address: int) -> int:
+    return (et & 0x3FF) | (address & 0x3F) << 10
+
+
+def hcal_crossing(towers: np.ndarray, ecal: Dict[int, Tuple[int, int]]) -> List[List[int]]:
+    """Lane payloads from an HCAL tower image and ECAL maxima ``index: (ET, address)``."""
+    lanes = showers.crossing_payloads(towers)
+    for index, (et, address) in ecal.items():
+        lanes[hcal.ECAL_LANE0 + index // hcal.BLOCKS][index % hcal.BLOCKS] = ecal_word(et, address)
+    return lanes
+
+
+def random_hcal_lanes(towers: np.ndarray, rng: np.random.Generator) -> List[List[int]]:
+    """ECAL maxima with random flags and unused bits, which the combiner must ignore."""
+    lanes = showers.crossing_payloads(towers)
+    for lane in ECAL_LANES:
+        words = rng.integers(0, 1 << 32, size=8)
+        lanes[lane] = [int(word) for word in words]
+    return lanes
+
+
+def random_tables(rng: np.random.Generator, empty: float = 0.2, density: float = 0.5):
+    route = [[None if rng.random() < empty else int(rng.integers(0, hcal.ECAL_MAXIMA))
+              for _ in range(hcal.SLOTS)] for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
+    lut = []
+    for _ in range(hcal.SLOTS):
+        bits = rng.random((hcal.LUT_ROWS, 32)) < density
+        lut.append([int(sum(1 << bit for bit in np.flatnonzero(row))) for row in bits])
+    return route, lut
+
+
+# ----------------------------------------------------------------------------
+# Programming
+# ----------------------------------------------------------------------------
+def lut_address(base: int, slot: int, row: int) -> int:
+    return hcal.lut_address(base, slot, row)
+
+
+async def program_tables(env: Env, known: Dict, bank: BankConfig, inject: Set = frozenset()):
+    """ROUTE words and LUT rows of the shadow bank where they differ from ``known``.
+
+    Rows in ``inject`` are written right after a PARITY_INJECT pulse.
+    """
+    for index, entries in enumerate(bank.route):
+        word = hcal.route_word(entries)
+        if known.get(("route", index), 0) != word:
+            await env.write(SHADOW + BK_ROUTE0 + 4 * index, word)
+            known[("route", index)] = word
+    for slot in range(hcal.SLOTS):
+        for row in range(hcal.LUT_ROWS):
+            value = bank.hcal_lut[slot][row]
+            if (slot, row) in inject:
+                await env.write(REG_CONTROL, CTRL_PARITY)
+            elif known.get(("lut", slot, row)) == value:
+                continue
+            await env.write(lut_address(HLUT_SHADOW, slot, row), value)
+            known[("lut", slot, row)] = value
+    assert not await env.read(REG_STATUS) & STAT_PARITY_INJ, "PARITY_INJECT still pending"
+
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+@dataclass
+class HcalPlan(Plan):
+    faults: Dict[Tuple[int, int], list] = field(default_factory=dict)
+    sender_degraded: Set[Tuple[int, int]] = field(default_factory=set)
+    inject: Dict[int, Set] = field(default_factory=dict)
+
+
+async def execute(dut, plan: HcalPlan, during=None) -> Outcome:
+    """Run the crossings with a commit per bank. ``during(env)`` runs beside the traffic."""
+    env = Env(dut, seed=cocotb.RANDOM_SEED)
+    await env.start()
+    await env.reset()
+    if plan.delay != env.delay:
+        await env.set_delay(plan.delay)
+
+    latencies = plan.latencies or [(3 * lane) % 8 for lane in range(frames.NUM_LANES)]
+    env.serializer.setup_mode(plan.mode)
+    for lane in used_lanes(plan.mode):
+        await env.set_lane_latency(lane, latencies[lane])
+    for crossing, lanes in enumerate(plan.lanes):
+        for lane in used_lanes(plan.mode):
+            fields = {"degraded": 1} if (lane, crossing) in plan.sender_degraded else {}
+            env.serializer.set_payload(lane, crossing, lanes[lane], **fields)
+    for (lane, crossing), faults in plan.faults.items():
+        env.serializer.inject(lane, crossing, *faults)
+
+    irq_samples = {}
+    env.add_sampler(lambda cycle: irq_samples.__setitem__(cycle, int(dut.irq.value)))
+    if plan.irq_enable:
+        await env.write(REG_IRQ_ENABLE, plan.irq_enable)
+
+    known = [dict(RESET_BANK_WORDS), dict(RESET_BANK_WORDS)]
+    await program(env, known[1], plan.banks[0])
+    await program_tables(env, known[1], plan.banks[0], plan.inject.get(0, set()))
+    bcr_cycle = await env.bcr()
+    env.serializer.start(0, last=len(plan.lanes) - 1)
+
+    commits = []
+    for index, bank in enumerate(plan.banks):
+        if index:
+            await wait_shadow_free(env)
+            await env.cycles(plan.commit_gap * frames.PHASES)
+            await program(env, known[(index + 1) & 1], bank)
+            await program_tables(env, known[(index + 1) & 1], bank, plan.inject.get(index, set()))
+        commits.append(await commit(env, index + 1))
+
+    # the APB is free once the commits are done
+    if during is not None:
+        await during(env)
+    last = len(plan.lanes) - 1
+    await env.until(env.header_cycle(OutLane.MAXIMA, last) + 2 * frames.PHASES)
+    banks = [BankConfig()] + list(plan.banks)
+    return Outcome(env, commits, banks, irq_samples, bcr_cycle)
+
+
+def expected_results(plan: HcalPlan, outcome: Outcome):
+    """(epoch, bank, model result, degraded) of every crossing."""
+    results = []
+    for crossing, lanes in enumerate(plan.lanes):
+        epoch = outcome.epoch(crossing)
+        bank = outcome.expected_banks[epoch]
+        enabled = [lane for lane in used_lanes(bank.chip_mode) if bank.lane_enable >> lane & 1]
+        zeroed = {lane for (lane, at) in plan.faults if at == crossing}
+        released = [lanes[lane] if lane in enabled and lane not in zeroed else [0] * 8
+                    for lane in range(frames.NUM_LANES)]
+        result = cluster.crossing_result(released, bank)
+        flagged = bool(zeroed & set(enabled)) or any(
+            at == crossing and lane in enabled for lane, at in plan.sender_degraded)
+        results.append((epoch, bank, result, flagged or result.parity_error))
+    return results
+
+
+def check_frames(outcome: Outcome, results) -> None:
+    """Maxima lane of every crossing against the model, candidate lane idle."""
+    env = outcome.env
+    for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
+        for cycle, text in env.monitors[lane].errors:
+            if cycle >= outcome.bcr_cycle:
+                outcome.report(f"cycle {cycle}: {text}")
+        received = {item.cycle: item for item in env.monitors[lane].frames}
+        for crossing, (epoch, bank, result, degraded) in enumerate(results):
+            if lane == OutLane.MAXIMA:
+                want = (int(FrameType.MAXIMA), int(degraded), result.max_words)
+            else:
+                want = (int(FrameType.IDLE), 0, [0] * 8)
+            want = (env.timeline.bx(crossing), bank.out_lane_id[lane], epoch) + want
+            item = received.get(env.header_cycle(lane, crossing))
+            if item is None:
+                outcome.report(f"{lane.name} crossing {crossing}: no frame")
+                continue
+            frame = item.frame
+            seen = (frame.bx, frame.lane_id, frame.epoch, frame.ftype, frame.degraded,
+                    frame.payload)
+            if seen != want:
+                outcome.report(f"{lane.name} crossing {crossing} (bx, lane id, epoch, type, "
+                               f"degraded, payload): seen {describe(seen)}, "
+                               f"expected {describe(want)}")
+
+
+async def run_and_check(dut, plan: HcalPlan, during=None):
+    outcome = await execute(dut, plan, during)
+    results = expected_results(plan, outcome)
+    check_frames(outcome, results)
+    finish(outcome)
+    added = sum(o.flags for _, _, result, _ in results for o in result.combined)
+    dut._log.info("%d crossings checked, %d maxima with ECAL energy, commits at %s",
+                  len(plan.lanes), added, outcome.commits)
+    return outcome, results
+
+
+def hcal_bank(route, lut, **changes) -> BankConfig:
+    bank = bank_for(Mode.HCAL, **changes)
+    return replace(bank, route=[list(entries) for entries in route],
+                   hcal_lut=[list(rows) for rows in lut])
+
+
+# ----------------------------------------------------------------------------
+# Directed cases
+# ----------------------------------------------------------------------------
+@dataclass
+class Case:
+    """One HCAL cluster in its own block, the ECAL maxima routed to it and the outcome."""
+
+    name: str
+    anchor: Tuple[int, int]
+    towers: Dict[Tuple[int, int], int]
+    routes: List[Optional[int]]
+    ecal: Dict[int, Tuple[int, int]]
+    matching: Set[int]
+    et: int
+    flags: int
+
+    @property
+    def block(self) -> int:
+        return cluster.block_of(*self.anchor)
+
+    @property
+    def address(self) -> int:
+        return cluster.address_of(*self.anchor)
+
+
+def quad(column: int, row: int, *values: int) -> Dict[Tuple[int, int], int]:
+    """A full 2x2 cluster, so that its own anchor is the only one that holds it all."""
+    cells = [(column, row), (column + 1, row), (column, row + 1), (column + 1, row + 1)]
+    return dict(zip(cells, values))
+
+
+def directed_cases() -> List[List[Case]]:
+    """Crossings of cases, one block each. Unrouted blocks keep ET and flags 0."""
+    return [[
+        # DR 13: cluster at the right edge of block 0 (quadrant 1), its ECAL maximum
+        # in front of block 1 and routed through slot 1
+        Case("block edge", (7, 3), quad(7, 3, 60, 45, 10, 5), [6, 1, None, None],
+             {6: (30, 5), 1: (70, 40)}, {1}, 120 + 70, 1),
+        Case("no match", (2, 10), quad(2, 10, 50, 20, 10, 10), [2, 3, 4, 5],
+             {2: (40, 9), 3: (41, 33), 4: (42, 63), 5: (43, 0)}, set(), 90, 0),
+        Case("highest of four", (13, 14), quad(13, 14, 80, 11, 5, 5), [8, 9, 10, 11],
+             {8: (100, 12), 9: (250, 44), 10: (180, 31), 11: (60, 2)}, {8, 9, 10, 11},
+             101 + 250, 1),
+        Case("equal ETs", (4, 21), quad(4, 21, 33, 33, 1, 1), [12, 13, None, 14],
+             {12: (90, 17), 13: (90, 50), 14: (200, 3)}, {12, 13}, 68 + 90, 1),
+        # the saturated tower sits in the top right corner, so that only block 5 sees it
+        Case("saturated tower", (14, 22), {(15, 23): 255}, [None, None, None, 16],
+             {16: (300, 7)}, {16}, 1023, 1),
+        Case("sum past 1023", (1, 25), quad(1, 25, 240, 250, 100, 100), [None, None, 17, None],
+             {17: (600, 27)}, {17}, 1023, 1),
+        Case("empty slot", (10, 26), quad(10, 26, 70, 10, 5, 5), [None, 20, None, None],
+             {0: (500, 36), 20: (44, 21)}, set(), 90, 0),
+    ], [
+        # the same block 0 in quadrant 0 reads its own route
+        Case("quadrant 0", (1, 1), quad(1, 1, 25, 25, 10, 10), [0, None, None, None],
+             {0: (30, 5), 1: (70, 40)}, {0}, 70 + 30, 1),
+        Case("zero ECAL ET matches", (12, 4), quad(12, 4, 9, 9, 1, 1), [None, None, None, 22],
+             {22: (0, 11)}, {22}, 20, 1),
+    ]]
+
+
+def case_tables(crossings: List[List[Case]]):
+    """ROUTE and LUT that realize every case, with empty slots matching index 0."""
+    route = [list(entries) for entries in EMPTY_ROUTE]
+    lut = [list(rows) for rows in EMPTY_LUT]
+    for cases in crossings:
+        for case in cases:
+            words = route[hcal.QUADRANTS * case.block + hcal.quadrant(case.address)]
+            for slot, entry in enumerate(case.routes):
+                words[slot] = entry
+                # an empty byte reads as index 0, so its LUT bit for ECAL maximum 0 is set
+                index = entry if entry is not None else 0
+                address = case.ecal.get(index, (0, 0))[1]
+                row = hcal.lut_row(case.address, address)
+                if entry is None or entry in case.matching:
+                    lut[slot][row] |= 1 << (address & 0x1F)
+    return route, lut
+
+
+def case_image(cases: List[Case]) -> np.ndarray:
+    towers = np.zeros((showers.IMAGE_ROWS, showers.IMAGE_COLS), dtype=np.int64)
+    for case in cases:
+        for (column, row), et in case.towers.items():
+            towers[row, column] = et
+    return towers
+
+
+@cocotb.test()
+async def directed_combinations(dut):
+    """Block edge (DR 13), no match, highest of several, equal ETs, saturation, empty slot."""
+    crossings = directed_cases()
+    route, lut = case_tables(crossings)
+    lanes = []
+    for repeat in range(3):
+        for cases in crossings:
+            ecal = {index: value for case in cases for index, value in case.ecal.items()}
+            lanes.append(hcal_crossing(case_image(cases), ecal))
+    banks = [hcal_bank(route, lut), hcal_bank(route, lut, cluster3=0, erase=1)]
+    plan = HcalPlan(Mode.HCAL, banks, lanes)
+    _, results = await run_and_check(dut, plan)
+
+    # the model must give the outcome worked out by hand
+    for crossing, (_, _, result, degraded) in enumerate(results):
+        cases = crossings[crossing % len(crossings)]
+        for case in cases:
+            word = result.max_words[case.block]
+            seen = (word & 0x3FF, word >> 10 & 0x3F, word >> 16 & 3)
+            assert seen == (case.et, case.address, case.flags), (case.name, seen)
+        assert not degraded
+
+
+@cocotb.test()
+async def degraded_ecal_lane(dut):
+    """A CRC error zeroes an ECAL maxima lane, a sender's degraded bit keeps its data."""
+    rng = np.random.default_rng(301)
+    route, lut = random_tables(rng, empty=0.0, density=0.9)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(30)]
+    faults = {(19, 14): [Fault.crc(word=3, bit=7)], (21, 17): [Fault.crc(word=9, bit=0)],
+              (18, 20): [Fault.lane_id(20)]}
+    plan = HcalPlan(Mode.HCAL, [hcal_bank(route, lut)], lanes, faults=faults,
+                    sender_degraded={(20, 16), (18, 22)})
+    _, results = await run_and_check(dut, plan)
+
+    flagged = [crossing for crossing, (_, _, _, degraded) in enumerate(results) if degraded]
+    assert flagged == [14, 16, 17, 20, 22], flagged
+    for crossing in (14, 17, 20):
+        lane = next(lane for lane, at in faults if at == crossing)
+        ecal = hcal.ecal_maxima([[0] * 8] * hcal.ECAL_LANE0 + lanes[crossing][18:22])
+        first = hcal.BLOCKS * (lane - hcal.ECAL_LANE0)
+        lost = max(ecal[index].et for index in range(first, first + hcal.BLOCKS))
+        assert lost, f"crossing {crossing}: lane {lane} carries no ECAL energy"
+
+
+@cocotb.test()
+async def parity_error_in_active_bank(dut):
+    """A LUT row with inverted parity: no match from that slot, degraded, status and irq."""
+    rng = np.random.default_rng(302)
+    hit, slot = 18, 1
+    crossings = directed_cases()
+    route, lut = case_tables(crossings)
+    case = crossings[0][2]
+    address = case.ecal[case.routes[slot]][1]
+    row = hcal.lut_row(case.address, address)
+    lanes = []
+    for crossing in range(30):
+        if crossing == hit:
+            lanes.append(hcal_crossing(case_image([case]), case.ecal))
+        else:
+            lanes.append(random_hcal_lanes(showers.shower_image(rng, showers=3), rng))
+    bad = [[False] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
+    bad[slot][row] = True
+    bank = replace(hcal_bank(route, lut), hcal_parity_bad=bad)
+    plan = HcalPlan(Mode.HCAL, [bank], lanes, inject={0: {(slot, row)}}, irq_enable=IRQ_PARITY)
+    outcome = await execute(dut, plan)
+    results = expected_results(plan, outcome)
+    env = outcome.env
+
+    reads = [crossing for crossing, (_, _, result, _) in enumerate(results) if result.parity_error]
+    assert reads == [hit], f"stimulus reads the bad row in crossings {reads}"
+    word = results[hit][2].max_words[case.block]
+    assert word & 0x3FF == 101 + 180, "slot 1 still matched"
+    check_frames(outcome, results)
+
+    error = hcal.first_parity_error(results[hit][2].combined)
+    want = hcal.parity_status(error, results[hit][0])
+    status = await env.read(REG_PARITY_STATUS)
+    if status != want:
+        outcome.report(f"PARITY_STATUS 0x{status:08x}, expected 0x{want:08x}")
+    if not await env.read(REG_IRQ_STATUS) & IRQ_PARITY:
+        outcome.report("IRQ_STATUS.PARITY not set")
+    if not int(dut.irq.value):
+        outcome.report("irq low after the parity error")
+    await env.write(REG_PARITY_STATUS, PARITY_VALID)
+    if await env.read(REG_PARITY_STATUS):
+        outcome.report("PARITY_STATUS not cleared by writing 1 to VALID")
+    finish(outcome)
+
+
+# ----------------------------------------------------------------------------
+# LUT access under traffic
+# ----------------------------------------------------------------------------
+async def lut_traffic(env: Env, rng: np.random.Generator, log: list, rounds: int):
+    """Writes and read-backs of shadow rows, and reads of the active view."""
+    await wait_shadow_free(env)
+    for _ in range(rounds):
+        slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
+        value = int(rng.integers(0, 1 << 32))
+        start = env.cycle
+        _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), value)
+        log.append(("write", slot, row, value, error, env.cycle - start))
+        data, error = await env.access(lut_address(HLUT_SHADOW, slot, row))
+        log.append(("read", slot, row, data, error, env.cycle - start))
+        slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
+        data, error = await env.access(lut_address(HLUT_ACTIVE, slot, row))
+        log.append(("active", slot, row, data, error, 0))
+        await env.cycles(int(rng.integers(0, 7)))
+
+
+@cocotb.test()
+async def lut_access_under_traffic(dut):
+    """APB LUT accesses meet the pipeline reads: they wait, and nothing is lost or reordered."""
+    rng = np.random.default_rng(303)
+    route, lut = random_tables(rng)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(60)]
+    bank = hcal_bank(route, lut)
+    plan = HcalPlan(Mode.HCAL, [bank], lanes)
+    log = []
+    outcome, _ = await run_and_check(
+        dut, plan, lambda env: lut_traffic(env, np.random.default_rng(304), log, 60))
+
+    shadow = [list(rows) for rows in EMPTY_LUT]
+    errors, waits = [], []
+    for kind, slot, row, value, error, cycles in log:
+        if error:
+            errors.append(f"{kind} slot {slot} row {row}: PSLVERR")
+        elif kind == "write":
+            shadow[slot][row] = value
+            waits.append(cycles)
+        elif kind == "read" and value != shadow[slot][row]:
+            errors.append(f"read slot {slot} row {row}: 0x{value:08x}, last written "
+                          f"0x{shadow[slot][row]:08x}")
+        elif kind == "active" and value != lut[slot][row]:
+            errors.append(f"active slot {slot} row {row}: 0x{value:08x}, "
+                          f"expected 0x{lut[slot][row]:08x}")
+    assert not errors, "\n".join(errors[:8])
+    assert len(log) == 180
+    dut._log.info(f"LUT write cycles seen: {sorted(set(waits))}")
+    assert max(waits) > min(waits), "no LUT access ever waited for the pipeline"
+
+
+@cocotb.test()
+async def lut_bank_switch_under_traffic(dut):
+    """Commits switch the LUT bank under traffic, every crossing under one bank."""
+    rng = np.random.default_rng(305)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(90)]
+    banks = []
+    for index in range(4):
+        route, lut = random_tables(rng, empty=0.1, density=0.3 + 0.2 * (index % 2))
+        banks.append(hcal_bank(route, lut))
+    plan = HcalPlan(Mode.HCAL, banks, lanes)
+    _, results = await run_and_check(dut, plan)
+
+    # every epoch must hold crossings that another bank would compute differently
+    for epoch in range(1, len(banks) + 1):
+        differ = 0
+        for crossing, (crossing_epoch, bank, result, _) in enumerate(results):
+            if crossing_epoch != epoch:
+                continue
+            other = banks[epoch % len(banks)]
+            differ += cluster.crossing_result(lanes[crossing], other).max_words != result.max_words
+        assert differ, f"epoch {epoch}: no crossing tells the banks apart"
+
+
+# ----------------------------------------------------------------------------
+# Random crossings
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def random_crossings(dut):
+    """Random showers, routes and LUTs in both cluster modes against the model."""
+    rng = np.random.default_rng(306)
+    lanes = []
+    for index in range(60):
+        towers = showers.shower_image(rng, showers=int(rng.integers(2, 12)))
+        if index % 10 == 9:
+            towers = showers.saturated_image()
+        lanes.append(random_hcal_lanes(towers, rng))
+    route_a, lut_a = random_tables(rng)
+    route_b, lut_b = random_tables(rng, empty=0.4, density=0.8)
+    banks = [hcal_bank(route_a, lut_a),
+             with_masks(hcal_bank(route_b, lut_b, cluster3=1, fraction=20),
+                        showers.random_masks(rng))]
+    _, results = await run_and_check(dut, HcalPlan(Mode.HCAL, banks, lanes))
+    for epoch in (1, 2):
+        added = sum(o.flags for e, _, result, _ in results if e == epoch
+                    for o in result.combined)
+        assert added, f"epoch {epoch}: no ECAL energy added"
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "directed_combinations",
+    "degraded_ecal_lane",
+    "parity_error_in_active_bank",
+    "lut_access_under_traffic",
+    "lut_bank_switch_under_traffic",
+    "random_crossings",
+]
+KNOWN = {}
+
+
+@pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
+                                      else name for name in TESTS])
+def test_hcal(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)
