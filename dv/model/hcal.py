@@ -94,11 +94,16 @@ def route_word(entries: Sequence[Optional[int]]) -> int:
 # ----------------------------------------------------------------------------
 def combine_block(block: int, et: int, address: int, ecal: Sequence[EcalMaximum],
                   bank: BankConfig) -> Combination:
-    """One HCAL maximum with the highest matching ECAL ET added."""
+    """One HCAL maximum with the highest matching ECAL ET added.
+
+    No lookup is made for an HCAL maximum of ET 0 or an ECAL maximum of ET 0.
+    """
     outcome = Combination(et=et, flags=0)
+    if et == 0:
+        return outcome
     for slot in range(SLOTS):
         entry = route_entry(bank, block, address, slot)
-        if entry is None:
+        if entry is None or ecal[entry].et == 0:
             continue
         candidate = ecal[entry]
         row = lut_row(address, candidate.address)
@@ -143,7 +148,3 @@ def parity_status(error: ParityRead, bank_index: int) -> int:
 # ----------------------------------------------------------------------------
 def lut_address(base: int, slot: int, row: int, stride: int = 0x200) -> int:
     return base + stride * slot + 4 * row
-
-
-def match_all_lut() -> List[List[int]]:
-    return [[0xFFFFFFFF] * LUT_ROWS for _ in range(SLOTS)]

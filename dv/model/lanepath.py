@@ -491,26 +491,37 @@ class Release:
 class Failover:
     """Failover latches of every read point, one per logical lane.
 
-    A FAILOVER_CLEAR completing in cycle ``t`` clears every latch before the
-    checks of the cycles after ``t``.
+    A point evaluates a crossing in the cycle after its check cycle. A
+    FAILOVER_CLEAR completing in cycle ``t`` clears every latch on the edge
+    that ends ``t``, so an evaluation in ``t`` still sees the old latches and
+    a latch that it sets survives the clear.
     """
 
     def __init__(self, clears: Sequence[int] = ()):
         self.clears = sorted(clears)
         self.latched = {name: [False] * NUM_LANES for name in CHECK_OFFSET}
-        self.last_check = {name: -1 for name in CHECK_OFFSET}
-        self.events: List[tuple] = []      # (point, check cycle, logical lane, primary lane)
+        self.last_evaluation = {name: -1 for name in CHECK_OFFSET}
+        self.clear_after = {name: False for name in CHECK_OFFSET}
+        self.events: List[tuple] = []      # (point, evaluation cycle, logical lane, primary)
 
-    def advance(self, point: str, check_cycle: int) -> None:
-        if any(self.last_check[point] <= clear < check_cycle for clear in self.clears):
+    def begin(self, point: str, evaluation: int) -> List[bool]:
+        """Latches that the evaluation in cycle ``evaluation`` sees."""
+        last = self.last_evaluation[point]
+        if any(last <= clear < evaluation for clear in self.clears):
             self.latched[point] = [False] * NUM_LANES
-        self.last_check[point] = check_cycle
+        self.clear_after[point] = evaluation in self.clears
+        self.last_evaluation[point] = evaluation
+        return self.latched[point]
+
+    def end(self, point: str, new_lane: Optional[int]) -> None:
+        if self.clear_after[point]:
+            self.latched[point] = [lane == new_lane for lane in range(NUM_LANES)]
 
     def counts(self, until: Optional[int] = None) -> List[int]:
-        """CNT_FAILOVER per physical lane, one count per latch that is set."""
+        """CNT_FAILOVER per physical lane, one count per latch set at the main point."""
         totals = [0] * NUM_LANES
-        for _, cycle, _, primary in self.events:
-            if until is None or cycle <= until:
+        for point, cycle, _, primary in self.events:
+            if point == "main" and (until is None or cycle <= until):
                 totals[primary] = min(totals[primary] + 1, CNT_MAX)
         return totals
 
@@ -533,29 +544,32 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
     new_failovers = []
     degraded = disturbed
 
-    spare_sample = None
+    # failover needs both enables of the crossing's bank
+    enabled = bank.failover_en and bank.spare_en
     latched = None
+    spare_sample = None
     if failover is not None:
-        failover.advance(point, check_cycle)
-        latched = failover.latched[point]
-        if bank.failover_en and bank.spare_en:
+        latched = failover.begin(point, check_cycle + 1)
+        if enabled:
             spare_sample = traces[bank.spare_lane].samples[point].get(check_cycle)
+    free = latched is not None and not any(latched)
+    new_lane = None
 
     for lane in range(NUM_LANES):
         if types[lane] is None or not (bank.lane_enable >> lane) & 1:
             continue
-        primary = traces[bank.remap[lane]].samples[point].get(check_cycle)
-        sample = primary
-        if latched is not None and latched[lane] and bank.failover_en and bank.spare_en:
+        sample = traces[bank.remap[lane]].samples[point].get(check_cycle)
+        if enabled and latched is not None and latched[lane]:
             sample = spare_sample
             spare_used[lane] = True
-        elif (spare_sample is not None and not _passes(primary, bx, lane, types[lane])
+        elif (enabled and free and new_lane is None
+              and not _passes(sample, bx, lane, types[lane])
               and _passes(spare_sample, bx, lane, types[lane])):
             sample = spare_sample
             spare_used[lane] = True
-            latched[lane] = True
+            new_lane = lane
             new_failovers.append(lane)
-            failover.events.append((point, check_cycle, lane, bank.remap[lane]))
+            failover.events.append((point, check_cycle + 1, lane, bank.remap[lane]))
 
         ok = _passes(sample, bx, lane, types[lane])
         passed[lane] = ok
@@ -563,6 +577,11 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
             lanes[lane] = list(sample.payload)
         if lane in consumed and (not ok or sample.tag.degraded):
             degraded = True
+
+    if failover is not None:
+        if new_lane is not None:
+            latched[new_lane] = True
+        failover.end(point, new_lane)
 
     return Release(point=point, check_cycle=check_cycle, bx=bx, epoch=epoch, bank=bank,
                    lanes=lanes, passed=passed, degraded=degraded, spare_used=spare_used,

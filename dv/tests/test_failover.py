@@ -192,9 +192,11 @@ class FailoverRun(LanePath):
             return
         for index, entries in enumerate(bank.route):
             await env.write(self.shadow(regs.BK_ROUTE0) + 4 * index, hcal.route_word(entries))
+        # rows read as zero after reset until written
         for slot in range(hcal.SLOTS):
             for row in range(hcal.LUT_ROWS):
-                if previous is None or previous.hcal_lut[slot][row] != bank.hcal_lut[slot][row]:
+                before = previous.hcal_lut[slot][row] if previous is not None else 0
+                if before != bank.hcal_lut[slot][row]:
                     await env.write(hcal.lut_address(regs.HLUT_SHADOW_BASE, slot, row),
                                     bank.hcal_lut[slot][row])
 
@@ -332,11 +334,11 @@ def degraded_at(run: FailoverRun, point: str, first: int, last: int) -> List[int
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def link_dies_mid_run(dut):
-    """Lane 0 dies, its sender moves to the silent spare: cost within target 4."""
+    """Lane 0 dies and its sender moves one crossing later to a spare in hunt: target 4."""
     plan = failover_plan(201, align=24)
     run = FailoverRun(dut, plan)
     run.kill(0, DEATH)
-    run.move(0, DEATH)
+    run.move(0, DEATH + 1)
     await run.start()
     await run.sync()
     await finished(run)
@@ -356,7 +358,7 @@ async def link_dies_mid_run(dut):
         after = [n for n in range(DEATH + TARGET_COST, last)
                  if run.release(point, n).spare_used[0] and not run.release(point, n).degraded]
         assert after == list(range(DEATH + TARGET_COST, last)), point
-    assert run.failover_counts[plan.remap[0]] >= 1
+    assert run.failover_counts[plan.remap[0]] == 1
 
 
 @cocotb.test()
@@ -439,24 +441,34 @@ async def spare_also_fails(dut):
 
 @cocotb.test()
 async def two_lanes_fail(dut):
-    """Two lanes die together and the spare carries one: the other stays degraded."""
-    plan = failover_plan(206, crossings=40)
+    """Two lanes die, the spare carries one, then the other, which latches only after a clear."""
+    plan = failover_plan(206, crossings=60)
     run = FailoverRun(dut, plan)
+    switch = 30
     run.kill(3, DEATH)
     run.kill(11, DEATH)
-    run.move(11, DEATH)
+    run.move(11, DEATH, switch)
+    run.move(3, switch)
     await run.start()
     await run.sync()
+    clear = switch + 6
+    await run.failover_clear(clear)
     await finished(run)
 
     first, last = checked_range(run)
     errors, _ = run.silent_errors(first, last)
     assert not errors, "\n".join(errors[:8])
-    for crossing in range(DEATH + TARGET_COST, last):
+    for crossing in range(DEATH, last):
         rel = run.release("main", crossing)
-        assert rel.degraded and not rel.passed[3] and rel.passed[11] and rel.spare_used[11]
-        assert not rel.spare_used[3]
-    assert run.failover_counts[plan.remap[3]] == 0
+        assert rel.degraded, crossing
+        if DEATH + TARGET_COST <= crossing < switch:
+            assert rel.passed[11] and rel.spare_used[11] and not rel.passed[3], crossing
+        elif switch <= crossing < clear - plan.delay.align:
+            assert not rel.passed[11] and rel.spare_used[11] and not rel.passed[3], crossing
+        elif crossing > clear:
+            assert rel.passed[3] and rel.spare_used[3] and not rel.passed[11], crossing
+    assert run.failover_counts[plan.remap[11]] == 1
+    assert run.failover_counts[plan.remap[3]] == 1
 
 
 @cocotb.test()
@@ -488,7 +500,7 @@ async def clear_with_primary_healthy(dut):
 @cocotb.test()
 async def commit_in_failover_crossing(dut):
     """A commit fires at the crossing whose lane fails over."""
-    plan = failover_plan(208, crossings=50)
+    plan = failover_plan(208, crossings=50, spare_idle=True)
     run = FailoverRun(dut, plan)
     death = DEATH + 12
     run.kill(7, death)
@@ -504,10 +516,12 @@ async def commit_in_failover_crossing(dut):
     first, last = checked_range(run)
     errors, degraded = run.silent_errors(first, last)
     assert not errors, "\n".join(errors[:8])
+    # a spare locked on standby frames takes over in the commit crossing itself
     for point in ("left", "down", "main"):
-        assert run.release(point, death).epoch == run.release(point, death - 1).epoch + 1
-    assert degraded and len(degraded) <= TARGET_COST, degraded
-    assert all(death <= n < death + TARGET_COST for n in degraded), degraded
+        rel = run.release(point, death)
+        assert rel.epoch == run.release(point, death - 1).epoch + 1, point
+        assert rel.spare_used[7] and not rel.degraded, point
+    assert not degraded, degraded
 
 
 @cocotb.test()

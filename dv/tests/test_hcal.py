@@ -268,8 +268,9 @@ def directed_cases() -> List[List[Case]]:
         # the same block 0 in quadrant 0 reads its own route
         Case("quadrant 0", (1, 1), quad(1, 1, 25, 25, 10, 10), [0, None, None, None],
              {0: (30, 5), 1: (70, 40)}, {0}, 70 + 30, 1),
-        Case("zero ECAL ET matches", (12, 4), quad(12, 4, 9, 9, 1, 1), [None, None, None, 22],
-             {22: (0, 11)}, {22}, 20, 1),
+        # an ECAL maximum of ET 0 makes no lookup, even with its match bit set
+        Case("zero ECAL ET", (12, 4), quad(12, 4, 9, 9, 1, 1), [None, None, None, 22],
+             {22: (0, 11)}, {22}, 20, 0),
     ]]
 
 

@@ -2,18 +2,22 @@
 # test_latency.py : input-to-output latency at the minimum alignment
 # ============================================================================
 import random
+from dataclasses import fields
 
 import cocotb
 import numpy as np
 
 import sim
-from model import showers
+from model import hcal, showers
+from model.frames import Mode
 from model.lanepath import NUM_LANES, PHASES, RX_VALID_LAT
 from model.chip import OUT_MAXIMA
 from tb.env import Delay
+from test_failover import FailoverPlan, FailoverRun, used_lanes
 from test_lane_path import ECAL_LANES, LanePath, Plan
 
 LIMIT = 40
+LATENCY = 38
 CROSSINGS = 40
 LATEST = 11
 CRC_POSITION = 9
@@ -102,6 +106,58 @@ async def latency_at_phase(dut, phase):
         rel = early.release("main", crossing)
         assert rel.degraded and not rel.passed[LATEST]
         assert all(rel.passed[lane] for lane in ECAL_LANES if lane != LATEST)
+
+
+class HcalLatencyRun(FailoverRun):
+    """HCAL crossings alternate between empty and every tower and ECAL maximum occupied."""
+
+    def payloads(self, crossing):
+        if crossing not in self.images:
+            towers = np.zeros((showers.IMAGE_ROWS, showers.IMAGE_COLS), dtype=np.int64)
+            lanes = showers.crossing_payloads(towers)
+            if crossing % 2:
+                towers = self.rng.integers(1, 256, size=(showers.IMAGE_ROWS, showers.IMAGE_COLS))
+                lanes = showers.crossing_payloads(towers)
+                for lane in range(hcal.ECAL_LANE0, hcal.ECAL_LANE0 + hcal.ECAL_LANES):
+                    lanes[lane] = [int(word) for word in self.rng.integers(1, 1 << 16, size=8)]
+            self.images[crossing] = lanes
+        return self.images[crossing]
+
+
+def hcal_phase_plan(phase: int) -> FailoverPlan:
+    """The ECAL plan of ``phase`` in HCAL mode, every quadrant matching on slot 0."""
+    plan = phase_plan(phase, early=0)
+    settings = {item.name: getattr(plan, item.name) for item in fields(Plan)}
+    lut = [[0xFFFFFFFF] * hcal.LUT_ROWS] + [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS - 1)]
+    route = [[index % hcal.ECAL_MAXIMA, None, None, None]
+             for index in range(hcal.BLOCKS * hcal.QUADRANTS)]
+    return FailoverPlan(**settings, mode=Mode.HCAL, failover_en=0, spare_en=0, route=route,
+                        hcal_lut=lut)
+
+
+@cocotb.test()
+@cocotb.parametrize(phase=list(range(PHASES)))
+async def hcal_latency_at_phase(dut, phase):
+    """HCAL mode: fixed latency at the minimum alignment with the combiner adding energy."""
+    plan = hcal_phase_plan(phase)
+    run = HcalLatencyRun(dut, plan)
+    await run.start()
+    await run.sync()
+    await run.crossings(plan.crossings)
+    await run.finish()
+    run.check()
+
+    latencies = measure(run)
+    values = sorted(set(latencies.values()))
+    run.env.dut._log.info(f"HCAL phase {phase}: last payload word to maxima header {values} cycles")
+    assert values == [LATENCY], f"latencies {values}"
+    maxima = {frame.release.check_cycle: frame for frame in run.result.frames[OUT_MAXIMA]}
+    added = 0
+    for crossing in latencies:
+        rel = run.release("main", crossing)
+        assert not rel.degraded and all(rel.passed[lane] for lane in used_lanes(Mode.HCAL))
+        added += any(word >> 16 & 1 for word in maxima[rel.check_cycle].words[1:9])
+    assert added, "the combiner added no ECAL energy"
 
 
 def test_latency():
