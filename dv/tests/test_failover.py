@@ -16,6 +16,7 @@ from model.config import BankConfig
 from model.frames import Frame, FrameType, Mode, OutLane
 from model.lanepath import NUM_LANES, OUT_AFTER_CHECK, PHASES, expected_types
 from tb.env import Delay
+from tb.serializer import Fault
 from test_lane_path import LanePath, Plan, at_cycle, delays_for
 
 SPARE          = 23
@@ -88,6 +89,7 @@ class FailoverRun(LanePath):
         super().__init__(dut, plan, env)
         self.logical_of = {plan.remap[lane]: lane for lane in used_lanes(plan.mode)}
         self.dead: Dict[int, List[Tuple[int, int]]] = {}
+        self.corrupt: List[Tuple[int, int, int]] = []
         self.moves: List[Tuple[int, int, int]] = []
         self.clears: List[int] = []
         self.commits: List[Tuple[int, int, BankConfig]] = []
@@ -100,6 +102,16 @@ class FailoverRun(LanePath):
         """The primary of ``logical`` sends nothing for crossings first to last - 1."""
         physical = self.plan.remap[logical]
         self.dead.setdefault(physical, []).append((first, last))
+
+    def corrupt_crc(self, logical: int, first: int, last: int):
+        """The primary of ``logical`` stays locked but fails every CRC, first to last - 1."""
+        self.corrupt.append((self.plan.remap[logical], first, last))
+
+    async def sync(self, phase: int = PHASES - 1):
+        await super().sync(phase)
+        for physical, first, last in self.corrupt:
+            for crossing in range(first, last):
+                self.env.serializer.inject(physical, self.base + crossing, Fault.crc(word=4))
 
     def move(self, logical: int, first: int, last: int = 1 << 20):
         """The spare carries ``logical`` for crossings first to last - 1."""
@@ -218,7 +230,9 @@ class FailoverRun(LanePath):
         """Program a second bank and arm it for ``crossing``."""
         env, regs, plan = self.env, self.regs, self.plan
         for _ in range(100):
-            if await env.read(regs.REG_STATUS) >> regs.STATUS_SHADOW_FREE_SHIFT & 1:
+            status = await env.read(regs.REG_STATUS)
+            if status & (1 << regs.STATUS_SHADOW_FREE_SHIFT | 1 << regs.STATUS_ARMED_SHIFT) \
+                    == 1 << regs.STATUS_SHADOW_FREE_SHIFT:
                 break
             await env.cycles(PHASES)
         await self.write_bank(bank, self.bank())
@@ -363,36 +377,41 @@ async def link_dies_mid_run(dut):
 
 @cocotb.test()
 async def halo_and_preshower_lanes(dut):
-    """Halo row, halo column and a preshower lane fail over in turn, with clears between."""
-    plan = failover_plan(202, crossings=80)
+    """Halo row, halo column and a preshower lane fail over in turn to a standby spare."""
+    plan = failover_plan(202, crossings=76, spare_idle=True)
     run = FailoverRun(dut, plan)
-    spans = [(16, 12, 32), (17, 34, 54), (20, 56, 80)]
-    for logical, first, last in spans:
-        run.kill(logical, first, first + 6)
-        run.move(logical, first, last)
+    spans = [(16, 12), (17, 32), (20, 52)]
+    bad = 6
+    for logical, first in spans:
+        run.corrupt_crc(logical, first, first + bad)
+        run.move(logical, first, first + bad)
     await run.start()
     await run.sync()
 
-    # clear once the main point reads the recovered primary, before the spare stops
-    for _, first, last in spans[:-1]:
-        clear = first + 9 + plan.delay.align
-        assert clear < last - 1
+    # the sender is back on the primary, so clear once the buffer holds primary data only
+    clears = [first + bad + plan.delay.align + 1 for _, first in spans[:-1]]
+    for clear, (_, first) in zip(clears, spans[1:]):
+        assert clear + 1 < first
         await run.failover_clear(clear)
     await finished(run)
 
+    # the latched points read the spare until the clear, so the move back is degraded
     start, stop = checked_range(run)
     errors, degraded = run.silent_errors(start, stop)
     assert not errors, "\n".join(errors[:8])
-    for logical, first, last in spans:
-        window = [n for n in degraded if first <= n < last]
-        assert window and len(window) <= TARGET_COST, (logical, window)
+    for (_, first), clear in zip(spans, clears + [stop]):
+        assert not [n for n in degraded if first <= n < first + bad], (first, degraded)
+    assert all(any(first + bad <= n <= clear for _, first in spans) for n in degraded), degraded
+    for logical, first in spans:
         points = ["main"] + (["down"] if logical == 17 else [])
         for point in points:
-            assert run.release(point, first + TARGET_COST).spare_used[logical], (logical, point)
-    for logical, _, last in spans[:-1]:
+            for crossing in range(first, first + bad):
+                assert run.release(point, crossing).spare_used[logical], (logical, point)
+    for clear, (logical, _) in zip(clears, spans):
         for point in ("left", "down", "main"):
-            rel = run.release(point, last)
-            assert not rel.spare_used[logical] and not rel.degraded, (logical, point)
+            rel = run.release(point, clear + 1)
+            assert not rel.spare_used[logical], (logical, point)
+    assert all(run.failover_counts[plan.remap[logical]] == 1 for logical, _ in spans)
 
 
 @cocotb.test()

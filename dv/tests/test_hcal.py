@@ -394,43 +394,71 @@ async def parity_error_in_active_bank(dut):
 # ----------------------------------------------------------------------------
 # LUT access under traffic
 # ----------------------------------------------------------------------------
+WAIT_MIN = 2
+WAIT_MAX = 11
+
+
+class WaitStates:
+    """Wait states of every completed APB transfer, from the pins."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.count = 0
+        self.transfers: List[Tuple[int, int]] = []
+
+    def sample(self, cycle: int):
+        dut = self.dut
+        if not (int(dut.apb_psel.value) and int(dut.apb_penable.value)):
+            return
+        if int(dut.apb_pready.value):
+            self.transfers.append((dut.apb_paddr.value.to_unsigned(), self.count))
+            self.count = 0
+        else:
+            self.count += 1
+
+
 async def lut_traffic(env: Env, rng: np.random.Generator, log: list, rounds: int):
     """Writes and read-backs of shadow rows, and reads of the active view."""
     await wait_shadow_free(env)
     for _ in range(rounds):
         slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
         value = int(rng.integers(0, 1 << 32))
-        start = env.cycle
         _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), value)
-        log.append(("write", slot, row, value, error, env.cycle - start))
+        log.append(("write", slot, row, value, error))
         data, error = await env.access(lut_address(HLUT_SHADOW, slot, row))
-        log.append(("read", slot, row, data, error, env.cycle - start))
+        log.append(("read", slot, row, data, error))
         slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
         data, error = await env.access(lut_address(HLUT_ACTIVE, slot, row))
-        log.append(("active", slot, row, data, error, 0))
+        log.append(("active", slot, row, data, error))
+        data, error = await env.access(REG_STATUS)
+        log.append(("status", 0, 0, data, error))
         await env.cycles(int(rng.integers(0, 7)))
 
 
 @cocotb.test()
 async def lut_access_under_traffic(dut):
-    """APB LUT accesses meet the pipeline reads: they wait, and nothing is lost or reordered."""
+    """APB LUT accesses meet the lookups: they wait 2 to 11 cycles, nothing lost or reordered."""
     rng = np.random.default_rng(303)
     route, lut = random_tables(rng)
-    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(60)]
-    bank = hcal_bank(route, lut)
-    plan = HcalPlan(Mode.HCAL, [bank], lanes)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(120)]
+    plan = HcalPlan(Mode.HCAL, [hcal_bank(route, lut)], lanes)
     log = []
-    outcome, _ = await run_and_check(
-        dut, plan, lambda env: lut_traffic(env, np.random.default_rng(304), log, 60))
+    waits = WaitStates(dut)
 
+    async def traffic(env):
+        env.add_sampler(waits.sample)
+        await lut_traffic(env, np.random.default_rng(304), log, 40)
+
+    await run_and_check(dut, plan, traffic)
+
+    # rows read zero after reset until written
     shadow = [list(rows) for rows in EMPTY_LUT]
-    errors, waits = [], []
-    for kind, slot, row, value, error, cycles in log:
+    errors = []
+    for kind, slot, row, value, error in log:
         if error:
             errors.append(f"{kind} slot {slot} row {row}: PSLVERR")
         elif kind == "write":
             shadow[slot][row] = value
-            waits.append(cycles)
         elif kind == "read" and value != shadow[slot][row]:
             errors.append(f"read slot {slot} row {row}: 0x{value:08x}, last written "
                           f"0x{shadow[slot][row]:08x}")
@@ -438,9 +466,13 @@ async def lut_access_under_traffic(dut):
             errors.append(f"active slot {slot} row {row}: 0x{value:08x}, "
                           f"expected 0x{lut[slot][row]:08x}")
     assert not errors, "\n".join(errors[:8])
-    assert len(log) == 180
-    dut._log.info(f"LUT write cycles seen: {sorted(set(waits))}")
-    assert max(waits) > min(waits), "no LUT access ever waited for the pipeline"
+
+    window = [count for address, count in waits.transfers if address >= HLUT_SHADOW]
+    others = {count for address, count in waits.transfers if address < HLUT_SHADOW}
+    dut._log.info(f"LUT window wait states: {sorted(set(window))}")
+    assert len(window) == 120 and others == {1}, (len(window), others)
+    assert WAIT_MIN <= min(window) and max(window) <= WAIT_MAX, sorted(set(window))
+    assert max(window) > WAIT_MIN, "no access waited for a lookup"
 
 
 @cocotb.test()
