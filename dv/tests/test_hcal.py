@@ -7,7 +7,6 @@ from typing import Dict, List, Optional, Set, Tuple
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ReadOnly, RisingEdge
 
 import sim
 from model import cluster, frames, hcal, showers
@@ -15,7 +14,7 @@ from model.config import BankConfig
 from model.frames import FrameType, Mode, OutLane
 from tb.env import Env
 from tb.serializer import Fault
-from test_cluster_path import (BK_PID_LUT0, IRQ_PARITY, PARITY_VALID, REG_CONTROL,
+from test_cluster_path import (IRQ_PARITY, PARITY_VALID, REG_CONTROL,
                                REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS,
                                RESET_BANK_WORDS, SHADOW, STAT_PARITY_INJ, Outcome, Plan,
                                bank_for, commit, describe, finish, program, used_lanes,
@@ -74,7 +73,8 @@ def lut_address(base: int, slot: int, row: int) -> int:
 async def program_tables(env: Env, known: Dict, bank: BankConfig, inject: Set = frozenset()):
     """ROUTE words and LUT rows of the shadow bank where they differ from ``known``.
 
-    Rows in ``inject`` are written right after a PARITY_INJECT pulse.
+    Both read zero after reset until written. Rows in ``inject`` are written
+    right after a PARITY_INJECT pulse.
     """
     for index, entries in enumerate(bank.route):
         word = hcal.route_word(entries)
@@ -86,7 +86,7 @@ async def program_tables(env: Env, known: Dict, bank: BankConfig, inject: Set = 
             value = bank.hcal_lut[slot][row]
             if (slot, row) in inject:
                 await env.write(REG_CONTROL, CTRL_PARITY)
-            elif known.get(("lut", slot, row)) == value:
+            elif known.get(("lut", slot, row), 0) == value:
                 continue
             await env.write(lut_address(HLUT_SHADOW, slot, row), value)
             known[("lut", slot, row)] = value
@@ -417,6 +417,11 @@ class WaitStates:
             self.count += 1
 
 
+def merged(old: int, new: int, strobe: int) -> int:
+    mask = sum(0xFF << (8 * byte) for byte in range(4) if strobe >> byte & 1)
+    return (old & ~mask | new & mask) & 0xFFFFFFFF
+
+
 async def lut_traffic(env: Env, rng: np.random.Generator, log: list, rounds: int):
     """Writes and read-backs of shadow rows, and reads of the active view."""
     await wait_shadow_free(env)
@@ -425,6 +430,10 @@ async def lut_traffic(env: Env, rng: np.random.Generator, log: list, rounds: int
         value = int(rng.integers(0, 1 << 32))
         _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), value)
         log.append(("write", slot, row, value, error))
+        strobe = int(rng.integers(1, 16))
+        update = int(rng.integers(0, 1 << 32))
+        _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), update, strobe)
+        log.append(("write", slot, row, merged(value, update, strobe), error))
         data, error = await env.access(lut_address(HLUT_SHADOW, slot, row))
         log.append(("read", slot, row, data, error))
         slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
@@ -470,32 +479,51 @@ async def lut_access_under_traffic(dut):
     window = [count for address, count in waits.transfers if address >= HLUT_SHADOW]
     others = {count for address, count in waits.transfers if address < HLUT_SHADOW}
     dut._log.info(f"LUT window wait states: {sorted(set(window))}")
-    assert len(window) == 120 and others == {1}, (len(window), others)
+    assert len(window) == 160 and others == {1}, (len(window), others)
     assert WAIT_MIN <= min(window) and max(window) <= WAIT_MAX, sorted(set(window))
     assert max(window) > WAIT_MIN, "no access waited for a lookup"
+
+
+def changed_tables(rng: np.random.Generator, route, lut, rows: int = 40):
+    """A copy of the tables with new routes and ``rows`` LUT rows redrawn."""
+    new_route, new_lut = random_tables(rng)
+    lut = [list(values) for values in lut]
+    for _ in range(rows):
+        slot, row = int(rng.integers(0, hcal.SLOTS)), int(rng.integers(0, hcal.LUT_ROWS))
+        lut[slot][row] = new_lut[slot][row]
+    return new_route, lut
+
+
+def sparse_tables(rng: np.random.Generator, rows: int = 40):
+    """Dense routes and a LUT with only ``rows`` rows set, cheap to write."""
+    route, dense = random_tables(rng, empty=0.0, density=0.7)
+    lut = [list(values) for values in EMPTY_LUT]
+    for _ in range(rows):
+        slot, row = int(rng.integers(0, hcal.SLOTS)), int(rng.integers(0, hcal.LUT_ROWS))
+        lut[slot][row] = dense[slot][row]
+    return route, lut
 
 
 @cocotb.test()
 async def lut_bank_switch_under_traffic(dut):
     """Commits switch the LUT bank under traffic, every crossing under one bank."""
     rng = np.random.default_rng(305)
-    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(90)]
-    banks = []
-    for index in range(4):
-        route, lut = random_tables(rng, empty=0.1, density=0.3 + 0.2 * (index % 2))
-        banks.append(hcal_bank(route, lut))
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(160)]
+    first = random_tables(rng)
+    second = sparse_tables(rng)
+    tables = [first, second, changed_tables(rng, *first), changed_tables(rng, *second)]
+    banks = [hcal_bank(route, lut) for route, lut in tables]
     plan = HcalPlan(Mode.HCAL, banks, lanes)
     _, results = await run_and_check(dut, plan)
 
-    # every epoch must hold crossings that another bank would compute differently
+    # every epoch must hold crossings that the banks before and after compute differently
     for epoch in range(1, len(banks) + 1):
-        differ = 0
-        for crossing, (crossing_epoch, bank, result, _) in enumerate(results):
-            if crossing_epoch != epoch:
-                continue
-            other = banks[epoch % len(banks)]
-            differ += cluster.crossing_result(lanes[crossing], other).max_words != result.max_words
-        assert differ, f"epoch {epoch}: no crossing tells the banks apart"
+        own = [crossing for crossing, (e, _, _, _) in enumerate(results) if e == epoch]
+        assert own, f"epoch {epoch} has no crossing"
+        for other in {max(epoch - 1, 1), min(epoch + 1, len(banks))} - {epoch}:
+            differ = sum(cluster.crossing_result(lanes[crossing], banks[other - 1]).max_words
+                         != results[crossing][2].max_words for crossing in own)
+            assert differ, f"epoch {epoch}: no crossing tells bank {epoch} from bank {other}"
 
 
 # ----------------------------------------------------------------------------
@@ -506,7 +534,7 @@ async def random_crossings(dut):
     """Random showers, routes and LUTs in both cluster modes against the model."""
     rng = np.random.default_rng(306)
     lanes = []
-    for index in range(60):
+    for index in range(420):
         towers = showers.shower_image(rng, showers=int(rng.integers(2, 12)))
         if index % 10 == 9:
             towers = showers.saturated_image()
@@ -518,9 +546,10 @@ async def random_crossings(dut):
                         showers.random_masks(rng))]
     _, results = await run_and_check(dut, HcalPlan(Mode.HCAL, banks, lanes))
     for epoch in (1, 2):
+        crossings = sum(1 for e, _, _, _ in results if e == epoch)
         added = sum(o.flags for e, _, result, _ in results if e == epoch
                     for o in result.combined)
-        assert added, f"epoch {epoch}: no ECAL energy added"
+        assert crossings >= 40 and added, f"epoch {epoch}: {crossings} crossings, {added} added"
 
 
 # ----------------------------------------------------------------------------
