@@ -349,7 +349,8 @@ def degraded_at(run: FailoverRun, point: str, first: int, last: int) -> List[int
 @cocotb.test()
 async def link_dies_mid_run(dut):
     """Lane 0 dies and its sender moves one crossing later to a spare in hunt: target 4."""
-    plan = failover_plan(201, align=24)
+    plan = failover_plan(201, align=24, crossings=60)
+    assert plan.delay.align - plan.delay.h_left >= 16, plan.delay
     run = FailoverRun(dut, plan)
     run.kill(0, DEATH)
     run.move(0, DEATH + 1)
