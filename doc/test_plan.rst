@@ -50,11 +50,25 @@ them.
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
        BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic
    * - ``dv/tests/test_latency.py``
-     - Latency at every arrival phase 0 to 9 at the minimum alignment setting
+     - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL and HCAL mode
    * - ``dv/tests/test_cluster_path.py``
      - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
        at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
        active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
+   * - ``dv/tests/test_hcal_model.py``
+     - The HCAL combination of the model against an array form of the rule and against the
+       directed cases worked out by hand, and the failover cost of the model against the costs
+       derived in the specification
+   * - ``dv/tests/test_hcal.py``
+     - HCAL combiner at the pins: a cluster at a block edge routed by quadrant, no match, the
+       highest of several matches, equal ECAL ETs, saturation, an empty route slot, an ECAL maximum
+       of ET 0, ECAL maxima lanes with CRC, lane ID and sender errors, a parity error in the active
+       bank, LUT accesses under traffic with their wait states, LUT banks switched by commits under
+       traffic, random crossings in both cluster modes
+   * - ``dv/tests/test_failover.py``
+     - Spare failover at the pins: a lane dying behind a large ALIGN - H_LEFT, halo and preshower
+       lanes, failover disabled, a spare that also fails, two failing lanes, FAILOVER_CLEAR with the
+       primary healthy again, a commit in the failover crossing, HCAL and selector mode
 
 2. Targets
 ==========
@@ -78,17 +92,14 @@ The requirements' targets and the tests that measure them are listed in the foll
      - Planned
      - Not written
    * - Failover costs at most four crossings, all degraded
-     - Planned
-     - Waits for spare failover
+     - ``test_failover.py::link_dies_mid_run``
+     - Measured with a spare in hunt and the sender one crossing late
 
 3. Planned Tests
 ================
 
 The tests below wait for units that are not built yet.
 
-* Spare failover mid-run with a large ALIGN - H_LEFT in each mode, counting the degraded crossings.
-* HCAL combiner with the routing quadrants, including a cluster at an HCAL block's edge whose ECAL
-  maximum lies in front of the neighbouring block.
 * Top-n selector with three type slots, ties and fewer eligible inputs than COUNT.
 * Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
   a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
