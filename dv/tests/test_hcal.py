@@ -169,7 +169,7 @@ def expected_results(plan: HcalPlan, outcome: Outcome):
 
 
 def check_frames(outcome: Outcome, results) -> None:
-    """Maxima lane of every crossing against the model, candidate lane idle."""
+    """Maxima and candidate lanes of every crossing against the model."""
     env = outcome.env
     for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
         for cycle, text in env.monitors[lane].errors:
@@ -179,6 +179,8 @@ def check_frames(outcome: Outcome, results) -> None:
         for crossing, (epoch, bank, result, degraded) in enumerate(results):
             if lane == OutLane.MAXIMA:
                 want = (int(FrameType.MAXIMA), int(degraded), result.max_words)
+            elif bank.chip_mode == Mode.ECAL:
+                want = (int(FrameType.UNERASED), int(degraded), result.unerased_words)
             else:
                 want = (int(FrameType.IDLE), 0, [0] * 8)
             want = (env.timeline.bx(crossing), bank.out_lane_id[lane], epoch) + want
@@ -306,7 +308,7 @@ async def directed_combinations(dut):
     crossings = directed_cases()
     route, lut = case_tables(crossings)
     lanes = []
-    for repeat in range(3):
+    for repeat in range(24):
         for cases in crossings:
             ecal = {index: value for case in cases for index, value in case.ecal.items()}
             lanes.append(hcal_crossing(case_image(cases), ecal))
@@ -314,8 +316,11 @@ async def directed_combinations(dut):
     plan = HcalPlan(Mode.HCAL, banks, lanes)
     _, results = await run_and_check(dut, plan)
 
-    # the model must give the outcome worked out by hand
-    for crossing, (_, _, result, degraded) in enumerate(results):
+    # the model must give the outcome worked out by hand, under both banks
+    assert {epoch for epoch, _, _, _ in results} == {0, 1, 2}
+    for crossing, (epoch, _, result, degraded) in enumerate(results):
+        if not epoch:
+            continue
         cases = crossings[crossing % len(crossings)]
         for case in cases:
             word = result.max_words[case.block]
@@ -508,7 +513,7 @@ def sparse_tables(rng: np.random.Generator, rows: int = 40):
 async def lut_bank_switch_under_traffic(dut):
     """Commits switch the LUT bank under traffic, every crossing under one bank."""
     rng = np.random.default_rng(305)
-    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(160)]
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(190)]
     first = random_tables(rng)
     second = sparse_tables(rng)
     tables = [first, second, changed_tables(rng, *first), changed_tables(rng, *second)]
@@ -534,7 +539,7 @@ async def random_crossings(dut):
     """Random showers, routes and LUTs in both cluster modes against the model."""
     rng = np.random.default_rng(306)
     lanes = []
-    for index in range(420):
+    for index in range(460):
         towers = showers.shower_image(rng, showers=int(rng.integers(2, 12)))
         if index % 10 == 9:
             towers = showers.saturated_image()
