@@ -331,23 +331,27 @@ async def directed_combinations(dut):
 
 @cocotb.test()
 async def degraded_ecal_lane(dut):
-    """A CRC error zeroes an ECAL maxima lane, a sender's degraded bit keeps its data."""
+    """ECAL maxima lanes: errors zero the lane, a sender's degraded bit keeps it, a disabled
+    lane reads zero without a flag."""
     rng = np.random.default_rng(301)
-    route, lut = random_tables(rng, empty=0.0, density=0.9)
-    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(30)]
+    route, lut = sparse_tables(rng, rows=48)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(90)]
     faults = {(19, 14): [Fault.crc(word=3, bit=7)], (21, 17): [Fault.crc(word=9, bit=0)],
-              (18, 20): [Fault.lane_id(20)]}
-    plan = HcalPlan(Mode.HCAL, [hcal_bank(route, lut)], lanes, faults=faults,
-                    sender_degraded={(20, 16), (18, 22)})
+              (18, 20): [Fault.lane_id(20)], (21, 84): [Fault.crc(word=2, bit=1)]}
+    first = hcal_bank(route, lut)
+    second = replace(first, lane_enable=first.lane_enable & ~(1 << 21))
+    plan = HcalPlan(Mode.HCAL, [first, second], lanes, faults=faults,
+                    sender_degraded={(20, 16), (18, 22), (21, 86)})
     _, results = await run_and_check(dut, plan)
 
     flagged = [crossing for crossing, (_, _, _, degraded) in enumerate(results) if degraded]
     assert flagged == [14, 16, 17, 20, 22], flagged
-    for crossing in (14, 17, 20):
+    assert results[20][0] == 1 and results[84][0] == 2, "faults not in the planned epochs"
+    for crossing in (14, 17, 20, 84):
         lane = next(lane for lane, at in faults if at == crossing)
         ecal = hcal.ecal_maxima([[0] * 8] * hcal.ECAL_LANE0 + lanes[crossing][18:22])
-        first = hcal.BLOCKS * (lane - hcal.ECAL_LANE0)
-        lost = max(ecal[index].et for index in range(first, first + hcal.BLOCKS))
+        start = hcal.BLOCKS * (lane - hcal.ECAL_LANE0)
+        lost = max(ecal[index].et for index in range(start, start + hcal.BLOCKS))
         assert lost, f"crossing {crossing}: lane {lane} carries no ECAL energy"
 
 
