@@ -122,4 +122,6 @@ written yet.
      - High
      - The routing table is indexed by HCAL block and by the quadrant of the HCAL address. The
        clusters of one quadrant reach at most four ECAL blocks.
-     - Rule in the specification (section 9.5). Planned with the HCAL combiner
+     - ``test_hcal.py::directed_combinations`` (a cluster at the right edge of block 0 takes the
+       ECAL maximum routed for its quadrant, a cluster in quadrant 0 of the same block does not),
+       ``test_hcal.py::random_crossings``
