@@ -200,6 +200,9 @@ class FailoverRun(LanePath):
             for word in range(16):
                 value = sum(bank.pid_lut[16 * word + entry] << (2 * entry) for entry in range(16))
                 await env.write(self.shadow(regs.BK_PID_LUT0) + 4 * word, value)
+            # the other bank still holds the reset remap
+            for lane in range(NUM_LANES):
+                await env.write(self.shadow(regs.BK_REMAP0) + 4 * lane, bank.remap[lane])
         if bank.chip_mode != Mode.HCAL:
             return
         for index, entries in enumerate(bank.route):
