@@ -14,9 +14,10 @@ from model.config import BankConfig
 from model.frames import FrameType, Mode, OutLane
 from tb.env import Env
 from tb.serializer import Fault
-from test_cluster_path import (IRQ_PARITY, PARITY_VALID, REG_CONTROL,
+from test_cluster_path import (CTRL_ARM, IRQ_PARITY, PARITY_VALID, REG_COMMIT_BX, REG_CONTROL,
                                REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS,
-                               RESET_BANK_WORDS, SHADOW, STAT_PARITY_INJ, Outcome, Plan,
+                               RESET_BANK_WORDS, SHADOW, STAT_ARMED, STAT_PARITY_INJ,
+                               STAT_SHADOW_FREE, Outcome, Plan,
                                bank_for, commit, describe, finish, program, used_lanes,
                                wait_shadow_free, with_masks)
 
@@ -493,6 +494,63 @@ async def lut_access_under_traffic(dut):
     assert max(window) > WAIT_MIN, "no access waited for a lookup"
 
 
+@cocotb.test()
+async def lut_writes_meet_commit(dut):
+    """LUT writes are refused from ARM until the old bank is free, PARITY_INJECT stays pending."""
+    rng = np.random.default_rng(307)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(90)]
+    first = hcal_bank(*random_tables(rng))
+    third = hcal_bank(*sparse_tables(rng, rows=8))
+    rows = [(slot, row) for slot in range(hcal.SLOTS) for row in range(hcal.LUT_ROWS)
+            if third.hcal_lut[slot][row]]
+    plan = HcalPlan(Mode.HCAL, [first], lanes)
+    log, fired = [], []
+
+    async def meet(env):
+        await wait_shadow_free(env)
+        known = dict(RESET_BANK_WORDS)
+        await program(env, known, third)
+        await program_tables(env, known, third)
+        await env.write(REG_CONTROL, CTRL_PARITY)
+        current, _ = env.timeline.locate(env.cycle)
+        fired.append(current + 3)
+        await env.write(REG_COMMIT_BX, env.timeline.bx(current + 3))
+        await env.write(REG_CONTROL, CTRL_ARM)
+
+        # the refused values must never reach the bank that becomes active
+        for attempt in range(200):
+            slot, row = rows[attempt % len(rows)]
+            _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), ~attempt)
+            status, _ = await env.access(REG_STATUS)
+            log.append((error, status))
+            if status & STAT_SHADOW_FREE and not status & STAT_ARMED:
+                break
+        _, error = await env.access(lut_address(HLUT_SHADOW, 0, 0), 0x5A5A5A5A)
+        status, _ = await env.access(REG_STATUS)
+        log.append((error, status))
+        for slot, row in rows:
+            value, _ = await env.access(lut_address(HLUT_ACTIVE, slot, row))
+            log.append(("active", slot, row, value))
+
+    outcome = await execute(dut, plan, meet)
+    outcome.commits.append(fired[0])
+    outcome.expected_banks.append(third)
+    results = expected_results(plan, outcome)
+    check_frames(outcome, results)
+    finish(outcome)
+
+    busy = log[:-2 - len(rows)]
+    assert len(busy) >= 3 and all(not status & STAT_SHADOW_FREE or status & STAT_ARMED
+                                  for _, status in busy[:-1]), "the shadow bank was never busy"
+    assert all(error for error, _ in busy[:-1]), "a LUT write was taken while the bank was busy"
+    assert all(status & STAT_PARITY_INJ for _, status in busy[:-1]), "PARITY_INJECT was lost"
+    error, status = log[-1 - len(rows)]
+    assert not error and not status & STAT_PARITY_INJ, "the write after the commit did not land"
+    for _, slot, row, value in log[-len(rows):]:
+        assert value == third.hcal_lut[slot][row], f"active slot {slot} row {row}: 0x{value:08x}"
+    assert sum(1 for epoch, _, _, _ in results if epoch == 2) >= 10
+
+
 def changed_tables(rng: np.random.Generator, route, lut, rows: int = 40):
     """A copy of the tables with new routes and ``rows`` LUT rows redrawn."""
     new_route, new_lut = random_tables(rng)
@@ -569,6 +627,7 @@ TESTS = [
     "degraded_ecal_lane",
     "parity_error_in_active_bank",
     "lut_access_under_traffic",
+    "lut_writes_meet_commit",
     "lut_bank_switch_under_traffic",
     "random_crossings",
 ]
