@@ -491,7 +491,8 @@ class Release:
 class Failover:
     """Failover latches of every read point, one per logical lane.
 
-    A point evaluates a crossing in the cycle after its check cycle. A
+    A point evaluates a crossing in the cycle after its check cycle, and only
+    the lanes whose data it uses. A
     FAILOVER_CLEAR completing in cycle ``t`` clears every latch on the edge
     that ends ``t``, so an evaluation in ``t`` still sees the old latches and
     a latch that it sets survives the clear.
@@ -562,7 +563,7 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
         if enabled and latched is not None and latched[lane]:
             sample = spare_sample
             spare_used[lane] = True
-        elif (enabled and free and new_lane is None
+        elif (enabled and free and new_lane is None and lane in consumed
               and not _passes(sample, bx, lane, types[lane])
               and _passes(spare_sample, bx, lane, types[lane])):
             sample = spare_sample

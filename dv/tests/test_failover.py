@@ -382,39 +382,38 @@ async def link_dies_mid_run(dut):
 @cocotb.test()
 async def halo_and_preshower_lanes(dut):
     """Halo row, halo column and a preshower lane fail over in turn to a standby spare."""
-    plan = failover_plan(202, crossings=76, spare_idle=True)
+    plan = failover_plan(202, crossings=80, spare_idle=True)
     run = FailoverRun(dut, plan)
-    spans = [(16, 12), (17, 32), (20, 52)]
+    spans = [(16, 12), (17, 34), (20, 56)]
     bad = 6
+
+    # the sender keeps the lane on the spare until the clear, which moves it back without loss
+    back = bad + plan.delay.align + 2
     for logical, first in spans:
         run.corrupt_crc(logical, first, first + bad)
-        run.move(logical, first, first + bad)
+        run.move(logical, first, first + back + 2)
     await run.start()
     await run.sync()
-
-    # the sender is back on the primary, so clear once the buffer holds primary data only
-    clears = [first + bad + plan.delay.align + 1 for _, first in spans[:-1]]
+    clears = [first + back for _, first in spans[:-1]]
     for clear, (_, first) in zip(clears, spans[1:]):
-        assert clear + 1 < first
+        assert clear + 3 < first
         await run.failover_clear(clear)
     await finished(run)
 
-    # the latched points read the spare until the clear, so the move back is degraded
     start, stop = checked_range(run)
     errors, degraded = run.silent_errors(start, stop)
     assert not errors, "\n".join(errors[:8])
-    for (_, first), clear in zip(spans, clears + [stop]):
-        assert not [n for n in degraded if first <= n < first + bad], (first, degraded)
-    assert all(any(first + bad <= n <= clear for _, first in spans) for n in degraded), degraded
+    assert not degraded, degraded
     for logical, first in spans:
-        points = ["main"] + (["down"] if logical == 17 else [])
-        for point in points:
+        users = ["main"] + (["down"] if logical == 17 else [])
+        for point in ("left", "down", "main"):
             for crossing in range(first, first + bad):
-                assert run.release(point, crossing).spare_used[logical], (logical, point)
+                assert run.release(point, crossing).spare_used[logical] == (point in users), \
+                    (logical, point, crossing)
     for clear, (logical, _) in zip(clears, spans):
         for point in ("left", "down", "main"):
             rel = run.release(point, clear + 1)
-            assert not rel.spare_used[logical], (logical, point)
+            assert not rel.spare_used[logical] and not rel.degraded, (logical, point)
     assert all(run.failover_counts[plan.remap[logical]] == 1 for logical, _ in spans)
 
 
@@ -540,10 +539,11 @@ async def commit_in_failover_crossing(dut):
     errors, degraded = run.silent_errors(first, last)
     assert not errors, "\n".join(errors[:8])
     # a spare locked on standby frames takes over in the commit crossing itself
+    # the left halo point does not use lane 7, so it never reads it from the spare
     for point in ("left", "down", "main"):
         rel = run.release(point, death)
         assert rel.epoch == run.release(point, death - 1).epoch + 1, point
-        assert rel.spare_used[7] and not rel.degraded, point
+        assert rel.spare_used[7] == (point != "left") and not rel.degraded, point
     assert not degraded, degraded
 
 
