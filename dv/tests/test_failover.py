@@ -389,9 +389,9 @@ async def halo_and_preshower_lanes(dut):
 
     # the sender keeps the lane on the spare until the clear, which moves it back without loss
     back = bad + plan.delay.align + 2
-    for logical, first in spans:
+    for index, (logical, first) in enumerate(spans):
         run.corrupt_crc(logical, first, first + bad)
-        run.move(logical, first, first + back + 2)
+        run.move(logical, first, first + back + 2 if index < len(spans) - 1 else 1 << 20)
     await run.start()
     await run.sync()
     clears = [first + back for _, first in spans[:-1]]
