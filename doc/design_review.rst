@@ -47,7 +47,8 @@ written yet.
      - Each read point keeps its own latch per logical lane, set by its own check, for the lanes
        whose data it uses.
      - Bound checker ``epc_align_failover_checker`` (latch set, clear, one latch per point) in every
-       top-level test. Failover tests planned
+       top-level test. ``test_failover.py::link_dies_mid_run`` (ALIGN - H_LEFT of 19, every crossing
+       still in the buffer when the halo points switch keeps its primary data)
    * - 4
      - A chip relays the corner tower from its right neighbour in its down halo. When that tower
        came from a lane flagged degraded two chips away, the relay dropped the flag.

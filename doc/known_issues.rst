@@ -15,14 +15,13 @@ expected failure names its line here.
 ===========================
 
 * Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
-* Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
 
 3. Known test failures
 ======================
 
-None at present.
+* The model predicts no selector frames yet, so failover_selector_mode fails.
 
 4. Weaknesses
 =============
@@ -66,6 +65,13 @@ None at present.
   timeline, and no test measures the wait in that case.
 * No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
   a PID and an HCAL parity error meet in one cycle.
+* A lane moved straight back from the spare to its primary costs every crossing until
+  FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
+  links until the clear moves it back without loss, and the failover tests use that procedure.
+* Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
+  the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
+* No failover test lets FAILOVER_CLEAR complete in the evaluation cycle of a point, meets a failover
+  with a BCR that moves the timeline, or changes SPARE at a commit while a lane is latched.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.

@@ -93,7 +93,7 @@ The requirements' targets and the tests that measure them are listed in the foll
      - Not written
    * - Failover costs at most four crossings, all degraded
      - ``test_failover.py::link_dies_mid_run``
-     - Measured with a spare in hunt and the sender one crossing late
+     - Measured, 3 crossings with a spare in hunt and the sender one crossing late
 
 3. Planned Tests
 ================

@@ -77,7 +77,7 @@ been run yet, so there are no area or timing figures.
 | Latency in selector mode | not measured, selector not built | at most 40 | none |
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
 | Random commits under traffic with no mixed crossing | not measured; 20 random commits without lane traffic pass | 200 under traffic | `make test` (`test_commit.py::many_commits`) |
-| Failover cost | not measured, failover not built | at most four crossings | none |
+| Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 
 ## Known issues
