@@ -23,7 +23,6 @@ SPARE          = 23
 TARGET_COST    = 4
 DEATH          = 16
 CLEAR_OFFSET   = 4
-CNT_FAILOVER   = 0x18
 
 
 def used_lanes(mode: int) -> List[int]:
@@ -178,7 +177,7 @@ class FailoverRun(LanePath):
 
     async def configure(self):
         await super().configure()
-        env, plan, regs = self.env, self.plan, self.regs
+        env, plan = self.env, self.plan
         env.serializer.setup(plan.spare, lane_id=plan.spare, latency=plan.latencies[plan.spare],
                              active=True)
         await self.write_bank(self.bank())
@@ -248,7 +247,8 @@ class FailoverRun(LanePath):
 
     async def finish(self):
         await super().finish()
-        self.failover_counts = [await self.env.read(self.lane_address(lane, CNT_FAILOVER))
+        offset = self.regs.LANE_CNT_FAILOVER
+        self.failover_counts = [await self.env.read(self.lane_address(lane, offset))
                                 for lane in range(NUM_LANES)]
 
     # ------------------------------------------------------------------------
@@ -326,25 +326,14 @@ class FailoverRun(LanePath):
         return errors, degraded
 
 
-async def started(dut, plan: FailoverPlan) -> FailoverRun:
-    run = FailoverRun(dut, plan)
-    await run.start()
-    await run.sync()
-    return run
-
-
-async def finished(run: FailoverRun, crossings: Optional[int] = None):
-    await run.env.until(run.schedule_cycle(crossings or run.plan.crossings))
+async def finished(run: FailoverRun):
+    await run.env.until(run.schedule_cycle(run.plan.crossings))
     await run.finish()
     run.check()
 
 
 def checked_range(run: FailoverRun) -> Tuple[int, int]:
     return run.commit_crossing, run.plan.crossings - run.plan.delay.align - 2
-
-
-def degraded_at(run: FailoverRun, point: str, first: int, last: int) -> List[int]:
-    return [n for n in range(first, last) if run.release(point, n).degraded]
 
 
 # ----------------------------------------------------------------------------
