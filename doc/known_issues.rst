@@ -23,7 +23,7 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-* The model predicts no selector frames yet, so failover_selector_mode fails.
+None at present.
 
 4. Weaknesses
 =============

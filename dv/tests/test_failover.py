@@ -10,7 +10,7 @@ import numpy as np
 import pytest
 
 import sim
-from model import cluster, frames, hcal, showers
+from model import cluster, frames, hcal, selector, showers
 from model.chip import ChipModel, Commit, down_payload
 from model.config import BankConfig
 from model.frames import Frame, FrameType, Mode, OutLane
@@ -41,6 +41,8 @@ class FailoverPlan(Plan):
     spare_idle: bool = False
     route: List[List] = field(default_factory=lambda: [[None] * 4 for _ in range(32)])
     hcal_lut: List[List[int]] = field(default_factory=lambda: [[0] * 128 for _ in range(4)])
+    source_kind: int = 0
+    sel_slots: List[tuple] = field(default_factory=lambda: [(0, 0, 0)] * 3)
 
 
 def failover_plan(seed: int, mode: int = Mode.ECAL, align: Optional[int] = None,
@@ -171,6 +173,8 @@ class FailoverRun(LanePath):
         bank.failover_en = plan.failover_en
         bank.spare_lane = plan.spare
         bank.spare_en = plan.spare_en
+        bank.source_kind = plan.source_kind
+        bank.sel_slots = list(plan.sel_slots)
         bank.route = [list(entries) for entries in plan.route]
         bank.hcal_lut = [list(rows) for rows in plan.hcal_lut]
         return bank
@@ -192,6 +196,13 @@ class FailoverRun(LanePath):
         await env.write(self.shadow(regs.BK_MODE), mode)
         await env.write(self.shadow(regs.BK_SPARE),
                         bank.spare_lane | bank.spare_en << regs.BK_SPARE_EN_SHIFT)
+        if bank.chip_mode == Mode.SELECTOR:
+            await env.write(self.shadow(regs.BK_SOURCE_KIND), bank.source_kind)
+            for slot, (min_et, kind, count) in enumerate(bank.sel_slots):
+                await env.write(self.shadow(regs.BK_SEL_SLOT0) + 4 * slot,
+                                min_et << regs.BK_SEL_SLOT_MIN_ET_SHIFT
+                                | kind << regs.BK_SEL_SLOT_TYPE_SHIFT
+                                | count << regs.BK_SEL_SLOT_COUNT_SHIFT)
         if previous is not None:
             await env.write(self.shadow(regs.BK_LANE_ENABLE), bank.lane_enable)
             lane_ids = sum(value << (8 * index) for index, value in enumerate(bank.out_lane_id))
@@ -560,27 +571,37 @@ async def failover_hcal_mode(dut):
 
 @cocotb.test()
 async def failover_selector_mode(dut):
-    """Selector mode: a source lane fails over."""
-    plan = failover_plan(210, mode=Mode.SELECTOR, crossings=44)
+    """Selector mode: a hadron source lane fails over and its candidates come back."""
+    plan = failover_plan(210, mode=Mode.SELECTOR, crossings=44, source_kind=1 << 6,
+                         sel_slots=[(20, 0, 4), (20, 1, 4), (0, 2, 4)])
     run = FailoverRun(dut, plan)
     run.kill(6, DEATH)
-    run.move(6, DEATH)
+    run.move(6, DEATH + 1)
     await run.start()
     await run.sync()
     await finished(run)
 
+    # lane 6 is the only hadron source, so the maxima lane shows every crossing it misses
     first, last = checked_range(run)
-    for crossing in range(DEATH + TARGET_COST, last):
-        rel = run.release("main", crossing)
-        assert rel.passed[6] and rel.spare_used[6] and not rel.degraded, crossing
-
-    # only selector frames make the failover visible at the pins
-    kinds = set()
+    degraded = []
     for crossing in range(first, last):
-        header = run.release("main", crossing).check_cycle + OUT_AFTER_CHECK["main"]
-        words, _ = run.out_words(OutLane.CANDIDATES, header)
-        kinds.add(frames.parse_frame(words).frame.ftype)
-    assert kinds == {FrameType.CANDIDATES}, f"candidate lane frame types {sorted(kinds)}"
+        rel = run.release("main", crossing)
+        ideal = selector.crossing_result(run.ideal(crossing, rel.bank), rel.bank, rel.bx)
+        header = rel.check_cycle + OUT_AFTER_CHECK["main"]
+        for lane, payload in ((OutLane.MAXIMA, ideal.max_words),
+                              (OutLane.CANDIDATES, ideal.cand_words)):
+            words, _ = run.out_words(lane, header)
+            parsed = frames.parse_frame(words)
+            assert parsed.frame.ftype == FrameType.CANDIDATES, (crossing, lane)
+            if parsed.frame.degraded:
+                degraded.append(crossing)
+            else:
+                assert parsed.frame.payload == list(payload), (crossing, lane)
+        if crossing >= DEATH + TARGET_COST:
+            assert rel.passed[6] and rel.spare_used[6] and not rel.degraded, crossing
+    dut._log.info(f"selector mode: degraded crossings {sorted(set(degraded))}")
+    assert 0 < len(set(degraded)) <= TARGET_COST, degraded
+    assert run.failover_counts[plan.remap[6]] == 1
 
 
 # ----------------------------------------------------------------------------
@@ -597,8 +618,7 @@ TESTS = [
     "failover_hcal_mode",
     "failover_selector_mode",
 ]
-SELECTOR_MODEL = "The model predicts no selector frames yet, so failover_selector_mode fails."
-KNOWN = {"failover_selector_mode": sim.known_issue(SELECTOR_MODEL)}
+KNOWN = {}
 
 
 @pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
