@@ -67,10 +67,6 @@ def random_tables(rng: np.random.Generator, empty: float = 0.2, density: float =
 # ----------------------------------------------------------------------------
 # Programming
 # ----------------------------------------------------------------------------
-def lut_address(base: int, slot: int, row: int) -> int:
-    return hcal.lut_address(base, slot, row)
-
-
 async def program_tables(env: Env, known: Dict, bank: BankConfig, inject: Set = frozenset()):
     """ROUTE words and LUT rows of the shadow bank where they differ from ``known``.
 
@@ -89,7 +85,7 @@ async def program_tables(env: Env, known: Dict, bank: BankConfig, inject: Set = 
                 await env.write(REG_CONTROL, CTRL_PARITY)
             elif known.get(("lut", slot, row), 0) == value:
                 continue
-            await env.write(lut_address(HLUT_SHADOW, slot, row), value)
+            await env.write(hcal.lut_address(HLUT_SHADOW, slot, row), value)
             known[("lut", slot, row)] = value
     assert not await env.read(REG_STATUS) & STAT_PARITY_INJ, "PARITY_INJECT still pending"
 
@@ -105,7 +101,7 @@ class HcalPlan(Plan):
 
 
 async def execute(dut, plan: HcalPlan, during=None) -> Outcome:
-    """Run the crossings with a commit per bank. ``during(env)`` runs beside the traffic."""
+    """Run the crossings with a commit per bank, then ``during(env)`` under the traffic."""
     env = Env(dut, seed=cocotb.RANDOM_SEED)
     await env.start()
     await env.reset()
@@ -249,8 +245,8 @@ def quad(column: int, row: int, *values: int) -> Dict[Tuple[int, int], int]:
 def directed_cases() -> List[List[Case]]:
     """Crossings of cases, one block each. Unrouted blocks keep ET and flags 0."""
     return [[
-        # DR 13: cluster at the right edge of block 0 (quadrant 1), its ECAL maximum
-        # in front of block 1 and routed through slot 1
+        # a cluster at the right edge of block 0 (quadrant 1) whose ECAL maximum lies
+        # in front of block 1 and comes through slot 1
         Case("block edge", (7, 3), quad(7, 3, 60, 45, 10, 5), [6, 1, None, None],
              {6: (30, 5), 1: (70, 40)}, {1}, 120 + 70, 1),
         Case("no match", (2, 10), quad(2, 10, 50, 20, 10, 10), [2, 3, 4, 5],
@@ -305,15 +301,16 @@ def case_image(cases: List[Case]) -> np.ndarray:
 
 @cocotb.test()
 async def directed_combinations(dut):
-    """Block edge (DR 13), no match, highest of several, equal ETs, saturation, empty slot."""
+    """Block edge, no match, highest of several, equal ETs, saturation, empty slot."""
     crossings = directed_cases()
     route, lut = case_tables(crossings)
     lanes = []
-    for repeat in range(24):
+    for _ in range(24):
         for cases in crossings:
             ecal = {index: value for case in cases for index, value in case.ecal.items()}
             lanes.append(hcal_crossing(case_image(cases), ecal))
-    banks = [hcal_bank(route, lut), hcal_bank(route, lut, cluster3=0, erase=1)]
+    # erase has no effect in HCAL mode
+    banks = [hcal_bank(route, lut), hcal_bank(route, lut, erase=1)]
     plan = HcalPlan(Mode.HCAL, banks, lanes)
     _, results = await run_and_check(dut, plan)
 
@@ -358,24 +355,23 @@ async def degraded_ecal_lane(dut):
 
 @cocotb.test()
 async def parity_error_in_active_bank(dut):
-    """A LUT row with inverted parity: no match from that slot, degraded, status and irq."""
+    """Two LUT rows with inverted parity: no match from their slots, degraded, the lower slot
+    in PARITY_STATUS, irq."""
     rng = np.random.default_rng(302)
-    hit, slot = 18, 1
+    hit = 18
     crossings = directed_cases()
     route, lut = case_tables(crossings)
     case = crossings[0][2]
-    address = case.ecal[case.routes[slot]][1]
-    row = hcal.lut_row(case.address, address)
+    rows = {(slot, hcal.lut_row(case.address, case.ecal[case.routes[slot]][1])) for slot in (2, 1)}
     lanes = []
     for crossing in range(30):
         if crossing == hit:
             lanes.append(hcal_crossing(case_image([case]), case.ecal))
         else:
             lanes.append(random_hcal_lanes(showers.shower_image(rng, showers=3), rng))
-    bad = [[False] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
-    bad[slot][row] = True
+    bad = [[(slot, row) in rows for row in range(hcal.LUT_ROWS)] for slot in range(hcal.SLOTS)]
     bank = replace(hcal_bank(route, lut), hcal_parity_bad=bad)
-    plan = HcalPlan(Mode.HCAL, [bank], lanes, inject={0: {(slot, row)}}, irq_enable=IRQ_PARITY)
+    plan = HcalPlan(Mode.HCAL, [bank], lanes, inject={0: rows}, irq_enable=IRQ_PARITY)
     outcome = await execute(dut, plan)
     results = expected_results(plan, outcome)
     env = outcome.env
@@ -383,10 +379,11 @@ async def parity_error_in_active_bank(dut):
     reads = [crossing for crossing, (_, _, result, _) in enumerate(results) if result.parity_error]
     assert reads == [hit], f"stimulus reads the bad row in crossings {reads}"
     word = results[hit][2].max_words[case.block]
-    assert word & 0x3FF == 101 + 180, "slot 1 still matched"
+    assert word & 0x3FF == 101 + 100, "slot 1 or 2 still matched"
     check_frames(outcome, results)
 
     error = hcal.first_parity_error(results[hit][2].combined)
+    assert error.slot == 1
     want = hcal.parity_status(error, results[hit][0])
     status = await env.read(REG_PARITY_STATUS)
     if status != want:
@@ -438,16 +435,16 @@ async def lut_traffic(env: Env, rng: np.random.Generator, log: list, rounds: int
     for _ in range(rounds):
         slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
         value = int(rng.integers(0, 1 << 32))
-        _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), value)
+        _, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row), value)
         log.append(("write", slot, row, value, error))
         strobe = int(rng.integers(1, 16))
         update = int(rng.integers(0, 1 << 32))
-        _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), update, strobe)
+        _, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row), update, strobe)
         log.append(("write", slot, row, merged(value, update, strobe), error))
-        data, error = await env.access(lut_address(HLUT_SHADOW, slot, row))
+        data, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row))
         log.append(("read", slot, row, data, error))
         slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
-        data, error = await env.access(lut_address(HLUT_ACTIVE, slot, row))
+        data, error = await env.access(hcal.lut_address(HLUT_ACTIVE, slot, row))
         log.append(("active", slot, row, data, error))
         data, error = await env.access(REG_STATUS)
         log.append(("status", 0, 0, data, error))
@@ -520,16 +517,16 @@ async def lut_writes_meet_commit(dut):
         # the refused values must never reach the bank that becomes active
         for attempt in range(200):
             slot, row = rows[attempt % len(rows)]
-            _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), ~attempt)
+            _, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row), ~attempt)
             status, _ = await env.access(REG_STATUS)
             log.append((error, status))
             if status & STAT_SHADOW_FREE and not status & STAT_ARMED:
                 break
-        _, error = await env.access(lut_address(HLUT_SHADOW, 0, 0), 0x5A5A5A5A)
+        _, error = await env.access(hcal.lut_address(HLUT_SHADOW, 0, 0), 0x5A5A5A5A)
         status, _ = await env.access(REG_STATUS)
         log.append((error, status))
         for slot, row in rows:
-            value, _ = await env.access(lut_address(HLUT_ACTIVE, slot, row))
+            value, _ = await env.access(hcal.lut_address(HLUT_ACTIVE, slot, row))
             log.append(("active", slot, row, value))
 
     outcome = await execute(dut, plan, meet)
