@@ -485,17 +485,15 @@ class Release:
     passed: List[bool]
     degraded: bool
     spare_used: List[bool] = field(default_factory=lambda: [False] * NUM_LANES)
-    failovers: List[int] = field(default_factory=list)
 
 
 class Failover:
     """Failover latches of every read point, one per logical lane.
 
     A point evaluates a crossing in the cycle after its check cycle, and only
-    the lanes whose data it uses. A
-    FAILOVER_CLEAR completing in cycle ``t`` clears every latch on the edge
-    that ends ``t``, so an evaluation in ``t`` still sees the old latches and
-    a latch that it sets survives the clear.
+    the lanes whose data it uses. A FAILOVER_CLEAR completing in cycle ``t``
+    clears every latch on the edge that ends ``t``, so an evaluation in ``t``
+    still sees the old latches and a latch that it sets survives the clear.
     """
 
     def __init__(self, clears: Sequence[int] = ()):
@@ -508,7 +506,7 @@ class Failover:
     def begin(self, point: str, evaluation: int) -> List[bool]:
         """Latches that the evaluation in cycle ``evaluation`` sees."""
         last = self.last_evaluation[point]
-        if any(last <= clear < evaluation for clear in self.clears):
+        if any(last < clear < evaluation for clear in self.clears):
             self.latched[point] = [False] * NUM_LANES
         self.clear_after[point] = evaluation in self.clears
         self.last_evaluation[point] = evaluation
@@ -542,7 +540,6 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
     lanes = [[0] * PAYLOAD_WORDS for _ in range(NUM_LANES)]
     passed = [False] * NUM_LANES
     spare_used = [False] * NUM_LANES
-    new_failovers = []
     degraded = disturbed
 
     # failover needs both enables of the crossing's bank
@@ -569,7 +566,6 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
             sample = spare_sample
             spare_used[lane] = True
             new_lane = lane
-            new_failovers.append(lane)
             failover.events.append((point, check_cycle + 1, lane, bank.remap[lane]))
 
         ok = _passes(sample, bx, lane, types[lane])
@@ -585,5 +581,4 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
         failover.end(point, new_lane)
 
     return Release(point=point, check_cycle=check_cycle, bx=bx, epoch=epoch, bank=bank,
-                   lanes=lanes, passed=passed, degraded=degraded, spare_used=spare_used,
-                   failovers=new_failovers)
+                   lanes=lanes, passed=passed, degraded=degraded, spare_used=spare_used)

@@ -8,7 +8,7 @@ from model import cluster, hcal, showers
 from model.chip import ChipModel, place_frames
 from model.config import BankConfig, SetupConfig
 from model.frames import Mode
-from model.lanepath import NUM_LANES, PHASES, build_frame, expected_types
+from model.lanepath import NUM_LANES, PHASES, Failover, build_frame, expected_types
 from test_hcal import (case_image, case_tables, directed_cases, hcal_bank, hcal_crossing,
                        random_hcal_lanes, random_tables)
 
@@ -143,3 +143,30 @@ def test_failover_cost(move, standby, expected):
     degraded, counts = failover_degraded(move, standby)
     assert degraded == expected
     assert counts[FAILED] == 1 and sum(counts) == 1
+
+
+def evaluate(failover: Failover, cycle: int, new_lane=None):
+    """One evaluation of the main point as the release makes it. Returns what it saw."""
+    seen = list(failover.begin("main", cycle))
+    if new_lane is not None:
+        failover.latched["main"][new_lane] = True
+    failover.end("main", new_lane)
+    return seen
+
+
+def test_clear_against_evaluation():
+    """A clear in an evaluation cycle keeps the latch that evaluation sets, and no other."""
+    failover = Failover(clears=[25, 40, 50])
+    evaluate(failover, 10, 3)
+    assert evaluate(failover, 20)[3]
+
+    # a clear between two evaluations
+    assert not any(evaluate(failover, 30, 5))
+
+    # a clear in the evaluation cycle: the old latch is seen, then cleared
+    assert evaluate(failover, 40)[5]
+    assert not any(evaluate(failover, 45))
+
+    # a latch set in the clear's own evaluation stays set
+    evaluate(failover, 50, 7)
+    assert evaluate(failover, 60) == [lane == 7 for lane in range(NUM_LANES)]
