@@ -71,13 +71,14 @@ them.
        active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
    * - ``dv/tests/test_hcal_model.py``
      - The HCAL combination of the model against an array form of the rule and against the
-       directed cases worked out by hand, and the failover cost of the model against the costs
-       derived in the specification
+       directed cases worked out by hand, the failover cost of the model against the costs derived
+       in the specification, and a FAILOVER_CLEAR in the evaluation cycle of a point
    * - ``dv/tests/test_hcal.py``
      - HCAL combiner at the pins: a cluster at a block edge routed by quadrant, no match, the
        highest of several matches, equal ECAL ETs, saturation, an empty route slot, an ECAL maximum
-       of ET 0, ECAL maxima lanes with CRC, lane ID and sender errors, a parity error in the active
-       bank, LUT accesses under traffic with their wait states, LUT banks switched by commits under
+       of ET 0, ECAL maxima lanes with CRC, lane ID and sender errors and one disabled, two parity
+       errors in one block of the active bank, LUT accesses under traffic with their wait states,
+       LUT writes refused from ARM until the old bank is free, LUT banks switched by commits under
        traffic, random crossings in both cluster modes
    * - ``dv/tests/test_failover.py``
      - Spare failover at the pins: a lane dying behind a large ALIGN - H_LEFT, halo and preshower
