@@ -63,8 +63,8 @@ them.
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
        BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic
    * - ``dv/tests/test_latency.py``
-     - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL and selector
-       mode
+     - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL, HCAL and
+       selector mode
    * - ``dv/tests/test_cluster_path.py``
      - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
        at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
@@ -74,6 +74,21 @@ them.
        every chip boundary and the four-chip corner, halo disabled at a split, a CRC error two chips
        away from the selector, random showers end to end to the candidates, erase in front of an
        HCAL cluster. Every frame of every chip is compared with its own model run
+   * - ``dv/tests/test_hcal_model.py``
+     - The HCAL combination of the model against an array form of the rule and against the
+       directed cases worked out by hand, the failover cost of the model against the costs derived
+       in the specification, and a FAILOVER_CLEAR in the evaluation cycle of a point
+   * - ``dv/tests/test_hcal.py``
+     - HCAL combiner at the pins: a cluster at a block edge routed by quadrant, no match, the
+       highest of several matches, equal ECAL ETs, saturation, an empty route slot, an ECAL maximum
+       of ET 0, ECAL maxima lanes with CRC, lane ID and sender errors and one disabled, two parity
+       errors in one block of the active bank, LUT accesses under traffic with their wait states,
+       LUT writes refused from ARM until the old bank is free, LUT banks switched by commits under
+       traffic, random crossings in both cluster modes
+   * - ``dv/tests/test_failover.py``
+     - Spare failover at the pins: a lane dying behind a large ALIGN - H_LEFT, halo and preshower
+       lanes, failover disabled, a spare that also fails, two failing lanes, FAILOVER_CLEAR with the
+       primary healthy again, a commit in the failover crossing, HCAL and selector mode
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
@@ -102,17 +117,14 @@ The requirements' targets and the tests that measure them are listed in the foll
      - Planned
      - Not written
    * - Failover costs at most four crossings, all degraded
-     - Planned
-     - Waits for spare failover
+     - ``test_failover.py::link_dies_mid_run``
+     - Measured, 3 crossings with a spare in hunt and the sender one crossing late
 
 3. Planned Tests
 ================
 
 The tests below wait for units that are not built yet.
 
-* Spare failover mid-run with a large ALIGN - H_LEFT in each mode, counting the degraded crossings.
-* HCAL combiner with the routing quadrants, including a cluster at an HCAL block's edge whose ECAL
-  maximum lies in front of the neighbouring block.
 * 200 random commits under traffic.
 * Spy capture and playback, and monitor occupancy counts.
 
@@ -216,3 +228,80 @@ kills the mutant. A model that does not build, a test error or a run past 600 s 
 Every catching test is also run on the unmodified design, and a test that fails there fails the
 target. The target fails unless every row is killed or waived, and at most two rows may be waived.
 A row whose line cannot be found any more is reported and leaves the table.
+
+4.3 Results
+-----------
+
+The first run of the table gave the results in the following table. A row that survived its first
+test was given the test named in the table, which was then run against the same mutant model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 10 18 30 24
+
+   * - Row
+     - Unit
+     - Kind
+     - Operator
+     - Catching test
+     - Result
+   * - m01
+     - Lane receiver
+     - Control
+     - Swap and/or
+     - ``valid_drop_every_word``
+     - Killed by the receiver checker. ``tags_and_rows`` did not catch it.
+   * - m02
+     - Halo transmitter
+     - Control
+     - Invert condition
+     - ``test_lane_path.py::lane_errors``
+     - Killed
+   * - m03
+     - Aligner
+     - Data
+     - Swap and/or
+     - ``test_lane_path.py::lane_errors``
+     - Killed
+   * - m04
+     - Tower image
+     - Data
+     - Constant by one
+     - None
+     - Waived. The reset value of ``twr_ps_bx_o`` reaches no port or assertion.
+   * - m05
+     - Cluster former
+     - Control
+     - Invert condition
+     - ``random_masks_3x3``
+     - Killed
+   * - m06
+     - Particle ID
+     - Data
+     - Swap and/or
+     - ``test_cluster_path.py::pid_lut_and_erase``
+     - Killed
+   * - m07
+     - Output framer
+     - Control
+     - Change compare
+     - ``test_lane_path.py::bcr_errors``
+     - Killed. ``first_bcr_mid_crossing`` did not catch it.
+   * - m08
+     - Configuration
+     - Control
+     - Invert condition
+     - ``test_registers.py::reset_values``
+     - Killed
+   * - m09
+     - Configuration
+     - Data
+     - Change compare
+     - ``test_commit.py::commit_at_bx_release_phase``
+     - Killed. ``test_registers.py::bank_views`` did not catch it.
+   * - m10
+     - Configuration
+     - Data
+     - Constant by one
+     - None
+     - Waived. The reset value of ``cfg_wr_bits_o`` is never read.
