@@ -340,6 +340,9 @@ class Chain:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
         self.apb.log.setLevel(logging.WARNING)
+        # The host drops psel one edge after pready, so every access waits for
+        # that edge before apb_chip may move the select to another chip.
+        self.apb.intra_delay = 1
         for chip in CHIPS:
             self._handles[chip] = tuple(getattr(dut, f"chip_{chip}_{name}") for name in
                                         ("phy_data", "phy_valid", "out_data", "out_valid"))
@@ -451,6 +454,12 @@ class Chain:
 
             for offset, value in bank_words(bank).items():
                 await self.write(chip, regs.BANK_SHADOW_BASE + offset, value)
+            if MODE[chip] == Mode.HCAL:
+                for slot, rows in enumerate(bank.hcal_lut):
+                    for row, value in enumerate(rows):
+                        if value:
+                            await self.write(chip, regs.HLUT_SHADOW_BASE
+                                             + regs.HLUT_SLOT_STRIDE * slot + 4 * row, value)
 
         for (chip, lane, scene), faults in self.plan.faults.items():
             self.serializers[chip].inject(lane, self.plan.first + scene, *faults)
@@ -477,6 +486,7 @@ class Chain:
         regs = self.regs
         await self.configure()
         await self.bcr()
+        self.dut._log.info("BCR in cycle %d", self.bcr_cycle)
         for serializer in self.serializers.values():
             serializer.start(0, last=self.plan.crossings - 1)
 

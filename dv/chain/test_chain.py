@@ -13,9 +13,9 @@ import pytest
 import sim
 from bench import (ECAL_CHIPS, GLOBAL_COLUMNS, GLOBAL_ROWS, ORIGIN, SOURCE_LANE, Chain,
                    Plan, Scene, default_bank)
-from expect import (ELECTRON, HADRON, PHOTON, chip_views, constant_flags,
-                    ecal_results, global_anchor, hcal_maxima, preshower_flags, selection,
-                    selector_inputs)
+from expect import (ELECTRON, HADRON, PHOTON, block_maxima, chip_views, cluster_et,
+                    constant_flags, ecal_results, global_anchor, hcal_maxima, hcal_view,
+                    preshower_flags, selection, selector_inputs)
 from model import showers
 from model.frames import FrameType, OutLane
 from tb.serializer import Fault
@@ -375,12 +375,60 @@ async def erase_keeps_hcal_input(dut):
     banks = chain_banks(erase=1)
     for chip in ECAL_CHIPS:
         banks[chip] = replace(banks[chip], pid_lut=list(photon_lut))
+    route, match = hcal_routing(scenes, hadrons)
+    banks["hcal"] = replace(banks["hcal"], route=route, hcal_lut=match)
     chain = await run_chain(dut, Plan(scenes, banks))
 
     results = check_chain(chain, lambda index, scene: chip_views(scene, True),
-                          lambda index, scene: preshower_flags(scene), erase=True, selector=False)
+                          lambda index, scene: preshower_flags(scene), erase=True)
     check_relayed_maxima(chain, results)
+
+    # the hadrons' HCAL maxima carry the ECAL energy that erase removed for the selector
+    combined = 0
+    for index in range(len(scenes)):
+        parsed = chain.out_frame("hcal", OutLane.MAXIMA, chain.scene_crossing(index))
+        if parsed is not None:
+            combined += sum(1 for word in parsed.frame.payload if word >> 16 & 1)
+    dut._log.info("%d HCAL maxima with ECAL energy added", combined)
+    if combined < len(hadrons) * len(scenes) // 2:
+        chain.report(f"only {combined} HCAL maxima with ECAL energy in {len(scenes)} crossings")
     finish(chain)
+
+
+def ecal_block(column: int, row: int) -> tuple:
+    """(chip, block) of the ECAL chip holding a global tower."""
+    for chip in ECAL_CHIPS:
+        left, bottom = ORIGIN[chip]
+        if 0 <= column - left < 16 and 0 <= row - bottom < 32:
+            return chip, 2 * ((row - bottom) // 8) + (column - left) // 8
+    raise ValueError(f"tower ({column}, {row}) is outside the ECAL chips")
+
+
+def hcal_routing(scenes, hadrons) -> tuple:
+    """ROUTE and match LUT that join each hadron's HCAL block to the ECAL block in front.
+
+    Every quadrant of the HCAL block is routed, in slot 0, to the ECAL block
+    in front of the hadron. Only the rows that the expected maxima look up get
+    match bits, so the LUT writes stay few.
+    """
+    route = [[None] * 4 for _ in range(32)]
+    for column, row in hadrons:
+        chip, block = ecal_block(2 * column + 1, 2 * row + 1)
+        hcal_block = 2 * (row // 8) + column // 8
+        for quadrant in range(4):
+            route[4 * hcal_block + quadrant][0] = 8 * ECAL_CHIPS.index(chip) + block
+
+    match = [[0] * 128 for _ in range(4)]
+    for scene in scenes:
+        ecal = ecal_results(chip_views(scene, True), preshower_flags(scene), erase=True)
+        for hcal_block, item in enumerate(block_maxima(cluster_et(hcal_view(scene)))):
+            quadrant = (item.address >> 5 & 1) << 1 | (item.address >> 2 & 1)
+            index = route[4 * hcal_block + quadrant][0]
+            if index is None:
+                continue
+            address = ecal[ECAL_CHIPS[index // 8]].unerased[index % 8] >> 10 & 0x3F
+            match[0][item.address << 1 | address >> 5] |= 1 << (address & 0x1F)
+    return route, match
 
 
 def check_relayed_maxima(chain: Chain, results):
