@@ -18,16 +18,16 @@ Together they cover 32 columns by 64 rows of towers, with the tower (0, 0) of ea
 global positions given in the following table. The HCAL chip lies behind all four, one HCAL tower
 behind 2 x 2 ECAL towers.
 
-=====  ==========  ==================
-Chip   APB chip    Global tower (0, 0)
-=====  ==========  ==================
-A      0           (0, 0)
-B      1           (16, 0)
-C      2           (0, 32)
-D      3           (16, 32)
-HCAL   4           HCAL image
-SEL    5           None
-=====  ==========  ==================
+=====  ========  ===================
+Chip   APB chip  Global tower (0, 0)
+=====  ========  ===================
+A      0         (0, 0)
+B      1         (16, 0)
+C      2         (0, 32)
+D      3         (16, 32)
+HCAL   4         Behind A to D
+SEL    5         None
+=====  ========  ===================
 
 2. Links
 ========
@@ -92,21 +92,20 @@ corner that C relays. The Python lanes arrive 0 to 9 cycles after the start of t
 latency and the margin to the latest check that consumes each linked lane are given in the following
 table.
 
-=================  =======  ============  ======
-Receiver and lane  Latency  LANE_LATENCY  Margin
-=================  =======  ============  ======
-A lane 16          71       (7, 1)        9
-B lane 16          72       (7, 2)        8
-A lane 17          40       (4, 0)        8
-C lane 17          43       (4, 3)        5
-HCAL lane 18       132      (13, 2)       3
-HCAL lane 19       133      (13, 3)       2
-HCAL lane 20       130      (13, 0)       5
-HCAL lane 21       131      (13, 1)       4
-SEL lanes 0 to 3   128-131  (12, 8)-     58-61
-                            (13, 1)
-SEL lane 4         187      (18, 7)       2
-=================  =======  ============  ======
+=================  =======  ==================  ======
+Receiver and lane  Latency  LANE_LATENCY        Margin
+=================  =======  ==================  ======
+A lane 16          71       (7, 1)              9
+B lane 16          72       (7, 2)              8
+A lane 17          40       (4, 0)              8
+C lane 17          43       (4, 3)              5
+HCAL lane 18       132      (13, 2)             3
+HCAL lane 19       133      (13, 3)             2
+HCAL lane 20       130      (13, 0)             5
+HCAL lane 21       131      (13, 1)             4
+SEL lanes 0 to 3   128-131  (12, 8) to (13, 1)  58-61
+SEL lane 4         187      (18, 7)             2
+=================  =======  ==================  ======
 
 Python edge lanes have a latency of 71 (lane 16) and 41 (lane 17). With these settings the
 selector's frames of crossing ``x`` leave 235 cycles after the start of ``x``.
@@ -121,8 +120,9 @@ chip saw, and every output frame of every chip after the BCR is compared with it
 The end-to-end checks are computed over the whole calorimeter image, independent of the chip model.
 Each ECAL chip's released image is built from the global image with the relays of section 2, its 2x2
 sums and block maxima are taken with all towers joined, and its maxima and unerased maxima frames
-are compared with them. The HCAL maxima are compared the same way, and the selector candidates with
-an independent selection over the five source lanes.
+are compared with them. The HCAL maxima are compared the same way, with the ECAL energy of the
+routed and matching ECAL maxima added, and the selector candidates with an independent selection
+over the five source lanes.
 
 All chips commit their first bank at the same BX ID, which is the first crossing that carries
 showers, so no crossing along the chain mixes epochs.
@@ -159,6 +159,7 @@ The tests of ``dv/chain/test_chain.py`` are listed in the following table.
        HCAL showers, end to end to the selector candidates.
      - Driven
    * - ``erase_keeps_hcal_input``
-     - Erase on, with hadronic ECAL clusters in front of HCAL clusters. The erased maxima reach the
-       selector, and the unerased maxima reach the HCAL chip pins.
+     - Erase on, with hadronic ECAL clusters in front of HCAL clusters and ROUTE and the match LUT
+       joining each HCAL block to the ECAL block in front. The erased maxima reach the selector, the
+       unerased maxima reach the HCAL chip pins, and the HCAL maxima carry the ECAL energy.
      - Driven

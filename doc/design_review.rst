@@ -56,7 +56,9 @@ written yet.
      - A halo frame's degraded bit is the OR of its source lanes' failed checks and their received
        degraded bits.
      - ``test_lane_path.py::lane_errors`` (CRC error and sender's degraded bit on logical lane 17,
-       checked on the down halo frame); chain test planned
+       checked on the down halo frame), ``test_chain.py::crc_error_two_chips_away`` (CRC errors on
+       D's column 0 with a shower on the relayed corner, degraded on C's down halo, the maxima of A,
+       B, C and the HCAL chip and both selector lanes)
    * - 5
      - A front end whose BCR offset is one too high sends every frame one crossing early. The frame
        lands in the next crossing's slot and passes every check, so one column runs a crossing
@@ -73,7 +75,8 @@ written yet.
      - In ECAL mode the candidate lane carries a second maxima frame, taken before erase, with its
        own lane ID and frame type 7.
      - ``test_cluster_path.py::pid_lut_and_erase`` checks the erased maxima lane and the unerased
-       candidate lane; chain test planned
+       candidate lane, ``test_chain.py::erase_keeps_hcal_input`` (erased maxima at the selector
+       pins, unerased maxima at the HCAL chip pins, ECAL energy added to the hadrons' HCAL maxima)
    * - 7
      - In 3x3 mode a saturated center forces the sum to 1023, and the fraction test
        ``255 x 64 >= 32 x 1023`` then fails, so the highest showers are lost.
