@@ -126,7 +126,7 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
           jobs: int | None = None, base: Path = ROOT,
-          make_overrides: str = MAKE_OVERRIDES) -> Path:
+          make_overrides: str = MAKE_OVERRIDES, build_args=()) -> Path:
     """Build the Verilator model of ``toplevel`` and return its folder.
 
     Sources come from ``file_list`` (a .f file, its paths taken from ``base``)
@@ -151,7 +151,8 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     os.environ["MAKEFLAGS"] = f"{make_flags or ''} {make_overrides}".strip()
     try:
         simulator.build(sources=sources, includes=files.includes, defines=all_defines,
-                        hdl_toplevel=toplevel, build_dir=folder, build_args=BUILD_ARGS,
+                        hdl_toplevel=toplevel, build_dir=folder,
+                        build_args=[*BUILD_ARGS, *build_args],
                         timescale=TIMESCALE, log_file=log)
     except (RuntimeError, SystemExit) as error:
         tail = "\n".join(log.read_text(errors="replace").splitlines()[-60:]) if log.exists() else ""
@@ -179,13 +180,17 @@ def build_top(jobs: int | None = None) -> Path:
 
 
 def build_chain(jobs: int | None = None) -> Path:
-    """Chain wrapper of six chips with every bound checker of dv/sva/."""
+    """Chain wrapper of six chips with every bound checker of dv/sva/.
+
+    epc_top is verilated once as a hierarchy block (dv/chain/hier.vlt).
+    """
     file_list = DV / "chain" / "sim.f"
     files = read_file_list(file_list)
     if not files.toplevel:
         raise ValueError(f"{file_list} has no --top-module line")
     checkers = sorted((DV / "sva").glob("*.sv"))
-    return build(files.toplevel, file_list, extra=checkers, jobs=jobs)
+    return build(files.toplevel, file_list, extra=[DV / "chain" / "hier.vlt", *checkers],
+                 jobs=jobs, build_args=["--hierarchical"])
 
 
 def build_unit(unit: str, jobs: int | None = None) -> Path:

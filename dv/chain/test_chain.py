@@ -3,6 +3,7 @@
 # ============================================================================
 from __future__ import annotations
 
+import time
 from dataclasses import replace
 from typing import Callable, Dict, List
 
@@ -89,11 +90,15 @@ def disable_lanes(bank, *lanes):
 # ----------------------------------------------------------------------------
 async def run_chain(dut, plan: Plan) -> Chain:
     chain = Chain(dut, plan, seed=cocotb.RANDOM_SEED)
+    started = time.perf_counter()
     await chain.start()
     await chain.run()
+    simulated = time.perf_counter()
     chain.run_models()
     compared = chain.compare_models()
     chain.check_lane_status()
+    dut._log.info("%d cycles simulated in %.1f s, chip models run in %.1f s",
+                  chain.cycle, simulated - started, time.perf_counter() - simulated)
     dut._log.info("frames compared with the model per chip: %s", compared)
     return chain
 
@@ -469,6 +474,13 @@ TESTS = [
 ]
 
 
+# Each chip is a Verilator hierarchy block, whose clock input can show an
+# edge at time zero from random initial state, before rst_n is driven. The
+# chain therefore starts from zeroed state, and random initial state is left
+# to the single-chip tests.
+ZERO_INITIAL_STATE = ("+verilator+rand+reset+0",)
+
+
 @pytest.mark.parametrize("testcase", TESTS)
 def test_chain(testcase):
-    sim.run("epc_chain", __file__, testcase=testcase)
+    sim.run("epc_chain", __file__, testcase=testcase, plusargs=ZERO_INITIAL_STATE)
