@@ -25,7 +25,11 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-None at present.
+* Halo frames whose header leaves in the BCR restart window are sent without the degraded bit.
+  After the first BCR in cycle ``t``, the ECAL chips' halo down frame in ``t + 9``, the HCAL chip's
+  halo down and halo left frames in ``t + 14`` and the selector chip's halo down frame in ``t + 8``
+  are not flagged, against section 5.1. Every test of ``dv/chain/test_chain.py`` fails on these
+  seven frames only.
 
 4. Weaknesses
 =============
@@ -92,3 +96,19 @@ None at present.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.
+* The chain tests run 2x2 clusters with every tower joined, one bank per chip and one commit before
+  the showers. 3x3 mode, commits under traffic, failover and BCR errors are not run along the chain.
+* All six chips of the chain share clock, reset and BCR, and every link has a fixed delay, so the
+  chain has no skew between chips beyond the link delays. The HCAL chip's halo lanes are always
+  switched off, because the chain holds one HCAL chip.
+* The chain starts from zeroed state, not random initial state. Each chip is verilated as a
+  hierarchy block, whose clock input can show an edge at time zero, and a bound checker then fires
+  on random state before reset. The single-chip tests keep random initial state.
+* With ``epc_top`` as a hierarchy block, Verilator also binds the output framer checker to the outer
+  view of each chip, where the nets it reads do not exist and are created undriven (14 IMPLICIT
+  and 2 WIDTHEXPAND warnings in the chain build). That copy checks nothing. The copy inside each chip is the working
+  one.
+* The PID flags of the chain's end-to-end checks come from constant LUTs or a preshower-only LUT.
+  Along the chain the bi-pad match path is checked only by the per-chip model runs.
+* The BCR restart window is checked along the chain only after the first BCR, with every chip in
+  epoch 0.

@@ -65,20 +65,6 @@ module epc_chain (
   localparam int DELAY_HCAL_MAXIMA = 6;
 
   // --------------------------------------------------------------------------
-  // Chip reset
-  // --------------------------------------------------------------------------
-  // Each chip is a separate Verilator block that can see a clock edge at time
-  // zero from random initial state, before the testbench drives rst_n. The
-  // chips are held in reset until rst_n has fallen once, so their checkers
-  // stay disabled until then.
-  logic reset_seen = 1'b0;
-  logic chip_rst_n;
-
-  always @(negedge rst_n) reset_seen <= 1'b1;
-
-  assign chip_rst_n = rst_n && reset_seen;
-
-  // --------------------------------------------------------------------------
   // Chip pins
   // --------------------------------------------------------------------------
   logic [767:0] chip_a_phy_data;
@@ -436,7 +422,7 @@ module epc_chain (
   // --------------------------------------------------------------------------
   epc_top u_chip_a (
       .clk        (clk),
-      .rst_n      (chip_rst_n),
+      .rst_n      (rst_n),
       .phy_data   (chip_a_phy_data),
       .phy_valid  (chip_a_phy_valid),
       .bcr        (bcr),
@@ -457,7 +443,7 @@ module epc_chain (
 
   epc_top u_chip_b (
       .clk        (clk),
-      .rst_n      (chip_rst_n),
+      .rst_n      (rst_n),
       .phy_data   (chip_b_phy_data),
       .phy_valid  (chip_b_phy_valid),
       .bcr        (bcr),
@@ -478,7 +464,7 @@ module epc_chain (
 
   epc_top u_chip_c (
       .clk        (clk),
-      .rst_n      (chip_rst_n),
+      .rst_n      (rst_n),
       .phy_data   (chip_c_phy_data),
       .phy_valid  (chip_c_phy_valid),
       .bcr        (bcr),
@@ -499,7 +485,7 @@ module epc_chain (
 
   epc_top u_chip_d (
       .clk        (clk),
-      .rst_n      (chip_rst_n),
+      .rst_n      (rst_n),
       .phy_data   (chip_d_phy_data),
       .phy_valid  (chip_d_phy_valid),
       .bcr        (bcr),
@@ -520,7 +506,7 @@ module epc_chain (
 
   epc_top u_chip_hcal (
       .clk        (clk),
-      .rst_n      (chip_rst_n),
+      .rst_n      (rst_n),
       .phy_data   (chip_hcal_phy_data),
       .phy_valid  (chip_hcal_phy_valid),
       .bcr        (bcr),
@@ -541,7 +527,7 @@ module epc_chain (
 
   epc_top u_chip_sel (
       .clk        (clk),
-      .rst_n      (chip_rst_n),
+      .rst_n      (rst_n),
       .phy_data   (chip_sel_phy_data),
       .phy_valid  (chip_sel_phy_valid),
       .bcr        (bcr),
