@@ -9,7 +9,7 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-* Spy, inject and monitor are not built. Their registers answer with PSLVERR.
+None at present.
 
 2. Targets not yet measured
 ===========================
@@ -61,24 +61,8 @@ expected failure names its line here.
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
-  multiplexer on a path from the particle ID result register. No synthesis of that path has been
-  run.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
-* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
-  a PID and an HCAL parity error meet in one cycle.
-* A lane moved straight back from the spare to its primary costs every crossing until
-  FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
-  links until the clear moves it back without loss, and the failover tests use that procedure.
-* Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
-  the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
-* No failover test at the pins lets FAILOVER_CLEAR complete in the evaluation cycle of a point,
-  meets a failover with a BCR that moves the timeline, or changes SPARE at a commit while a lane is
-  latched. The model's rule for a clear in an evaluation cycle is tested in Python only.
-* The port contract of ``epc_topn`` does not say how long the bank of a crossing must hold. The unit
-  testbench holds it from the index-0 word to the result strobe, as the top level does, and refuses
-  a stimulus that changes it in flight.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
@@ -105,10 +89,37 @@ expected failure names its line here.
   hierarchy block, whose clock input can show an edge at time zero, and a bound checker then fires
   on random state before reset. The single-chip tests keep random initial state.
 * With ``epc_top`` as a hierarchy block, Verilator also binds the output framer checker to the outer
-  view of each chip, where the nets it reads do not exist and are created undriven (14 IMPLICIT
-  and 2 WIDTHEXPAND warnings in the chain build). That copy checks nothing. The copy inside each chip is the working
-  one.
+  view of each chip, where the nets it reads do not exist and are created undriven (14 IMPLICIT and
+  2 WIDTHEXPAND warnings in the chain build). That copy checks nothing. The copy inside each chip is
+  the working one.
 * The PID flags of the chain's end-to-end checks come from constant LUTs or a preshower-only LUT.
   Along the chain the bi-pad match path is checked only by the per-chip model runs.
 * The BCR restart window is checked along the chain only after the first BCR, with every chip in
   epoch 0.
+* Playback always regenerates the CRC word of a frame whose header carries the marker, so a pattern
+  cannot replay a deliberate CRC error. ``phy_valid`` is not captured, and played lanes are valid in
+  every cycle.
+* The playback header BX ID uses the timeline predicted two cycles ahead. A BCR that moves the
+  timeline within those two cycles gives that one header a wrong BX ID, and playback does not
+  realign its frames to a moved timeline.
+* The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
+  that an unwritten row reads and plays as zero.
+* The monitor counts saturate after about 67 million crossings at threshold 0, and no register
+  presets them, so no test reaches the saturation of MON_COUNT0-7.
+* No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR, a header
+  without the marker, or an unwritten row.
+* The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
+* The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
+  or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added
+  at the wrong cycle inside that span is not seen, and no test shows which write of the phase sweep
+  met the cycle in which a crossing is added.
+* After a reset in mid-playback the tests check the spy and monitor registers and RAM rows only.
+  That the lanes return to their PHY input is tested after a playback stopped by software.
+* The selector playback test uses eight source lanes, to keep the pattern load short, and its
+  candidates do not move when every MIN_ET is raised by 5.
+* The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
+  budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
+  register lies outside both and has no timing figure, and ``make synth`` of the whole block has not
+  been run with them.
+* The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
+  by a PID or HCAL parity error.

@@ -94,6 +94,30 @@ them.
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
        under traffic with every crossing matched against both banks, three particle types with more
        than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
+   * - ``dv/tests/test_spy_smoke.py``
+     - Designer's directed checks: a triggered capture read back against the pins at sampled rows of
+       all four RAMs, a capture that never triggers stopped by software, a reset in mid-capture with
+       the RAM rows reading zero afterwards, a reset in mid-playback after which the lanes lock on
+       their PHY input, and a loaded tower pattern replayed on 16 lanes with
+       wrong BX IDs and CRC words, which must lock every lane without errors and give monitor counts
+       in whole crossings, before and after a snapshot with a clear
+   * - ``dv/tests/test_spy.py``
+     - Captures checked at sampled rows of all four RAMs against the pins and ``out_data``, and in
+       SPY_STATUS against the window of the model: a trigger on BX 0 after the wrap of a
+       100-crossing orbit, a trigger that never comes stopped by software, SPY_TRIGGER_BX and
+       SPY_POST rewritten before and after the trigger, a stop write in the last captured cycle and
+       one cycle earlier. Refused SPY_ADDR, SPY_DATA and SPY_CTRL writes and the wait states. Shower
+       frames with a stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies,
+       across a BCR that moves the timeline, then into 8 of them beside 8 live lanes, then stopped,
+       with the maxima and unerased frames compared with the model every time. ECAL shower maxima
+       played into eight selector lanes against the selector model. A reset in mid-capture and in
+       mid-playback with a read waiting as rst_n rises, after which every spy row reads zero and the
+       live monitor counts start again
+   * - ``dv/tests/test_monitor.py``
+     - Snapshots with and without a clear at shifting phases over random shower crossings with two
+       CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
+       with CLEAR at all ten phases without a crossing counted twice, a threshold change while
+       counting, and threshold 0 in selector, HCAL and ECAL mode
 
 2. Targets
 ==========
@@ -126,7 +150,6 @@ The requirements' targets and the tests that measure them are listed in the foll
 The tests below wait for units that are not built yet.
 
 * 200 random commits under traffic.
-* Spy capture and playback, and monitor occupancy counts.
 
 4. Mutants
 ==========
