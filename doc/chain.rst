@@ -36,9 +36,9 @@ SEL    5         None
 2. Links
 ========
 
-Each link delays the words and ``out_valid`` of one output lane by a fixed number of cycles. The links
-and the logical lane that each one feeds are listed in the following table. The physical lane of a
-linked input equals its logical lane, and the OUT_LANE_ID of the sending lane is set to it.
+Each link delays the words and ``out_valid`` of one output lane by a fixed number of cycles. The
+links and the logical lane that each one feeds are listed in the following table. The physical lane
+of a linked input equals its logical lane, and the OUT_LANE_ID of the sending lane is set to it.
 
 =============================  =================  =====
 Sender and output lane         Receiver and lane  Delay
@@ -61,10 +61,10 @@ HCAL maxima                    SEL lane 4         6
 The corner tower (16, 32) of A is tower (0, 0) of D. D sends it to C on its left halo, and C relays
 it in word 5 of its down halo to A. The selector types lane 4 as hadrons through SOURCE_KIND bit 4.
 
-The edge halo lanes (lane 17 of B and D, lane 16 of C and D) and the halo lanes of the HCAL chip have
-no neighbour in the chain. Each test either drives the ECAL edge lanes from Python as a neighbour
-with the ECAL settings and a link delay of 3 would send them, or switches them off in LANE_ENABLE.
-The HCAL halo lanes are always switched off.
+The edge halo lanes (lane 17 of B and D, lane 16 of C and D) and the halo lanes of the HCAL chip
+have no neighbour in the chain. Each test either drives the ECAL edge lanes from Python as a
+neighbour with the ECAL settings and a link delay of 3 would send them, or switches them off in
+LANE_ENABLE. The HCAL halo lanes are always switched off.
 
 3. Timing
 =========
@@ -154,9 +154,9 @@ The tests of ``dv/chain/test_chain.py`` are listed in the following table.
        corner and are never degraded.
      - Off
    * - ``crc_error_two_chips_away``
-     - CRC errors on D's column 0 in three crossings, with a shower on the relayed corner. D's frames,
-       C's down halo, the maxima of A, B, C and the HCAL chip and both selector lanes are degraded,
-       and the relayed corner is zero.
+     - CRC errors on D's column 0 in three crossings, with a shower on the relayed corner. D's
+       frames, C's down halo, the maxima of A, B, C and the HCAL chip and both selector lanes are
+       degraded, and the relayed corner is zero.
      - Driven
    * - ``random_showers``
      - 40 crossings of random showers over a 5 to 10 percent background, random preshower bits and
@@ -171,10 +171,11 @@ The tests of ``dv/chain/test_chain.py`` are listed in the following table.
 6. Results
 ==========
 
-The results below were measured with pytest and three workers, as ``make test`` runs it. Every test compares each output frame of every chip after the BCR with its own model run
-and fails on seven halo frames in the BCR restart window only, which stand in the known-issues list.
-All end-to-end checks pass, and LANE_STATUS of every linked lane equals the latency of section 3.
-The results per test are given in the following table.
+The results below were measured with pytest and three workers, as ``make test`` runs it. Every test
+compares each output frame of every chip after the BCR with its own model run and fails on seven
+halo frames in the BCR restart window only, which stand in the known-issues list. All end-to-end
+checks pass, and LANE_STATUS of every linked lane equals the latency of section 3. The results per
+test are given in the following table.
 
 ============================  =========  ===============  ======  =========  =======
 Test                          Crossings  Frames per chip  Cycles  Wall time  Outcome
