@@ -180,15 +180,15 @@ test are given in the following table.
 ============================  =========  ===============  ======  =========  =======
 Test                          Crossings  Frames per chip  Cycles  Wall time  Outcome
 ============================  =========  ===============  ======  =========  =======
-``boundary_showers``          20         237              1484    9.6 s      xfail
-``halo_disabled_at_split``    16         221              1444    8.7 s      xfail
-``crc_error_two_chips_away``  14         213              1424    8.2 s      xfail
-``random_showers``            40         317              1684    11.5 s     xfail
-``erase_keeps_hcal_input``    10         197              1487    9.6 s      xfail
+``boundary_showers``          20         237              1484    10.0 s     xfail
+``halo_disabled_at_split``    16         221              1444    8.0 s      xfail
+``crc_error_two_chips_away``  14         213              1424    7.4 s      xfail
+``random_showers``            40         317              1684    8.8 s      xfail
+``erase_keeps_hcal_input``    10         197              1487    8.8 s      xfail
 ============================  =========  ===============  ======  =========  =======
 
 The crossings column counts the crossings that carry showers. The frames column gives the frames of
 each ECAL chip and the selector, and the HCAL chip has one fewer. The boundary test checks 140
 showers, each reported once. The random test sends 480 nonzero candidate words, and the erase test
 erases 81 maxima for the selector and adds ECAL energy to 30 HCAL maxima. The chain model took
-4 minutes 23 seconds to build with three jobs.
+4 minutes 20 seconds to build with three jobs.
