@@ -47,7 +47,8 @@ written yet.
      - Each read point keeps its own latch per logical lane, set by its own check, for the lanes
        whose data it uses.
      - Bound checker ``epc_align_failover_checker`` (latch set, clear, one latch per point) in every
-       top-level test. Failover tests planned
+       top-level test. ``test_failover.py::link_dies_mid_run`` (ALIGN - H_LEFT of 19, every crossing
+       still in the buffer when the halo points switch keeps its primary data)
    * - 4
      - A chip relays the corner tower from its right neighbour in its down halo. When that tower
        came from a lane flagged degraded two chips away, the relay dropped the flag.
@@ -55,7 +56,9 @@ written yet.
      - A halo frame's degraded bit is the OR of its source lanes' failed checks and their received
        degraded bits.
      - ``test_lane_path.py::lane_errors`` (CRC error and sender's degraded bit on logical lane 17,
-       checked on the down halo frame); chain test planned
+       checked on the down halo frame), ``test_chain.py::crc_error_two_chips_away`` (CRC errors on
+       D's column 0 with a shower on the relayed corner, degraded on C's down halo, the maxima of A,
+       B, C and the HCAL chip and both selector lanes)
    * - 5
      - A front end whose BCR offset is one too high sends every frame one crossing early. The frame
        lands in the next crossing's slot and passes every check, so one column runs a crossing
@@ -72,7 +75,8 @@ written yet.
      - In ECAL mode the candidate lane carries a second maxima frame, taken before erase, with its
        own lane ID and frame type 7.
      - ``test_cluster_path.py::pid_lut_and_erase`` checks the erased maxima lane and the unerased
-       candidate lane; chain test planned
+       candidate lane, ``test_chain.py::erase_keeps_hcal_input`` (erased maxima at the selector
+       pins, unerased maxima at the HCAL chip pins, ECAL energy added to the hadrons' HCAL maxima)
    * - 7
      - In 3x3 mode a saturated center forces the sum to 1023, and the fraction test
        ``255 x 64 >= 32 x 1023`` then fails, so the highest showers are lost.
@@ -124,4 +128,6 @@ written yet.
      - High
      - The routing table is indexed by HCAL block and by the quadrant of the HCAL address. The
        clusters of one quadrant reach at most four ECAL blocks.
-     - Rule in the specification (section 9.5). Planned with the HCAL combiner
+     - ``test_hcal.py::directed_combinations`` (a cluster at the right edge of block 0 takes the
+       ECAL maximum routed for its quadrant, a cluster in quadrant 0 of the same block does not),
+       ``test_hcal.py::random_crossings``
