@@ -25,11 +25,7 @@ None at present.
 3. Known test failures
 ======================
 
-* Halo frames whose header leaves in the BCR restart window are sent without the degraded bit.
-  After the first BCR in cycle ``t``, the ECAL chips' halo down frame in ``t + 9``, the HCAL chip's
-  halo down and halo left frames in ``t + 14`` and the selector chip's halo down frame in ``t + 8``
-  are not flagged, against section 5.1. Every test of ``dv/chain/test_chain.py`` fails on these
-  seven frames only.
+None at present.
 
 4. Weaknesses
 =============

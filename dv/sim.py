@@ -21,6 +21,7 @@ import json
 import os
 import sys
 import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
 DV           = Path(__file__).resolve().parent
@@ -301,6 +302,14 @@ def known_issue(reason: str):
 # ----------------------------------------------------------------------------
 # Command line
 # ----------------------------------------------------------------------------
+def _build_one(name: str, jobs: int) -> Path:
+    if name == "top":
+        return build_top(jobs)
+    if name == "chain":
+        return build_chain(jobs)
+    return build_unit(name, jobs)
+
+
 def main() -> int:
     parser = argparse.ArgumentParser(description="Build Verilator models for the tests.")
     parser.add_argument("--build", help="build folder, default build/ in the repository")
@@ -310,18 +319,17 @@ def main() -> int:
     if arguments.build:
         os.environ["EPC_BUILD"] = str(Path(arguments.build).resolve())
 
+    # Models build side by side: each spends minutes in single-threaded
+    # Verilator passes before its C++ compile can use the other cores.
     failed = []
-    for name in arguments.models:
-        try:
-            if name == "top":
-                build_top(arguments.jobs)
-            elif name == "chain":
-                build_chain(arguments.jobs)
-            else:
-                build_unit(name, arguments.jobs)
-        except (OSError, ValueError, RuntimeError) as error:
-            print(f"error: {error}", file=sys.stderr)
-            failed.append(name)
+    with ProcessPoolExecutor(max_workers=len(arguments.models)) as pool:
+        builds = {name: pool.submit(_build_one, name, arguments.jobs) for name in arguments.models}
+        for name, future in builds.items():
+            try:
+                future.result()
+            except (OSError, ValueError, RuntimeError) as error:
+                print(f"error: {error}", file=sys.stderr)
+                failed.append(name)
     if failed:
         print(f"error: model builds failed: {' '.join(failed)}", file=sys.stderr)
         return 1

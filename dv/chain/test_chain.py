@@ -481,8 +481,6 @@ TESTS = [
 ZERO_INITIAL_STATE = ("+verilator+rand+reset+0",)
 
 
-@sim.known_issue("Halo frames whose header leaves in the BCR restart window are sent without "
-                 "the degraded bit.")
 @pytest.mark.parametrize("testcase", TESTS)
 def test_chain(testcase):
     sim.run("epc_chain", __file__, testcase=testcase, plusargs=ZERO_INITIAL_STATE)
