@@ -56,6 +56,7 @@ class ChipResult:
     releases: Dict[str, List[Release]] = field(default_factory=dict)
     frames: List[List[OutFrame]] = field(default_factory=list)
     commit_cycles: List[int] = field(default_factory=list)
+    counts: Dict[tuple, int] = field(default_factory=dict)
 
     def frame_at(self, lane: int, header_cycle: int) -> Optional[OutFrame]:
         for frame in self.frames[lane]:
@@ -80,7 +81,10 @@ class ChipModel:
     """Expected behaviour of one chip from reset release on.
 
     ``banks`` maps an epoch to the banked settings that crossings of that
-    epoch use. Epoch 0 defaults to the reset values.
+    epoch use. Epoch 0 defaults to the reset values. A key may also count
+    the commits without wrapping (16 for the epoch 0 after sixteen commits),
+    which lets a long run give every commit a bank of its own. A count
+    without a key of its own falls back to its 4-bit epoch.
     """
 
     def __init__(self, setup: SetupConfig, banks: Optional[Dict[int, BankConfig]] = None,
@@ -91,14 +95,16 @@ class ChipModel:
         self.commits = list(commits)
         self._results = {}
 
-    def bank(self, epoch: int) -> BankConfig:
-        return self.banks[epoch]
+    def bank(self, count: int) -> BankConfig:
+        if count in self.banks:
+            return self.banks[count]
+        return self.banks[count & EPOCH_MASK]
 
     # ------------------------------------------------------------------------
     # Epochs
     # ------------------------------------------------------------------------
     def _epochs(self, timeline: Timeline):
-        """Epoch of the crossing read by each point, per check cycle."""
+        """Commit count of the crossing read by each point, per check cycle."""
         epoch = 0
         ring = [0] * SLOTS
         pending = sorted(self.commits, key=lambda c: c.arm_cycle)
@@ -116,7 +122,7 @@ class ChipModel:
                         and armed.disarm_cycle < t:
                     armed = None
                 if armed is not None and timeline.left_bx[t] == armed.commit_bx:
-                    epoch = (epoch + 1) & EPOCH_MASK
+                    epoch += 1
                     armed = None
                     fired.append(t)
                 ring[timeline.left_seq[t]] = epoch
@@ -153,17 +159,33 @@ class ChipModel:
         for name in CHECK_OFFSET:
             result.releases[name] = []
             for t in sorted(epochs[name]):
-                bx, _ = timeline.point(name, t)
-                epoch = epochs[name][t]
-                rel = release(name, t, bx, epoch, self.bank(epoch), traces,
-                              timeline.disturbed[t])
+                count = epochs[name][t]
+                rel = self.release_under(result, name, t, count)
                 result.releases[name].append(rel)
+                result.counts[(name, t)] = count
                 self._frames(result, rel)
 
         for lane_frames in result.frames:
             lane_frames.sort(key=lambda f: f.header_cycle)
         self._flag_restarts(result, timeline.jumps)
         return result
+
+    def release_under(self, result: ChipResult, point: str, check_cycle: int,
+                      count: int) -> Release:
+        """Release of one read point under the bank of commit count ``count``."""
+        timeline = result.timeline
+        bx, _ = timeline.point(point, check_cycle)
+        return release(point, check_cycle, bx, count & EPOCH_MASK, self.bank(count),
+                       result.traces, timeline.disturbed[check_cycle])
+
+    def frames_under(self, result: ChipResult, point: str, check_cycle: int,
+                     count: int) -> List[OutFrame]:
+        """Output frames of one release computed under the bank of ``count``."""
+        scratch = ChipResult(timeline=result.timeline, traces=result.traces,
+                             frames=[[] for _ in range(NUM_OUT_LANES)])
+        self._frames(scratch, self.release_under(result, point, check_cycle, count))
+        self._flag_restarts(scratch, result.timeline.jumps)
+        return [frame for lane_frames in scratch.frames for frame in lane_frames]
 
     @staticmethod
     def _flag_restarts(result: ChipResult, jumps: Sequence[int]) -> None:

@@ -124,6 +124,7 @@ class Env:
         self.monitors = [LaneMonitor(lane.value, lane.name.lower()) for lane in OutLane]
         self.apb = None
         self.last_bcr = None
+        self.last_move = None
         self.reset_release = None
         self._bcr_request = None
         self._bcr_high = False
@@ -223,9 +224,28 @@ class Env:
         await self._bcr_request.wait()
         return self.last_bcr
 
+    def moves_timeline(self, cycle: int) -> bool:
+        """True unless a BCR in ``cycle`` falls in phase 9 before the BX ID BCR_OFFSET.
+
+        The timer runs from reset before the first BCR, which the timeline does
+        not follow, so the first BCR always counts as a move.
+        """
+        timeline = self.timeline
+        if not timeline.synced:
+            return True
+        crossing, phase = timeline.locate(cycle)
+        following = (timeline.bx(crossing) + 1) % timeline.orbit
+        return phase != PHASES - 1 or following != timeline.offset
+
     def _on_bcr(self, cycle: int):
         self.last_bcr = cycle
+        moved = self.moves_timeline(cycle)
         self.timeline.restart(cycle)
+        if not moved:
+            return
+
+        # only a BCR that moves the timeline may cut the frames in flight
+        self.last_move = cycle
         settle = cycle + 1 + self.delay.phase + MAIN_TO_HEADER + PHASES
         for monitor in self.monitors:
             monitor.resync(settle)

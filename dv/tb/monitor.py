@@ -50,7 +50,8 @@ class LaneMonitor:
         self.lenient_until = None
 
     def resync(self, until: int):
-        """Tolerate cut frames and gaps before cycle ``until``, as after a BCR."""
+        """Tolerate cut frames and gaps before cycle ``until``, as after a BCR that moves
+        the timeline."""
         self.lenient_until = until
         if self.state != WAIT:
             self.state = HUNT

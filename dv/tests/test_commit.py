@@ -343,10 +343,9 @@ async def commit_on_orbit_wrap(dut):
     await bench.expect(bench.regs.REG_STATUS, status_word(epoch=3, out_epoch=3),
                        what="third commit")
 
-    # the monitors drop the frames in progress at a BCR
-    bcr = env.last_bcr
-    await settle_and_check(bench, history, first, crossing + 12,
-                           skip=[(bcr - FRAME_WORDS + 1, bcr)])
+    bench.check(env.last_move != env.last_bcr,
+                "the testbench took the BCR on the orbit wrap as a move of the timeline")
+    await settle_and_check(bench, history, first, crossing + 12)
     bench.finish()
 
 

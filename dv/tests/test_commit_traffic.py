@@ -1,0 +1,510 @@
+# ============================================================================
+# test_commit_traffic.py : random commits under full lane traffic
+# ============================================================================
+import time
+from collections import defaultdict
+from copy import deepcopy
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional
+
+import cocotb
+import numpy as np
+import pytest
+
+import sim
+from model import frames, showers
+from model.chip import ChipModel, Commit
+from model.config import BankConfig, SetupConfig
+from model.frames import Frame, Mode, OutLane
+from model.lanepath import latency_register
+from tb.env import Delay
+from tb.serializer import Fault
+from test_lane_path import delays_for
+from test_registers import (ARM, ARMED, EPOCH_SHIFT, MAIN_TO_HEADER, NUM_LANES, OUT_EPOCH_SHIFT,
+                            PHASES, SHADOW_FREE, Bench, started)
+
+FRAME_WORDS  = frames.FRAME_WORDS
+EPOCH_MASK   = 0xF
+POOL         = 37
+TWIN_LANE    = 23
+TWIN_LOGICAL = 5
+MAX_LATENCY  = 12
+ARM_LEAD     = 10
+PROBE_EVERY  = 8
+TAIL         = 6
+
+MODE_KNOBS = {
+    Mode.ECAL:     ("cluster", "fraction", "masks", "pid", "polarity", "erase", "enable", "remap",
+                    "lane_ids"),
+    Mode.HCAL:     ("cluster", "fraction", "masks", "enable", "remap", "lane_ids"),
+    Mode.SELECTOR: ("enable", "remap", "lane_ids"),
+}
+
+
+# ----------------------------------------------------------------------------
+# Banked registers
+# ----------------------------------------------------------------------------
+def bank_words(regs, bank: BankConfig) -> Dict[int, int]:
+    """Offset and value of every banked register that holds ``bank``."""
+    words = {
+        regs.BK_MODE:        (bank.chip_mode | bank.cluster3 << 2 | bank.erase << 3
+                              | bank.polarity << 4 | bank.failover_en << 5),
+        regs.BK_FRACTION:    bank.fraction,
+        regs.BK_LANE_ENABLE: bank.lane_enable,
+        regs.BK_SPARE:       bank.spare_lane | bank.spare_en << 8,
+        regs.BK_OUT_LANE_ID: sum(value << (8 * lane) for lane, value in enumerate(bank.out_lane_id)),
+        regs.BK_SOURCE_KIND: bank.source_kind,
+    }
+    for slot, (min_et, kind, count) in enumerate(bank.sel_slots):
+        words[regs.BK_SEL_SLOT0 + 4 * slot] = min_et | kind << 16 | count << 20
+    for lane in range(NUM_LANES):
+        words[regs.BK_REMAP0 + 4 * lane] = bank.remap[lane]
+    for word, slots in enumerate(bank.route):
+        words[regs.BK_ROUTE0 + 4 * word] = sum((0x20 | index) << (8 * slot)
+                                               for slot, index in enumerate(slots)
+                                               if index is not None)
+    for row in range(32):
+        words[regs.BK_ADJ0 + 4 * row] = sum(
+            int(bank.join_right[row][column]) << column
+            | int(bank.join_up[row][column]) << (16 + column) for column in range(16))
+    for word in range(16):
+        words[regs.BK_PID_LUT0 + 4 * word] = sum(
+            (bank.pid_lut[16 * word + entry] & 3) << (2 * entry) for entry in range(16))
+    return words
+
+
+def used_mask(mode: int) -> int:
+    return sum(1 << lane for lane in frames.used_lanes(mode))
+
+
+# ----------------------------------------------------------------------------
+# Traffic run
+# ----------------------------------------------------------------------------
+@dataclass
+class Outcome:
+    """Comparison of one run against the model."""
+
+    commits: int = 0
+    crossings: int = 0
+    frames: int = 0
+    mixed: int = 0
+    other_bank: int = 0
+    neither: int = 0
+    split_epoch: int = 0
+    wrong_epoch: int = 0
+    missing: int = 0
+    boundaries: int = 0
+    telling: int = 0
+    notes: List[str] = field(default_factory=list)
+
+
+class TrafficRun:
+    """One chip under shower traffic with commits, checked crossing by crossing."""
+
+    def __init__(self, bench: Bench, mode: int, seed: int, orbit: int, offset: int,
+                 delay: Optional[Delay] = None, natural_bcr: bool = True):
+        self.bench = bench
+        self.env = bench.env
+        self.regs = bench.regs
+        self.mode = mode
+        self.rng = np.random.default_rng(seed)
+        self.orbit = orbit
+        self.offset = offset
+        self.natural_bcr = natural_bcr
+        self.latencies = [int(value) for value in self.rng.integers(0, MAX_LATENCY, NUM_LANES)]
+        need = list(self.latencies)
+        need[TWIN_LOGICAL] = max(need[TWIN_LOGICAL], need[TWIN_LANE])
+        phase = int(self.rng.integers(0, PHASES))
+        self.delay = delay or delays_for(need, list(range(NUM_LANES)), phase)
+        self.pool = [self._payloads() for _ in range(POOL)]
+        self.banks: List[BankConfig] = [BankConfig()]
+        self.physical = [bank_words(self.regs, BankConfig()), bank_words(self.regs, BankConfig())]
+        self.commits: List[Commit] = []
+        self.crossings: List[int] = []
+        self.pins = {}
+        self.origin = None
+        self.free_at = 0
+        self.running = True
+        self.wraps = 0
+        self.result = None
+        self.model = None
+        self.started = time.monotonic()
+
+    # ------------------------------------------------------------------------
+    # Lane payloads
+    # ------------------------------------------------------------------------
+    def _maxima_payload(self) -> List[int]:
+        et = self.rng.integers(0, 1024, 8) * (self.rng.random(8) < 0.6)
+        address = self.rng.integers(0, 64, 8)
+        flags = self.rng.integers(0, 4, 8)
+        return [int(et[k] | address[k] << 10 | flags[k] << 16) for k in range(8)]
+
+    def _payloads(self) -> List[List[int]]:
+        if self.mode == Mode.SELECTOR:
+            return [self._maxima_payload() if lane < 16 else [0] * 8 for lane in range(NUM_LANES)]
+        towers = showers.shower_image(self.rng)
+        preshower, bipad = showers.preshower_bits(self.rng, towers)
+        lanes = showers.crossing_payloads(towers, preshower, bipad)
+        if self.mode == Mode.HCAL:
+            for lane in range(18, 22):
+                lanes[lane] = self._maxima_payload()
+            lanes[22] = [0] * 8
+        return lanes
+
+    def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
+        logical = TWIN_LOGICAL if lane == TWIN_LANE else lane
+        kind = frames.input_type(self.mode, logical)
+        if kind is None:
+            return None
+        image = crossing + (11 if lane == TWIN_LANE else 0)
+        return Frame(bx=bx, lane_id=logical, ftype=kind,
+                     payload=self.pool[image % POOL][logical])
+
+    def _sample(self, cycle: int):
+        dut = self.env.dut
+        self.pins[cycle] = (dut.phy_data.value.to_unsigned(), dut.phy_valid.value.to_unsigned(),
+                            int(dut.bcr.value))
+
+    # ------------------------------------------------------------------------
+    # Start
+    # ------------------------------------------------------------------------
+    async def start(self, first_bank: Optional[BankConfig] = None):
+        """Lanes, timing and a first full bank, then the first BCR and traffic."""
+        bench, env, regs = self.bench, self.env, self.regs
+        self.origin = env.reset_release
+        env.add_sampler(self._sample)
+        used = set(frames.used_lanes(self.mode))
+        for lane in range(NUM_LANES):
+            logical = TWIN_LOGICAL if lane == TWIN_LANE else lane
+            env.serializer.setup(lane, lane_id=logical, latency=self.latencies[lane],
+                                 active=logical in used)
+            if self.latencies[lane]:
+                await bench.put(bench.map.lane(lane, regs.LANE_LATENCY),
+                                latency_register(self.latencies[lane]), what="lane latency")
+        env.serializer.set_source(self.source)
+        await bench.setup_timing(self.delay, self.orbit, self.offset)
+
+        # the new release phase moves the output frames, which may be cut once
+        for monitor in env.monitors:
+            monitor.resync(env.cycle + self.delay.phase + MAIN_TO_HEADER + 2 * PHASES)
+
+        bank = first_bank or self.initial_bank()
+        await self.write_shadow(bank)
+        await bench.bcr()
+        env.serializer.start(env.timeline.locate(env.cycle)[0] + 1)
+        if self.natural_bcr:
+            cocotb.start_soon(self._orbit_bcrs())
+        await env.cycles(3 * PHASES)
+        await self.arm(bench.crossing_ahead(ARM_LEAD), bank)
+
+    def initial_bank(self) -> BankConfig:
+        rng = self.rng
+        bank = BankConfig(chip_mode=self.mode, lane_enable=used_mask(self.mode),
+                          out_lane_id=[int(value) for value in rng.integers(0, 32, 4)])
+        if self.mode != Mode.SELECTOR:
+            join_right, join_up = showers.random_masks(rng, keep=0.9)
+            bank.join_right, bank.join_up = join_right.tolist(), join_up.tolist()
+            bank.fraction = int(rng.integers(0, 64))
+        if self.mode == Mode.ECAL:
+            bank.pid_lut = [int(value) for value in rng.integers(0, 4, 256)]
+        return bank
+
+    async def _orbit_bcrs(self):
+        """A BCR in phase 9 before every BX ID BCR_OFFSET, which must change nothing."""
+        env = self.env
+        while self.running:
+            crossing = env.timeline.locate(env.cycle)[0] + 1
+            while env.timeline.bx(crossing) != (self.offset - 1) % self.orbit:
+                crossing += 1
+            await self.bench.bcr(env.timeline.start(crossing) + PHASES - 1)
+            self.wraps += 1
+
+    # ------------------------------------------------------------------------
+    # Commit
+    # ------------------------------------------------------------------------
+    async def write_shadow(self, bank: BankConfig, first_setup: Optional[int] = None):
+        """Write the registers in which ``bank`` differs from the shadow bank's content."""
+        bench = self.bench
+        shadow = self.physical[len(self.banks) & 1]
+        words = bank_words(self.regs, bank)
+        for offset, value in words.items():
+            if shadow[offset] == value:
+                continue
+            access = await bench.write(bench.map.shadow(offset), value, setup=first_setup)
+            first_setup = None
+            if access.error:
+                bench.note(f"shadow write of {bench.map.name(bench.map.shadow(offset))} "
+                           f"completing in cycle {access.last} refused, the bank was due free "
+                           f"from cycle {self.free_at}")
+                await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(),
+                                        "shadow bank free after a refused write")
+                await bench.put(bench.map.shadow(offset), value, what="retry")
+            shadow[offset] = value
+
+    async def arm(self, crossing: int, bank: BankConfig, probe: bool = False) -> int:
+        """COMMIT_BX and ARM for ``crossing``. The bank must be in the shadow bank."""
+        bench, env = self.bench, self.env
+        commit_bx = await bench.arm(crossing)
+        self.commits.append(Commit(arm_cycle=bench.apb.accesses[-1].last - self.origin,
+                                   commit_bx=commit_bx))
+        self.banks.append(bank)
+        self.crossings.append(crossing)
+        self.free_at = bench.maxima_header(crossing) + FRAME_WORDS
+        if probe:
+            await env.until(bench.fire_cycle(crossing) + 1)
+            await bench.put(bench.map.shadow(self.regs.BK_FRACTION), 1, error=True,
+                            what="shadow bank in use")
+            await bench.put(self.regs.REG_CONTROL, ARM, error=True, what="ARM while in use")
+            if env.cycle >= self.free_at:
+                raise AssertionError("the in-use window closed before the probes completed")
+        return commit_bx
+
+    def mutate(self, bank: BankConfig) -> BankConfig:
+        """Two random changes whose effect shows in the output frames."""
+        rng = self.rng
+        bank = deepcopy(bank)
+        knobs = MODE_KNOBS[Mode(self.mode)]
+        for knob in rng.choice(knobs, size=min(2, len(knobs)), replace=False):
+            if knob == "cluster":
+                bank.cluster3 ^= 1
+            elif knob == "fraction":
+                bank.fraction = int(rng.integers(0, 64))
+                bank.cluster3 = 1
+            elif knob == "masks":
+                join_right, join_up = showers.random_masks(rng, keep=0.9)
+                for row in rng.choice(32, size=2, replace=False):
+                    bank.join_right[row] = join_right[row].tolist()
+                    bank.join_up[row] = join_up[row].tolist()
+            elif knob == "pid":
+                for word in rng.choice(16, size=2, replace=False):
+                    for entry in range(16):
+                        bank.pid_lut[16 * word + entry] = int(rng.integers(0, 4))
+            elif knob == "polarity":
+                bank.polarity ^= 1
+            elif knob == "erase":
+                bank.erase ^= 1
+            elif knob == "enable":
+                used = frames.used_lanes(self.mode)
+                off = [lane for lane in used if not bank.lane_enable >> lane & 1]
+                lane = int(rng.choice(off)) if len(off) > 2 else int(rng.choice(used))
+                bank.lane_enable ^= 1 << lane
+            elif knob == "remap":
+                twin = bank.remap[TWIN_LOGICAL] == TWIN_LANE
+                bank.remap[TWIN_LOGICAL] = TWIN_LOGICAL if twin else TWIN_LANE
+            elif knob == "lane_ids":
+                bank.out_lane_id = [int(value) for value in rng.integers(0, 32, 4)]
+        return bank
+
+    async def random_commit(self, probe: bool = False, bank: Optional[BankConfig] = None):
+        """Next commit as soon as the shadow bank is free."""
+        bench, env = self.bench, self.env
+        shadow = self.physical[len(self.banks) & 1]
+        while bank is None or bank_words(self.regs, bank) == shadow:
+            bank = self.mutate(self.banks[-1])
+        setup = self.free_at - 2 if self.free_at - 2 > env.cycle else None
+        await self.write_shadow(bank, first_setup=setup)
+        crossing = bench.crossing_ahead(ARM_LEAD) + int(self.rng.integers(0, 3))
+        await self.arm(crossing, bank, probe)
+
+    async def finish(self):
+        """Let the last commit's crossings leave, then stop the traffic."""
+        bench, env = self.bench, self.env
+        await env.until(bench.maxima_header(self.crossings[-1] + TAIL) + FRAME_WORDS + 2)
+        self.running = False
+        count = len(self.commits)
+        want = (count & EPOCH_MASK) << EPOCH_SHIFT | (count & EPOCH_MASK) << OUT_EPOCH_SHIFT \
+            | SHADOW_FREE
+        await bench.expect(self.regs.REG_STATUS, want, mask=0xFF3, what=f"after {count} commits")
+
+    # ------------------------------------------------------------------------
+    # Model and comparison
+    # ------------------------------------------------------------------------
+    def run_model(self):
+        env = self.env
+        setup = SetupConfig(orbit_len=self.orbit, bcr_offset=self.offset,
+                            h_left=self.delay.h_left, h_down=self.delay.h_down,
+                            align=self.delay.align, release_phase=self.delay.phase,
+                            lane_latency=list(self.latencies))
+        words, valid, bcr = [], [], []
+        for cycle in range(self.origin, env.cycle):
+            data, lanes, pulse = self.pins.get(cycle, (0, 0, 0))
+            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
+            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
+            if pulse:
+                bcr.append(cycle - self.origin)
+        self.model = ChipModel(setup, dict(enumerate(self.banks)), self.commits)
+        self.result = self.model.run(words, valid, bcr)
+
+    def compare(self, skip=()) -> Outcome:
+        """Every frame from the first settled crossing on, grouped by crossing.
+
+        Headers inside a ``skip`` range of cycles are left out.
+        """
+        env, result, model = self.env, self.result, self.model
+        outcome = Outcome(commits=len(self.commits))
+        received = [{item.cycle: item.words for item in monitor.frames}
+                    for monitor in env.monitors]
+        settle = env.last_move + 1 + self.delay.phase + MAIN_TO_HEADER + PHASES
+        last = env.cycle - FRAME_WORDS
+
+        groups = defaultdict(list)
+        for lane_frames in result.frames:
+            for frame in lane_frames:
+                cycle = frame.header_cycle + self.origin
+                if cycle < settle or cycle > last:
+                    continue
+                if any(begin <= cycle < end for begin, end in skip):
+                    continue
+                crossing = env.crossing_at(frame.lane, cycle)
+                groups[crossing].append(frame)
+
+        for crossing in sorted(groups):
+            expected = groups[crossing]
+            outcome.crossings += 1
+            outcome.frames += len(expected)
+            seen = [received[frame.lane].get(frame.header_cycle + self.origin)
+                    for frame in expected]
+            if all(words == frame.words for words, frame in zip(seen, expected)):
+                continue
+            self._classify(outcome, crossing, expected, seen)
+
+        if len(result.commit_cycles) != len(self.commits):
+            outcome.notes.append(f"the model fired {len(result.commit_cycles)} of "
+                                 f"{len(self.commits)} commits")
+        self._boundaries(outcome, groups)
+        return outcome
+
+    def _under(self, frame, count: int):
+        rel = frame.release
+        for other in self.model.frames_under(self.result, rel.point, rel.check_cycle, count):
+            if other.lane == frame.lane:
+                return other.words
+        return None
+
+    def _classify(self, outcome: Outcome, crossing: int, expected, seen):
+        result = self.result
+        bx = expected[0].bx
+        if any(words is None for words in seen):
+            outcome.missing += 1
+            lanes = [frame.lane for frame, words in zip(expected, seen) if words is None]
+            outcome.notes.append(f"crossing {crossing} (BX {bx}): no frame on lanes {lanes}")
+            return
+
+        reported = {words[0] & EPOCH_MASK for words in seen}
+        counts = [result.counts[(frame.release.point, frame.release.check_cycle)]
+                  for frame in expected]
+        detail = (f"crossing {crossing} (BX {bx}): epochs seen {sorted(reported)}, "
+                  f"expected {counts[0] & EPOCH_MASK}")
+        if len(reported) > 1:
+            outcome.mixed += 1
+            outcome.split_epoch += 1
+            outcome.notes.append(f"mixed, {detail}, frames report different epochs")
+            return
+
+        epoch = reported.pop()
+        count = next((value for value in (counts[0], counts[0] - 1, counts[0] + 1)
+                      if value >= 0 and value & EPOCH_MASK == epoch and value < len(self.banks)),
+                     None)
+        under = [self._under(frame, count) if count is not None else None for frame in expected]
+        if count is not None and all(words == want for words, want in zip(seen, under)):
+            outcome.wrong_epoch += 1
+            outcome.notes.append(f"wrong epoch, {detail}, data of epoch {epoch} throughout")
+            return
+
+        outcome.mixed += 1
+        others = [value for value in (counts[0] - 1, counts[0] + 1)
+                  if 0 <= value < len(self.banks) and value != count]
+        for other in others:
+            if all(words == self._under(frame, other) for words, frame in zip(seen, expected)):
+                outcome.other_bank += 1
+                outcome.notes.append(f"mixed, {detail}, data of commit count {other}")
+                return
+        outcome.neither += 1
+        lanes = [frame.lane for frame, words in zip(expected, seen) if words != frame.words]
+        outcome.notes.append(f"mixed, {detail}, lanes {lanes} match neither bank")
+
+    def _boundaries(self, outcome: Outcome, groups):
+        """Commit boundaries whose first crossing differs from the old bank's result.
+
+        Only these can show a commit taken one crossing early or late.
+        """
+        counts = {}
+        for crossing, expected in groups.items():
+            main = [frame for frame in expected if frame.release.point == "main"]
+            if main:
+                counts[crossing] = (self.result.counts[("main", main[0].release.check_cycle)],
+                                    main)
+        for crossing in sorted(counts):
+            count, main = counts[crossing]
+            if crossing - 1 not in counts or counts[crossing - 1][0] != count - 1:
+                continue
+            outcome.boundaries += 1
+            if any(self._under(frame, count - 1)[1:9] != frame.words[1:9] for frame in main):
+                outcome.telling += 1
+
+    def report(self, outcome: Outcome, label: str):
+        seconds = time.monotonic() - self.started
+        self.env.dut._log.info(
+            f"{label}: {outcome.commits} commits, {outcome.crossings} crossings and "
+            f"{outcome.frames} frames checked, {outcome.mixed} mixed ({outcome.other_bank} with "
+            f"the other bank's data, {outcome.neither} with neither, {outcome.split_epoch} with "
+            f"split epochs), {outcome.wrong_epoch} under the wrong epoch, {outcome.missing} "
+            f"missing, {outcome.telling} of {outcome.boundaries} commit boundaries tell the "
+            f"banks apart, {self.wraps} BCRs on the orbit wrap, {seconds:.1f} s")
+
+    def check(self, outcome: Outcome, label: str):
+        bench = self.bench
+        self.report(outcome, label)
+        for note in outcome.notes[:20]:
+            bench.note(note)
+        bench.check(outcome.mixed == 0, f"{outcome.mixed} mixed crossings")
+        bench.check(outcome.wrong_epoch == 0 and outcome.missing == 0,
+                    f"{outcome.wrong_epoch} crossings under the wrong epoch, "
+                    f"{outcome.missing} with missing frames")
+        bench.check(outcome.crossings > 0, "no crossing compared")
+        for cycle, text in self.env.monitor_errors()[:20]:
+            bench.note(f"monitor, cycle {cycle}: {text}")
+
+
+# ----------------------------------------------------------------------------
+# Target 3
+# ----------------------------------------------------------------------------
+async def random_commits(dut, mode: int, count: int = 200):
+    bench = await started(dut)
+    seed = bench.seed * 31 + int(mode)
+    rng = np.random.default_rng(seed)
+    orbit = int(rng.integers(150, 400))
+    run = TrafficRun(bench, mode, seed, orbit, int(rng.integers(0, orbit)))
+    await run.start()
+    for index in range(count):
+        await run.random_commit(probe=index % PROBE_EVERY == PROBE_EVERY - 1)
+    await run.finish()
+    run.run_model()
+    run.check(run.compare(), f"{Mode(mode).name} mode")
+    bench.finish()
+
+
+@cocotb.test()
+async def commits_ecal(dut):
+    """200 random commits under shower traffic in ECAL mode, no mixed crossing."""
+    await random_commits(dut, Mode.ECAL)
+
+
+@cocotb.test()
+async def commits_hcal(dut):
+    """200 random commits under shower traffic in HCAL mode, no mixed crossing."""
+    await random_commits(dut, Mode.HCAL)
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "commits_ecal",
+    "commits_hcal",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_commit_traffic(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)
