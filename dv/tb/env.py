@@ -18,6 +18,7 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 
 from model import frames
@@ -128,6 +129,8 @@ class Env:
         self.reset_release = None
         self._bcr_request = None
         self._bcr_high = False
+        self._ticker = None
+        self._paused_at = None
         self._samplers = []
         self._waiters = []
 
@@ -153,7 +156,7 @@ class Env:
         await Timer(CLOCK_PERIOD_PS // 2, unit="ps")
 
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
-        cocotb.start_soon(self._tick())
+        self._ticker = cocotb.start_soon(self._tick())
         await RisingEdge(dut.clk)
 
     def add_sampler(self, sampler):
@@ -192,6 +195,22 @@ class Env:
                                (data >> (32 * monitor.lane)) & frames.WORD_MASK)
             for sampler in self._samplers:
                 sampler(cycle)
+
+    def pause(self):
+        """Stop the per-cycle work, for long runs that need no stimulus or sampling."""
+        self._ticker.cancel()
+        self._paused_at = get_sim_time("ps")
+
+    async def resume(self):
+        """Restart the per-cycle work at the next rising edge.
+
+        The monitors restart leniently because they missed the frames in between.
+        """
+        await RisingEdge(self.dut.clk)
+        self.cycle += round((get_sim_time("ps") - self._paused_at) / CLOCK_PERIOD_PS)
+        for monitor in self.monitors:
+            monitor.resync(self.cycle + 4 * PHASES + MAIN_TO_HEADER)
+        self._ticker = cocotb.start_soon(self._tick())
 
     async def cycles(self, count: int = 1):
         """Wait ``count`` rising edges."""
