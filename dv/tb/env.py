@@ -126,6 +126,7 @@ class Env:
         self.apb = None
         self.last_bcr = None
         self.last_move = None
+        self.moves = []
         self.reset_release = None
         self._bcr_request = None
         self._bcr_high = False
@@ -265,6 +266,7 @@ class Env:
 
         # only a BCR that moves the timeline may cut the frames in flight
         self.last_move = cycle
+        self.moves.append(cycle)
         settle = cycle + 1 + self.delay.phase + MAIN_TO_HEADER + PHASES
         for monitor in self.monitors:
             monitor.resync(settle)

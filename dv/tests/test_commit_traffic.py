@@ -102,7 +102,8 @@ class TrafficRun:
     """One chip under shower traffic with commits, checked crossing by crossing."""
 
     def __init__(self, bench: Bench, mode: int, seed: int, orbit: int, offset: int,
-                 delay: Optional[Delay] = None, natural_bcr: bool = True):
+                 delay: Optional[Delay] = None, natural_bcr: bool = True,
+                 max_latency: int = MAX_LATENCY):
         self.bench = bench
         self.env = bench.env
         self.regs = bench.regs
@@ -111,7 +112,7 @@ class TrafficRun:
         self.orbit = orbit
         self.offset = offset
         self.natural_bcr = natural_bcr
-        self.latencies = [int(value) for value in self.rng.integers(0, MAX_LATENCY, NUM_LANES)]
+        self.latencies = [int(value) for value in self.rng.integers(0, max_latency, NUM_LANES)]
         need = list(self.latencies)
         need[TWIN_LOGICAL] = max(need[TWIN_LOGICAL], need[TWIN_LANE])
         phase = int(self.rng.integers(0, PHASES))
@@ -122,6 +123,7 @@ class TrafficRun:
         self.commits: List[Commit] = []
         self.crossings: List[int] = []
         self.pins = {}
+        self.force_hunt = defaultdict(list)
         self.origin = None
         self.free_at = 0
         self.running = True
@@ -306,10 +308,33 @@ class TrafficRun:
         crossing = bench.crossing_ahead(ARM_LEAD) + int(self.rng.integers(0, 3))
         await self.arm(crossing, bank, probe)
 
+    def crossing_with_bx(self, bx: int, lead: int = ARM_LEAD) -> int:
+        """First crossing with BX ID ``bx`` whose commit comparison is ``lead`` cycles away."""
+        bench = self.bench
+        crossing = bench.crossing_ahead(lead)
+        while self.env.timeline.bx(crossing) != bx:
+            crossing += 1
+        return crossing
+
+    async def arm_bx(self, commit_bx: int, bank: BankConfig):
+        """COMMIT_BX and ARM without a crossing on the present timeline."""
+        bench, regs = self.bench, self.regs
+        await bench.put(regs.REG_COMMIT_BX, commit_bx, what="commit setup")
+        access = await bench.put(regs.REG_CONTROL, ARM, what="arm")
+        self.commits.append(Commit(arm_cycle=access.last - self.origin, commit_bx=commit_bx))
+        self.banks.append(bank)
+
+    async def force_hunt_lane(self, lane: int):
+        access = await self.bench.put(self.bench.map.lane(lane, self.regs.LANE_CTRL), 1,
+                                      what="force hunt")
+        self.force_hunt[lane].append(access.last)
+
     async def finish(self):
         """Let the last commit's crossings leave, then stop the traffic."""
         bench, env = self.bench, self.env
-        await env.until(bench.maxima_header(self.crossings[-1] + TAIL) + FRAME_WORDS + 2)
+        last = env.timeline.locate(env.cycle)[0] if len(self.crossings) < len(self.commits) \
+            else self.crossings[-1]
+        await env.until(bench.maxima_header(last + TAIL) + FRAME_WORDS + 2)
         self.running = False
         count = len(self.commits)
         want = (count & EPOCH_MASK) << EPOCH_SHIFT | (count & EPOCH_MASK) << OUT_EPOCH_SHIFT \
@@ -333,7 +358,9 @@ class TrafficRun:
             if pulse:
                 bcr.append(cycle - self.origin)
         self.model = ChipModel(setup, dict(enumerate(self.banks)), self.commits)
-        self.result = self.model.run(words, valid, bcr)
+        force_hunt = {lane: [cycle - self.origin for cycle in cycles]
+                      for lane, cycles in self.force_hunt.items()}
+        self.result = self.model.run(words, valid, bcr, force_hunt=force_hunt)
 
     def compare(self, skip=()) -> Outcome:
         """Every frame from the first settled crossing on, grouped by crossing.
@@ -344,7 +371,9 @@ class TrafficRun:
         outcome = Outcome(commits=len(self.commits))
         received = [{item.cycle: item.words for item in monitor.frames}
                     for monitor in env.monitors]
-        settle = env.last_move + 1 + self.delay.phase + MAIN_TO_HEADER + PHASES
+        cut = self.delay.phase + MAIN_TO_HEADER + 2 * PHASES
+        settle = env.moves[0] + cut
+        skip = list(skip) + [(move - FRAME_WORDS, move + cut) for move in env.moves[1:]]
         last = env.cycle - FRAME_WORDS
 
         groups = defaultdict(list)
@@ -497,11 +526,157 @@ async def commits_hcal(dut):
 
 
 # ----------------------------------------------------------------------------
+# Corner cases
+# ----------------------------------------------------------------------------
+async def directed_run(dut, delay: Optional[Delay] = None, orbit: int = 64, offset: int = 9,
+                       natural_bcr: bool = True, max_latency: int = MAX_LATENCY,
+                       mode: int = Mode.ECAL) -> TrafficRun:
+    bench = await started(dut)
+    run = TrafficRun(bench, mode, bench.seed * 17 + orbit, orbit, offset, delay,
+                     natural_bcr=natural_bcr, max_latency=max_latency)
+    await run.start()
+    return run
+
+
+async def finish_directed(run: TrafficRun, label: str, commits: int, fire_cycles=()):
+    """Compare the run and check the cycles in which chosen commits must fire.
+
+    ``fire_cycles`` maps a commit number to the cycle of its comparison.
+    """
+    await run.finish()
+    run.run_model()
+    outcome = run.compare()
+    run.check(outcome, label)
+    fired = [cycle + run.origin for cycle in run.result.commit_cycles]
+    run.bench.check(len(fired) == commits,
+                    f"the model fired {len(fired)} commits, expected {commits}")
+    for index, cycle in dict(fire_cycles).items():
+        run.bench.check(index < len(fired) and fired[index] == cycle,
+                        f"commit {index + 1} fired in cycle "
+                        f"{fired[index] if index < len(fired) else None} of the model, "
+                        f"intended {cycle}")
+
+
+async def commits_on_wrap(dut, delay: Delay, max_latency: int):
+    run = await directed_run(dut, delay, max_latency=max_latency)
+    for bx in (run.orbit - 1, 0, run.orbit - 1, 0):
+        bank = run.mutate(run.banks[-1])
+        await run.env.until(run.free_at - 3)
+        await run.write_shadow(bank)
+        await run.arm(run.crossing_with_bx(bx), bank)
+    await finish_directed(run, f"COMMIT_BX on the orbit wrap, {delay}", 5)
+    run.bench.check(run.wraps >= 2, f"{run.wraps} BCRs on the orbit wrap")
+    run.bench.finish()
+
+
+@cocotb.test()
+async def commit_on_wrap_min_align(dut):
+    """COMMIT_BX = ORBIT_LEN - 1 and 0 with ALIGN 1 under traffic, BCR on every wrap."""
+    await commits_on_wrap(dut, Delay(0, 0, 1, 9), max_latency=5)
+
+
+@cocotb.test()
+async def commit_on_wrap_max_align(dut):
+    """COMMIT_BX = ORBIT_LEN - 1 and 0 with ALIGN 31 under traffic, BCR on every wrap."""
+    await commits_on_wrap(dut, Delay(2, 3, 31, 4), max_latency=MAX_LATENCY)
+
+
+@cocotb.test()
+async def commit_at_timeline_move(dut):
+    """Commits that fire in the BCR cycle and in the first crossing after a move."""
+    run = await directed_run(dut, natural_bcr=False, orbit=97, offset=40)
+    bench, env = run.bench, run.env
+    for _ in range(3):
+        await run.random_commit()
+
+    # the left point reads COMMIT_BX right after the move
+    await env.until(run.free_at)
+    bank = run.mutate(run.banks[-1])
+    await run.write_shadow(bank)
+    now = env.timeline.locate(env.cycle)[0]
+    commit_bx = (run.offset - run.delay.h_left) % run.orbit
+    await run.arm_bx(commit_bx, bank)
+    move = env.timeline.start(now + 3) + 4
+    bench.check(bench.fire_cycle(run.crossing_with_bx(commit_bx, 0)) > move,
+                "the commit would fire before the move")
+    await bench.bcr(move)
+    intended = {4: move + 1 + run.delay.phase}
+
+    # the comparison in the BCR cycle still sees the old timeline
+    await env.until(env.timeline.start(env.timeline.locate(env.cycle)[0] + 3 * PHASES))
+    await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(), "first commit")
+    bank = run.mutate(run.banks[-1])
+    await run.write_shadow(bank)
+    crossing = bench.crossing_ahead(4 * PHASES)
+    await run.arm_bx(env.timeline.bx(crossing), bank)
+    intended[5] = bench.fire_cycle(crossing)
+    await bench.bcr(intended[5])
+    await env.cycles(4 * PHASES)
+    await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(), "second commit")
+    await finish_directed(run, "commits at a timeline move", 6, intended)
+    bench.check(len(env.moves) == 3, f"{len(env.moves)} moves of the timeline, expected 3")
+    bench.finish()
+
+
+@cocotb.test()
+async def commit_in_realignment(dut):
+    """Commits while one lane relocks after a loss of lock and another after FORCE_HUNT."""
+    run = await directed_run(dut, orbit=131, offset=70)
+    bench, env = run.bench, run.env
+    await run.random_commit()
+
+    # lane 3 misses four headers up to the commit crossing and relocks behind it
+    await env.until(run.free_at - 3)
+    bank = run.mutate(run.banks[-1])
+    await run.write_shadow(bank)
+    crossing = bench.crossing_ahead(6 * PHASES)
+    for silent in range(crossing - 3, crossing + 2):
+        env.serializer.inject(3, silent, Fault.silence())
+    await run.arm(crossing, bank)
+
+    # lane 7 goes to hunt in the crossing before the next commit
+    bank = run.mutate(run.banks[-1])
+    await env.until(run.free_at - 3)
+    await run.write_shadow(bank)
+    crossing = bench.crossing_ahead(3 * PHASES)
+    await run.arm(crossing, bank)
+    await env.until(bench.fire_cycle(crossing) - PHASES)
+    await run.force_hunt_lane(7)
+    await run.random_commit()
+    await finish_directed(run, "commits in realignment", 5)
+
+    # the first crossing of each directed commit has its lane zeroed
+    for count, lane in ((3, 3), (4, 7)):
+        releases = [rel for rel in run.result.releases["main"]
+                    if run.result.counts[("main", rel.check_cycle)] == count]
+        bench.check(releases and not releases[0].passed[lane] and releases[0].degraded,
+                    f"lane {lane} passed in the first crossing of commit {count}")
+    bench.finish()
+
+
+@cocotb.test()
+async def mode_changes(dut):
+    """Chip mode changed by commit under ECAL traffic, through HCAL and selector mode."""
+    run = await directed_run(dut, orbit=211, offset=3)
+    for mode in (Mode.SELECTOR, Mode.ECAL, Mode.HCAL, Mode.SELECTOR, Mode.HCAL, Mode.ECAL):
+        bank = run.mutate(run.banks[-1])
+        bank.chip_mode = int(mode)
+        await run.random_commit(bank=bank)
+    await finish_directed(run, "mode changes", 7)
+    run.bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [
     "commits_ecal",
     "commits_hcal",
+    "commit_on_wrap_min_align",
+    "commit_on_wrap_max_align",
+    "commit_at_timeline_move",
+    "commit_in_realignment",
+    "mode_changes",
 ]
 
 
