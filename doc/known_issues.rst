@@ -28,7 +28,7 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-None at present.
+* LANE_STATUS shows the sync state one cycle after the receiver enters it.
 
 4. Weaknesses
 =============

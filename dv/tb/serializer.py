@@ -185,6 +185,12 @@ class Serializer:
     def stop(self):
         self.next_crossing = None
 
+    def place(self, lane: int, cycle: int, words, valid=None):
+        """Raw words on one lane from ``cycle`` on, outside the crossing timeline."""
+        for position, word in enumerate(words):
+            flag = 1 if valid is None else valid[position]
+            self._pending[cycle + position][lane] = (word & frames.WORD_MASK, flag)
+
     def latency_at(self, lane: int, crossing: int) -> int:
         latency = self.lanes[lane].latency
         for first, value in self.latency_changes[lane]:

@@ -913,6 +913,78 @@ async def reset_under_traffic(dut):
     after.check()
 
 
+async def lane_state_after_reset(env: Env, header_lag: int, read_lag: int) -> int:
+    """LANE_STATUS sync of lane 0 after a reset, with frames from ``header_lag`` on.
+
+    Both lags count from the first cycle whose inputs the block takes, the
+    cycle that the lane-path model calls its origin. Returns the sync field
+    read with its first access cycle ``read_lag`` cycles after it.
+    """
+    dut, regs = env.dut, env.regs
+    dut.rst_n.value = 0
+    await env.cycles(4)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    origin = env.cycle + RESET_SYNC
+    words = []
+    for bx in range(6):
+        words += Frame(bx=bx, lane_id=0, ftype=frames.FrameType.TOWER).words()
+    env.serializer.place(0, origin + header_lag, words)
+
+    await at_cycle(env, origin + read_lag - 2)
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = regs.REG_LANE_BASE + regs.LANE_STATUS
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    await ReadOnly()
+    assert env.cycle == origin + read_lag, (env.cycle, origin + read_lag)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.apb_pready.value), "LANE_STATUS read without PREADY in its second cycle"
+    state = dut.apb_prdata.value.to_unsigned() & 0x3
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    await env.cycles(70)
+    return state
+
+
+async def states_after_reset(dut, cases) -> dict:
+    env = Env(dut, seed=cocotb.RANDOM_SEED)
+    await env.start()
+    await env.reset()
+    return {case: await lane_state_after_reset(env, *case) for case in cases}
+
+
+@cocotb.test()
+async def frame_after_reset(dut):
+    """A header in the first cycle after reset starts sync, one a cycle earlier is ignored.
+
+    A taken header locks the lane 20 cycles later. An ignored one leaves the
+    lane to the next header, ten cycles on, so the reads have margin.
+    """
+    want = {(0, 25): 2, (-1, 25): 1, (-1, 34): 2}
+    seen = await states_after_reset(dut, want)
+    wrong = {key: value for key, value in seen.items() if want[key] != value}
+    assert not wrong, (f"LANE_STATUS sync per (header, read) cycle after reset: {seen}, "
+                       f"expected {want}")
+
+
+@cocotb.test()
+async def lock_status_timing(dut):
+    """LANE_STATUS shows confirm from the cycle after a header and locked from the cycle
+    after the second good CRC word."""
+    header = 6
+    want = {(header, header + 1): 1, (header, header + 19): 1, (header, header + 20): 2}
+    seen = await states_after_reset(dut, want)
+    wrong = {key: value for key, value in seen.items() if want[key] != value}
+    assert not wrong, (f"LANE_STATUS sync per (header, read) cycle: {seen}, expected {want}")
+
+
 # ----------------------------------------------------------------------------
 # Model cross-check
 # ----------------------------------------------------------------------------
@@ -964,6 +1036,12 @@ def test_model_release_rule():
     "bcr_errors",
     "dead_lane",
     "reset_under_traffic",
+    "frame_after_reset",
 ])
 def test_lane_path(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)
+
+
+@sim.known_issue("LANE_STATUS shows the sync state one cycle after the receiver enters it.")
+def test_lock_status_timing():
+    sim.run(sim.TOP, __file__, testcase="lock_status_timing")
