@@ -29,6 +29,12 @@ expected failure names its line here.
 ======================
 
 * LANE_STATUS shows the sync state one cycle after the receiver enters it.
+* ORBIT_LEN and DELAY writes under traffic degrade no crossing.
+  Section 5.4 of the specification marks the 32 schedule crossings after such a write as degraded,
+  and the RTL of that rule is not built yet.
+* A RELEASE_PHASE change under traffic cuts output frames.
+  Section 5.4 asks for one run of zero words with ``out_valid`` high instead, and the RTL of that
+  rule is not built yet.
 
 4. Weaknesses
 =============

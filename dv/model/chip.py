@@ -16,7 +16,7 @@ from . import cluster
 from .config import BankConfig, SetupConfig
 from .lanepath import (CHECK_OFFSET, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA, FT_UNERASED,
                        MODE_ECAL, MODE_SELECTOR, NUM_LANES, OUT_AFTER_CHECK, PAYLOAD_WORDS, SLOTS,
-                       Release, Timeline, build_frame, release, run_receiver)
+                       Release, SetupWrite, Timeline, build_frame, release, run_receiver)
 
 OUT_MAXIMA, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_CAND = 0, 1, 2, 3
 NUM_OUT_LANES = 4
@@ -138,11 +138,18 @@ class ChipModel:
     # ------------------------------------------------------------------------
     def run(self, words: Sequence[Sequence[int]], valid: Sequence[Sequence[int]],
             bcr: Sequence[int] = (), force_hunt: Optional[Dict[int, Sequence[int]]] = None,
-            keep_valid: bool = False) -> ChipResult:
-        """``words[t][p]`` and ``valid[t][p]`` are the PHY inputs of cycle ``t``."""
+            keep_valid: bool = False, setup_writes: Sequence[SetupWrite] = ()) -> ChipResult:
+        """``words[t][p]`` and ``valid[t][p]`` are the PHY inputs of cycle ``t``.
+
+        ``setup_writes`` lists the setup register writes made under traffic.
+        """
         cycles = len(words)
-        timeline = Timeline(self.setup, cycles, bcr)
+        timeline = Timeline(self.setup, cycles, bcr, setup_writes)
         force_hunt = force_hunt or {}
+        latency_changes = {lane: {} for lane in range(NUM_LANES)}
+        for write in setup_writes:
+            if write.lane is not None:
+                latency_changes[write.lane][write.cycle] = write.latency
 
         traces = []
         for lane in range(NUM_LANES):
@@ -151,7 +158,8 @@ class ChipModel:
             traces.append(run_receiver(timeline, lane_words, lane_valid,
                                        self.setup.lane_latency[lane],
                                        force_hunt=force_hunt.get(lane, ()),
-                                       keep_valid=keep_valid))
+                                       keep_valid=keep_valid,
+                                       latency_changes=latency_changes[lane]))
 
         epochs, fired = self._epochs(timeline)
         result = ChipResult(timeline=timeline, traces=traces, commit_cycles=fired,

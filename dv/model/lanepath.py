@@ -146,23 +146,43 @@ def latency_register(cycles: int) -> int:
 # ----------------------------------------------------------------------------
 # BX timer
 # ----------------------------------------------------------------------------
+@dataclass
+class SetupWrite:
+    """A setup register write completing in cycle ``cycle`` (its second access cycle).
+
+    ``delay`` is (H_LEFT, H_DOWN, ALIGN, RELEASE_PHASE). ``latency`` is the
+    LANE_LATENCY of ``lane`` in cycles.
+    """
+
+    cycle: int
+    orbit_len: Optional[int] = None
+    bcr_offset: Optional[int] = None
+    delay: Optional[tuple] = None
+    lane: Optional[int] = None
+    latency: Optional[int] = None
+
+
 class Timeline:
     """Timer state per cycle, counted from the first cycle out of reset.
 
     The timer starts at phase 0, BX 0 and sequence 0. The read point values
     load in every cycle at schedule offset 0 and hold until the next one.
+    Setup writes follow section 5.4. Cycles of a release-phase wait have no
+    schedule offset (None).
     """
 
-    def __init__(self, setup: SetupConfig, cycles: int, bcr: Sequence[int] = ()):
+    def __init__(self, setup: SetupConfig, cycles: int, bcr: Sequence[int] = (),
+                 writes: Sequence[SetupWrite] = ()):
         self.setup = setup
         self.cycles = cycles
-        orbit = setup.orbit_len
         bcr_set = set(bcr)
+        writes = sorted(writes, key=lambda write: write.cycle)
 
         self.phase = [0] * cycles
         self.bx = [0] * cycles
         self.seq = [0] * cycles
-        self.offset = [0] * cycles
+        self.offset: List[Optional[int]] = [0] * cycles
+        self.rx_orbit = [setup.orbit_len] * cycles
         self.main_bx = [0] * cycles
         self.main_seq = [0] * cycles
         self.left_bx = [0] * cycles
@@ -172,38 +192,71 @@ class Timeline:
         self.disturbed = [False] * cycles
         self.bcr_errors: List[int] = []
         self.jumps: List[int] = []
+        self.moves: List[int] = []
         self.synced_at: Optional[int] = None
+
+        # registers as written, and the values each consumer has taken
+        written = {"orbit": setup.orbit_len, "offset": setup.bcr_offset,
+                   "delay": (setup.h_left, setup.h_down, setup.align, setup.release_phase)}
+        rx_orbit = wrap_orbit = setup.orbit_len
+        bcr_offset = setup.bcr_offset
+        h_left, h_down, align = setup.h_left, setup.h_down, setup.align
+        release_phase = setup.release_phase
+        pending_orbit = []
+        pending_delay = []
+        pending_phase = None
+        waiting = False
+        last_offset: Optional[int] = None
+        bcr_offset_at_bcr = bcr_offset
 
         phase = bx = seq = 0
         points = (0, 0, 0, 0, 0, 0)
         disturb_left = 0
         disturbed = False
         for t in range(cycles):
+            while pending_orbit and pending_orbit[0][0] <= t:
+                wrap_orbit = pending_orbit.pop(0)[1]
             if t > 0:
                 if (t - 1) in bcr_set:
-                    phase, bx, seq = 0, setup.bcr_offset, (seq + 1) % SLOTS
+                    phase, bx, seq = 0, bcr_offset_at_bcr, (seq + 1) % SLOTS
+                    if pending_phase is not None or waiting:
+                        release_phase = pending_phase if pending_phase is not None \
+                            else release_phase
+                        pending_phase, waiting = None, False
                 elif phase == PHASES - 1:
-                    phase, bx, seq = 0, (bx + 1) % orbit, (seq + 1) % SLOTS
+                    phase, bx, seq = 0, (bx + 1) % wrap_orbit, (seq + 1) % SLOTS
                 else:
                     phase += 1
 
-            offset = (phase - setup.release_phase) % PHASES
+            # a new release phase waits for the end of the schedule crossing in progress
+            if pending_phase is not None and last_offset == PHASES - 1:
+                release_phase, pending_phase, waiting = pending_phase, None, True
+            if waiting and phase == release_phase:
+                waiting = False
+            offset = None if waiting else (phase - release_phase) % PHASES
+
             if offset == 0:
-                points = ((bx - setup.align) % orbit, (seq - setup.align) % SLOTS,
-                          (bx - setup.h_left) % orbit, (seq - setup.h_left) % SLOTS,
-                          (bx - setup.h_down) % orbit, (seq - setup.h_down) % SLOTS)
+                while pending_delay and pending_delay[0][0] <= t:
+                    h_left, h_down, align = pending_delay.pop(0)[1]
+                orbit = wrap_orbit
+                points = ((bx - align) % orbit, (seq - align) % SLOTS,
+                          (bx - h_left) % orbit, (seq - h_left) % SLOTS,
+                          (bx - h_down) % orbit, (seq - h_down) % SLOTS)
                 disturbed = disturb_left > 0
                 if disturbed:
                     disturb_left -= 1
 
             self.phase[t], self.bx[t], self.seq[t], self.offset[t] = phase, bx, seq, offset
+            self.rx_orbit[t] = rx_orbit
             (self.main_bx[t], self.main_seq[t], self.left_bx[t], self.left_seq[t],
              self.down_bx[t], self.down_seq[t]) = points
             self.disturbed[t] = disturbed
+            last_offset = offset
 
             # the first BCR after reset synchronizes, a later one must match the orbit
             if t in bcr_set:
-                natural = phase == PHASES - 1 and setup.bcr_offset == (bx + 1) % orbit
+                bcr_offset_at_bcr = bcr_offset
+                natural = phase == PHASES - 1 and bcr_offset == (bx + 1) % wrap_orbit
                 if not natural:
                     self.jumps.append(t)
                 if self.synced_at is None:
@@ -211,6 +264,30 @@ class Timeline:
                 elif not natural:
                     self.bcr_errors.append(t)
                     disturb_left = BCR_DISTURB
+
+            # setup writes take effect at the end of their cycle
+            for write in writes:
+                if write.cycle != t:
+                    continue
+                moved = False
+                if write.orbit_len is not None and write.orbit_len != written["orbit"]:
+                    written["orbit"] = rx_orbit = write.orbit_len
+                    pending_orbit.append((t + 2, write.orbit_len))
+                    moved = True
+                if write.bcr_offset is not None:
+                    written["offset"] = bcr_offset = write.bcr_offset
+                if write.delay is not None and tuple(write.delay) != written["delay"]:
+                    old = written["delay"]
+                    written["delay"] = tuple(write.delay)
+                    if tuple(write.delay[:3]) != old[:3]:
+                        pending_delay.append((t + 2, tuple(write.delay[:3])))
+                    if write.delay[3] != old[3]:
+                        pending_phase = write.delay[3]
+                    moved = True
+                if moved:
+                    self.moves.append(t)
+                    if self.synced_at is not None:
+                        disturb_left = BCR_DISTURB
 
     def point(self, name: str, t: int):
         """(BX, sequence) that a read point reads in cycle ``t``."""
@@ -290,7 +367,7 @@ def run_receiver(timeline: Timeline, words: Sequence[int], valid: Sequence[int],
     the slot valid bits of every cycle.
     """
     cycles = timeline.cycles
-    orbit = timeline.setup.orbit_len
+    rx_orbit = timeline.rx_orbit
     words = [int(word) & 0xFFFFFFFF for word in words]
     valid = [1 if flag else 0 for flag in valid]
     tl_phase, tl_bx, tl_offset = timeline.phase, timeline.bx, timeline.offset
@@ -321,6 +398,7 @@ def run_receiver(timeline: Timeline, words: Sequence[int], valid: Sequence[int],
 
     for t in range(cycles):
         states[t] = state
+        orbit = rx_orbit[t]
         if t in changes:
             lat_q, lat_r = divmod(changes[t], PHASES)
 

@@ -80,6 +80,14 @@ class Timeline:
         self.segments.append((first, bcr_cycle + 1, self.offset))
         return first
 
+    def set_orbit(self, orbit: int, crossing: int):
+        """New orbit length from ``crossing`` on, with the BX IDs before it kept."""
+        bx = self.bx(crossing)
+        start = self.start(crossing)
+        self.segments = [segment for segment in self.segments if segment[0] < crossing]
+        self.segments.append((crossing, start, bx))
+        self.orbit = orbit
+
     def _segment(self, crossing: int):
         if not self.segments:
             raise RuntimeError("the timeline has no BCR yet")

@@ -48,6 +48,11 @@ class LaneMonitor:
         self.state = WAIT
         self.buffer = []
         self.lenient_until = None
+        self.gap = None
+
+    def allow_gap(self, length: int):
+        """Accept once, where a header is due, exactly ``length`` zero words with out_valid high."""
+        self.gap = [length, 0]
 
     def resync(self, until: int):
         """Tolerate cut frames and gaps before cycle ``until``, as after a BCR that moves
@@ -97,10 +102,18 @@ class LaneMonitor:
             return
 
         if not self.buffer and not frames.is_marker(word):
+            if self.gap is not None and word == 0 and self.gap[1] < self.gap[0]:
+                self.gap[1] += 1
+                return
             if not self._lenient(cycle):
                 self._error(cycle, f"word 0x{word:08x} where a header was due")
             self.state = HUNT
             return
+
+        if not self.buffer and self.gap is not None and self.gap[1]:
+            if self.gap[1] != self.gap[0]:
+                self._error(cycle, f"gap of {self.gap[1]} zero words, expected {self.gap[0]}")
+            self.gap = None
 
         self.buffer.append((cycle, word))
         if len(self.buffer) == frames.FRAME_WORDS:

@@ -4,7 +4,7 @@
 import time
 from collections import defaultdict
 from copy import deepcopy
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from typing import Dict, List, Optional
 
 import cocotb
@@ -111,6 +111,8 @@ class TrafficRun:
         self.rng = np.random.default_rng(seed)
         self.orbit = orbit
         self.offset = offset
+        self.start_orbit = orbit
+        self.start_offset = offset
         self.natural_bcr = natural_bcr
         self.latencies = [int(value) for value in self.rng.integers(0, max_latency, NUM_LANES)]
         need = list(self.latencies)
@@ -124,6 +126,7 @@ class TrafficRun:
         self.crossings: List[int] = []
         self.pins = {}
         self.force_hunt = defaultdict(list)
+        self.setup_writes = []
         self.origin = None
         self.free_at = 0
         self.running = True
@@ -218,7 +221,13 @@ class TrafficRun:
             crossing = env.timeline.locate(env.cycle)[0] + 1
             while env.timeline.bx(crossing) != (self.offset - 1) % self.orbit:
                 crossing += 1
-            await self.bench.bcr(env.timeline.start(crossing) + PHASES - 1)
+            cycle = env.timeline.start(crossing) + PHASES - 1
+
+            # look again close to the wrap, because a setup write may have moved it
+            if cycle - env.cycle > 2 * PHASES:
+                await env.until(cycle - 2 * PHASES)
+                continue
+            await self.bench.bcr(cycle)
             self.wraps += 1
 
     # ------------------------------------------------------------------------
@@ -346,7 +355,7 @@ class TrafficRun:
     # ------------------------------------------------------------------------
     def run_model(self):
         env = self.env
-        setup = SetupConfig(orbit_len=self.orbit, bcr_offset=self.offset,
+        setup = SetupConfig(orbit_len=self.start_orbit, bcr_offset=self.start_offset,
                             h_left=self.delay.h_left, h_down=self.delay.h_down,
                             align=self.delay.align, release_phase=self.delay.phase,
                             lane_latency=list(self.latencies))
@@ -360,7 +369,9 @@ class TrafficRun:
         self.model = ChipModel(setup, dict(enumerate(self.banks)), self.commits)
         force_hunt = {lane: [cycle - self.origin for cycle in cycles]
                       for lane, cycles in self.force_hunt.items()}
-        self.result = self.model.run(words, valid, bcr, force_hunt=force_hunt)
+        writes = [replace(write, cycle=write.cycle - self.origin) for write in self.setup_writes]
+        self.result = self.model.run(words, valid, bcr, force_hunt=force_hunt,
+                                     setup_writes=writes)
 
     def compare(self, skip=()) -> Outcome:
         """Every frame from the first settled crossing on, grouped by crossing.
