@@ -16,7 +16,8 @@ from . import cluster
 from .config import BankConfig, SetupConfig
 from .lanepath import (CHECK_OFFSET, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA, FT_UNERASED,
                        MODE_ECAL, MODE_SELECTOR, NUM_LANES, OUT_AFTER_CHECK, PAYLOAD_WORDS, SLOTS,
-                       Release, SetupWrite, Timeline, build_frame, release, run_receiver)
+                       Failover, Release, SetupWrite, Timeline, build_frame, release,
+                       run_receiver)
 
 OUT_MAXIMA, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_CAND = 0, 1, 2, 3
 NUM_OUT_LANES = 4
@@ -57,6 +58,7 @@ class ChipResult:
     frames: List[List[OutFrame]] = field(default_factory=list)
     commit_cycles: List[int] = field(default_factory=list)
     counts: Dict[tuple, int] = field(default_factory=dict)
+    failover: Optional[Failover] = None
 
     def frame_at(self, lane: int, header_cycle: int) -> Optional[OutFrame]:
         for frame in self.frames[lane]:
@@ -138,10 +140,12 @@ class ChipModel:
     # ------------------------------------------------------------------------
     def run(self, words: Sequence[Sequence[int]], valid: Sequence[Sequence[int]],
             bcr: Sequence[int] = (), force_hunt: Optional[Dict[int, Sequence[int]]] = None,
-            keep_valid: bool = False, setup_writes: Sequence[SetupWrite] = ()) -> ChipResult:
+            keep_valid: bool = False, failover_clears: Sequence[int] = (),
+            setup_writes: Sequence[SetupWrite] = ()) -> ChipResult:
         """``words[t][p]`` and ``valid[t][p]`` are the PHY inputs of cycle ``t``.
 
-        ``setup_writes`` lists the setup register writes made under traffic.
+        ``failover_clears`` lists the cycles in which a FAILOVER_CLEAR write completes, and
+        ``setup_writes`` the setup register writes made under traffic.
         """
         cycles = len(words)
         timeline = Timeline(self.setup, cycles, bcr, setup_writes)
@@ -162,13 +166,14 @@ class ChipModel:
                                        latency_changes=latency_changes[lane]))
 
         epochs, fired = self._epochs(timeline)
+        failover = Failover(failover_clears)
         result = ChipResult(timeline=timeline, traces=traces, commit_cycles=fired,
-                            frames=[[] for _ in range(NUM_OUT_LANES)])
+                            frames=[[] for _ in range(NUM_OUT_LANES)], failover=failover)
         for name in CHECK_OFFSET:
             result.releases[name] = []
             for t in sorted(epochs[name]):
                 count = epochs[name][t]
-                rel = self.release_under(result, name, t, count)
+                rel = self.release_under(result, name, t, count, failover)
                 result.releases[name].append(rel)
                 result.counts[(name, t)] = count
                 self._frames(result, rel)
@@ -178,13 +183,17 @@ class ChipModel:
         self._flag_restarts(result, timeline.jumps)
         return result
 
-    def release_under(self, result: ChipResult, point: str, check_cycle: int,
-                      count: int) -> Release:
-        """Release of one read point under the bank of commit count ``count``."""
+    def release_under(self, result: ChipResult, point: str, check_cycle: int, count: int,
+                      failover: Optional[Failover] = None) -> Release:
+        """Release of one read point under the bank of commit count ``count``.
+
+        Without ``failover`` no latch is looked at or changed, which suits a
+        second look at a crossing after the run.
+        """
         timeline = result.timeline
         bx, _ = timeline.point(point, check_cycle)
         return release(point, check_cycle, bx, count & EPOCH_MASK, self.bank(count),
-                       result.traces, timeline.disturbed[check_cycle])
+                       result.traces, timeline.disturbed[check_cycle], failover)
 
     def frames_under(self, result: ChipResult, point: str, check_cycle: int,
                      count: int) -> List[OutFrame]:

@@ -12,7 +12,7 @@ import numpy as np
 import pytest
 
 import sim
-from model import frames, showers
+from model import frames, hcal, showers
 from model.chip import ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Frame, Mode, OutLane
@@ -36,7 +36,8 @@ TAIL         = 6
 MODE_KNOBS = {
     Mode.ECAL:     ("cluster", "fraction", "masks", "pid", "polarity", "erase", "enable", "remap",
                     "lane_ids"),
-    Mode.HCAL:     ("cluster", "fraction", "masks", "enable", "remap", "lane_ids"),
+    Mode.HCAL:     ("cluster", "fraction", "masks", "enable", "remap", "lane_ids", "route",
+                    "match"),
     Mode.SELECTOR: ("enable", "remap", "lane_ids"),
 }
 
@@ -45,7 +46,7 @@ MODE_KNOBS = {
 # Banked registers
 # ----------------------------------------------------------------------------
 def bank_words(regs, bank: BankConfig) -> Dict[int, int]:
-    """Offset and value of every banked register that holds ``bank``."""
+    """Shadow address and value of every banked register and LUT row that holds ``bank``."""
     words = {
         regs.BK_MODE:        (bank.chip_mode | bank.cluster3 << 2 | bank.erase << 3
                               | bank.polarity << 4 | bank.failover_en << 5),
@@ -70,7 +71,21 @@ def bank_words(regs, bank: BankConfig) -> Dict[int, int]:
     for word in range(16):
         words[regs.BK_PID_LUT0 + 4 * word] = sum(
             (bank.pid_lut[16 * word + entry] & 3) << (2 * entry) for entry in range(16))
+    words = {regs.BANK_SHADOW_BASE + offset: value for offset, value in words.items()}
+    for slot, rows in enumerate(bank.hcal_lut):
+        for row, value in enumerate(rows):
+            words[hcal.lut_address(regs.HLUT_SHADOW_BASE, slot, row)] = value
     return words
+
+
+def random_route(rng: np.random.Generator) -> List:
+    """Four slots of one ROUTE word, a fifth of them empty."""
+    return [None if rng.random() < 0.2 else int(rng.integers(0, hcal.ECAL_MAXIMA))
+            for _ in range(hcal.SLOTS)]
+
+
+def random_row(rng: np.random.Generator) -> int:
+    return int(rng.integers(0, 1 << 32))
 
 
 def used_mask(mode: int) -> int:
@@ -95,6 +110,7 @@ class Outcome:
     missing: int = 0
     boundaries: int = 0
     telling: int = 0
+    flagged: int = 0
     notes: List[str] = field(default_factory=list)
 
 
@@ -212,6 +228,10 @@ class TrafficRun:
             bank.fraction = int(rng.integers(0, 64))
         if self.mode == Mode.ECAL:
             bank.pid_lut = [int(value) for value in rng.integers(0, 4, 256)]
+        if self.mode == Mode.HCAL:
+            bank.route = [random_route(rng) for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
+            bank.hcal_lut = [[random_row(rng) for _ in range(hcal.LUT_ROWS)]
+                             for _ in range(hcal.SLOTS)]
         return bank
 
     async def _orbit_bcrs(self):
@@ -238,19 +258,19 @@ class TrafficRun:
         bench = self.bench
         shadow = self.physical[len(self.banks) & 1]
         words = bank_words(self.regs, bank)
-        for offset, value in words.items():
-            if shadow[offset] == value:
+        for address, value in words.items():
+            if shadow[address] == value:
                 continue
-            access = await bench.write(bench.map.shadow(offset), value, setup=first_setup)
+            access = await bench.write(address, value, setup=first_setup)
             first_setup = None
             if access.error:
-                bench.note(f"shadow write of {bench.map.name(bench.map.shadow(offset))} "
-                           f"completing in cycle {access.last} refused, the bank was due free "
-                           f"from cycle {self.free_at}")
+                bench.note(f"shadow write of {bench.map.name(address)} completing in cycle "
+                           f"{access.last} refused, the bank was due free from cycle "
+                           f"{self.free_at}")
                 await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(),
                                         "shadow bank free after a refused write")
-                await bench.put(bench.map.shadow(offset), value, what="retry")
-            shadow[offset] = value
+                await bench.put(address, value, what="retry")
+            shadow[address] = value
 
     async def arm(self, crossing: int, bank: BankConfig, probe: bool = False) -> int:
         """COMMIT_BX and ARM for ``crossing``. The bank must be in the shadow bank."""
@@ -304,6 +324,13 @@ class TrafficRun:
                 bank.remap[TWIN_LOGICAL] = TWIN_LOGICAL if twin else TWIN_LANE
             elif knob == "lane_ids":
                 bank.out_lane_id = [int(value) for value in rng.integers(0, 32, 4)]
+            elif knob == "route":
+                for word in rng.choice(len(bank.route), size=2, replace=False):
+                    bank.route[word] = random_route(rng)
+            elif knob == "match":
+                for _ in range(3):
+                    slot = int(rng.integers(0, hcal.SLOTS))
+                    bank.hcal_lut[slot][int(rng.integers(0, hcal.LUT_ROWS))] = random_row(rng)
         return bank
 
     async def random_commit(self, probe: bool = False, bank: Optional[BankConfig] = None):
@@ -402,6 +429,9 @@ class TrafficRun:
             expected = groups[crossing]
             outcome.crossings += 1
             outcome.frames += len(expected)
+            outcome.flagged += sum(1 for frame in expected if frame.lane == OutLane.MAXIMA
+                                   and frame.frame_type == frames.FrameType.MAXIMA
+                                   for word in frame.words[1:9] if word >> 16 & 3)
             seen = [received[frame.lane].get(frame.header_cycle + self.origin)
                     for frame in expected]
             if all(words == frame.words for words, frame in zip(seen, expected)):
@@ -490,7 +520,8 @@ class TrafficRun:
             f"the other bank's data, {outcome.neither} with neither, {outcome.split_epoch} with "
             f"split epochs), {outcome.wrong_epoch} under the wrong epoch, {outcome.missing} "
             f"missing, {outcome.telling} of {outcome.boundaries} commit boundaries tell the "
-            f"banks apart, {self.wraps} BCRs on the orbit wrap, {seconds:.1f} s")
+            f"banks apart, {outcome.flagged} maxima with flags, {self.wraps} BCRs on the "
+            f"orbit wrap, {seconds:.1f} s")
 
     def check(self, outcome: Outcome, label: str):
         bench = self.bench
