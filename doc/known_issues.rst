@@ -18,7 +18,8 @@ expected failure names its line here.
 2. Targets not yet measured
 ===========================
 
-* Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
+* Target 3 (200 random commits under traffic with no mixed crossing) is measured in ECAL and HCAL
+  mode only. Selector mode waits for the selector.
 * Target 4 (failover within four crossings) waits for spare failover.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
@@ -52,8 +53,18 @@ expected failure names its line here.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
 * ``epc_align`` has no lane-count parameter, so it cannot yet be laid out at a reduced size.
-* The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on
-  the natural orbit wrap. The lane-path tests read the output pins directly instead.
-* Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
-  counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
-  an error. Saturation of BCR_ERRORS is not tested either.
+* The testbench takes the first BCR after reset as a move of the timeline, so the output monitors
+  accept cut frames around it even when it happens to fall on the timer's own wrap.
+* The specification does not give the cycle in which a count or an event is recorded. The clear
+  tests therefore sweep the clear over ten consecutive cycles and judge the rule by the number of
+  reads that still see the event (two when a meeting event is lost, three when it is kept).
+* In the random commit runs about 15 percent of the commit boundaries in ECAL mode and 27 percent in
+  HCAL mode give the same output under both banks. A commit taken one crossing early or late is seen
+  only at the other boundaries.
+* A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
+  happens for few of the rows that the random commits change.
+* The setup-write tests complete every write at schedule offset 4 and change ORBIT_LEN only while
+  the BX ID is below 40. A RELEASE_PHASE write in the last cycles of a schedule crossing and an
+  ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
+* The BCR_ERRORS saturation test takes about 30 seconds, because 65,535 BCR errors need 131,070
+  cycles.

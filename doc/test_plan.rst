@@ -45,10 +45,22 @@ them.
    * - ``dv/tests/test_commit.py``
      - Commit at a programmed BX ID, epoch ring across the orbit wrap, H_DOWN = ALIGN - 1, DISARM,
        requests meeting at the commit, a mode change under traffic
+   * - ``dv/tests/test_commit_traffic.py``
+     - 200 random commits under shower traffic in ECAL and HCAL mode, every crossing compared with
+       the model under the epoch its frames report, ARM and shadow writes refused while the bank is
+       in use, the epoch wrapping past 15, BCRs on the orbit wrap. COMMIT_BX on the orbit wrap at
+       ALIGN 1 and 31, commits at a timeline move, in a lane's realignment and across chip modes
+   * - ``dv/tests/test_clears.py``
+     - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
+       recurring event, BCR_ERRORS counting to saturation
+   * - ``dv/tests/test_setup_traffic.py``
+     - BCR_OFFSET, LANE_LATENCY, ORBIT_LEN and DELAY written under traffic, compared with the model
+       of section 5.4 frame by frame
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
-       BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic
+       BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic, a lane frame in
+       the first cycle after reset and the cycle of the LANE_STATUS sync changes
    * - ``dv/tests/test_latency.py``
      - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL and HCAL mode
    * - ``dv/tests/test_cluster_path.py``
@@ -89,8 +101,8 @@ The requirements' targets and the tests that measure them are listed in the foll
      - ``test_cluster_path.py::no_dead_time``
      - Measured in ECAL mode
    * - 200 random commits under traffic with no mixed crossing
-     - Planned
-     - Not written
+     - ``test_commit_traffic.py::commits_ecal``, ``commits_hcal``
+     - Measured in ECAL and HCAL mode, selector mode waits for the selector
    * - Failover costs at most four crossings, all degraded
      - ``test_failover.py::link_dies_mid_run``
      - Measured with a spare in hunt and the sender one crossing late
@@ -104,5 +116,6 @@ The tests below wait for units that are not built yet.
 * Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
   a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
   non-electromagnetic ECAL cluster in front of an HCAL cluster.
-* 200 random commits under traffic.
+* 200 random commits under traffic in selector mode, with SOURCE_KIND and SEL_SLOT changed by the
+  commits.
 * Spy capture and playback, and monitor occupancy counts.

@@ -9,7 +9,6 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
 import sim
-from model import frames
 from tb.env import CLOCK_PERIOD_PS, Delay
 from tb.serializer import Fault
 from test_registers import (COUNTER_CLEAR, IRQ_COMMIT, IRQ_LOCK_LOSS, IRQ_PARITY, ORBIT_MIN,
