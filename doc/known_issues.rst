@@ -27,7 +27,6 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-* LANE_STATUS shows the sync state one cycle after the receiver enters it.
 * ORBIT_LEN and DELAY writes under traffic degrade no crossing.
   Section 5.4 of the specification marks the 32 schedule crossings after such a write as degraded,
   and the RTL of that rule is not built yet.

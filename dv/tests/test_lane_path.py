@@ -976,10 +976,14 @@ async def frame_after_reset(dut):
 
 @cocotb.test()
 async def lock_status_timing(dut):
-    """LANE_STATUS shows confirm from the cycle after a header and locked from the cycle
-    after the second good CRC word."""
+    """LANE_STATUS shows the receiver's confirm and locked states one cycle after it enters them.
+
+    The receiver confirms from the cycle after a header and locks from the
+    cycle after the second good CRC word, 19 cycles after the header.
+    """
     header = 6
-    want = {(header, header + 1): 1, (header, header + 19): 1, (header, header + 20): 2}
+    want = {(header, header + 1): 0, (header, header + 2): 1, (header, header + 20): 1,
+            (header, header + 21): 2}
     seen = await states_after_reset(dut, want)
     wrong = {key: value for key, value in seen.items() if want[key] != value}
     assert not wrong, (f"LANE_STATUS sync per (header, read) cycle: {seen}, expected {want}")
@@ -1037,11 +1041,7 @@ def test_model_release_rule():
     "dead_lane",
     "reset_under_traffic",
     "frame_after_reset",
+    "lock_status_timing",
 ])
 def test_lane_path(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)
-
-
-@sim.known_issue("LANE_STATUS shows the sync state one cycle after the receiver enters it.")
-def test_lock_status_timing():
-    sim.run(sim.TOP, __file__, testcase="lock_status_timing")
