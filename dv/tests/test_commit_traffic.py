@@ -32,6 +32,7 @@ MAX_LATENCY  = 12
 ARM_LEAD     = 10
 PROBE_EVERY  = 8
 TAIL         = 6
+TWIN_SHIFT   = 11
 
 MODE_KNOBS = {
     Mode.ECAL:     ("cluster", "fraction", "masks", "pid", "polarity", "erase", "enable", "remap",
@@ -177,7 +178,7 @@ class TrafficRun:
         kind = frames.input_type(self.mode, logical)
         if kind is None:
             return None
-        image = crossing + (11 if lane == TWIN_LANE else 0)
+        image = crossing + (TWIN_SHIFT if lane == TWIN_LANE else 0)
         return Frame(bx=bx, lane_id=logical, ftype=kind,
                      payload=self.pool[image % POOL][logical])
 
