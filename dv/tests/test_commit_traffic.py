@@ -283,13 +283,22 @@ class TrafficRun:
         self.crossings.append(crossing)
         self.free_at = bench.maxima_header(crossing) + FRAME_WORDS
         if probe:
-            await env.until(bench.fire_cycle(crossing) + 1)
-            await bench.put(bench.map.shadow(self.regs.BK_FRACTION), 1, error=True,
-                            what="shadow bank in use")
-            await bench.put(self.regs.REG_CONTROL, ARM, error=True, what="ARM while in use")
-            if env.cycle >= self.free_at:
-                raise AssertionError("the in-use window closed before the probes completed")
+            await self.probe_in_use(crossing)
         return commit_bx
+
+    async def probe_in_use(self, crossing: int):
+        """Shadow write and ARM refused after the fire, and a shadow write refused in the
+        cycle before the first maxima header of the new epoch."""
+        bench, env = self.bench, self.env
+        fraction = bench.map.shadow(self.regs.BK_FRACTION)
+        await env.until(bench.fire_cycle(crossing) + 1)
+        await bench.put(fraction, 1, error=True, what="shadow bank in use")
+        await bench.put(self.regs.REG_CONTROL, ARM, error=True, what="ARM while in use")
+        header = bench.maxima_header(crossing)
+        if env.cycle + 1 >= header - 3:
+            raise AssertionError("the in-use window closed before the probes completed")
+        await bench.put(fraction, 1, error=True, setup=header - 3,
+                        what="shadow bank in use, last cycle before the maxima header")
 
     def mutate(self, bank: BankConfig) -> BankConfig:
         """Two random changes whose effect shows in the output frames."""
