@@ -9,10 +9,6 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-* Spare failover is not built. CNT_FAILOVER reads zero, and MODE.FAILOVER_EN, SPARE and
-  CONTROL.FAILOVER_CLEAR have no effect yet.
-* The top-n selector is not built. In selector mode the maxima and candidate lanes send idle frames,
-  and SOURCE_KIND and SEL_SLOT have no effect.
 * Spy, inject and monitor are not built. Their registers answer with PSLVERR.
 
 2. Targets not yet measured
@@ -20,7 +16,7 @@ expected failure names its line here.
 
 * Target 3 (200 random commits under traffic with no mixed crossing) is measured in ECAL and HCAL
   mode only. Selector mode waits for the selector.
-* Target 4 (failover within four crossings) waits for spare failover.
+* Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
 
@@ -51,7 +47,29 @@ expected failure names its line here.
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* ``epc_align`` has no lane-count parameter, so it cannot yet be laid out at a reduced size.
+* After a DELAY write that lowers ALIGN or RELEASE_PHASE, the slots of the crossings that the main
+  point skips stay valid. On a lane that then stops sending, such a slot matches again when its
+  sequence number and BX ID repeat (after 64 crossings at orbit length 64, eight orbits at 3564), and
+  an old frame is released without a flag.
+* After a DELAY write that changes H_LEFT, the left point skips or repeats epoch ring entries. The
+  main and down points can then read an entry written 32 crossings earlier, or one rewritten after a
+  commit. Those crossings fall in the degraded window of the write, but one of them can be computed
+  with a bank that software is writing.
+* A setup write made before the first BCR flags no crossing, although it moves the timeline of the
+  frames sent before that BCR.
+* The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
+  since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
+* The ECAL maxima staging register of the HCAL combiner also stores word 8, which is never read from
+  it (64 flops).
+* In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
+  multiplexer on a path from the particle ID result register. No synthesis of that path has been
+  run.
+* The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
+  timeline, and no test measures the wait in that case.
+* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
+  a PID and an HCAL parity error meet in one cycle.
+* The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
+  The testbench lane monitors accept it only where a test announces it (``allow_gap``).
 * The testbench takes the first BCR after reset as a move of the timeline, so the output monitors
   accept cut frames around it even when it happens to fall on the timer's own wrap.
 * The specification does not give the cycle in which a count or an event is recorded. The clear
@@ -67,3 +85,4 @@ expected failure names its line here.
   ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
 * The BCR_ERRORS saturation test takes about 30 seconds, because 65,535 BCR errors need 131,070
   cycles.
+

@@ -5,6 +5,7 @@
 -f rtl/align/align.f
 -f rtl/cluster/cluster.f
 -f rtl/pid/pid.f
+-f rtl/topn/topn.f
 -f rtl/hcal/hcal.f
 -f rtl/out/out.f
 rtl/epc_top.v

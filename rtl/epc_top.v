@@ -51,6 +51,7 @@ module epc_top (
   wire [             4:0] cfg_align;
   wire [             3:0] cfg_release_phase;
   wire [NL*EPC_LAT_W-1:0] cfg_lane_latency;
+  wire                    cfg_setup_moved;
   wire [          NL-1:0] cfg_force_hunt;
 
   wire [             3:0] cfg_chip_mode;
@@ -60,25 +61,20 @@ module epc_top (
   wire [            11:0] cfg_fraction;
   wire [        2*NL-1:0] cfg_lane_enable;
   wire [            39:0] cfg_out_lane_id;
+  wire [            31:0] cfg_source_kind;
+  wire [            89:0] cfg_sel_slot;
   wire [      2*NL*5-1:0] cfg_remap;
   wire [          1023:0] cfg_join_right;
   wire [          1023:0] cfg_join_up;
   wire [          1535:0] cfg_pid_lut;
 
   wire [       2*768-1:0] cfg_route;
-
-  // Failover and selector settings have no consumer until those units are
-  // built.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    cfg_failover_clear;
   wire [             1:0] cfg_failover_en;
   wire [             9:0] cfg_spare_lane;
   wire [             1:0] cfg_spare_en;
-  wire [            31:0] cfg_source_kind;
-  wire [            89:0] cfg_sel_slot;
-  // Bit 3 of each lane's clear pulses is the failover counter's.
   wire [        NL*4-1:0] cfg_cnt_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          NL-1:0] cfg_failover_cnt_clear;
 
   wire [             3:0] cfg_left_epoch;
   wire [             3:0] cfg_down_epoch;
@@ -111,6 +107,7 @@ module epc_top (
       .cfg_h_down_i       (cfg_h_down),
       .cfg_align_i        (cfg_align),
       .cfg_release_phase_i(cfg_release_phase),
+      .cfg_setup_moved_i  (cfg_setup_moved),
       .bxt_phase_o        (bxt_phase),
       .bxt_bx_o           (bxt_bx),
       .bxt_offset_o       (bxt_offset),
@@ -142,6 +139,7 @@ module epc_top (
   wire [     NL*EPC_CNT_W-1:0] rx_cnt_bx;
   wire [     NL*EPC_CNT_W-1:0] rx_cnt_lock;
   wire [               NL-1:0] rx_lock_loss;
+  wire [     NL*EPC_CNT_W-1:0] aln_cnt_failover;
 
   genvar lane;
   generate
@@ -174,6 +172,9 @@ module epc_top (
           .rx_cnt_lock_o    (rx_cnt_lock[lane*EPC_CNT_W+:EPC_CNT_W]),
           .rx_lock_loss_o   (rx_lock_loss[lane])
       );
+
+      // bit 3 of each lane's clear pulses is the failover counter's
+      assign cfg_failover_cnt_clear[lane] = cfg_cnt_clear[lane*4+3];
     end
   endgenerate
 
@@ -198,47 +199,55 @@ module epc_top (
   wire [              3:0] aln_down_epoch;
   wire                     aln_down_degraded;
 
-  epc_align u_align (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .rx_buf_we_i        (rx_buf_we),
-      .rx_buf_waddr_i     (rx_buf_waddr),
-      .rx_buf_wdata_i     (rx_buf_wdata),
-      .rx_tag_we_i        (rx_tag_we),
-      .rx_tag_waddr_i     (rx_tag_waddr),
-      .rx_tag_wdata_i     (rx_tag_wdata),
-      .rx_slot_valid_i    (rx_slot_valid),
-      .bxt_offset_i       (bxt_offset),
-      .bxt_left_bx_i      (bxt_left_bx),
-      .bxt_left_seq_i     (bxt_left_seq),
-      .bxt_down_bx_i      (bxt_down_bx),
-      .bxt_down_seq_i     (bxt_down_seq),
-      .bxt_main_bx_i      (bxt_main_bx),
-      .bxt_main_seq_i     (bxt_main_seq),
-      .bxt_disturbed_i    (bxt_disturbed),
-      .cfg_left_epoch_i   (cfg_left_epoch),
-      .cfg_down_epoch_i   (cfg_down_epoch),
-      .cfg_main_epoch_i   (cfg_main_epoch),
-      .cfg_chip_mode_i    (cfg_chip_mode),
-      .cfg_lane_enable_i  (cfg_lane_enable),
-      .cfg_remap_i        (cfg_remap),
-      .aln_main_valid_o   (aln_main_valid),
-      .aln_main_idx_o     (aln_main_idx),
-      .aln_main_data_o    (aln_main_data),
-      .aln_main_bx_o      (aln_main_bx),
-      .aln_main_epoch_o   (aln_main_epoch),
-      .aln_main_degraded_o(aln_main_degraded),
-      .aln_left_valid_o   (aln_left_valid),
-      .aln_left_idx_o     (aln_left_idx),
-      .aln_left_data_o    (aln_left_data),
-      .aln_left_bx_o      (aln_left_bx),
-      .aln_left_epoch_o   (aln_left_epoch),
-      .aln_left_degraded_o(aln_left_degraded),
-      .aln_down_valid_o   (aln_down_valid),
-      .aln_down_data_o    (aln_down_data),
-      .aln_down_bx_o      (aln_down_bx),
-      .aln_down_epoch_o   (aln_down_epoch),
-      .aln_down_degraded_o(aln_down_degraded)
+  epc_align #(
+      .LANES(NL)
+  ) u_align (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .rx_buf_we_i         (rx_buf_we),
+      .rx_buf_waddr_i      (rx_buf_waddr),
+      .rx_buf_wdata_i      (rx_buf_wdata),
+      .rx_tag_we_i         (rx_tag_we),
+      .rx_tag_waddr_i      (rx_tag_waddr),
+      .rx_tag_wdata_i      (rx_tag_wdata),
+      .rx_slot_valid_i     (rx_slot_valid),
+      .bxt_offset_i        (bxt_offset),
+      .bxt_left_bx_i       (bxt_left_bx),
+      .bxt_left_seq_i      (bxt_left_seq),
+      .bxt_down_bx_i       (bxt_down_bx),
+      .bxt_down_seq_i      (bxt_down_seq),
+      .bxt_main_bx_i       (bxt_main_bx),
+      .bxt_main_seq_i      (bxt_main_seq),
+      .bxt_disturbed_i     (bxt_disturbed),
+      .cfg_left_epoch_i    (cfg_left_epoch),
+      .cfg_down_epoch_i    (cfg_down_epoch),
+      .cfg_main_epoch_i    (cfg_main_epoch),
+      .cfg_chip_mode_i     (cfg_chip_mode),
+      .cfg_lane_enable_i   (cfg_lane_enable),
+      .cfg_remap_i         (cfg_remap),
+      .cfg_failover_en_i   (cfg_failover_en),
+      .cfg_spare_lane_i    (cfg_spare_lane),
+      .cfg_spare_en_i      (cfg_spare_en),
+      .cfg_failover_clear_i(cfg_failover_clear),
+      .cfg_cnt_clear_i     (cfg_failover_cnt_clear),
+      .aln_cnt_failover_o  (aln_cnt_failover),
+      .aln_main_valid_o    (aln_main_valid),
+      .aln_main_idx_o      (aln_main_idx),
+      .aln_main_data_o     (aln_main_data),
+      .aln_main_bx_o       (aln_main_bx),
+      .aln_main_epoch_o    (aln_main_epoch),
+      .aln_main_degraded_o (aln_main_degraded),
+      .aln_left_valid_o    (aln_left_valid),
+      .aln_left_idx_o      (aln_left_idx),
+      .aln_left_data_o     (aln_left_data),
+      .aln_left_bx_o       (aln_left_bx),
+      .aln_left_epoch_o    (aln_left_epoch),
+      .aln_left_degraded_o (aln_left_degraded),
+      .aln_down_valid_o    (aln_down_valid),
+      .aln_down_data_o     (aln_down_data),
+      .aln_down_bx_o       (aln_down_bx),
+      .aln_down_epoch_o    (aln_down_epoch),
+      .aln_down_degraded_o (aln_down_degraded)
   );
 
   // --------------------------------------------------------------------------
@@ -438,6 +447,37 @@ module epc_top (
   );
 
   // --------------------------------------------------------------------------
+  // Top-n selector
+  // --------------------------------------------------------------------------
+  wire         sel_valid;
+  wire [255:0] sel_max_payload;
+  wire [255:0] sel_cand_payload;
+  wire [ 11:0] sel_bx;
+  wire [  3:0] sel_epoch;
+  wire         sel_degraded;
+
+  epc_topn #(
+      .NUM_SOURCES(EPC_NUM_SOURCES)
+  ) u_topn (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .sel_in_valid_i    (aln_main_valid),
+      .sel_in_idx_i      (aln_main_idx),
+      .sel_in_data_i     (aln_main_data[EPC_LL_TOWER0*EPC_WORD_W+:EPC_NUM_SOURCES*EPC_WORD_W]),
+      .sel_in_bx_i       (aln_main_bx),
+      .sel_in_epoch_i    (aln_main_epoch),
+      .sel_in_degraded_i (aln_main_degraded),
+      .cfg_source_kind_i (cfg_source_kind),
+      .cfg_sel_slot_i    (cfg_sel_slot),
+      .sel_valid_o       (sel_valid),
+      .sel_max_payload_o (sel_max_payload),
+      .sel_cand_payload_o(sel_cand_payload),
+      .sel_bx_o          (sel_bx),
+      .sel_epoch_o       (sel_epoch),
+      .sel_degraded_o    (sel_degraded)
+  );
+
+  // --------------------------------------------------------------------------
   // HCAL combiner
   // --------------------------------------------------------------------------
   wire         cfg_ext_req;
@@ -509,6 +549,12 @@ module epc_top (
       .res_bx_i              (pid_bx),
       .res_epoch_i           (pid_epoch),
       .res_degraded_i        (hcb_degraded),
+      .sel_valid_i           (sel_valid),
+      .sel_max_payload_i     (sel_max_payload),
+      .sel_cand_payload_i    (sel_cand_payload),
+      .sel_bx_i              (sel_bx),
+      .sel_epoch_i           (sel_epoch),
+      .sel_degraded_i        (sel_degraded),
       .hal_left_valid_i      (hal_left_valid),
       .hal_left_payload_i    (hal_left_payload),
       .hal_left_type_i       (hal_left_type),
@@ -532,9 +578,6 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Configuration and commit
   // --------------------------------------------------------------------------
-  // Failover is not built yet, so its counters read zero.
-  wire [NL*EPC_CNT_W-1:0] aln_cnt_failover = {NL * EPC_CNT_W{1'b0}};
-
   epc_cfg u_cfg (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -556,6 +599,7 @@ module epc_top (
       .cfg_align_o            (cfg_align),
       .cfg_release_phase_o    (cfg_release_phase),
       .cfg_lane_latency_o     (cfg_lane_latency),
+      .cfg_setup_moved_o      (cfg_setup_moved),
       .cfg_force_hunt_o       (cfg_force_hunt),
       .cfg_cnt_clear_o        (cfg_cnt_clear),
       .cfg_failover_clear_o   (cfg_failover_clear),
