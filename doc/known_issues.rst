@@ -14,8 +14,6 @@ expected failure names its line here.
 2. Targets not yet measured
 ===========================
 
-* Target 3 (200 random commits under traffic with no mixed crossing) is measured in ECAL and HCAL
-  mode only. Selector mode waits for the selector.
 * Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage, formal and mutant runs, ``make synth`` and ``make pnr`` are not set up yet.
@@ -23,12 +21,9 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-* ORBIT_LEN and DELAY writes under traffic degrade no crossing.
-  Section 5.4 of the specification marks the 32 schedule crossings after such a write as degraded,
-  and the RTL of that rule is not built yet.
-* A RELEASE_PHASE change under traffic cuts output frames.
-  Section 5.4 asks for one run of zero words with ``out_valid`` high instead, and the RTL of that
-  rule is not built yet.
+* The first crossing read after a RELEASE_PHASE wait is sent with a zero payload.
+  Its lanes all pass, and section 5.4 reads that crossing as any other, so the maxima and unerased
+  maxima frames should carry the computed maxima (with the degraded bit of the write's window).
 
 4. Weaknesses
 =============
@@ -75,9 +70,9 @@ expected failure names its line here.
 * The specification does not give the cycle in which a count or an event is recorded. The clear
   tests therefore sweep the clear over ten consecutive cycles and judge the rule by the number of
   reads that still see the event (two when a meeting event is lost, three when it is kept).
-* In the random commit runs about 15 percent of the commit boundaries in ECAL mode and 27 percent in
-  HCAL mode give the same output under both banks. A commit taken one crossing early or late is seen
-  only at the other boundaries.
+* In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
+  HCAL mode and 20 percent in selector mode give the same payloads under both banks. A commit taken
+  one crossing early or late shows there only in the epoch of the headers.
 * A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
   happens for few of the rows that the random commits change.
 * The setup-write tests complete every write at schedule offset 4 and change ORBIT_LEN only while

@@ -46,8 +46,8 @@ them.
      - Commit at a programmed BX ID, epoch ring across the orbit wrap, H_DOWN = ALIGN - 1, DISARM,
        requests meeting at the commit, a mode change under traffic
    * - ``dv/tests/test_commit_traffic.py``
-     - 200 random commits under shower traffic in ECAL and HCAL mode, every crossing compared with
-       the model under the epoch its frames report, ARM and shadow writes refused while the bank is
+     - 200 random commits under traffic in each chip mode, every crossing compared with the model
+       under the epoch its frames report, ARM and shadow writes refused while the bank is
        in use, the epoch wrapping past 15, BCRs on the orbit wrap. COMMIT_BX on the orbit wrap at
        ALIGN 1 and 31, commits at a timeline move, in a lane's realignment and across chip modes
    * - ``dv/tests/test_clears.py``
@@ -101,8 +101,8 @@ The requirements' targets and the tests that measure them are listed in the foll
      - ``test_cluster_path.py::no_dead_time``
      - Measured in ECAL mode
    * - 200 random commits under traffic with no mixed crossing
-     - ``test_commit_traffic.py::commits_ecal``, ``commits_hcal``
-     - Measured in ECAL and HCAL mode, selector mode waits for the selector
+     - ``test_commit_traffic.py::commits_ecal``, ``commits_hcal``, ``commits_selector``
+     - Measured in every chip mode
    * - Failover costs at most four crossings, all degraded
      - ``test_failover.py::link_dies_mid_run``
      - Measured with a spare in hunt and the sender one crossing late
@@ -116,6 +116,4 @@ The tests below wait for units that are not built yet.
 * Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
   a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
   non-electromagnetic ECAL cluster in front of an HCAL cluster.
-* 200 random commits under traffic in selector mode, with SOURCE_KIND and SEL_SLOT changed by the
-  commits.
 * Spy capture and playback, and monitor occupancy counts.

@@ -39,7 +39,7 @@ MODE_KNOBS = {
                     "lane_ids"),
     Mode.HCAL:     ("cluster", "fraction", "masks", "enable", "remap", "lane_ids", "route",
                     "match"),
-    Mode.SELECTOR: ("enable", "remap", "lane_ids"),
+    Mode.SELECTOR: ("enable", "remap", "lane_ids", "kinds", "slot", "slot"),
 }
 
 
@@ -89,6 +89,11 @@ def random_row(rng: np.random.Generator) -> int:
     return int(rng.integers(0, 1 << 32))
 
 
+def random_slot(rng: np.random.Generator) -> tuple:
+    """MIN_ET, type and COUNT of one selector type slot."""
+    return (int(rng.integers(0, 400)), int(rng.integers(0, 3)), int(rng.integers(0, 5)))
+
+
 def used_mask(mode: int) -> int:
     return sum(1 << lane for lane in frames.used_lanes(mode))
 
@@ -112,6 +117,7 @@ class Outcome:
     boundaries: int = 0
     telling: int = 0
     flagged: int = 0
+    candidates: int = 0
     notes: List[str] = field(default_factory=list)
 
 
@@ -229,6 +235,9 @@ class TrafficRun:
             bank.fraction = int(rng.integers(0, 64))
         if self.mode == Mode.ECAL:
             bank.pid_lut = [int(value) for value in rng.integers(0, 4, 256)]
+        if self.mode == Mode.SELECTOR:
+            bank.source_kind = int(rng.integers(0, 1 << 16))
+            bank.sel_slots = [random_slot(rng) for _ in range(3)]
         if self.mode == Mode.HCAL:
             bank.route = [random_route(rng) for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
             bank.hcal_lut = [[random_row(rng) for _ in range(hcal.LUT_ROWS)]
@@ -334,6 +343,13 @@ class TrafficRun:
                 bank.remap[TWIN_LOGICAL] = TWIN_LOGICAL if twin else TWIN_LANE
             elif knob == "lane_ids":
                 bank.out_lane_id = [int(value) for value in rng.integers(0, 32, 4)]
+            elif knob == "kinds":
+                for lane in rng.choice(16, size=3, replace=False):
+                    bank.source_kind ^= 1 << int(lane)
+            elif knob == "slot":
+                slots = list(bank.sel_slots)
+                slots[int(rng.integers(0, 3))] = random_slot(rng)
+                bank.sel_slots = slots
             elif knob == "route":
                 for word in rng.choice(len(bank.route), size=2, replace=False):
                     bank.route[word] = random_route(rng)
@@ -442,6 +458,9 @@ class TrafficRun:
             outcome.flagged += sum(1 for frame in expected if frame.lane == OutLane.MAXIMA
                                    and frame.frame_type == frames.FrameType.MAXIMA
                                    for word in frame.words[1:9] if word >> 16 & 3)
+            outcome.candidates += sum(1 for frame in expected
+                                      if frame.frame_type == frames.FrameType.CANDIDATES
+                                      for word in frame.words[1:9] if word)
             seen = [received[frame.lane].get(frame.header_cycle + self.origin)
                     for frame in expected]
             if all(words == frame.words for words, frame in zip(seen, expected)):
@@ -530,8 +549,8 @@ class TrafficRun:
             f"the other bank's data, {outcome.neither} with neither, {outcome.split_epoch} with "
             f"split epochs), {outcome.wrong_epoch} under the wrong epoch, {outcome.missing} "
             f"missing, {outcome.telling} of {outcome.boundaries} commit boundaries tell the "
-            f"banks apart, {outcome.flagged} maxima with flags, {self.wraps} BCRs on the "
-            f"orbit wrap, {seconds:.1f} s")
+            f"banks apart, {outcome.flagged} maxima with flags, {outcome.candidates} "
+            f"candidates, {self.wraps} BCRs on the orbit wrap, {seconds:.1f} s")
 
     def check(self, outcome: Outcome, label: str):
         bench = self.bench
@@ -575,6 +594,12 @@ async def commits_ecal(dut):
 async def commits_hcal(dut):
     """200 random commits under shower traffic in HCAL mode, no mixed crossing."""
     await random_commits(dut, Mode.HCAL)
+
+
+@cocotb.test()
+async def commits_selector(dut):
+    """200 random commits under maxima traffic in selector mode, no mixed crossing."""
+    await random_commits(dut, Mode.SELECTOR)
 
 
 # ----------------------------------------------------------------------------
@@ -724,6 +749,7 @@ async def mode_changes(dut):
 TESTS = [
     "commits_ecal",
     "commits_hcal",
+    "commits_selector",
     "commit_on_wrap_min_align",
     "commit_on_wrap_max_align",
     "commit_at_timeline_move",

@@ -243,14 +243,14 @@ async def delay_under_traffic(dut):
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
-NOT_BUILT = sim.known_issue("ORBIT_LEN and DELAY writes under traffic degrade no crossing.")
-PHASE_CUT = sim.known_issue("A RELEASE_PHASE change under traffic cuts output frames.")
+ZERO_AFTER_WAIT = sim.known_issue("The first crossing read after a RELEASE_PHASE wait is sent "
+                                  "with a zero payload.")
 
 TESTS = [
     "bcr_offset_under_traffic",
     "lane_latency_under_traffic",
-    pytest.param("orbit_under_traffic", marks=NOT_BUILT),
-    pytest.param("delay_under_traffic", marks=[NOT_BUILT, PHASE_CUT]),
+    "orbit_under_traffic",
+    pytest.param("delay_under_traffic", marks=ZERO_AFTER_WAIT),
 ]
 
 

@@ -78,7 +78,7 @@ been run yet, so there are no area or timing figures.
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
 | Random commits under shower traffic, ECAL mode | 200 commits, 0 mixed crossings in 1,788 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_ecal`) |
 | Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 200 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
-| Random commits under traffic, selector mode | not measured, selector not built | 200 with no mixed crossing | none |
+| Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 200 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
 | Failover cost | not measured, failover not built | at most four crossings | none |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 
