@@ -71,8 +71,8 @@ expected failure names its line here.
   tests therefore sweep the clear over ten consecutive cycles and judge the rule by the number of
   reads that still see the event (two when a meeting event is lost, three when it is kept).
 * In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
-  HCAL mode and 20 percent in selector mode give the same payloads under both banks. A commit taken
-  one crossing early or late shows there only in the epoch of the headers.
+  HCAL mode and 20 percent in selector mode give the same payloads under both banks. There a
+  crossing computed with the old bank under the new epoch would not be seen.
 * A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
   happens for few of the rows that the random commits change.
 * The setup-write tests complete every write at schedule offset 4 and change ORBIT_LEN only while
