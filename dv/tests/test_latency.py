@@ -19,7 +19,7 @@ from test_lane_path import ECAL_LANES, LanePath, Plan
 from test_selector import SOURCE_LANES, SelectorPath, maxima_words, selector_bank
 
 LIMIT = 40
-LATENCY = 38
+BUDGET = 38
 CROSSINGS = 40
 LATEST = 11
 CRC_POSITION = 9
@@ -103,7 +103,7 @@ async def check_latency(dut, phase, make_run, lanes):
     latencies = measure(run)
     values = sorted(set(latencies.values()))
     run.env.dut._log.info(f"phase {phase}: last payload word to maxima header {values} cycles")
-    assert len(values) == 1 and values[0] <= LIMIT, f"latencies {values}"
+    assert values == [BUDGET] and BUDGET <= LIMIT, f"latencies {values}"
     for crossing in latencies:
         rel = run.release("main", crossing)
         assert not rel.degraded and all(rel.passed[lane] for lane in lanes)
@@ -178,7 +178,7 @@ async def hcal_latency_at_phase(dut, phase):
     latencies = measure(run)
     values = sorted(set(latencies.values()))
     run.env.dut._log.info(f"HCAL phase {phase}: last payload word to maxima header {values} cycles")
-    assert values == [LATENCY], f"latencies {values}"
+    assert values == [BUDGET] and BUDGET <= LIMIT, f"latencies {values}"
     maxima = {frame.release.check_cycle: frame for frame in run.result.frames[OUT_MAXIMA]}
     added = 0
     for crossing in latencies:

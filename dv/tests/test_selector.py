@@ -7,6 +7,7 @@ from typing import Callable, List, Optional, Sequence
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import sim
 from model import frames, selector
@@ -228,11 +229,13 @@ def selector_crossings(run: SelectorPath) -> List[int]:
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def random_crossings(dut):
-    """Random maxima, skews, remap, SOURCE_KIND and slots against the chip model."""
+    """Random maxima, skews, remap, SOURCE_KIND and slots, then two source lanes disabled."""
     rng = np.random.default_rng(401)
     plan = random_plan(401, crossings=90)
+    disabled = (1 << 3) | (1 << 12)
     banks = [selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng)),
-             selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng))]
+             selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng),
+                           lane_enable=0xFFFF & ~disabled)]
     run = await selector_run(dut, plan, banks[:1], crossings=30)
     await run.commit_next(banks[1])
     await run.crossings(plan.crossings - 30)
@@ -244,6 +247,13 @@ async def random_crossings(dut):
     picked = sum(len(run.outcome(n, run.release("main", n).bank).selected[s])
                  for n in crossings for s in range(3))
     assert picked, "no candidate selected"
+
+    # a disabled lane reads as zero and never degrades the crossing
+    later = [n for n in crossings if run.release("main", n).epoch == 2]
+    for crossing in later:
+        rel = run.release("main", crossing)
+        assert not rel.degraded and rel.lanes[3] == [0] * 8 and rel.lanes[12] == [0] * 8
+    assert any(run.payloads(n)[3] != [0] * 8 for n in later)
 
 
 @cocotb.test()
@@ -420,6 +430,40 @@ async def no_dead_time(dut):
     headers = [run.frame(OUT_MAXIMA, n).header_cycle for n in crossings]
     assert all(b - a == PHASES for a, b in zip(headers, headers[1:]))
     assert not any(run.release("main", n).degraded for n in crossings)
+    dut._log.info("%d consecutive selector crossings checked", len(crossings))
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Reset in mid-traffic in selector mode: quiet output lanes, then a clean restart."""
+    rng = np.random.default_rng(407)
+    plan = random_plan(407, crossings=30)
+    run = await selector_run(dut, plan, [selector_bank(0x3003, random_slots(rng))], full_sources,
+                             crossings=20)
+    env = run.env
+    assert run.pins[env.cycle - 1][5], "no output frame in flight"
+
+    # rst_n low for four cycles in the middle of the frames, then two cycles of synchronization
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for monitor in env.monitors:
+        monitor.reset()
+    quiet = []
+    for cycle in range(7):
+        await RisingEdge(dut.clk)
+        if cycle == 4:
+            dut.rst_n.value = 1
+        await ReadOnly()
+        quiet.append((dut.out_valid.value.to_unsigned(), dut.out_data.value.to_unsigned()))
+    assert all(sample == (0, 0) for sample in quiet), quiet
+
+    after = SelectorPath(dut, random_plan(408, crossings=40),
+                         [selector_bank(0xC0C0, random_slots(rng))], full_sources, env)
+    await after.follow(run, reset=False)
+    await after.sync()
+    await after.crossings(after.plan.crossings)
+    await finish_and_check(after)
+    assert len(selector_crossings(after)) > 25
 
 
 # ----------------------------------------------------------------------------
@@ -432,6 +476,7 @@ TESTS = [
     "slot_commit_under_traffic",
     "three_types_above_count",
     "no_dead_time",
+    "reset_under_traffic",
 ]
 
 

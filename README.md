@@ -52,7 +52,7 @@ The features not built yet are listed in `doc/known_issues.rst`.
 The test command is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. `bash .ci/run`
@@ -64,6 +64,12 @@ targets need Verilator 5.052, slang and Yosys with `read_slang` on the path. Sin
 | `make lint` | Verilator `-Wall` and slang on the design, and Verilator on the design with the bound checkers |
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | Applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+
+`make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
+corner, with the register-file macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
+It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it reads, and
+writes the netlist, the timing report and a per-unit summary to `build/syn/`.
 
 ## Measured results
 
@@ -74,8 +80,9 @@ been run yet, so there are no area or timing figures.
 |--------|--------|-------------|-------------|
 | Latency, last payload word to maxima header, ECAL mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py`) |
 | Latency in ECAL and HCAL mode | 38 cycles | at most 40 | `make test` (`test_cluster_path.py::latency_ecal`, `latency_hcal`) |
-| Latency in selector mode | not measured, selector not built | at most 40 | none |
+| Latency in selector mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_in_selector_mode`) |
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
+| Fully occupied crossings in a row in selector mode, every input nonzero | 2,011 | 2,000 with no dead time | `make test` (`test_selector.py::no_dead_time`) |
 | Random commits under shower traffic, ECAL mode | 200 commits, 0 mixed crossings in 1,788 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_ecal`) |
 | Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 200 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
 | Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 200 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
