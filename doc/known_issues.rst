@@ -23,9 +23,7 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-* The first crossing read after a RELEASE_PHASE wait is sent with a zero payload.
-  Its lanes all pass, and section 5.4 reads that crossing as any other, so the maxima and unerased
-  maxima frames should carry the computed maxima (with the degraded bit of the write's window).
+None at present.
 
 4. Weaknesses
 =============

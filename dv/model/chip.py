@@ -114,7 +114,11 @@ class ChipModel:
         fired: List[int] = []
         by_point = {name: {} for name in CHECK_OFFSET}
 
+        restamps = set(timeline.delay_writes)
         for t in range(timeline.cycles):
+            # a DELAY write stamps every ring entry with the active epoch
+            if t - 1 in restamps:
+                ring = [epoch] * SLOTS
             offset = timeline.offset[t]
             if offset == 0:
                 # an ARM completing in this cycle is seen from the next one

@@ -193,6 +193,7 @@ class Timeline:
         self.bcr_errors: List[int] = []
         self.jumps: List[int] = []
         self.moves: List[int] = []
+        self.delay_writes: List[int] = []
         self.synced_at: Optional[int] = None
 
         # registers as written, and the values each consumer has taken
@@ -277,6 +278,7 @@ class Timeline:
                 if write.bcr_offset is not None:
                     written["offset"] = bcr_offset = write.bcr_offset
                 if write.delay is not None and tuple(write.delay) != written["delay"]:
+                    self.delay_writes.append(t)
                     old = written["delay"]
                     written["delay"] = tuple(write.delay)
                     if tuple(write.delay[:3]) != old[:3]:
@@ -376,6 +378,7 @@ def run_receiver(timeline: Timeline, words: Sequence[int], valid: Sequence[int],
     seq_of = {"main": timeline.main_seq, "left": timeline.left_seq, "down": timeline.down_seq}
     main_check = CHECK_OFFSET["main"]
     forced = set(force_hunt)
+    flushes = set(timeline.moves)
     changes = latency_changes or {}
 
     trace = ReceiverTrace(state=[HUNT] * cycles)
@@ -497,6 +500,13 @@ def run_receiver(timeline: Timeline, words: Sequence[int], valid: Sequence[int],
             slot = tl_main_seq[t]
             slot_valid[slot] = False
             slot_pending[slot] = False
+
+        # a write that moves the timeline discards every frame whose header came before it
+        if t in flushes:
+            slot_valid = [False] * SLOTS
+            slot_pending = [False] * SLOTS
+            for cycle in list(edges):
+                edges[cycle] = [event for event in edges[cycle] if event[1].header_cycle >= t]
 
     return trace
 

@@ -243,14 +243,11 @@ async def delay_under_traffic(dut):
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
-ZERO_AFTER_WAIT = sim.known_issue("The first crossing read after a RELEASE_PHASE wait is sent "
-                                  "with a zero payload.")
-
 TESTS = [
     "bcr_offset_under_traffic",
     "lane_latency_under_traffic",
     "orbit_under_traffic",
-    pytest.param("delay_under_traffic", marks=ZERO_AFTER_WAIT),
+    "delay_under_traffic",
 ]
 
 
