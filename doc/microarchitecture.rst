@@ -159,8 +159,11 @@ The offset runs from the applied release phase ``bxt_release_q``, not from RELEA
 the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
 the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
 like the offset 0 it replaces, because the left stream picks the high word of its last row on an
-even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that moves
-the timeline takes RELEASE_PHASE at once.
+even offset. No unit acts on it except the aligner, which reads the main tag in every wait cycle as
+it does at offset 9, and the left row load is limited to offsets 2 to 8. Both main tag reads use
+``bxt_main_seq_next``, the main sequence number that the schedule takes if the next cycle is offset
+0, because a wait that passes the end of a crossing skips one. A BCR that moves the timeline takes
+RELEASE_PHASE at once.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -291,9 +294,9 @@ h6     Sum, saturation and flag into the crossing register                     `
 
 The crossing is complete at offset 25 and holds until offset 34, which spans the PID result strobe
 at offset 30. The block pairs may therefore come up to five cycles later than they do now before the
-combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the combiner passes the PID payload through, or in HCAL mode replaces
-it with its own words and ORs its parity errors into the degraded bit, so the framer and the
-latency are the same in every mode.
+combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the
+combiner passes the PID payload through, or in HCAL mode replaces it with its own words and ORs its
+parity errors into the degraded bit, so the framer and the latency are the same in every mode.
 
 The match LUT sits in ``epc_hcal_lut`` as four ``epc_ram_1rw`` of 256 x 34, one per slot, with
 the row address ``{bank, HCAL address, ECAL address[5]}`` and the two parity bits in bits 33:32.
@@ -315,7 +318,7 @@ BX ID, epoch and degraded bit of the selector result, which is strobed in the sa
 particle ID result. ``frm_out_epoch`` is the epoch of the last maxima-lane frame whose CRC word has
 been sent.
 
-3.12 Top-n selector (``epc_topn``)
+3.13 Top-n selector (``epc_topn``)
 ----------------------------------
 
 The selector takes the main stream of logical lanes 0 to ``NUM_SOURCES - 1`` and computes every
@@ -344,7 +347,8 @@ Port                     Dir  Width            Meaning
 ``sel_valid_o`` pulses ``EPC_SEL_LAT`` (27) cycles after the index-0 word, with the payload, BX ID,
 epoch and degraded bit valid in that cycle. At the top level this is offset 30, the cycle of the
 particle ID result strobe. Crossings may start every ten cycles or later, and nothing is carried
-from one crossing to the next.
+from one crossing to the next. SOURCE_KIND and SEL_SLOT of the crossing's bank (bit 0 of its epoch)
+must hold from the index-0 word to the strobe, which the commit rules guarantee at the top level.
 
 The pipeline is counted in cycles from the index-0 word (cycle 0), and each signal's stage suffix
 names the cycle in which it is present. The steps are given in the following table.
