@@ -8,6 +8,7 @@ from typing import Dict, List, Optional, Tuple
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import RisingEdge
 
 import sim
 from model import cluster, frames, hcal, selector, showers
@@ -238,6 +239,34 @@ class FailoverRun(LanePath):
         offset = (done - self.schedule_cycle(0)) % PHASES
         assert 2 <= offset <= 6, f"FAILOVER_CLEAR completed at schedule offset {offset}"
         self.clears.append(done)
+
+    async def failover_clear_at(self, cycle: int):
+        """FAILOVER_CLEAR driven by hand so that its second access cycle is ``cycle``."""
+        dut, regs = self.dut, self.regs
+        seen = []
+
+        def watch(now: int):
+            if (seen == [] and int(dut.apb_psel.value) and int(dut.apb_penable.value)
+                    and int(dut.apb_pready.value) and int(dut.apb_pwrite.value)):
+                seen.append(now)
+
+        self.env.add_sampler(watch)
+        await at_cycle(self.env, cycle - 3)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 1
+        dut.apb_paddr.value = regs.REG_CONTROL
+        dut.apb_pwdata.value = 1 << regs.CONTROL_FAILOVER_CLEAR_SHIFT
+        dut.apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        assert seen == [cycle], f"FAILOVER_CLEAR completed in cycle {seen}, not {cycle}"
+        self.clears.append(cycle)
 
     async def commit(self, bank: BankConfig, crossing: int):
         """Program a second bank and arm it for ``crossing``."""
@@ -521,6 +550,32 @@ async def clear_with_primary_healthy(dut):
 
 
 @cocotb.test()
+async def clear_meets_latch(dut):
+    """FAILOVER_CLEAR in the main point's evaluation cycle that sets a latch: the latch stays."""
+    plan = failover_plan(211, crossings=44, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(0, DEATH)
+    run.move(0, DEATH)
+    await run.start()
+    await run.sync()
+    evaluation = run.schedule_cycle(DEATH + plan.delay.align) + 1
+    await run.failover_clear_at(evaluation)
+    await finished(run)
+
+    # the halo latches set before the clear are cleared and set again, the main one stays
+    events = run.result.failover.events
+    clear = run.model_cycle(evaluation)
+    assert ("main", clear, 0, plan.remap[0]) in events, events
+    for point in ("left", "down"):
+        cycles = [cycle for name, cycle, _, _ in events if name == point]
+        assert len(cycles) == 2 and cycles[0] < clear < cycles[1], (point, cycles)
+    assert run.failover_counts[plan.remap[0]] == 1
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors and not degraded, (errors[:4], degraded)
+
+
+@cocotb.test()
 async def commit_in_failover_crossing(dut):
     """A commit fires at the crossing whose lane fails over."""
     plan = failover_plan(208, crossings=50, spare_idle=True)
@@ -614,6 +669,7 @@ TESTS = [
     "spare_also_fails",
     "two_lanes_fail",
     "clear_with_primary_healthy",
+    "clear_meets_latch",
     "commit_in_failover_crossing",
     "failover_hcal_mode",
     "failover_selector_mode",
