@@ -69,8 +69,8 @@ None at present.
   links until the clear moves it back without loss, and the failover tests use that procedure.
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
-* No failover test meets a failover with a BCR that moves the timeline or changes SPARE at a commit
-  while a lane is latched. A FAILOVER_CLEAR in an evaluation cycle is tested at the main point only.
+* No failover test meets a failover with a BCR that moves the timeline. A FAILOVER_CLEAR in an
+  evaluation cycle is tested at the main point only.
 * The port contract of ``epc_topn`` does not say how long the bank of a crossing must hold. The unit
   testbench holds it from the index-0 word to the result strobe, as the top level does, and refuses
   a stimulus that changes it in flight.

@@ -92,7 +92,8 @@ class FailoverRun(LanePath):
         self.logical_of = {plan.remap[lane]: lane for lane in used_lanes(plan.mode)}
         self.dead: Dict[int, List[Tuple[int, int]]] = {}
         self.corrupt: List[Tuple[int, int, int]] = []
-        self.moves: List[Tuple[int, int, int]] = []
+        self.moves: List[Tuple[int, int, int, int]] = []
+        self.standby = {plan.spare} if plan.spare_idle else set()
         self.clears: List[int] = []
         self.commits: List[Tuple[int, int, BankConfig]] = []
         self.failover_counts: List[int] = []
@@ -115,16 +116,17 @@ class FailoverRun(LanePath):
             for crossing in range(first, last):
                 self.env.serializer.inject(physical, self.base + crossing, Fault.crc(word=4))
 
-    def move(self, logical: int, first: int, last: int = 1 << 20):
-        """The spare carries ``logical`` for crossings first to last - 1."""
-        self.moves.append((first, last, logical))
+    def move(self, logical: int, first: int, last: int = 1 << 20,
+             physical: Optional[int] = None):
+        """The spare, or ``physical``, carries ``logical`` for crossings first to last - 1."""
+        self.moves.append((first, last, logical, self.plan.spare if physical is None else physical))
 
     def silent(self, physical: int, crossing: int) -> bool:
         return any(first <= crossing < last for first, last in self.dead.get(physical, ()))
 
-    def spare_carries(self, crossing: int) -> Optional[int]:
-        for first, last, logical in self.moves:
-            if first <= crossing < last:
+    def carried(self, physical: int, crossing: int) -> Optional[int]:
+        for first, last, logical, lane in self.moves:
+            if lane == physical and first <= crossing < last:
                 return logical
         return None
 
@@ -151,13 +153,11 @@ class FailoverRun(LanePath):
 
     def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
         crossing -= self.base
-        if lane == self.plan.spare:
-            logical = self.spare_carries(crossing)
-            if logical is not None:
-                return self.frame(logical, crossing, bx)
-            if self.plan.spare_idle:
-                return Frame(bx=bx, lane_id=lane, ftype=FrameType.IDLE)
-            return None
+        logical = self.carried(lane, crossing)
+        if logical is not None:
+            return self.frame(logical, crossing, bx)
+        if lane in self.standby:
+            return Frame(bx=bx, lane_id=lane, ftype=FrameType.IDLE)
         logical = self.logical_of.get(lane)
         if logical is None or self.silent(lane, crossing):
             return None
@@ -183,8 +183,8 @@ class FailoverRun(LanePath):
     async def configure(self):
         await super().configure()
         env, plan = self.env, self.plan
-        env.serializer.setup(plan.spare, lane_id=plan.spare, latency=plan.latencies[plan.spare],
-                             active=True)
+        for lane in {plan.spare} | self.standby | {move[3] for move in self.moves}:
+            env.serializer.setup(lane, lane_id=lane, latency=plan.latencies[lane], active=True)
         await self.write_bank(self.bank())
 
     async def write_bank(self, bank: BankConfig, previous: Optional[BankConfig] = None):
@@ -604,6 +604,38 @@ async def commit_in_failover_crossing(dut):
 
 
 @cocotb.test()
+async def spare_changed_by_commit(dut):
+    """HCAL mode: a commit names another spare while a lane is latched, which follows it."""
+    plan = failover_plan(212, mode=Mode.HCAL, crossings=64, spare_idle=True)
+    plan.route = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
+    plan.hcal_lut = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
+    run = FailoverRun(dut, plan)
+    other = plan.remap[22]
+    change = DEATH + 24
+    run.kill(5, DEATH)
+    run.move(5, DEATH, change + 2)
+    run.move(5, change - 2, physical=other)
+    run.standby.add(other)
+    await run.start()
+    await run.sync()
+    second = run.bank()
+    second.spare_lane = other
+    await run.commit(second, change)
+    await finished(run)
+
+    # the old spare stops after the commit, so reading it would degrade the crossings
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    assert not degraded, degraded
+    for crossing in (change - 1, change, last - 1):
+        rel = run.release("main", crossing)
+        assert rel.spare_used[5] and rel.passed[5], crossing
+        assert rel.bank.spare_lane == (other if crossing >= change else SPARE), crossing
+    assert run.failover_counts[plan.remap[5]] == 1
+
+
+@cocotb.test()
 async def failover_hcal_mode(dut):
     """HCAL mode: an ECAL maxima lane fails over, with the match LUT programmed."""
     plan = failover_plan(209, mode=Mode.HCAL, crossings=44)
@@ -671,6 +703,7 @@ TESTS = [
     "clear_with_primary_healthy",
     "clear_meets_latch",
     "commit_in_failover_crossing",
+    "spare_changed_by_commit",
     "failover_hcal_mode",
     "failover_selector_mode",
 ]
