@@ -57,13 +57,8 @@ None at present.
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
-  multiplexer on a path from the particle ID result register. No synthesis of that path has been
-  run.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
-* No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
-  a PID and an HCAL parity error meet in one cycle.
 * A lane moved straight back from the spare to its primary costs every crossing until
   FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
   links until the clear moves it back without loss, and the failover tests use that procedure.
@@ -71,9 +66,6 @@ None at present.
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
 * No failover test meets a failover with a BCR that moves the timeline. A FAILOVER_CLEAR in an
   evaluation cycle is tested at the main point only.
-* The port contract of ``epc_topn`` does not say how long the bank of a crossing must hold. The unit
-  testbench holds it from the index-0 word to the result strobe, as the top level does, and refuses
-  a stimulus that changes it in flight.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
