@@ -64,8 +64,8 @@ None at present.
   links until the clear moves it back without loss, and the failover tests use that procedure.
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
-* No failover test meets a failover with a BCR that moves the timeline. A FAILOVER_CLEAR in an
-  evaluation cycle is tested at the main point only.
+* A BCR error is tested only while a lane is already latched, not in the crossings of a failover.
+  A FAILOVER_CLEAR in an evaluation cycle is tested at the main point only.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame

@@ -84,7 +84,8 @@ them.
      - Spare failover at the pins: a lane dying behind a large ALIGN - H_LEFT, halo and preshower
        lanes, failover disabled, a spare that also fails, two failing lanes, FAILOVER_CLEAR with the
        primary healthy again and in the evaluation cycle that sets a latch, a commit in the failover
-       crossing, a commit that names another spare while a lane is latched, HCAL and selector mode
+       crossing, a commit that names another spare while a lane is latched, a BCR error while a
+       lane is latched, HCAL and selector mode
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits

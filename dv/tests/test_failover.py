@@ -576,6 +576,41 @@ async def clear_meets_latch(dut):
 
 
 @cocotb.test()
+async def bcr_error_while_latched(dut):
+    """A BCR error while a lane reads the spare: 32 crossings flagged, the latch kept."""
+    plan = failover_plan(213, crossings=100, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(3, DEATH)
+    run.move(3, DEATH)
+    await run.start()
+    await run.sync()
+    await run.bcr(run.schedule_cycle(40) - plan.delay.phase + 6)
+    await run.env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
+    await run.finish()
+
+    # frames in flight when the timeline restarts may be cut short or moved
+    run.run_model()
+    timeline = run.result.timeline
+    assert len(timeline.bcr_errors) == 1
+    error = timeline.bcr_errors[0]
+    starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
+    run.skip_windows.append((error - frames.FRAME_WORDS, starts[0] + OUT_AFTER_CHECK["main"]))
+    errors = run.compare() + run.check_counters()
+    last = len(timeline.phase) - 1
+    if run.result.failover.counts(last) != run.failover_counts:
+        errors.append(f"CNT_FAILOVER {run.failover_counts}")
+    assert not errors, "\n".join(errors)
+    dut._log.info(f"frames compared per output lane: {run.compared}")
+
+    releases = run.result.releases["main"]
+    inside = [rel for rel in releases if starts[0] <= rel.check_cycle < starts[32]]
+    after = [rel for rel in releases if starts[32] <= rel.check_cycle < starts[50]]
+    assert len(inside) == 32 and all(rel.degraded for rel in inside)
+    assert after and all(rel.spare_used[3] and not rel.degraded for rel in after)
+    assert run.failover_counts[plan.remap[3]] == 1
+
+
+@cocotb.test()
 async def commit_in_failover_crossing(dut):
     """A commit fires at the crossing whose lane fails over."""
     plan = failover_plan(208, crossings=50, spare_idle=True)
@@ -702,6 +737,7 @@ TESTS = [
     "two_lanes_fail",
     "clear_with_primary_healthy",
     "clear_meets_latch",
+    "bcr_error_while_latched",
     "commit_in_failover_crossing",
     "spare_changed_by_commit",
     "failover_hcal_mode",
