@@ -47,7 +47,8 @@ written yet.
      - Each read point keeps its own latch per logical lane, set by its own check, for the lanes
        whose data it uses.
      - Bound checker ``epc_align_failover_checker`` (latch set, clear, one latch per point) in every
-       top-level test. Failover tests planned
+       top-level test. ``test_failover.py::link_dies_mid_run`` (ALIGN - H_LEFT of 19, every crossing
+       still in the buffer when the halo points switch keeps its primary data)
    * - 4
      - A chip relays the corner tower from its right neighbour in its down halo. When that tower
        came from a lane flagged degraded two chips away, the relay dropped the flag.
@@ -124,4 +125,6 @@ written yet.
      - High
      - The routing table is indexed by HCAL block and by the quadrant of the HCAL address. The
        clusters of one quadrant reach at most four ECAL blocks.
-     - Rule in the specification (section 9.5). Planned with the HCAL combiner
+     - ``test_hcal.py::directed_combinations`` (a cluster at the right edge of block 0 takes the
+       ECAL maximum routed for its quadrant, a cluster in quadrant 0 of the same block does not),
+       ``test_hcal.py::random_crossings``

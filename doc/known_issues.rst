@@ -14,7 +14,6 @@ expected failure names its line here.
 2. Targets not yet measured
 ===========================
 
-* Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
 * The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
@@ -55,6 +54,13 @@ None at present.
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
+* A lane moved straight back from the spare to its primary costs every crossing until
+  FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
+  links until the clear moves it back without loss, and the failover tests use that procedure.
+* Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
+  the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
+* A BCR error is tested only while a lane is already latched, not in the crossings of a failover.
+  A FAILOVER_CLEAR in an evaluation cycle is tested at the main point only.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame

@@ -83,18 +83,21 @@ them.
        active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
    * - ``dv/tests/test_hcal_model.py``
      - The HCAL combination of the model against an array form of the rule and against the
-       directed cases worked out by hand, and the failover cost of the model against the costs
-       derived in the specification
+       directed cases worked out by hand, the failover cost of the model against the costs derived
+       in the specification, and a FAILOVER_CLEAR in the evaluation cycle of a point
    * - ``dv/tests/test_hcal.py``
      - HCAL combiner at the pins: a cluster at a block edge routed by quadrant, no match, the
        highest of several matches, equal ECAL ETs, saturation, an empty route slot, an ECAL maximum
-       of ET 0, ECAL maxima lanes with CRC, lane ID and sender errors, a parity error in the active
-       bank, LUT accesses under traffic with their wait states, LUT banks switched by commits under
+       of ET 0, ECAL maxima lanes with CRC, lane ID and sender errors and one disabled, two parity
+       errors in one block of the active bank, LUT accesses under traffic with their wait states,
+       LUT writes refused from ARM until the old bank is free, LUT banks switched by commits under
        traffic, random crossings in both cluster modes
    * - ``dv/tests/test_failover.py``
      - Spare failover at the pins: a lane dying behind a large ALIGN - H_LEFT, halo and preshower
        lanes, failover disabled, a spare that also fails, two failing lanes, FAILOVER_CLEAR with the
-       primary healthy again, a commit in the failover crossing, HCAL and selector mode
+       primary healthy again and in the evaluation cycle that sets a latch, a commit in the failover
+       crossing, a commit that names another spare while a lane is latched, a BCR error while a
+       lane is latched, HCAL and selector mode
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
@@ -124,7 +127,7 @@ The requirements' targets and the tests that measure them are listed in the foll
      - Measured in every chip mode
    * - Failover costs at most four crossings, all degraded
      - ``test_failover.py::link_dies_mid_run``
-     - Measured with a spare in hunt and the sender one crossing late
+     - Measured, 3 crossings with a spare in hunt and the sender one crossing late
 
 3. Planned Tests
 ================

@@ -8,9 +8,10 @@ from typing import Dict, List, Optional, Tuple
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import RisingEdge
 
 import sim
-from model import cluster, frames, hcal, showers
+from model import cluster, frames, hcal, selector, showers
 from model.chip import ChipModel, Commit, down_payload
 from model.config import BankConfig
 from model.frames import Frame, FrameType, Mode, OutLane
@@ -23,7 +24,6 @@ SPARE          = 23
 TARGET_COST    = 4
 DEATH          = 16
 CLEAR_OFFSET   = 4
-CNT_FAILOVER   = 0x18
 
 
 def used_lanes(mode: int) -> List[int]:
@@ -42,6 +42,8 @@ class FailoverPlan(Plan):
     spare_idle: bool = False
     route: List[List] = field(default_factory=lambda: [[None] * 4 for _ in range(32)])
     hcal_lut: List[List[int]] = field(default_factory=lambda: [[0] * 128 for _ in range(4)])
+    source_kind: int = 0
+    sel_slots: List[tuple] = field(default_factory=lambda: [(0, 0, 0)] * 3)
 
 
 def failover_plan(seed: int, mode: int = Mode.ECAL, align: Optional[int] = None,
@@ -90,7 +92,8 @@ class FailoverRun(LanePath):
         self.logical_of = {plan.remap[lane]: lane for lane in used_lanes(plan.mode)}
         self.dead: Dict[int, List[Tuple[int, int]]] = {}
         self.corrupt: List[Tuple[int, int, int]] = []
-        self.moves: List[Tuple[int, int, int]] = []
+        self.moves: List[Tuple[int, int, int, int]] = []
+        self.standby = {plan.spare} if plan.spare_idle else set()
         self.clears: List[int] = []
         self.commits: List[Tuple[int, int, BankConfig]] = []
         self.failover_counts: List[int] = []
@@ -113,16 +116,17 @@ class FailoverRun(LanePath):
             for crossing in range(first, last):
                 self.env.serializer.inject(physical, self.base + crossing, Fault.crc(word=4))
 
-    def move(self, logical: int, first: int, last: int = 1 << 20):
-        """The spare carries ``logical`` for crossings first to last - 1."""
-        self.moves.append((first, last, logical))
+    def move(self, logical: int, first: int, last: int = 1 << 20,
+             physical: Optional[int] = None):
+        """The spare, or ``physical``, carries ``logical`` for crossings first to last - 1."""
+        self.moves.append((first, last, logical, self.plan.spare if physical is None else physical))
 
     def silent(self, physical: int, crossing: int) -> bool:
         return any(first <= crossing < last for first, last in self.dead.get(physical, ()))
 
-    def spare_carries(self, crossing: int) -> Optional[int]:
-        for first, last, logical in self.moves:
-            if first <= crossing < last:
+    def carried(self, physical: int, crossing: int) -> Optional[int]:
+        for first, last, logical, lane in self.moves:
+            if lane == physical and first <= crossing < last:
                 return logical
         return None
 
@@ -149,13 +153,11 @@ class FailoverRun(LanePath):
 
     def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
         crossing -= self.base
-        if lane == self.plan.spare:
-            logical = self.spare_carries(crossing)
-            if logical is not None:
-                return self.frame(logical, crossing, bx)
-            if self.plan.spare_idle:
-                return Frame(bx=bx, lane_id=lane, ftype=FrameType.IDLE)
-            return None
+        logical = self.carried(lane, crossing)
+        if logical is not None:
+            return self.frame(logical, crossing, bx)
+        if lane in self.standby:
+            return Frame(bx=bx, lane_id=lane, ftype=FrameType.IDLE)
         logical = self.logical_of.get(lane)
         if logical is None or self.silent(lane, crossing):
             return None
@@ -172,15 +174,17 @@ class FailoverRun(LanePath):
         bank.failover_en = plan.failover_en
         bank.spare_lane = plan.spare
         bank.spare_en = plan.spare_en
+        bank.source_kind = plan.source_kind
+        bank.sel_slots = list(plan.sel_slots)
         bank.route = [list(entries) for entries in plan.route]
         bank.hcal_lut = [list(rows) for rows in plan.hcal_lut]
         return bank
 
     async def configure(self):
         await super().configure()
-        env, plan, regs = self.env, self.plan, self.regs
-        env.serializer.setup(plan.spare, lane_id=plan.spare, latency=plan.latencies[plan.spare],
-                             active=True)
+        env, plan = self.env, self.plan
+        for lane in {plan.spare} | self.standby | {move[3] for move in self.moves}:
+            env.serializer.setup(lane, lane_id=lane, latency=plan.latencies[lane], active=True)
         await self.write_bank(self.bank())
 
     async def write_bank(self, bank: BankConfig, previous: Optional[BankConfig] = None):
@@ -193,13 +197,23 @@ class FailoverRun(LanePath):
         await env.write(self.shadow(regs.BK_MODE), mode)
         await env.write(self.shadow(regs.BK_SPARE),
                         bank.spare_lane | bank.spare_en << regs.BK_SPARE_EN_SHIFT)
+        if bank.chip_mode == Mode.SELECTOR:
+            await env.write(self.shadow(regs.BK_SOURCE_KIND), bank.source_kind)
+            for slot, (min_et, kind, count) in enumerate(bank.sel_slots):
+                await env.write(self.shadow(regs.BK_SEL_SLOT0) + 4 * slot,
+                                min_et << regs.BK_SEL_SLOT_MIN_ET_SHIFT
+                                | kind << regs.BK_SEL_SLOT_TYPE_SHIFT
+                                | count << regs.BK_SEL_SLOT_COUNT_SHIFT)
         if previous is not None:
             await env.write(self.shadow(regs.BK_LANE_ENABLE), bank.lane_enable)
-            await env.write(self.shadow(regs.BK_OUT_LANE_ID),
-                            sum(value << (8 * index) for index, value in enumerate(bank.out_lane_id)))
+            lane_ids = sum(value << (8 * index) for index, value in enumerate(bank.out_lane_id))
+            await env.write(self.shadow(regs.BK_OUT_LANE_ID), lane_ids)
             for word in range(16):
                 value = sum(bank.pid_lut[16 * word + entry] << (2 * entry) for entry in range(16))
                 await env.write(self.shadow(regs.BK_PID_LUT0) + 4 * word, value)
+            # the other bank still holds the reset remap
+            for lane in range(NUM_LANES):
+                await env.write(self.shadow(regs.BK_REMAP0) + 4 * lane, bank.remap[lane])
         if bank.chip_mode != Mode.HCAL:
             return
         for index, entries in enumerate(bank.route):
@@ -226,6 +240,34 @@ class FailoverRun(LanePath):
         assert 2 <= offset <= 6, f"FAILOVER_CLEAR completed at schedule offset {offset}"
         self.clears.append(done)
 
+    async def failover_clear_at(self, cycle: int):
+        """FAILOVER_CLEAR driven by hand so that its second access cycle is ``cycle``."""
+        dut, regs = self.dut, self.regs
+        seen = []
+
+        def watch(now: int):
+            if (seen == [] and int(dut.apb_psel.value) and int(dut.apb_penable.value)
+                    and int(dut.apb_pready.value) and int(dut.apb_pwrite.value)):
+                seen.append(now)
+
+        self.env.add_sampler(watch)
+        await at_cycle(self.env, cycle - 3)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 1
+        dut.apb_paddr.value = regs.REG_CONTROL
+        dut.apb_pwdata.value = 1 << regs.CONTROL_FAILOVER_CLEAR_SHIFT
+        dut.apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        assert seen == [cycle], f"FAILOVER_CLEAR completed in cycle {seen}, not {cycle}"
+        self.clears.append(cycle)
+
     async def commit(self, bank: BankConfig, crossing: int):
         """Program a second bank and arm it for ``crossing``."""
         env, regs, plan = self.env, self.regs, self.plan
@@ -245,7 +287,8 @@ class FailoverRun(LanePath):
 
     async def finish(self):
         await super().finish()
-        self.failover_counts = [await self.env.read(self.lane_address(lane, CNT_FAILOVER))
+        offset = self.regs.LANE_CNT_FAILOVER
+        self.failover_counts = [await self.env.read(self.lane_address(lane, offset))
                                 for lane in range(NUM_LANES)]
 
     # ------------------------------------------------------------------------
@@ -261,8 +304,9 @@ class FailoverRun(LanePath):
             valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
             if pulse:
                 bcr.append(cycle - first)
+        plan = self.plan
         commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle),
-                          commit_bx=(self.plan.bcr_offset + self.commit_crossing) % self.plan.orbit)]
+                          commit_bx=(plan.bcr_offset + self.commit_crossing) % plan.orbit)]
         banks = {0: BankConfig(), 1: self.bank()}
         for index, (arm, commit_bx, bank) in enumerate(self.commits):
             commits.append(Commit(arm_cycle=self.model_cycle(arm), commit_bx=commit_bx))
@@ -322,25 +366,14 @@ class FailoverRun(LanePath):
         return errors, degraded
 
 
-async def started(dut, plan: FailoverPlan) -> FailoverRun:
-    run = FailoverRun(dut, plan)
-    await run.start()
-    await run.sync()
-    return run
-
-
-async def finished(run: FailoverRun, crossings: Optional[int] = None):
-    await run.env.until(run.schedule_cycle(crossings or run.plan.crossings))
+async def finished(run: FailoverRun):
+    await run.env.until(run.schedule_cycle(run.plan.crossings))
     await run.finish()
     run.check()
 
 
 def checked_range(run: FailoverRun) -> Tuple[int, int]:
     return run.commit_crossing, run.plan.crossings - run.plan.delay.align - 2
-
-
-def degraded_at(run: FailoverRun, point: str, first: int, last: int) -> List[int]:
-    return [n for n in range(first, last) if run.release(point, n).degraded]
 
 
 # ----------------------------------------------------------------------------
@@ -379,39 +412,38 @@ async def link_dies_mid_run(dut):
 @cocotb.test()
 async def halo_and_preshower_lanes(dut):
     """Halo row, halo column and a preshower lane fail over in turn to a standby spare."""
-    plan = failover_plan(202, crossings=76, spare_idle=True)
+    plan = failover_plan(202, crossings=80, spare_idle=True)
     run = FailoverRun(dut, plan)
-    spans = [(16, 12), (17, 32), (20, 52)]
+    spans = [(16, 12), (17, 34), (20, 56)]
     bad = 6
-    for logical, first in spans:
+
+    # the sender keeps the lane on the spare until the clear, which moves it back without loss
+    back = bad + plan.delay.align + 2
+    for index, (logical, first) in enumerate(spans):
         run.corrupt_crc(logical, first, first + bad)
-        run.move(logical, first, first + bad)
+        run.move(logical, first, first + back + 2 if index < len(spans) - 1 else 1 << 20)
     await run.start()
     await run.sync()
-
-    # the sender is back on the primary, so clear once the buffer holds primary data only
-    clears = [first + bad + plan.delay.align + 1 for _, first in spans[:-1]]
+    clears = [first + back for _, first in spans[:-1]]
     for clear, (_, first) in zip(clears, spans[1:]):
-        assert clear + 1 < first
+        assert clear + 3 < first
         await run.failover_clear(clear)
     await finished(run)
 
-    # the latched points read the spare until the clear, so the move back is degraded
     start, stop = checked_range(run)
     errors, degraded = run.silent_errors(start, stop)
     assert not errors, "\n".join(errors[:8])
-    for (_, first), clear in zip(spans, clears + [stop]):
-        assert not [n for n in degraded if first <= n < first + bad], (first, degraded)
-    assert all(any(first + bad <= n <= clear for _, first in spans) for n in degraded), degraded
+    assert not degraded, degraded
     for logical, first in spans:
-        points = ["main"] + (["down"] if logical == 17 else [])
-        for point in points:
+        users = ["main"] + (["down"] if logical == 17 else [])
+        for point in ("left", "down", "main"):
             for crossing in range(first, first + bad):
-                assert run.release(point, crossing).spare_used[logical], (logical, point)
+                assert run.release(point, crossing).spare_used[logical] == (point in users), \
+                    (logical, point, crossing)
     for clear, (logical, _) in zip(clears, spans):
         for point in ("left", "down", "main"):
             rel = run.release(point, clear + 1)
-            assert not rel.spare_used[logical], (logical, point)
+            assert not rel.spare_used[logical] and not rel.degraded, (logical, point)
     assert all(run.failover_counts[plan.remap[logical]] == 1 for logical, _ in spans)
 
 
@@ -518,6 +550,67 @@ async def clear_with_primary_healthy(dut):
 
 
 @cocotb.test()
+async def clear_meets_latch(dut):
+    """FAILOVER_CLEAR in the main point's evaluation cycle that sets a latch: the latch stays."""
+    plan = failover_plan(211, crossings=44, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(0, DEATH)
+    run.move(0, DEATH)
+    await run.start()
+    await run.sync()
+    evaluation = run.schedule_cycle(DEATH + plan.delay.align) + 1
+    await run.failover_clear_at(evaluation)
+    await finished(run)
+
+    # the halo latches set before the clear are cleared and set again, the main one stays
+    events = run.result.failover.events
+    clear = run.model_cycle(evaluation)
+    assert ("main", clear, 0, plan.remap[0]) in events, events
+    for point in ("left", "down"):
+        cycles = [cycle for name, cycle, _, _ in events if name == point]
+        assert len(cycles) == 2 and cycles[0] < clear < cycles[1], (point, cycles)
+    assert run.failover_counts[plan.remap[0]] == 1
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors and not degraded, (errors[:4], degraded)
+
+
+@cocotb.test()
+async def bcr_error_while_latched(dut):
+    """A BCR error while a lane reads the spare: 32 crossings flagged, the latch kept."""
+    plan = failover_plan(213, crossings=100, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(3, DEATH)
+    run.move(3, DEATH)
+    await run.start()
+    await run.sync()
+    await run.bcr(run.schedule_cycle(40) - plan.delay.phase + 6)
+    await run.env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
+    await run.finish()
+
+    # frames in flight when the timeline restarts may be cut short or moved
+    run.run_model()
+    timeline = run.result.timeline
+    assert len(timeline.bcr_errors) == 1
+    error = timeline.bcr_errors[0]
+    starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
+    run.skip_windows.append((error - frames.FRAME_WORDS, starts[0] + OUT_AFTER_CHECK["main"]))
+    errors = run.compare() + run.check_counters()
+    last = len(timeline.phase) - 1
+    if run.result.failover.counts(last) != run.failover_counts:
+        errors.append(f"CNT_FAILOVER {run.failover_counts}")
+    assert not errors, "\n".join(errors)
+    dut._log.info(f"frames compared per output lane: {run.compared}")
+
+    releases = run.result.releases["main"]
+    inside = [rel for rel in releases if starts[0] <= rel.check_cycle < starts[32]]
+    after = [rel for rel in releases if starts[32] <= rel.check_cycle < starts[50]]
+    assert len(inside) == 32 and all(rel.degraded for rel in inside)
+    assert after and all(rel.spare_used[3] and not rel.degraded for rel in after)
+    assert run.failover_counts[plan.remap[3]] == 1
+
+
+@cocotb.test()
 async def commit_in_failover_crossing(dut):
     """A commit fires at the crossing whose lane fails over."""
     plan = failover_plan(208, crossings=50, spare_idle=True)
@@ -537,11 +630,44 @@ async def commit_in_failover_crossing(dut):
     errors, degraded = run.silent_errors(first, last)
     assert not errors, "\n".join(errors[:8])
     # a spare locked on standby frames takes over in the commit crossing itself
+    # the left halo point does not use lane 7, so it never reads it from the spare
     for point in ("left", "down", "main"):
         rel = run.release(point, death)
         assert rel.epoch == run.release(point, death - 1).epoch + 1, point
-        assert rel.spare_used[7] and not rel.degraded, point
+        assert rel.spare_used[7] == (point != "left") and not rel.degraded, point
     assert not degraded, degraded
+
+
+@cocotb.test()
+async def spare_changed_by_commit(dut):
+    """HCAL mode: a commit names another spare while a lane is latched, which follows it."""
+    plan = failover_plan(212, mode=Mode.HCAL, crossings=64, spare_idle=True)
+    plan.route = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
+    plan.hcal_lut = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
+    run = FailoverRun(dut, plan)
+    other = plan.remap[22]
+    change = DEATH + 24
+    run.kill(5, DEATH)
+    run.move(5, DEATH, change + 2)
+    run.move(5, change - 2, physical=other)
+    run.standby.add(other)
+    await run.start()
+    await run.sync()
+    second = run.bank()
+    second.spare_lane = other
+    await run.commit(second, change)
+    await finished(run)
+
+    # the old spare stops after the commit, so reading it would degrade the crossings
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    assert not degraded, degraded
+    for crossing in (change - 1, change, last - 1):
+        rel = run.release("main", crossing)
+        assert rel.spare_used[5] and rel.passed[5], crossing
+        assert rel.bank.spare_lane == (other if crossing >= change else SPARE), crossing
+    assert run.failover_counts[plan.remap[5]] == 1
 
 
 @cocotb.test()
@@ -567,27 +693,37 @@ async def failover_hcal_mode(dut):
 
 @cocotb.test()
 async def failover_selector_mode(dut):
-    """Selector mode: a source lane fails over."""
-    plan = failover_plan(210, mode=Mode.SELECTOR, crossings=44)
+    """Selector mode: a hadron source lane fails over and its candidates come back."""
+    plan = failover_plan(210, mode=Mode.SELECTOR, crossings=44, source_kind=1 << 6,
+                         sel_slots=[(20, 0, 4), (20, 1, 4), (0, 2, 4)])
     run = FailoverRun(dut, plan)
     run.kill(6, DEATH)
-    run.move(6, DEATH)
+    run.move(6, DEATH + 1)
     await run.start()
     await run.sync()
     await finished(run)
 
+    # lane 6 is the only hadron source, so the maxima lane shows every crossing it misses
     first, last = checked_range(run)
-    for crossing in range(DEATH + TARGET_COST, last):
-        rel = run.release("main", crossing)
-        assert rel.passed[6] and rel.spare_used[6] and not rel.degraded, crossing
-
-    # only selector frames make the failover visible at the pins
-    kinds = set()
+    degraded = []
     for crossing in range(first, last):
-        header = run.release("main", crossing).check_cycle + OUT_AFTER_CHECK["main"]
-        words, _ = run.out_words(OutLane.CANDIDATES, header)
-        kinds.add(frames.parse_frame(words).frame.ftype)
-    assert kinds == {FrameType.CANDIDATES}, f"candidate lane frame types {sorted(kinds)}"
+        rel = run.release("main", crossing)
+        ideal = selector.crossing_result(run.ideal(crossing, rel.bank), rel.bank, rel.bx)
+        header = rel.check_cycle + OUT_AFTER_CHECK["main"]
+        for lane, payload in ((OutLane.MAXIMA, ideal.max_words),
+                              (OutLane.CANDIDATES, ideal.cand_words)):
+            words, _ = run.out_words(lane, header)
+            parsed = frames.parse_frame(words)
+            assert parsed.frame.ftype == FrameType.CANDIDATES, (crossing, lane)
+            if parsed.frame.degraded:
+                degraded.append(crossing)
+            else:
+                assert parsed.frame.payload == list(payload), (crossing, lane)
+        if crossing >= DEATH + TARGET_COST:
+            assert rel.passed[6] and rel.spare_used[6] and not rel.degraded, crossing
+    dut._log.info(f"selector mode: degraded crossings {sorted(set(degraded))}")
+    assert 0 < len(set(degraded)) <= TARGET_COST, degraded
+    assert run.failover_counts[plan.remap[6]] == 1
 
 
 # ----------------------------------------------------------------------------
@@ -600,7 +736,10 @@ TESTS = [
     "spare_also_fails",
     "two_lanes_fail",
     "clear_with_primary_healthy",
+    "clear_meets_latch",
+    "bcr_error_while_latched",
     "commit_in_failover_crossing",
+    "spare_changed_by_commit",
     "failover_hcal_mode",
     "failover_selector_mode",
 ]

@@ -14,9 +14,10 @@ from model.config import BankConfig
 from model.frames import FrameType, Mode, OutLane
 from tb.env import Env
 from tb.serializer import Fault
-from test_cluster_path import (IRQ_PARITY, PARITY_VALID, REG_CONTROL,
+from test_cluster_path import (CTRL_ARM, IRQ_PARITY, PARITY_VALID, REG_COMMIT_BX, REG_CONTROL,
                                REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS,
-                               RESET_BANK_WORDS, SHADOW, STAT_PARITY_INJ, Outcome, Plan,
+                               RESET_BANK_WORDS, SHADOW, STAT_ARMED, STAT_PARITY_INJ,
+                               STAT_SHADOW_FREE, Outcome, Plan,
                                bank_for, commit, describe, finish, program, used_lanes,
                                wait_shadow_free, with_masks)
 
@@ -66,10 +67,6 @@ def random_tables(rng: np.random.Generator, empty: float = 0.2, density: float =
 # ----------------------------------------------------------------------------
 # Programming
 # ----------------------------------------------------------------------------
-def lut_address(base: int, slot: int, row: int) -> int:
-    return hcal.lut_address(base, slot, row)
-
-
 async def program_tables(env: Env, known: Dict, bank: BankConfig, inject: Set = frozenset()):
     """ROUTE words and LUT rows of the shadow bank where they differ from ``known``.
 
@@ -88,7 +85,7 @@ async def program_tables(env: Env, known: Dict, bank: BankConfig, inject: Set = 
                 await env.write(REG_CONTROL, CTRL_PARITY)
             elif known.get(("lut", slot, row), 0) == value:
                 continue
-            await env.write(lut_address(HLUT_SHADOW, slot, row), value)
+            await env.write(hcal.lut_address(HLUT_SHADOW, slot, row), value)
             known[("lut", slot, row)] = value
     assert not await env.read(REG_STATUS) & STAT_PARITY_INJ, "PARITY_INJECT still pending"
 
@@ -104,7 +101,7 @@ class HcalPlan(Plan):
 
 
 async def execute(dut, plan: HcalPlan, during=None) -> Outcome:
-    """Run the crossings with a commit per bank. ``during(env)`` runs beside the traffic."""
+    """Run the crossings with a commit per bank, then ``during(env)`` under the traffic."""
     env = Env(dut, seed=cocotb.RANDOM_SEED)
     await env.start()
     await env.reset()
@@ -169,7 +166,7 @@ def expected_results(plan: HcalPlan, outcome: Outcome):
 
 
 def check_frames(outcome: Outcome, results) -> None:
-    """Maxima lane of every crossing against the model, candidate lane idle."""
+    """Maxima and candidate lanes of every crossing against the model."""
     env = outcome.env
     for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
         for cycle, text in env.monitors[lane].errors:
@@ -179,6 +176,8 @@ def check_frames(outcome: Outcome, results) -> None:
         for crossing, (epoch, bank, result, degraded) in enumerate(results):
             if lane == OutLane.MAXIMA:
                 want = (int(FrameType.MAXIMA), int(degraded), result.max_words)
+            elif bank.chip_mode == Mode.ECAL:
+                want = (int(FrameType.UNERASED), int(degraded), result.unerased_words)
             else:
                 want = (int(FrameType.IDLE), 0, [0] * 8)
             want = (env.timeline.bx(crossing), bank.out_lane_id[lane], epoch) + want
@@ -246,8 +245,8 @@ def quad(column: int, row: int, *values: int) -> Dict[Tuple[int, int], int]:
 def directed_cases() -> List[List[Case]]:
     """Crossings of cases, one block each. Unrouted blocks keep ET and flags 0."""
     return [[
-        # DR 13: cluster at the right edge of block 0 (quadrant 1), its ECAL maximum
-        # in front of block 1 and routed through slot 1
+        # a cluster at the right edge of block 0 (quadrant 1) whose ECAL maximum lies
+        # in front of block 1 and comes through slot 1
         Case("block edge", (7, 3), quad(7, 3, 60, 45, 10, 5), [6, 1, None, None],
              {6: (30, 5), 1: (70, 40)}, {1}, 120 + 70, 1),
         Case("no match", (2, 10), quad(2, 10, 50, 20, 10, 10), [2, 3, 4, 5],
@@ -302,20 +301,24 @@ def case_image(cases: List[Case]) -> np.ndarray:
 
 @cocotb.test()
 async def directed_combinations(dut):
-    """Block edge (DR 13), no match, highest of several, equal ETs, saturation, empty slot."""
+    """Block edge, no match, highest of several, equal ETs, saturation, empty slot."""
     crossings = directed_cases()
     route, lut = case_tables(crossings)
     lanes = []
-    for repeat in range(3):
+    for _ in range(24):
         for cases in crossings:
             ecal = {index: value for case in cases for index, value in case.ecal.items()}
             lanes.append(hcal_crossing(case_image(cases), ecal))
-    banks = [hcal_bank(route, lut), hcal_bank(route, lut, cluster3=0, erase=1)]
+    # erase has no effect in HCAL mode
+    banks = [hcal_bank(route, lut), hcal_bank(route, lut, erase=1)]
     plan = HcalPlan(Mode.HCAL, banks, lanes)
     _, results = await run_and_check(dut, plan)
 
-    # the model must give the outcome worked out by hand
-    for crossing, (_, _, result, degraded) in enumerate(results):
+    # the model must give the outcome worked out by hand, under both banks
+    assert {epoch for epoch, _, _, _ in results} == {0, 1, 2}
+    for crossing, (epoch, _, result, degraded) in enumerate(results):
+        if not epoch:
+            continue
         cases = crossings[crossing % len(crossings)]
         for case in cases:
             word = result.max_words[case.block]
@@ -326,46 +329,49 @@ async def directed_combinations(dut):
 
 @cocotb.test()
 async def degraded_ecal_lane(dut):
-    """A CRC error zeroes an ECAL maxima lane, a sender's degraded bit keeps its data."""
+    """ECAL maxima lanes: errors zero the lane, a sender's degraded bit keeps it, a disabled
+    lane reads zero without a flag."""
     rng = np.random.default_rng(301)
-    route, lut = random_tables(rng, empty=0.0, density=0.9)
-    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(30)]
+    route, lut = sparse_tables(rng, rows=48)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(90)]
     faults = {(19, 14): [Fault.crc(word=3, bit=7)], (21, 17): [Fault.crc(word=9, bit=0)],
-              (18, 20): [Fault.lane_id(20)]}
-    plan = HcalPlan(Mode.HCAL, [hcal_bank(route, lut)], lanes, faults=faults,
-                    sender_degraded={(20, 16), (18, 22)})
+              (18, 20): [Fault.lane_id(20)], (21, 84): [Fault.crc(word=2, bit=1)]}
+    first = hcal_bank(route, lut)
+    second = replace(first, lane_enable=first.lane_enable & ~(1 << 21))
+    plan = HcalPlan(Mode.HCAL, [first, second], lanes, faults=faults,
+                    sender_degraded={(20, 16), (18, 22), (21, 86)})
     _, results = await run_and_check(dut, plan)
 
     flagged = [crossing for crossing, (_, _, _, degraded) in enumerate(results) if degraded]
     assert flagged == [14, 16, 17, 20, 22], flagged
-    for crossing in (14, 17, 20):
+    assert results[20][0] == 1 and results[84][0] == 2, "faults not in the planned epochs"
+    for crossing in (14, 17, 20, 84):
         lane = next(lane for lane, at in faults if at == crossing)
         ecal = hcal.ecal_maxima([[0] * 8] * hcal.ECAL_LANE0 + lanes[crossing][18:22])
-        first = hcal.BLOCKS * (lane - hcal.ECAL_LANE0)
-        lost = max(ecal[index].et for index in range(first, first + hcal.BLOCKS))
+        start = hcal.BLOCKS * (lane - hcal.ECAL_LANE0)
+        lost = max(ecal[index].et for index in range(start, start + hcal.BLOCKS))
         assert lost, f"crossing {crossing}: lane {lane} carries no ECAL energy"
 
 
 @cocotb.test()
 async def parity_error_in_active_bank(dut):
-    """A LUT row with inverted parity: no match from that slot, degraded, status and irq."""
+    """Two LUT rows with inverted parity: no match from their slots, degraded, the lower slot
+    in PARITY_STATUS, irq."""
     rng = np.random.default_rng(302)
-    hit, slot = 18, 1
+    hit = 18
     crossings = directed_cases()
     route, lut = case_tables(crossings)
     case = crossings[0][2]
-    address = case.ecal[case.routes[slot]][1]
-    row = hcal.lut_row(case.address, address)
+    rows = {(slot, hcal.lut_row(case.address, case.ecal[case.routes[slot]][1])) for slot in (2, 1)}
     lanes = []
     for crossing in range(30):
         if crossing == hit:
             lanes.append(hcal_crossing(case_image([case]), case.ecal))
         else:
             lanes.append(random_hcal_lanes(showers.shower_image(rng, showers=3), rng))
-    bad = [[False] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
-    bad[slot][row] = True
+    bad = [[(slot, row) in rows for row in range(hcal.LUT_ROWS)] for slot in range(hcal.SLOTS)]
     bank = replace(hcal_bank(route, lut), hcal_parity_bad=bad)
-    plan = HcalPlan(Mode.HCAL, [bank], lanes, inject={0: {(slot, row)}}, irq_enable=IRQ_PARITY)
+    plan = HcalPlan(Mode.HCAL, [bank], lanes, inject={0: rows}, irq_enable=IRQ_PARITY)
     outcome = await execute(dut, plan)
     results = expected_results(plan, outcome)
     env = outcome.env
@@ -373,10 +379,11 @@ async def parity_error_in_active_bank(dut):
     reads = [crossing for crossing, (_, _, result, _) in enumerate(results) if result.parity_error]
     assert reads == [hit], f"stimulus reads the bad row in crossings {reads}"
     word = results[hit][2].max_words[case.block]
-    assert word & 0x3FF == 101 + 180, "slot 1 still matched"
+    assert word & 0x3FF == 101 + 100, "slot 1 or 2 still matched"
     check_frames(outcome, results)
 
     error = hcal.first_parity_error(results[hit][2].combined)
+    assert error.slot == 1
     want = hcal.parity_status(error, results[hit][0])
     status = await env.read(REG_PARITY_STATUS)
     if status != want:
@@ -428,16 +435,16 @@ async def lut_traffic(env: Env, rng: np.random.Generator, log: list, rounds: int
     for _ in range(rounds):
         slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
         value = int(rng.integers(0, 1 << 32))
-        _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), value)
+        _, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row), value)
         log.append(("write", slot, row, value, error))
         strobe = int(rng.integers(1, 16))
         update = int(rng.integers(0, 1 << 32))
-        _, error = await env.access(lut_address(HLUT_SHADOW, slot, row), update, strobe)
+        _, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row), update, strobe)
         log.append(("write", slot, row, merged(value, update, strobe), error))
-        data, error = await env.access(lut_address(HLUT_SHADOW, slot, row))
+        data, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row))
         log.append(("read", slot, row, data, error))
         slot, row = int(rng.integers(0, 4)), int(rng.integers(0, hcal.LUT_ROWS))
-        data, error = await env.access(lut_address(HLUT_ACTIVE, slot, row))
+        data, error = await env.access(hcal.lut_address(HLUT_ACTIVE, slot, row))
         log.append(("active", slot, row, data, error))
         data, error = await env.access(REG_STATUS)
         log.append(("status", 0, 0, data, error))
@@ -484,6 +491,63 @@ async def lut_access_under_traffic(dut):
     assert max(window) > WAIT_MIN, "no access waited for a lookup"
 
 
+@cocotb.test()
+async def lut_writes_meet_commit(dut):
+    """LUT writes are refused from ARM until the old bank is free, PARITY_INJECT stays pending."""
+    rng = np.random.default_rng(307)
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(90)]
+    first = hcal_bank(*random_tables(rng))
+    third = hcal_bank(*sparse_tables(rng, rows=8))
+    rows = [(slot, row) for slot in range(hcal.SLOTS) for row in range(hcal.LUT_ROWS)
+            if third.hcal_lut[slot][row]]
+    plan = HcalPlan(Mode.HCAL, [first], lanes)
+    log, fired = [], []
+
+    async def meet(env):
+        await wait_shadow_free(env)
+        known = dict(RESET_BANK_WORDS)
+        await program(env, known, third)
+        await program_tables(env, known, third)
+        await env.write(REG_CONTROL, CTRL_PARITY)
+        current, _ = env.timeline.locate(env.cycle)
+        fired.append(current + 3)
+        await env.write(REG_COMMIT_BX, env.timeline.bx(current + 3))
+        await env.write(REG_CONTROL, CTRL_ARM)
+
+        # the refused values must never reach the bank that becomes active
+        for attempt in range(200):
+            slot, row = rows[attempt % len(rows)]
+            _, error = await env.access(hcal.lut_address(HLUT_SHADOW, slot, row), ~attempt)
+            status, _ = await env.access(REG_STATUS)
+            log.append((error, status))
+            if status & STAT_SHADOW_FREE and not status & STAT_ARMED:
+                break
+        _, error = await env.access(hcal.lut_address(HLUT_SHADOW, 0, 0), 0x5A5A5A5A)
+        status, _ = await env.access(REG_STATUS)
+        log.append((error, status))
+        for slot, row in rows:
+            value, _ = await env.access(hcal.lut_address(HLUT_ACTIVE, slot, row))
+            log.append(("active", slot, row, value))
+
+    outcome = await execute(dut, plan, meet)
+    outcome.commits.append(fired[0])
+    outcome.expected_banks.append(third)
+    results = expected_results(plan, outcome)
+    check_frames(outcome, results)
+    finish(outcome)
+
+    busy = log[:-2 - len(rows)]
+    assert len(busy) >= 3 and all(not status & STAT_SHADOW_FREE or status & STAT_ARMED
+                                  for _, status in busy[:-1]), "the shadow bank was never busy"
+    assert all(error for error, _ in busy[:-1]), "a LUT write was taken while the bank was busy"
+    assert all(status & STAT_PARITY_INJ for _, status in busy[:-1]), "PARITY_INJECT was lost"
+    error, status = log[-1 - len(rows)]
+    assert not error and not status & STAT_PARITY_INJ, "the write after the commit did not land"
+    for _, slot, row, value in log[-len(rows):]:
+        assert value == third.hcal_lut[slot][row], f"active slot {slot} row {row}: 0x{value:08x}"
+    assert sum(1 for epoch, _, _, _ in results if epoch == 2) >= 10
+
+
 def changed_tables(rng: np.random.Generator, route, lut, rows: int = 40):
     """A copy of the tables with new routes and ``rows`` LUT rows redrawn."""
     new_route, new_lut = random_tables(rng)
@@ -508,7 +572,7 @@ def sparse_tables(rng: np.random.Generator, rows: int = 40):
 async def lut_bank_switch_under_traffic(dut):
     """Commits switch the LUT bank under traffic, every crossing under one bank."""
     rng = np.random.default_rng(305)
-    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(160)]
+    lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(190)]
     first = random_tables(rng)
     second = sparse_tables(rng)
     tables = [first, second, changed_tables(rng, *first), changed_tables(rng, *second)]
@@ -534,7 +598,7 @@ async def random_crossings(dut):
     """Random showers, routes and LUTs in both cluster modes against the model."""
     rng = np.random.default_rng(306)
     lanes = []
-    for index in range(420):
+    for index in range(460):
         towers = showers.shower_image(rng, showers=int(rng.integers(2, 12)))
         if index % 10 == 9:
             towers = showers.saturated_image()
@@ -560,6 +624,7 @@ TESTS = [
     "degraded_ecal_lane",
     "parity_error_in_active_bank",
     "lut_access_under_traffic",
+    "lut_writes_meet_commit",
     "lut_bank_switch_under_traffic",
     "random_crossings",
 ]

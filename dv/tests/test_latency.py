@@ -178,7 +178,7 @@ async def hcal_latency_at_phase(dut, phase):
     latencies = measure(run)
     values = sorted(set(latencies.values()))
     run.env.dut._log.info(f"HCAL phase {phase}: last payload word to maxima header {values} cycles")
-    assert values == [BUDGET] and BUDGET <= LIMIT, f"latencies {values}"
+    assert values == [BUDGET], f"latencies {values}"
     maxima = {frame.release.check_cycle: frame for frame in run.result.frames[OUT_MAXIMA]}
     added = 0
     for crossing in latencies:
