@@ -9,7 +9,7 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-* Spy, inject and monitor are not built. Their registers answer with PSLVERR.
+None at present.
 
 2. Targets not yet measured
 ===========================
@@ -75,6 +75,33 @@ None at present.
   selector unit only, and the top-level reset test runs in ECAL mode.
 * No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
   commit with both LUTs holding bad parity.
+* Playback always regenerates the CRC word of a frame whose header carries the marker, so a pattern
+  cannot replay a deliberate CRC error. ``phy_valid`` is not captured, and played lanes are valid in
+  every cycle.
+* The playback header BX ID uses the timeline predicted two cycles ahead. A BCR that moves the
+  timeline within those two cycles gives that one header a wrong BX ID, and playback does not
+  realign its frames to a moved timeline.
+* The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
+  that an unwritten row reads and plays as zero.
+* The monitor counts saturate after about 67 million crossings at threshold 0, and no register
+  presets them, so no test reaches the saturation of MON_COUNT0-7.
+* No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR, a header
+  without the marker, or an unwritten row.
+* The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
+* The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
+  or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added
+  at the wrong cycle inside that span is not seen, and no test shows which write of the phase sweep
+  met the cycle in which a crossing is added.
+* After a reset in mid-playback the tests check the spy and monitor registers and RAM rows only.
+  That the lanes return to their PHY input is tested after a playback stopped by software.
+* The selector playback test uses eight source lanes, to keep the pattern load short, and its
+  candidates do not move when every MIN_ET is raised by 5.
+* The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
+  budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
+  register lies outside both and has no timing figure, and ``make synth`` of the whole block has not
+  been run with them.
+* The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
+  by a PID or HCAL parity error.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
   The testbench lane monitors accept it only where a test announces it (``allow_gap``).
 * The testbench takes the first BCR after reset as a move of the timeline, so the output monitors
