@@ -117,5 +117,5 @@ None at present.
 * The setup-write tests complete every write at schedule offset 4 and change ORBIT_LEN only while
   the BX ID is below 40. A RELEASE_PHASE write in the last cycles of a schedule crossing and an
   ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
-* The BCR_ERRORS saturation test takes about 70 seconds with the selector and its checker in the
-  top level, because 65,535 BCR errors need 131,070 cycles.
+* The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
+  checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
