@@ -16,6 +16,7 @@ None at present.
 
 * Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
 * Target 4 (failover within four crossings) has no test in the repository yet.
+* The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
 * The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
   when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
@@ -51,14 +52,17 @@ None at present.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
 * A setup write made before the first BCR marks no degraded window. The frames it discards are
   flagged by the lane checks, but a crossing that it repeats or skips is not.
-* The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
-  The testbench lane monitors take it as a framing error.
-* The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on
-  the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
+* A lane moved straight back from the spare to its primary costs every crossing until
+  FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
+  links until the clear moves it back without loss, and the failover tests use that procedure.
+* Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
+  the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
+* A BCR error is tested only while a lane is already latched, not in the crossings of a failover.
+  A FAILOVER_CLEAR in an evaluation cycle is tested at the main point only.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
@@ -119,3 +123,20 @@ None at present.
   been run with them.
 * The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
   by a PID or HCAL parity error.
+* The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
+  The testbench lane monitors accept it only where a test announces it (``allow_gap``).
+* The testbench takes the first BCR after reset as a move of the timeline, so the output monitors
+  accept cut frames around it even when it happens to fall on the timer's own wrap.
+* The specification does not give the cycle in which a count or an event is recorded. The clear
+  tests therefore sweep the clear over ten consecutive cycles and judge the rule by the number of
+  reads that still see the event (two when a meeting event is lost, three when it is kept).
+* In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
+  HCAL mode and 20 percent in selector mode give the same payloads under both banks. There a
+  crossing computed with the old bank under the new epoch would not be seen.
+* A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
+  happens for few of the rows that the random commits change.
+* The setup-write tests complete every write at schedule offset 4 and change ORBIT_LEN only while
+  the BX ID is below 40. A RELEASE_PHASE write in the last cycles of a schedule crossing and an
+  ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
+* The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
+  checkers in the top level, because 65,535 BCR errors need 131,070 cycles.

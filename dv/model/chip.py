@@ -16,8 +16,8 @@ from . import cluster, selector
 from .config import BankConfig, SetupConfig
 from .lanepath import (CHECK_OFFSET, FT_CAND, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA,
                        FT_UNERASED, MODE_ECAL, MODE_SELECTOR, NUM_LANES, OUT_AFTER_CHECK,
-                       PAYLOAD_WORDS, SLOTS, Failover, Release, Timeline, build_frame, release,
-                       run_receiver)
+                       PAYLOAD_WORDS, SLOTS, Failover, Release, SetupWrite, Timeline, build_frame,
+                       release, run_receiver)
 
 OUT_MAXIMA, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_CAND = 0, 1, 2, 3
 NUM_OUT_LANES = 4
@@ -57,6 +57,7 @@ class ChipResult:
     releases: Dict[str, List[Release]] = field(default_factory=dict)
     frames: List[List[OutFrame]] = field(default_factory=list)
     commit_cycles: List[int] = field(default_factory=list)
+    counts: Dict[tuple, int] = field(default_factory=dict)
     failover: Optional[Failover] = None
 
     def frame_at(self, lane: int, header_cycle: int) -> Optional[OutFrame]:
@@ -82,7 +83,10 @@ class ChipModel:
     """Expected behaviour of one chip from reset release on.
 
     ``banks`` maps an epoch to the banked settings that crossings of that
-    epoch use. Epoch 0 defaults to the reset values.
+    epoch use. Epoch 0 defaults to the reset values. A key may also count
+    the commits without wrapping (16 for the epoch 0 after sixteen commits),
+    which lets a long run give every commit a bank of its own. A count
+    without a key of its own falls back to its 4-bit epoch.
     """
 
     def __init__(self, setup: SetupConfig, banks: Optional[Dict[int, BankConfig]] = None,
@@ -93,14 +97,16 @@ class ChipModel:
         self.commits = list(commits)
         self._results = {}
 
-    def bank(self, epoch: int) -> BankConfig:
-        return self.banks[epoch]
+    def bank(self, count: int) -> BankConfig:
+        if count in self.banks:
+            return self.banks[count]
+        return self.banks[count & EPOCH_MASK]
 
     # ------------------------------------------------------------------------
     # Epochs
     # ------------------------------------------------------------------------
     def _epochs(self, timeline: Timeline):
-        """Epoch of the crossing read by each point, per check cycle."""
+        """Commit count of the crossing read by each point, per check cycle."""
         epoch = 0
         ring = [0] * SLOTS
         pending = sorted(self.commits, key=lambda c: c.arm_cycle)
@@ -108,7 +114,11 @@ class ChipModel:
         fired: List[int] = []
         by_point = {name: {} for name in CHECK_OFFSET}
 
+        restamps = set(timeline.delay_writes)
         for t in range(timeline.cycles):
+            # a DELAY write stamps every ring entry with the active epoch
+            if t - 1 in restamps:
+                ring = [epoch] * SLOTS
             offset = timeline.offset[t]
             if offset == 0:
                 # an ARM completing in this cycle is seen from the next one
@@ -118,7 +128,7 @@ class ChipModel:
                         and armed.disarm_cycle < t:
                     armed = None
                 if armed is not None and timeline.left_bx[t] == armed.commit_bx:
-                    epoch = (epoch + 1) & EPOCH_MASK
+                    epoch += 1
                     armed = None
                     fired.append(t)
                 ring[timeline.left_seq[t]] = epoch
@@ -134,14 +144,20 @@ class ChipModel:
     # ------------------------------------------------------------------------
     def run(self, words: Sequence[Sequence[int]], valid: Sequence[Sequence[int]],
             bcr: Sequence[int] = (), force_hunt: Optional[Dict[int, Sequence[int]]] = None,
-            keep_valid: bool = False, failover_clears: Sequence[int] = ()) -> ChipResult:
+            keep_valid: bool = False, failover_clears: Sequence[int] = (),
+            setup_writes: Sequence[SetupWrite] = ()) -> ChipResult:
         """``words[t][p]`` and ``valid[t][p]`` are the PHY inputs of cycle ``t``.
 
-        ``failover_clears`` lists the cycles in which a FAILOVER_CLEAR write completes.
+        ``failover_clears`` lists the cycles in which a FAILOVER_CLEAR write completes, and
+        ``setup_writes`` the setup register writes made under traffic.
         """
         cycles = len(words)
-        timeline = Timeline(self.setup, cycles, bcr)
+        timeline = Timeline(self.setup, cycles, bcr, setup_writes)
         force_hunt = force_hunt or {}
+        latency_changes = {lane: {} for lane in range(NUM_LANES)}
+        for write in setup_writes:
+            if write.lane is not None:
+                latency_changes[write.lane][write.cycle] = write.latency
 
         traces = []
         for lane in range(NUM_LANES):
@@ -150,7 +166,8 @@ class ChipModel:
             traces.append(run_receiver(timeline, lane_words, lane_valid,
                                        self.setup.lane_latency[lane],
                                        force_hunt=force_hunt.get(lane, ()),
-                                       keep_valid=keep_valid))
+                                       keep_valid=keep_valid,
+                                       latency_changes=latency_changes[lane]))
 
         epochs, fired = self._epochs(timeline)
         failover = Failover(failover_clears)
@@ -159,17 +176,37 @@ class ChipModel:
         for name in CHECK_OFFSET:
             result.releases[name] = []
             for t in sorted(epochs[name]):
-                bx, _ = timeline.point(name, t)
-                epoch = epochs[name][t]
-                rel = release(name, t, bx, epoch, self.bank(epoch), traces,
-                              timeline.disturbed[t], failover)
+                count = epochs[name][t]
+                rel = self.release_under(result, name, t, count, failover)
                 result.releases[name].append(rel)
+                result.counts[(name, t)] = count
                 self._frames(result, rel)
 
         for lane_frames in result.frames:
             lane_frames.sort(key=lambda f: f.header_cycle)
         self._flag_restarts(result, timeline.jumps)
         return result
+
+    def release_under(self, result: ChipResult, point: str, check_cycle: int, count: int,
+                      failover: Optional[Failover] = None) -> Release:
+        """Release of one read point under the bank of commit count ``count``.
+
+        Without ``failover`` no latch is looked at or changed, which suits a
+        second look at a crossing after the run.
+        """
+        timeline = result.timeline
+        bx, _ = timeline.point(point, check_cycle)
+        return release(point, check_cycle, bx, count & EPOCH_MASK, self.bank(count),
+                       result.traces, timeline.disturbed[check_cycle], failover)
+
+    def frames_under(self, result: ChipResult, point: str, check_cycle: int,
+                     count: int) -> List[OutFrame]:
+        """Output frames of one release computed under the bank of ``count``."""
+        scratch = ChipResult(timeline=result.timeline, traces=result.traces,
+                             frames=[[] for _ in range(NUM_OUT_LANES)])
+        self._frames(scratch, self.release_under(result, point, check_cycle, count))
+        self._flag_restarts(scratch, result.timeline.jumps)
+        return [frame for lane_frames in scratch.frames for frame in lane_frames]
 
     @staticmethod
     def _flag_restarts(result: ChipResult, jumps: Sequence[int]) -> None:

@@ -18,6 +18,7 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 
 from model import frames
@@ -79,6 +80,14 @@ class Timeline:
         self.segments.append((first, bcr_cycle + 1, self.offset))
         return first
 
+    def set_orbit(self, orbit: int, crossing: int):
+        """New orbit length from ``crossing`` on, with the BX IDs before it kept."""
+        bx = self.bx(crossing)
+        start = self.start(crossing)
+        self.segments = [segment for segment in self.segments if segment[0] < crossing]
+        self.segments.append((crossing, start, bx))
+        self.orbit = orbit
+
     def _segment(self, crossing: int):
         if not self.segments:
             raise RuntimeError("the timeline has no BCR yet")
@@ -124,9 +133,13 @@ class Env:
         self.monitors = [LaneMonitor(lane.value, lane.name.lower()) for lane in OutLane]
         self.apb = None
         self.last_bcr = None
+        self.last_move = None
+        self.moves = []
         self.reset_release = None
         self._bcr_request = None
         self._bcr_high = False
+        self._ticker = None
+        self._paused_at = None
         self._samplers = []
         self._waiters = []
 
@@ -152,7 +165,7 @@ class Env:
         await Timer(CLOCK_PERIOD_PS // 2, unit="ps")
 
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
-        cocotb.start_soon(self._tick())
+        self._ticker = cocotb.start_soon(self._tick())
         await RisingEdge(dut.clk)
 
     def add_sampler(self, sampler):
@@ -192,6 +205,22 @@ class Env:
             for sampler in self._samplers:
                 sampler(cycle)
 
+    def pause(self):
+        """Stop the per-cycle work, for long runs that need no stimulus or sampling."""
+        self._ticker.cancel()
+        self._paused_at = get_sim_time("ps")
+
+    async def resume(self):
+        """Restart the per-cycle work at the next rising edge.
+
+        The monitors restart leniently because they missed the frames in between.
+        """
+        await RisingEdge(self.dut.clk)
+        self.cycle += round((get_sim_time("ps") - self._paused_at) / CLOCK_PERIOD_PS)
+        for monitor in self.monitors:
+            monitor.resync(self.cycle + 4 * PHASES + MAIN_TO_HEADER)
+        self._ticker = cocotb.start_soon(self._tick())
+
     async def cycles(self, count: int = 1):
         """Wait ``count`` rising edges."""
         await self.until(self.cycle + count)
@@ -223,9 +252,29 @@ class Env:
         await self._bcr_request.wait()
         return self.last_bcr
 
+    def moves_timeline(self, cycle: int) -> bool:
+        """True unless a BCR in ``cycle`` falls in phase 9 before the BX ID BCR_OFFSET.
+
+        The timer runs from reset before the first BCR, which the timeline does
+        not follow, so the first BCR always counts as a move.
+        """
+        timeline = self.timeline
+        if not timeline.synced:
+            return True
+        crossing, phase = timeline.locate(cycle)
+        following = (timeline.bx(crossing) + 1) % timeline.orbit
+        return phase != PHASES - 1 or following != timeline.offset
+
     def _on_bcr(self, cycle: int):
         self.last_bcr = cycle
+        moved = self.moves_timeline(cycle)
         self.timeline.restart(cycle)
+        if not moved:
+            return
+
+        # only a BCR that moves the timeline may cut the frames in flight
+        self.last_move = cycle
+        self.moves.append(cycle)
         settle = cycle + 1 + self.delay.phase + MAIN_TO_HEADER + PHASES
         for monitor in self.monitors:
             monitor.resync(settle)

@@ -8,6 +8,7 @@ from typing import Dict, List, Optional, Tuple
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import RisingEdge
 
 import sim
 from model import cluster, frames, hcal, selector, showers
@@ -91,7 +92,8 @@ class FailoverRun(LanePath):
         self.logical_of = {plan.remap[lane]: lane for lane in used_lanes(plan.mode)}
         self.dead: Dict[int, List[Tuple[int, int]]] = {}
         self.corrupt: List[Tuple[int, int, int]] = []
-        self.moves: List[Tuple[int, int, int]] = []
+        self.moves: List[Tuple[int, int, int, int]] = []
+        self.standby = {plan.spare} if plan.spare_idle else set()
         self.clears: List[int] = []
         self.commits: List[Tuple[int, int, BankConfig]] = []
         self.failover_counts: List[int] = []
@@ -114,16 +116,17 @@ class FailoverRun(LanePath):
             for crossing in range(first, last):
                 self.env.serializer.inject(physical, self.base + crossing, Fault.crc(word=4))
 
-    def move(self, logical: int, first: int, last: int = 1 << 20):
-        """The spare carries ``logical`` for crossings first to last - 1."""
-        self.moves.append((first, last, logical))
+    def move(self, logical: int, first: int, last: int = 1 << 20,
+             physical: Optional[int] = None):
+        """The spare, or ``physical``, carries ``logical`` for crossings first to last - 1."""
+        self.moves.append((first, last, logical, self.plan.spare if physical is None else physical))
 
     def silent(self, physical: int, crossing: int) -> bool:
         return any(first <= crossing < last for first, last in self.dead.get(physical, ()))
 
-    def spare_carries(self, crossing: int) -> Optional[int]:
-        for first, last, logical in self.moves:
-            if first <= crossing < last:
+    def carried(self, physical: int, crossing: int) -> Optional[int]:
+        for first, last, logical, lane in self.moves:
+            if lane == physical and first <= crossing < last:
                 return logical
         return None
 
@@ -150,13 +153,11 @@ class FailoverRun(LanePath):
 
     def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
         crossing -= self.base
-        if lane == self.plan.spare:
-            logical = self.spare_carries(crossing)
-            if logical is not None:
-                return self.frame(logical, crossing, bx)
-            if self.plan.spare_idle:
-                return Frame(bx=bx, lane_id=lane, ftype=FrameType.IDLE)
-            return None
+        logical = self.carried(lane, crossing)
+        if logical is not None:
+            return self.frame(logical, crossing, bx)
+        if lane in self.standby:
+            return Frame(bx=bx, lane_id=lane, ftype=FrameType.IDLE)
         logical = self.logical_of.get(lane)
         if logical is None or self.silent(lane, crossing):
             return None
@@ -182,8 +183,8 @@ class FailoverRun(LanePath):
     async def configure(self):
         await super().configure()
         env, plan = self.env, self.plan
-        env.serializer.setup(plan.spare, lane_id=plan.spare, latency=plan.latencies[plan.spare],
-                             active=True)
+        for lane in {plan.spare} | self.standby | {move[3] for move in self.moves}:
+            env.serializer.setup(lane, lane_id=lane, latency=plan.latencies[lane], active=True)
         await self.write_bank(self.bank())
 
     async def write_bank(self, bank: BankConfig, previous: Optional[BankConfig] = None):
@@ -238,6 +239,34 @@ class FailoverRun(LanePath):
         offset = (done - self.schedule_cycle(0)) % PHASES
         assert 2 <= offset <= 6, f"FAILOVER_CLEAR completed at schedule offset {offset}"
         self.clears.append(done)
+
+    async def failover_clear_at(self, cycle: int):
+        """FAILOVER_CLEAR driven by hand so that its second access cycle is ``cycle``."""
+        dut, regs = self.dut, self.regs
+        seen = []
+
+        def watch(now: int):
+            if (seen == [] and int(dut.apb_psel.value) and int(dut.apb_penable.value)
+                    and int(dut.apb_pready.value) and int(dut.apb_pwrite.value)):
+                seen.append(now)
+
+        self.env.add_sampler(watch)
+        await at_cycle(self.env, cycle - 3)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 1
+        dut.apb_paddr.value = regs.REG_CONTROL
+        dut.apb_pwdata.value = 1 << regs.CONTROL_FAILOVER_CLEAR_SHIFT
+        dut.apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        assert seen == [cycle], f"FAILOVER_CLEAR completed in cycle {seen}, not {cycle}"
+        self.clears.append(cycle)
 
     async def commit(self, bank: BankConfig, crossing: int):
         """Program a second bank and arm it for ``crossing``."""
@@ -521,6 +550,67 @@ async def clear_with_primary_healthy(dut):
 
 
 @cocotb.test()
+async def clear_meets_latch(dut):
+    """FAILOVER_CLEAR in the main point's evaluation cycle that sets a latch: the latch stays."""
+    plan = failover_plan(211, crossings=44, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(0, DEATH)
+    run.move(0, DEATH)
+    await run.start()
+    await run.sync()
+    evaluation = run.schedule_cycle(DEATH + plan.delay.align) + 1
+    await run.failover_clear_at(evaluation)
+    await finished(run)
+
+    # the halo latches set before the clear are cleared and set again, the main one stays
+    events = run.result.failover.events
+    clear = run.model_cycle(evaluation)
+    assert ("main", clear, 0, plan.remap[0]) in events, events
+    for point in ("left", "down"):
+        cycles = [cycle for name, cycle, _, _ in events if name == point]
+        assert len(cycles) == 2 and cycles[0] < clear < cycles[1], (point, cycles)
+    assert run.failover_counts[plan.remap[0]] == 1
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors and not degraded, (errors[:4], degraded)
+
+
+@cocotb.test()
+async def bcr_error_while_latched(dut):
+    """A BCR error while a lane reads the spare: 32 crossings flagged, the latch kept."""
+    plan = failover_plan(213, crossings=100, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(3, DEATH)
+    run.move(3, DEATH)
+    await run.start()
+    await run.sync()
+    await run.bcr(run.schedule_cycle(40) - plan.delay.phase + 6)
+    await run.env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
+    await run.finish()
+
+    # frames in flight when the timeline restarts may be cut short or moved
+    run.run_model()
+    timeline = run.result.timeline
+    assert len(timeline.bcr_errors) == 1
+    error = timeline.bcr_errors[0]
+    starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
+    run.skip_windows.append((error - frames.FRAME_WORDS, starts[0] + OUT_AFTER_CHECK["main"]))
+    errors = run.compare() + run.check_counters()
+    last = len(timeline.phase) - 1
+    if run.result.failover.counts(last) != run.failover_counts:
+        errors.append(f"CNT_FAILOVER {run.failover_counts}")
+    assert not errors, "\n".join(errors)
+    dut._log.info(f"frames compared per output lane: {run.compared}")
+
+    releases = run.result.releases["main"]
+    inside = [rel for rel in releases if starts[0] <= rel.check_cycle < starts[32]]
+    after = [rel for rel in releases if starts[32] <= rel.check_cycle < starts[50]]
+    assert len(inside) == 32 and all(rel.degraded for rel in inside)
+    assert after and all(rel.spare_used[3] and not rel.degraded for rel in after)
+    assert run.failover_counts[plan.remap[3]] == 1
+
+
+@cocotb.test()
 async def commit_in_failover_crossing(dut):
     """A commit fires at the crossing whose lane fails over."""
     plan = failover_plan(208, crossings=50, spare_idle=True)
@@ -546,6 +636,38 @@ async def commit_in_failover_crossing(dut):
         assert rel.epoch == run.release(point, death - 1).epoch + 1, point
         assert rel.spare_used[7] == (point != "left") and not rel.degraded, point
     assert not degraded, degraded
+
+
+@cocotb.test()
+async def spare_changed_by_commit(dut):
+    """HCAL mode: a commit names another spare while a lane is latched, which follows it."""
+    plan = failover_plan(212, mode=Mode.HCAL, crossings=64, spare_idle=True)
+    plan.route = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
+    plan.hcal_lut = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
+    run = FailoverRun(dut, plan)
+    other = plan.remap[22]
+    change = DEATH + 24
+    run.kill(5, DEATH)
+    run.move(5, DEATH, change + 2)
+    run.move(5, change - 2, physical=other)
+    run.standby.add(other)
+    await run.start()
+    await run.sync()
+    second = run.bank()
+    second.spare_lane = other
+    await run.commit(second, change)
+    await finished(run)
+
+    # the old spare stops after the commit, so reading it would degrade the crossings
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors, "\n".join(errors[:8])
+    assert not degraded, degraded
+    for crossing in (change - 1, change, last - 1):
+        rel = run.release("main", crossing)
+        assert rel.spare_used[5] and rel.passed[5], crossing
+        assert rel.bank.spare_lane == (other if crossing >= change else SPARE), crossing
+    assert run.failover_counts[plan.remap[5]] == 1
 
 
 @cocotb.test()
@@ -614,7 +736,10 @@ TESTS = [
     "spare_also_fails",
     "two_lanes_fail",
     "clear_with_primary_healthy",
+    "clear_meets_latch",
+    "bcr_error_while_latched",
     "commit_in_failover_crossing",
+    "spare_changed_by_commit",
     "failover_hcal_mode",
     "failover_selector_mode",
 ]
