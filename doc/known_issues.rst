@@ -36,7 +36,7 @@ None at present.
   row group can be a local maximum when the masks clear its links.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
   only, so a net that leaves a unit is driven by a single gate. The worst paths of every unit start
-  at such a net in ``epc_bx_timer`` (about 870 ps on one inverter), and the slack figures assume the
+  at such a net in ``epc_bx_timer`` (about 900 ps on one inverter), and the slack figures assume the
   layout flow buffers it.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
@@ -68,9 +68,6 @@ None at present.
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
 * The ECAL maxima staging register of the HCAL combiner also stores word 8, which is never read from
   it (64 flops).
-* In HCAL mode the combiner's payload multiplexer sits in front of the framer's own frame
-  multiplexer on a path from the particle ID result register. No synthesis of that path has been
-  run.
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
 * No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets

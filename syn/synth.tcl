@@ -29,6 +29,7 @@ set cell_libs {
 set macro_libs {
     fakeregfile_128x64.lib
     fakeregfile_32x46.lib
+    fakeram7_256x34.lib
 }
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 

@@ -73,8 +73,7 @@ writes the netlist, the timing report and a per-unit summary to `build/syn/`.
 
 ## Measured results
 
-The figures below were measured by the make target named with each. Synthesis and layout have not
-been run yet, so there are no area or timing figures.
+The figures below were measured by the make target named with each. Layout has not been run yet.
 
 | Figure | Result | Requirement | Measured by |
 |--------|--------|-------------|-------------|
@@ -85,6 +84,28 @@ been run yet, so there are no area or timing figures.
 | Random commits under traffic with no mixed crossing | not measured; 20 random commits without lane traffic pass | 200 under traffic | `make test` (`test_commit.py::many_commits`) |
 | Failover cost | not measured, failover not built | at most four crossings | none |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
+| Worst setup slack at 400 MHz, slow corner, before placement | +49 ps (`u_align`), no failing path | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` | 342,589 cells, 47,895 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
+| Mutants killed | 8 of 10 drawn, 2 waived | every mutant killed or waived, at most 2 waived | `make mutants` |
+
+The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
+receivers are counted together. Macro area is not included, and the slack assumes that the layout
+flow buffers the nets between units.
+
+| Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
+|------|------:|-----------:|----------------------:|-----------------:|
+| Top-n selector (`u_topn`) | 105,067 | 14,733.6 | 5,514.3 | +1,518 |
+| Cluster former (`u_cluster`) | 58,868 | 8,218.3 | 2,436.3 | +1,197 |
+| Lane receivers (`u_lane_rx`, 24) | 41,319 | 6,252.0 | 2,847.3 | +309 |
+| Configuration (`u_cfg`) | 38,137 | 5,064.5 | 2,362.4 | +610 |
+| Aligner and failover (`u_align`) | 33,815 | 4,568.7 | 1,160.8 | +49 |
+| HCAL combiner (`u_hcal_comb`) | 21,327 | 2,862.8 | 1,214.1 | +1,588 |
+| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,851 |
+| Particle ID (`u_pid`) | 13,434 | 1,476.7 | 244.0 | +1,568 |
+| Output framer (`u_out_framer`) | 4,887 | 878.9 | 506.7 | +1,633 |
+| Maximum finder (`u_maxfind`) | 5,164 | 571.7 | 89.6 | +1,056 |
+| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,983 |
+| BX timer (`u_bx_timer`) | 827 | 114.5 | 39.0 | +508 |
 
 ## Known issues
 
