@@ -134,7 +134,7 @@ def mutant(row: dict, build: Path) -> dict:
 
     toplevel, file_list, checkers = model_of(row)
     try:
-        sim.build(toplevel, file_list, extra=[folder / path for path in checkers],
+        sim.build(toplevel, folder / file_list, extra=[folder / path for path in checkers],
                   build_dir=folder / "sim" / toplevel, jobs=BUILD_JOBS, base=folder,
                   make_overrides=MAKE_FAST)
     except (OSError, ValueError, RuntimeError):
