@@ -201,7 +201,11 @@ A row whose line cannot be found any more is reported and leaves the table.
 -----------
 
 The first run of the table gave the results in the following table. A row that survived its first
-test was given the test named in the table, which was then run against the same mutant model.
+test was given the test named in the table, which was then run against the same mutant model. A
+second run of the whole table, on the RTL with the selector, HCAL combiner and failover merged,
+killed all eight active rows. It took 1,370 s of processor time, which puts ``make mutants`` at
+three to four minutes on eight processes. That figure is estimated, because the run was made with
+three processes on a shared machine.
 
 .. list-table::
    :header-rows: 1
