@@ -50,28 +50,32 @@ None at present.
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* After a DELAY write that lowers ALIGN or RELEASE_PHASE, the slots of the crossings that the main
-  point skips stay valid. On a lane that then stops sending, such a slot matches again when its
-  sequence number and BX ID repeat (after 64 crossings at orbit length 64, eight orbits at 3564), and
-  an old frame is released without a flag.
-* After a DELAY write that changes H_LEFT, the left point skips or repeats epoch ring entries. The
-  main and down points can then read an entry written 32 crossings earlier, or one rewritten after a
-  commit. Those crossings fall in the degraded window of the write, but one of them can be computed
-  with a bank that software is writing.
-* A setup write made before the first BCR flags no crossing, although it moves the timeline of the
-  frames sent before that BCR.
+* A setup write made before the first BCR marks no degraded window. The frames it discards are
+  flagged by the lane checks, but a crossing that it repeats or skips is not.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
   The testbench lane monitors take it as a framing error.
 * The testbench monitors resynchronize on every BCR and drop the frame in progress, even at a BCR on
   the natural orbit wrap. The lane-path tests read the output pins directly instead.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* The ECAL maxima staging register of the HCAL combiner also stores word 8, which is never read from
-  it (64 flops).
 * The HCAL match LUT wait-state bound of section 12.6 does not hold around a BCR that moves the
   timeline, and no test measures the wait in that case.
 * No test lets a commit fire while an HCAL match LUT write waits for a free cycle, and no test lets
   a PID and an HCAL parity error meet in one cycle.
+* The top-n selector copies its capture planes to a snapshot in the last cycle before the next
+  crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
+  moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
+  falls inside the flagged restart window, but the selector itself does not detect the overlap.
+* The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
+  relies on the commit rule that a bank in use is never written.
+* The top-n selector checker holds its result checks off for 37 cycles after a cut stream or an
+  early crossing, so a fault in those crossings is not seen by it.
+* The selector's tie order on the address within a block is never exercised, because every source
+  block carries one maximum. Ties are decided by lane and block alone.
+* Selector mode has no top-level reset under traffic. Reset in mid-crossing is tested on the
+  selector unit only, and the top-level reset test runs in ECAL mode.
+* No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
+  commit with both LUTs holding bad parity.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.
