@@ -18,8 +18,9 @@ expected failure names its line here.
 * Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
-* The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
-  when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
+* The mutant table holds 9 rows of the units built so far. The aligner's second row left it when its
+  line was rewritten. The other 20 of the 30 are drawn when the top-n selector, HCAL combiner, spare
+  failover, spy and monitor pass their own tests.
   Both waivers are taken by reset values that reach no port (rows m04 and m10), so a later survivor
   needs a new test or an equivalence proof.
 

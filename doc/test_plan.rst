@@ -252,7 +252,7 @@ three processes on a shared machine.
      - Data
      - Swap and/or
      - ``test_lane_path.py::lane_errors``
-     - Killed
+     - Killed in both runs. The row then left the table, because its line was rewritten.
    * - m04
      - Tower image
      - Data

@@ -87,7 +87,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | +49 ps (`u_align`), no failing path | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 342,589 cells, 47,895 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
-| Mutants killed | 8 of 10 drawn, 2 waived | every mutant killed or waived, at most 2 waived | `make mutants` |
+| Mutants killed | 7 of the 9 rows in the table, 2 waived | every mutant killed or waived, at most 2 waived | `make mutants` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
 receivers are counted together. Macro area is not included, and the slack assumes that the layout
