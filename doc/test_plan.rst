@@ -221,9 +221,9 @@ A row whose line cannot be found any more is reported and leaves the table.
 The first run of the table gave the results in the following table. A row that survived its first
 test was given the test named in the table, which was then run against the same mutant model. A
 second run of the whole table, on the RTL with the selector, HCAL combiner and failover merged,
-killed all eight active rows. It took 1,370 s of processor time, which puts ``make mutants`` at
-three to four minutes on eight processes. That figure is estimated, because the run was made with
-three processes on a shared machine.
+killed all eight active rows. A third run, after row m03 left the table, killed the seven active
+rows in 407 s on three processes, with 623 s of processor time. That puts ``make mutants`` at about
+two minutes on eight processes, an estimate because no run was made on an idle eight-core machine.
 
 .. list-table::
    :header-rows: 1

@@ -2,13 +2,7 @@
 # ============================================================================
 # draw.py : one-time draw of the mutant lines
 # ============================================================================
-"""Draw the mutant lines with shuf and pick a fault for each.
-
-    python dv/mutants/draw.py UNIT [UNIT ...]
-
-appends the share of each named unit to dv/mutants/mutants.tsv. A unit that
-already has rows is refused, so every later draw only adds rows.
-"""
+"""Append the mutant rows of newly passing units to the table."""
 
 from __future__ import annotations
 

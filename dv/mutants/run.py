@@ -2,13 +2,7 @@
 # ============================================================================
 # run.py : mutant builds and catching-test runs
 # ============================================================================
-"""Apply every mutant of dv/mutants/mutants.tsv to a copy of the RTL, build
-the model its test needs and run that one test.
-
-    python dv/mutants/run.py [--build DIR] [--jobs N] [ID ...]
-
-Fails unless every mutant is killed or waived.
-"""
+"""Kill every mutant of the table with its own test."""
 
 from __future__ import annotations
 
