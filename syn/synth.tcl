@@ -27,7 +27,6 @@ set cell_libs {
     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 }
 set macro_libs {
-    fakeram7_256x34.lib
     fakeregfile_128x64.lib
     fakeregfile_32x46.lib
     fakeram7_256x34.lib
