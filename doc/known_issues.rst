@@ -19,10 +19,10 @@ expected failure names its line here.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
 * The mutant table holds 9 rows of the units built so far. The aligner's second row left it when its
-  line was rewritten. The other 20 of the 30 are drawn when the top-n selector, HCAL combiner, spare
-  failover, spy and monitor pass their own tests.
-  Both waivers are taken by reset values that reach no port (rows m04 and m10), so a later survivor
-  needs a new test or an equivalence proof.
+  line was rewritten. The top-n selector's tests pass since its last landing, but its seven rows are
+  not drawn yet. The HCAL combiner, spare failover, spy and monitor rows are drawn when their own
+  tests pass. Both waivers are taken by reset values that reach no port (rows m04 and m10), so a
+  later survivor needs a new test or an equivalence proof.
 
 3. Known test failures
 ======================
@@ -36,9 +36,9 @@ None at present.
   after the product registers were removed. They cannot be shared, because every candidate of a
   row group can be a local maximum when the masks clear its links.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
-  only, so a net that leaves a unit is driven by a single gate. The worst paths of every unit start
-  at such a net in ``epc_bx_timer`` (about 900 ps on one inverter), and the slack figures assume the
-  layout flow buffers it.
+  only, so a net that leaves a unit is driven by a single gate. The worst paths of the aligner, the
+  receivers and the configuration unit start at such a net in ``epc_bx_timer`` (about 900 ps on one
+  inverter), and their slack figures assume the layout flow buffers it.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
   with ``-fno-tree-vectorize`` to avoid it.
