@@ -19,8 +19,8 @@ expected failure names its line here.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
 * The mutant table holds 9 rows of the units built so far. The aligner's second row left it when its
-  line was rewritten. The top-n selector's tests pass since its last landing, but its seven rows are
-  not drawn yet. The HCAL combiner, spare failover, spy and monitor rows are drawn when their own
+  line was rewritten. The top-n selector has its own tests since its last landing, but its seven rows
+  are not drawn yet. The HCAL combiner, spare failover, spy and monitor rows are drawn when their own
   tests pass. Both waivers are taken by reset values that reach no port (rows m04 and m10), so a
   later survivor needs a new test or an equivalence proof.
 
