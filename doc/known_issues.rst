@@ -18,6 +18,9 @@ expected failure names its line here.
 * Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
+* ``make synth`` misses 400 MHz in the aligner by 53 ps (288 endpoints) at the slow corner before
+  placement. The path runs from the schedule offset flop of ``epc_bx_timer`` through the aligner's
+  tag read decode.
 * The mutant table holds 9 rows of the units built so far. The aligner's second row left it when its
   line was rewritten. The top-n selector has its own tests since its last landing, but its seven rows
   are not drawn yet. The HCAL combiner, spare failover, spy and monitor rows are drawn when their own

@@ -85,8 +85,8 @@ The figures below were measured by the make target named with each. Layout has n
 | Random commits under traffic with no mixed crossing | not measured; 20 random commits without lane traffic pass | 200 under traffic | `make test` (`test_commit.py::many_commits`) |
 | Failover cost | not measured, failover not built | at most four crossings | none |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
-| Worst setup slack at 400 MHz, slow corner, before placement | +49 ps (`u_align`), no failing path | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` | 342,589 cells, 47,895 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | -53 ps in `u_align` (288 endpoints), every other unit meets | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` | 354,519 cells, 49,205 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
 | Mutants killed | 7 of the 9 rows in the table, 2 waived | every mutant killed or waived, at most 2 waived | `make mutants` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
@@ -95,18 +95,18 @@ flow buffers the nets between units.
 
 | Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 |------|------:|-----------:|----------------------:|-----------------:|
-| Top-n selector (`u_topn`) | 105,067 | 14,733.6 | 5,514.3 | +1,518 |
-| Cluster former (`u_cluster`) | 58,868 | 8,218.3 | 2,436.3 | +1,197 |
-| Lane receivers (`u_lane_rx`, 24) | 41,319 | 6,252.0 | 2,847.3 | +309 |
-| Configuration (`u_cfg`) | 38,137 | 5,064.5 | 2,362.4 | +610 |
-| Aligner and failover (`u_align`) | 33,815 | 4,568.7 | 1,160.8 | +49 |
-| HCAL combiner (`u_hcal_comb`) | 21,327 | 2,862.8 | 1,214.1 | +1,588 |
-| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,851 |
-| Particle ID (`u_pid`) | 13,434 | 1,476.7 | 244.0 | +1,568 |
-| Output framer (`u_out_framer`) | 4,887 | 878.9 | 506.7 | +1,633 |
-| Maximum finder (`u_maxfind`) | 5,164 | 571.7 | 89.6 | +1,056 |
-| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,983 |
-| BX timer (`u_bx_timer`) | 827 | 114.5 | 39.0 | +508 |
+| Top-n selector (`u_topn`) | 118,466 | 16,168.5 | 5,514.3 | +1,485 |
+| Cluster former (`u_cluster`) | 58,592 | 8,202.1 | 2,436.3 | +1,232 |
+| Lane receivers (`u_lane_rx`, 24) | 41,444 | 6,281.2 | 2,856.4 | +126 |
+| Configuration (`u_cfg`) | 37,993 | 5,050.0 | 2,362.4 | +506 |
+| Aligner and failover (`u_align`) | 33,644 | 4,549.3 | 1,160.8 | -53 |
+| HCAL combiner (`u_hcal_comb`) | 20,036 | 2,727.5 | 1,190.7 | +1,528 |
+| Tower image (`u_tower`) | 17,578 | 2,726.7 | 1,537.8 | +1,889 |
+| Particle ID (`u_pid`) | 13,523 | 1,498.3 | 244.0 | +1,558 |
+| Output framer (`u_out_framer`) | 4,891 | 879.1 | 506.7 | +1,645 |
+| Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,060 |
+| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,976 |
+| BX timer (`u_bx_timer`) | 873 | 119.2 | 39.0 | +264 |
 
 ## Known issues
 
