@@ -94,7 +94,8 @@ The figures below were measured by the make target named with each. Layout has n
 | Standard cells, full-size `epc_top` | 354,519 cells, 49,205 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
 | Mutants killed | 7 of the 9 rows in the table, 2 waived | every mutant killed or waived, at most 2 waived | `make mutants` |
 
-The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
+The cells, area and worst slack of each unit from `make synth` are given below. They were taken
+before the spy and monitor were added. The 24 lane
 receivers are counted together. Macro area is not included, and the slack assumes that the layout
 flow buffers the nets between units.
 
