@@ -7,10 +7,11 @@ Models are built once by ``make models`` before pytest starts, so parallel
 pytest workers only run simulations. Every pytest function that runs a cocotb
 module calls :func:`run`, which fails when the model has not been built.
 
-    python dv/sim.py [--build DIR] [--jobs N] top [UNIT ...]
+    python dv/sim.py [--build DIR] [--jobs N] top [chain] [UNIT ...]
 
 builds ``epc_top`` with every checker in dv/sva/, and each named unit from
 dv/unit/<unit>/sim.f, whose ``--top-module`` line names its top level.
+``chain`` builds the chain wrapper of dv/chain/sim.f with every checker.
 """
 
 from __future__ import annotations
@@ -125,7 +126,7 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
           jobs: int | None = None, base: Path = ROOT,
-          make_overrides: str = MAKE_OVERRIDES) -> Path:
+          make_overrides: str = MAKE_OVERRIDES, build_args=()) -> Path:
     """Build the Verilator model of ``toplevel`` and return its folder.
 
     Sources come from ``file_list`` (a .f file, its paths taken from ``base``)
@@ -150,7 +151,8 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     os.environ["MAKEFLAGS"] = f"{make_flags or ''} {make_overrides}".strip()
     try:
         simulator.build(sources=sources, includes=files.includes, defines=all_defines,
-                        hdl_toplevel=toplevel, build_dir=folder, build_args=BUILD_ARGS,
+                        hdl_toplevel=toplevel, build_dir=folder,
+                        build_args=[*BUILD_ARGS, *build_args],
                         timescale=TIMESCALE, log_file=log)
     except (RuntimeError, SystemExit) as error:
         tail = "\n".join(log.read_text(errors="replace").splitlines()[-60:]) if log.exists() else ""
@@ -175,6 +177,20 @@ def build_top(jobs: int | None = None) -> Path:
     """Top level with every bound checker of dv/sva/."""
     checkers = sorted((DV / "sva").glob("*.sv"))
     return build(TOP, TOP_LIST, extra=checkers, jobs=jobs)
+
+
+def build_chain(jobs: int | None = None) -> Path:
+    """Chain wrapper of six chips with every bound checker of dv/sva/.
+
+    epc_top is verilated once as a hierarchy block (dv/chain/hier.vlt).
+    """
+    file_list = DV / "chain" / "sim.f"
+    files = read_file_list(file_list)
+    if not files.toplevel:
+        raise ValueError(f"{file_list} has no --top-module line")
+    checkers = sorted((DV / "sva").glob("*.sv"))
+    return build(files.toplevel, file_list, extra=[DV / "chain" / "hier.vlt", *checkers],
+                 jobs=jobs, build_args=["--hierarchical"])
 
 
 def build_unit(unit: str, jobs: int | None = None) -> Path:
@@ -289,7 +305,7 @@ def main() -> int:
     parser = argparse.ArgumentParser(description="Build Verilator models for the tests.")
     parser.add_argument("--build", help="build folder, default build/ in the repository")
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="C++ compile jobs")
-    parser.add_argument("models", nargs="+", help="top, or the name of a folder in dv/unit")
+    parser.add_argument("models", nargs="+", help="top, chain, or the name of a folder in dv/unit")
     arguments = parser.parse_args()
     if arguments.build:
         os.environ["EPC_BUILD"] = str(Path(arguments.build).resolve())
@@ -299,6 +315,8 @@ def main() -> int:
         try:
             if name == "top":
                 build_top(arguments.jobs)
+            elif name == "chain":
+                build_chain(arguments.jobs)
             else:
                 build_unit(name, arguments.jobs)
         except (OSError, ValueError, RuntimeError) as error:

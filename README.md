@@ -82,13 +82,13 @@ The figures below were measured by the make target named with each. Layout has n
 
 | Figure | Result | Requirement | Measured by |
 |--------|--------|-------------|-------------|
-| Latency, last payload word to maxima header, ECAL mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py`) |
+| Latency, last payload word to maxima header, ECAL and HCAL mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py`) |
 | Latency in ECAL and HCAL mode | 38 cycles | at most 40 | `make test` (`test_cluster_path.py::latency_ecal`, `latency_hcal`) |
 | Latency in selector mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_in_selector_mode`) |
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
 | Fully occupied crossings in a row in selector mode, every input nonzero | 2,011 | 2,000 with no dead time | `make test` (`test_selector.py::no_dead_time`) |
 | Random commits under traffic with no mixed crossing | not measured; 20 random commits without lane traffic pass | 200 under traffic | `make test` (`test_commit.py::many_commits`) |
-| Failover cost | not measured, failover not built | at most four crossings | none |
+| Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement, without spy and monitor | -53 ps in `u_align` (288 endpoints), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` without spy and monitor | 354,519 cells, 49,205 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
