@@ -92,7 +92,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement, without spy and monitor | -53 ps in `u_align` (288 endpoints), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` without spy and monitor | 354,519 cells, 49,205 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
-| Mutants killed | 7 of the 9 rows in the table, 2 waived | every mutant killed or waived, at most 2 waived | `make mutants` |
+| Mutants killed | 6 of the 9 rows in the table, 2 waived, m07 survives | every mutant killed or waived, at most 2 waived | `make mutants` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. They were taken
 before the spy and monitor were added. The 24 lane
