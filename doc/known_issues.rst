@@ -29,6 +29,10 @@ None at present.
 3. Known test failures
 ======================
 
+* ``make mutants`` fails on row m07 (output framer, end of the halo restart window). Since the halo
+  window was widened to the whole window of section 5.1, ``bcr_errors`` no longer has a halo header
+  in the last cycle of the window, so the row survives. A lane-path test with a timeline-moving BCR
+  in every phase of the crossing, checked with the restart window rule, is needed to kill it.
 * Halo frames whose header leaves in the BCR restart window are sent without the degraded bit.
   After the first BCR in cycle ``t``, the ECAL chips' halo down frame in ``t + 9``, the HCAL chip's
   halo down and halo left frames in ``t + 14`` and the selector chip's halo down frame in ``t + 8``

@@ -261,6 +261,8 @@ second run of the whole table, on the RTL with the selector, HCAL combiner and f
 killed all eight active rows. A third run, after row m03 left the table, killed the seven active
 rows in 407 s on three processes, with 623 s of processor time. That puts ``make mutants`` at about
 two minutes on eight processes, an estimate because no run was made on an idle eight-core machine.
+After the halo restart window of the output framer was widened, row m07 was run again and survived
+``bcr_errors``, ``first_bcr_mid_crossing`` and ``short_orbit``.
 
 .. list-table::
    :header-rows: 1
