@@ -18,15 +18,28 @@ None at present.
 * Target 4 (failover within four crossings) has no test in the repository yet.
 * The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
-* The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
-  when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
-  Both waivers are taken by reset values that reach no port (rows m04 and m10), so a later survivor
-  needs a new test or an equivalence proof.
+* ``make synth`` misses 400 MHz in the aligner by 53 ps (288 endpoints) at the slow corner before
+  placement. The path runs from the schedule offset flop of ``epc_bx_timer`` through the aligner's
+  tag read decode.
+* The mutant table holds 9 rows of the units built so far. The aligner's second row left it when its
+  line was rewritten. The top-n selector has its own tests since its last landing, but its seven rows
+  are not drawn yet. The HCAL combiner, spare failover, spy and monitor rows are drawn when their own
+  tests pass. Both waivers are taken by reset values that reach no port (rows m04 and m10), so a
+  later survivor needs a new test or an equivalence proof.
 
 3. Known test failures
 ======================
 
 None at present.
+* ``make mutants`` fails on row m07 (output framer, end of the halo restart window). Since the halo
+  window was widened to the whole window of section 5.1, ``bcr_errors`` no longer has a halo header
+  in the last cycle of the window, so the row survives. A lane-path test with a timeline-moving BCR
+  in every phase of the crossing, checked with the restart window rule, is needed to kill it.
+* Halo frames whose header leaves in the BCR restart window are sent without the degraded bit.
+  After the first BCR in cycle ``t``, the ECAL chips' halo down frame in ``t + 9``, the HCAL chip's
+  halo down and halo left frames in ``t + 14`` and the selector chip's halo down frame in ``t + 8``
+  are not flagged, against section 5.1. Every test of ``dv/chain/test_chain.py`` fails on these
+  seven frames only.
 
 4. Weaknesses
 =============
@@ -35,9 +48,9 @@ None at present.
   after the product registers were removed. They cannot be shared, because every candidate of a
   row group can be a local maximum when the masks clear its links.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
-  only, so a net that leaves a unit is driven by a single gate. The worst paths of every unit start
-  at such a net in ``epc_bx_timer`` (about 870 ps on one inverter), and the slack figures assume the
-  layout flow buffers it.
+  only, so a net that leaves a unit is driven by a single gate. The worst paths of the aligner, the
+  receivers and the configuration unit start at such a net in ``epc_bx_timer`` (about 900 ps on one
+  inverter), and their slack figures assume the layout flow buffers it.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
   with ``-fno-tree-vectorize`` to avoid it.

@@ -273,7 +273,13 @@ A row whose line cannot be found any more is reported and leaves the table.
 -----------
 
 The first run of the table gave the results in the following table. A row that survived its first
-test was given the test named in the table, which was then run against the same mutant model.
+test was given the test named in the table, which was then run against the same mutant model. A
+second run of the whole table, on the RTL with the selector, HCAL combiner and failover merged,
+killed all eight active rows. A third run, after row m03 left the table, killed the seven active
+rows in 407 s on three processes, with 623 s of processor time. That puts ``make mutants`` at about
+two minutes on eight processes, an estimate because no run was made on an idle eight-core machine.
+After the halo restart window of the output framer was widened, row m07 was run again and survived
+``bcr_errors``, ``first_bcr_mid_crossing`` and ``short_orbit``.
 
 .. list-table::
    :header-rows: 1
@@ -302,7 +308,7 @@ test was given the test named in the table, which was then run against the same 
      - Data
      - Swap and/or
      - ``test_lane_path.py::lane_errors``
-     - Killed
+     - Killed in both runs. The row then left the table, because its line was rewritten.
    * - m04
      - Tower image
      - Data

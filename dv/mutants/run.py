@@ -2,13 +2,7 @@
 # ============================================================================
 # run.py : mutant builds and catching-test runs
 # ============================================================================
-"""Apply every mutant of dv/mutants/mutants.tsv to a copy of the RTL, build
-the model its test needs and run that one test.
-
-    python dv/mutants/run.py [--build DIR] [--jobs N] [ID ...]
-
-Fails unless every mutant is killed or waived.
-"""
+"""Kill every mutant of the table with its own test."""
 
 from __future__ import annotations
 
@@ -134,7 +128,7 @@ def mutant(row: dict, build: Path) -> dict:
 
     toplevel, file_list, checkers = model_of(row)
     try:
-        sim.build(toplevel, file_list, extra=[folder / path for path in checkers],
+        sim.build(toplevel, folder / file_list, extra=[folder / path for path in checkers],
                   build_dir=folder / "sim" / toplevel, jobs=BUILD_JOBS, base=folder,
                   make_overrides=MAKE_FAST)
     except (OSError, ValueError, RuntimeError):

@@ -78,8 +78,7 @@ writes the netlist, the timing report and a per-unit summary to `build/syn/`.
 
 ## Measured results
 
-The figures below were measured by the make target named with each. Synthesis and layout have not
-been run yet, so there are no area or timing figures.
+The figures below were measured by the make target named with each. Layout has not been run yet.
 
 | Figure | Result | Requirement | Measured by |
 |--------|--------|-------------|-------------|
@@ -93,6 +92,29 @@ been run yet, so there are no area or timing figures.
 | Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 200 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
 | Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
+| Worst setup slack at 400 MHz, slow corner, before placement, without spy and monitor | -53 ps in `u_align` (288 endpoints), every other unit meets | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` without spy and monitor | 354,519 cells, 49,205 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
+| Mutants killed | 6 of the 9 rows in the table, 2 waived, m07 survives | every mutant killed or waived, at most 2 waived | `make mutants` |
+
+The cells, area and worst slack of each unit from `make synth` are given below. They were taken
+before the spy and monitor were added. The 24 lane
+receivers are counted together. Macro area is not included, and the slack assumes that the layout
+flow buffers the nets between units.
+
+| Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
+|------|------:|-----------:|----------------------:|-----------------:|
+| Top-n selector (`u_topn`) | 118,466 | 16,168.5 | 5,514.3 | +1,485 |
+| Cluster former (`u_cluster`) | 58,592 | 8,202.1 | 2,436.3 | +1,232 |
+| Lane receivers (`u_lane_rx`, 24) | 41,444 | 6,281.2 | 2,856.4 | +126 |
+| Configuration (`u_cfg`) | 37,993 | 5,050.0 | 2,362.4 | +506 |
+| Aligner and failover (`u_align`) | 33,644 | 4,549.3 | 1,160.8 | -53 |
+| HCAL combiner (`u_hcal_comb`) | 20,036 | 2,727.5 | 1,190.7 | +1,528 |
+| Tower image (`u_tower`) | 17,578 | 2,726.7 | 1,537.8 | +1,889 |
+| Particle ID (`u_pid`) | 13,523 | 1,498.3 | 244.0 | +1,558 |
+| Output framer (`u_out_framer`) | 4,891 | 879.1 | 506.7 | +1,645 |
+| Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,060 |
+| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,976 |
+| BX timer (`u_bx_timer`) | 873 | 119.2 | 39.0 | +264 |
 
 ## Known issues
 
