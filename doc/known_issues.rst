@@ -113,8 +113,8 @@ None at present.
   or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added
   at the wrong cycle inside that span is not seen, and no test shows which write of the phase sweep
   met the cycle in which a crossing is added.
-* After a reset in mid-playback the tests check the spy and monitor registers and RAM rows only.
-  That the lanes return to their PHY input is tested after a playback stopped by software.
+* After a reset in mid-playback ``test_spy.py`` checks the spy and monitor registers and RAM rows,
+  and ``test_spy_smoke.py`` checks that the ECAL lanes lock on their PHY input again.
 * The selector playback test uses eight source lanes, to keep the pattern load short, and its
   candidates do not move when every MIN_ET is raised by 5.
 * The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
