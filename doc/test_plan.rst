@@ -98,7 +98,7 @@ The requirements' targets and the tests that measure them are listed in the foll
      - Not written
    * - Failover costs at most four crossings, all degraded
      - Planned
-     - Waits for spare failover
+     - Failover is built, its tests are not written here yet
 
 3. Planned Tests
 ================

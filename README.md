@@ -84,7 +84,7 @@ been run yet, so there are no area or timing figures.
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
 | Fully occupied crossings in a row in selector mode, every input nonzero | 2,011 | 2,000 with no dead time | `make test` (`test_selector.py::no_dead_time`) |
 | Random commits under traffic with no mixed crossing | not measured; 20 random commits without lane traffic pass | 200 under traffic | `make test` (`test_commit.py::many_commits`) |
-| Failover cost | not measured, failover not built | at most four crossings | none |
+| Failover cost | not measured, no failover test in the repository yet | at most four crossings | none |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 
 ## Known issues
