@@ -163,7 +163,9 @@ even offset. No unit acts on it except the aligner, which reads the main tag in 
 it does at offset 9, and the left row load is limited to offsets 2 to 8. Both main tag reads use
 ``bxt_main_seq_next``, the main sequence number that the schedule takes if the next cycle is offset
 0, because a wait that passes the end of a crossing skips one. A BCR that moves the timeline takes
-RELEASE_PHASE at once.
+RELEASE_PHASE at once. ``bxt_select`` carries the aligner's evaluation cycles (offsets 1, 2 and 9)
+decoded from the next offset and registered, so that the failover and keep logic starts from flops
+rather than from the offset net, which every receiver and the configuration unit also load.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------

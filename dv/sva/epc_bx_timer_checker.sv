@@ -18,6 +18,7 @@ module epc_bx_timer_checker (
     input logic [ 4:0] seq,
     input logic [ 3:0] offset,
     input logic [ 3:0] release_phase,
+    input logic [ 2:0] select,
     input logic [11:0] left_bx,
     input logic [ 4:0] left_seq,
     input logic [11:0] down_bx,
@@ -132,6 +133,11 @@ module epc_bx_timer_checker (
   assert property (@(posedge clk) disable iff (!rst_n) running_q && offset != OFFSET_WAIT |->
       offset == 4'((int'(phase) + 10 - int'(release_phase)) % 10));
 
+  // evaluation strobes decoded a cycle ahead for the aligner
+  a_select_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select == {offset == 4'd9, offset == 4'd2, offset == 4'd1});
+
   a_release_taken :
   assert property (@(posedge clk) disable iff (!rst_n) running_q && $changed(release_phase) |->
       release_phase == $past(cfg_release_phase_i) && (offset == 4'd0 || $past(bcr_i)));
@@ -228,6 +234,7 @@ bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
     .seq                (bxt_seq_q),
     .offset             (bxt_offset_o),
     .release_phase      (bxt_release_q),
+    .select             (bxt_select_o),
     .left_bx            (bxt_left_bx_o),
     .left_seq           (bxt_left_seq_o),
     .down_bx            (bxt_down_bx_o),

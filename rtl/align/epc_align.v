@@ -17,6 +17,7 @@ module epc_align #(
     input  wire [ LANES*32-1:0] rx_slot_valid_i,
     // crossing timeline
     input  wire [          3:0] bxt_offset_i,
+    input  wire [          2:0] bxt_select_i,
     input  wire [         11:0] bxt_left_bx_i,
     input  wire [          4:0] bxt_left_seq_i,
     input  wire [         11:0] bxt_down_bx_i,
@@ -82,9 +83,6 @@ module epc_align #(
   localparam integer MAIN_TAG_INT = (EPC_OFS_MAIN_CHECK + EPC_PHASES - 1) % EPC_PHASES;
   localparam integer LEFT_TAG_INT = EPC_OFS_LEFT_CHECK - 1;
   localparam integer DOWN_TAG_INT = EPC_OFS_DOWN_CHECK - 1;
-  localparam integer MAIN_SELECT_INT = EPC_OFS_MAIN_CHECK + 1;
-  localparam integer LEFT_SELECT_INT = EPC_OFS_LEFT_CHECK + 1;
-  localparam integer DOWN_SELECT_INT = EPC_OFS_DOWN_CHECK + 1;
   localparam integer MAIN_START_INT = EPC_MAIN_W1_OFS - 1;
   localparam integer LEFT_START_INT = EPC_LEFT_W1_OFS - 1;
 
@@ -95,9 +93,6 @@ module epc_align #(
   localparam [EPC_PHASE_W-1:0] OFS_DOWN_TAG = DOWN_TAG_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_LEFT_CHECK = EPC_OFS_LEFT_CHECK[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_DOWN_CHECK = EPC_OFS_DOWN_CHECK[EPC_PHASE_W-1:0];
-  localparam [EPC_PHASE_W-1:0] OFS_MAIN_SELECT = MAIN_SELECT_INT[EPC_PHASE_W-1:0];
-  localparam [EPC_PHASE_W-1:0] OFS_LEFT_SELECT = LEFT_SELECT_INT[EPC_PHASE_W-1:0];
-  localparam [EPC_PHASE_W-1:0] OFS_DOWN_SELECT = DOWN_SELECT_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_MAIN_START = MAIN_START_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_LEFT_START = LEFT_START_INT[EPC_PHASE_W-1:0];
 
@@ -250,9 +245,10 @@ module epc_align #(
   // --------------------------------------------------------------------------
   // Bank of each use
   // --------------------------------------------------------------------------
-  wire aln_at_main_select = (aln_offset == OFS_MAIN_SELECT);
-  wire aln_at_left_select = (aln_offset == OFS_LEFT_SELECT);
-  wire aln_at_down_select = (aln_offset == OFS_DOWN_SELECT);
+  // offsets 1, 2 and 9, decoded by the BX timer a cycle ahead
+  wire aln_at_main_select = bxt_select_i[0];
+  wire aln_at_left_select = bxt_select_i[1];
+  wire aln_at_down_select = bxt_select_i[2];
 
   wire aln_check_bank = aln_at_left_select ? cfg_left_epoch_i[0] :
                         aln_at_down_select ? cfg_down_epoch_i[0] : cfg_main_epoch_i[0];

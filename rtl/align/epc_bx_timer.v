@@ -18,6 +18,7 @@ module epc_bx_timer (
     output wire [ 3:0] bxt_phase_o,
     output wire [11:0] bxt_bx_o,
     output wire [ 3:0] bxt_offset_o,
+    output wire [ 2:0] bxt_select_o,
     // read points
     output wire [11:0] bxt_left_bx_o,
     output wire [ 4:0] bxt_left_seq_o,
@@ -106,6 +107,27 @@ module epc_bx_timer (
   wire [EPC_PHASE_W-1:0] bxt_offset_d = bxt_wait_done ? PHASE_ZERO :
                                         bxt_waiting ? OFFSET_WAIT : bxt_offset_run;
   wire bxt_offset_enter = (bxt_offset_d == PHASE_ZERO);
+
+  // The aligner's evaluation cycles are decoded a cycle ahead, so they leave
+  // flops instead of sitting behind the offset net that every unit loads.
+  localparam integer SELECT_MAIN_INT = EPC_OFS_MAIN_CHECK + 1;
+  localparam integer SELECT_LEFT_INT = EPC_OFS_LEFT_CHECK + 1;
+  localparam integer SELECT_DOWN_INT = EPC_OFS_DOWN_CHECK + 1;
+  localparam [EPC_PHASE_W-1:0] SELECT_MAIN = SELECT_MAIN_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] SELECT_LEFT = SELECT_LEFT_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] SELECT_DOWN = SELECT_DOWN_INT[EPC_PHASE_W-1:0];
+
+  reg [2:0] bxt_select_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_select_q <= 3'b000;
+    end else begin
+      bxt_select_q <= {
+        bxt_offset_d == SELECT_DOWN, bxt_offset_d == SELECT_LEFT, bxt_offset_d == SELECT_MAIN
+      };
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,6 +229,7 @@ module epc_bx_timer (
   assign bxt_phase_o    = bxt_phase_q;
   assign bxt_bx_o       = bxt_bx_q;
   assign bxt_offset_o   = bxt_offset_q;
+  assign bxt_select_o   = bxt_select_q;
   assign bxt_left_bx_o  = bxt_left_bx_q;
   assign bxt_left_seq_o = bxt_left_seq_q;
   assign bxt_down_bx_o  = bxt_down_bx_q;
