@@ -9,14 +9,13 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-* Spy, inject and monitor are not built. Their registers answer with PSLVERR.
+None at present.
 
 2. Targets not yet measured
 ===========================
 
 * Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
 * Target 4 (failover within four crossings) has no test in the repository yet.
-* The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
 * Coverage and formal runs and ``make pnr`` are not set up yet.
 * The mutant table holds the 10 rows of the units built so far. The other 20 of the 30 are drawn
   when the top-n selector, HCAL combiner, spare failover, spy and monitor pass their own tests.
@@ -26,7 +25,11 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-None at present.
+* Halo frames whose header leaves in the BCR restart window are sent without the degraded bit.
+  After the first BCR in cycle ``t``, the ECAL chips' halo down frame in ``t + 9``, the HCAL chip's
+  halo down and halo left frames in ``t + 14`` and the selector chip's halo down frame in ``t + 8``
+  are not flagged, against section 5.1. Every test of ``dv/chain/test_chain.py`` fails on these
+  seven frames only.
 
 4. Weaknesses
 =============
@@ -77,3 +80,46 @@ None at present.
 * Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
   counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
   an error. Saturation of BCR_ERRORS is not tested either.
+* The chain tests run 2x2 clusters with every tower joined, one bank per chip and one commit before
+  the showers. 3x3 mode, commits under traffic, failover and BCR errors are not run along the chain.
+* All six chips of the chain share clock, reset and BCR, and every link has a fixed delay, so the
+  chain has no skew between chips beyond the link delays. The HCAL chip's halo lanes are always
+  switched off, because the chain holds one HCAL chip.
+* The chain starts from zeroed state, not random initial state. Each chip is verilated as a
+  hierarchy block, whose clock input can show an edge at time zero, and a bound checker then fires
+  on random state before reset. The single-chip tests keep random initial state.
+* With ``epc_top`` as a hierarchy block, Verilator also binds the output framer checker to the outer
+  view of each chip, where the nets it reads do not exist and are created undriven (14 IMPLICIT and
+  2 WIDTHEXPAND warnings in the chain build). That copy checks nothing. The copy inside each chip is
+  the working one.
+* The PID flags of the chain's end-to-end checks come from constant LUTs or a preshower-only LUT.
+  Along the chain the bi-pad match path is checked only by the per-chip model runs.
+* The BCR restart window is checked along the chain only after the first BCR, with every chip in
+  epoch 0.
+* Playback always regenerates the CRC word of a frame whose header carries the marker, so a pattern
+  cannot replay a deliberate CRC error. ``phy_valid`` is not captured, and played lanes are valid in
+  every cycle.
+* The playback header BX ID uses the timeline predicted two cycles ahead. A BCR that moves the
+  timeline within those two cycles gives that one header a wrong BX ID, and playback does not
+  realign its frames to a moved timeline.
+* The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
+  that an unwritten row reads and plays as zero.
+* The monitor counts saturate after about 67 million crossings at threshold 0, and no register
+  presets them, so no test reaches the saturation of MON_COUNT0-7.
+* No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR, a header
+  without the marker, or an unwritten row.
+* The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
+* The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
+  or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added
+  at the wrong cycle inside that span is not seen, and no test shows which write of the phase sweep
+  met the cycle in which a crossing is added.
+* After a reset in mid-playback the tests check the spy and monitor registers and RAM rows only.
+  That the lanes return to their PHY input is tested after a playback stopped by software.
+* The selector playback test uses eight source lanes, to keep the pattern load short, and its
+  candidates do not move when every MIN_ET is raised by 5.
+* The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
+  budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
+  register lies outside both and has no timing figure, and ``make synth`` of the whole block has not
+  been run with them.
+* The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
+  by a PID or HCAL parity error.

@@ -63,17 +63,61 @@ them.
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
        BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic
    * - ``dv/tests/test_latency.py``
-     - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL and selector
-       mode
+     - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL, HCAL and
+       selector mode
    * - ``dv/tests/test_cluster_path.py``
      - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
        at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
        active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
+   * - ``dv/chain/test_chain.py``
+     - Chain of four ECAL chips, an HCAL chip and a selector (``doc/chain.rst``): showers across
+       every chip boundary and the four-chip corner, halo disabled at a split, a CRC error two chips
+       away from the selector, random showers end to end to the candidates, erase in front of an
+       HCAL cluster. Every frame of every chip is compared with its own model run
+   * - ``dv/tests/test_hcal_model.py``
+     - The HCAL combination of the model against an array form of the rule and against the
+       directed cases worked out by hand, the failover cost of the model against the costs derived
+       in the specification, and a FAILOVER_CLEAR in the evaluation cycle of a point
+   * - ``dv/tests/test_hcal.py``
+     - HCAL combiner at the pins: a cluster at a block edge routed by quadrant, no match, the
+       highest of several matches, equal ECAL ETs, saturation, an empty route slot, an ECAL maximum
+       of ET 0, ECAL maxima lanes with CRC, lane ID and sender errors and one disabled, two parity
+       errors in one block of the active bank, LUT accesses under traffic with their wait states,
+       LUT writes refused from ARM until the old bank is free, LUT banks switched by commits under
+       traffic, random crossings in both cluster modes
+   * - ``dv/tests/test_failover.py``
+     - Spare failover at the pins: a lane dying behind a large ALIGN - H_LEFT, halo and preshower
+       lanes, failover disabled, a spare that also fails, two failing lanes, FAILOVER_CLEAR with the
+       primary healthy again, a commit in the failover crossing, HCAL and selector mode
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
        under traffic with every crossing matched against both banks, three particle types with more
        than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
+   * - ``dv/tests/test_spy_smoke.py``
+     - Designer's directed checks: a triggered capture read back against the pins at sampled rows of
+       all four RAMs, a capture that never triggers stopped by software, a reset in mid-capture with
+       the RAM rows reading zero afterwards, a reset in mid-playback after which the lanes lock on
+       their PHY input, and a loaded tower pattern replayed on 16 lanes with
+       wrong BX IDs and CRC words, which must lock every lane without errors and give monitor counts
+       in whole crossings, before and after a snapshot with a clear
+   * - ``dv/tests/test_spy.py``
+     - Captures checked at sampled rows of all four RAMs against the pins and ``out_data``, and in
+       SPY_STATUS against the window of the model: a trigger on BX 0 after the wrap of a
+       100-crossing orbit, a trigger that never comes stopped by software, SPY_TRIGGER_BX and
+       SPY_POST rewritten before and after the trigger, a stop write in the last captured cycle and
+       one cycle earlier. Refused SPY_ADDR, SPY_DATA and SPY_CTRL writes and the wait states. Shower
+       frames with a stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies,
+       across a BCR that moves the timeline, then into 8 of them beside 8 live lanes, then stopped,
+       with the maxima and unerased frames compared with the model every time. ECAL shower maxima
+       played into eight selector lanes against the selector model. A reset in mid-capture and in
+       mid-playback with a read waiting as rst_n rises, after which every spy row reads zero and the
+       live monitor counts start again
+   * - ``dv/tests/test_monitor.py``
+     - Snapshots with and without a clear at shifting phases over random shower crossings with two
+       CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
+       with CLEAR at all ten phases without a crossing counted twice, a threshold change while
+       counting, and threshold 0 in selector, HCAL and ECAL mode
 
 2. Targets
 ==========
@@ -97,22 +141,15 @@ The requirements' targets and the tests that measure them are listed in the foll
      - Planned
      - Not written
    * - Failover costs at most four crossings, all degraded
-     - Planned
-     - Failover is built, its tests are not written here yet
+     - ``test_failover.py::link_dies_mid_run``
+     - Measured, 3 crossings with a spare in hunt and the sender one crossing late
 
 3. Planned Tests
 ================
 
 The tests below wait for units that are not built yet.
 
-* Spare failover mid-run with a large ALIGN - H_LEFT in each mode, counting the degraded crossings.
-* HCAL combiner with the routing quadrants, including a cluster at an HCAL block's edge whose ECAL
-  maximum lies in front of the neighbouring block.
-* Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
-  a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
-  non-electromagnetic ECAL cluster in front of an HCAL cluster.
 * 200 random commits under traffic.
-* Spy capture and playback, and monitor occupancy counts.
 
 4. Mutants
 ==========
