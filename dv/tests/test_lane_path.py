@@ -822,6 +822,44 @@ async def bcr_errors(dut):
 
 
 @cocotb.test()
+async def restart_window_phases(dut):
+    """A timeline-moving BCR in each phase flags every frame of its restart window."""
+    plan = random_plan(73, orbit=64, bcr_offset=5)
+    plan.latencies = [random.Random(73 + lane).randrange(0, 30) for lane in range(NUM_LANES)]
+    with_align(plan, 6)
+    spacing = 36
+    plan.crossings = 20 + PHASES * spacing + 20
+    run = await clean_run(dut, plan)
+    env = run.env
+
+    for phase in range(PHASES):
+        await run.bcr(run.bcr_cycles[-1] + 1 + PHASES * spacing + phase)
+    await env.until(run.bcr_cycles[-1] + PHASES * 20)
+    await run.finish()
+
+    run.run_model()
+    timeline = run.result.timeline
+    assert len(timeline.bcr_errors) == PHASES
+    for error in timeline.bcr_errors:
+        first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
+        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
+    errors = run.compare() + run.check_counters() + restart_flags(run, timeline.jumps)
+    assert not errors, "\n".join(errors)
+
+    # a whole halo frame at the last cycle of its window, 14 cycles after the BCR
+    def halo_at(header: int) -> bool:
+        for lane in (frames.OutLane.HALO_DOWN, frames.OutLane.HALO_LEFT):
+            words, present = run.out_words(int(lane), header)
+            parsed = frames.parse_frame(words)
+            if all(present) and parsed.ok and parsed.frame.ftype != frames.FrameType.IDLE:
+                return True
+        return False
+
+    assert any(halo_at(jump + 14) for jump in timeline.jumps), \
+        "no halo frame 14 cycles after a timeline restart"
+
+
+@cocotb.test()
 async def dead_lane(dut):
     """A dead lane over four orbits of 64: every crossing degraded with the lane zeroed."""
     plan = random_plan(81, orbit=64, bcr_offset=0, stamp_rows=True)
@@ -1038,6 +1076,7 @@ def test_model_release_rule():
     "long_orbit_wraps",
     "short_orbit",
     "bcr_errors",
+    "restart_window_phases",
     "dead_lane",
     "reset_under_traffic",
     "frame_after_reset",
