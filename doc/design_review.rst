@@ -10,8 +10,7 @@ failing case, its severity, the fix taken into the design and the test or run th
 1. Findings
 ===========
 
-The findings of both readings are listed in the following table. A test named as planned is not
-written yet.
+The findings of both readings are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -90,7 +89,9 @@ written yet.
        selector type slots.
      - Medium
      - Three type slots. Slots 0 and 1 go on the candidate lane and slot 2 on the maxima lane.
-     - Planned with the selector (not built)
+     - ``test_selector.py::three_types_above_count`` (a hadron from an HCAL source, a photon and an
+       electron in every crossing, each with more than COUNT inputs above MIN_ET),
+       ``dv/unit/topn::types_per_slot``
    * - 9
      - The latest lane's last payload word arrives at phase 5 and waits nine cycles for a release
        at phase 0 that whole-crossing delays cannot move, which breaks the 40-cycle budget.
@@ -132,3 +133,91 @@ written yet.
      - ``test_hcal.py::directed_combinations`` (a cluster at the right edge of block 0 takes the
        ECAL maximum routed for its quadrant, a cluster in quadrant 0 of the same block does not),
        ``test_hcal.py::random_crossings``
+
+2. Cases Found During Unit Design
+=================================
+
+The cases below were not found by an independent review. They came from the designers' own case
+work on the selector, HCAL combiner, failover, setup writes and spy, and from cases that the
+verifiers returned from the specification. Each is kept with its fix and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 14
+     - The next crossing's capture overwrites the selector's input planes while the last threshold
+       stages still read them.
+     - High
+     - The capture is copied to a snapshot in the last cycle before the next crossing can start.
+     - ``dv/unit/topn::back_to_back_full``, ``test_selector.py::no_dead_time``
+   * - 15
+     - More inputs equal to the threshold than places left in a slot.
+     - Medium
+     - A saturating prefix count in address order takes the ties until COUNT is reached.
+     - ``dv/unit/topn::ties_at_threshold``, ``all_inputs_equal``
+   * - 16
+     - The next crossing's ECAL maxima overwrite the one stored set while the HCAL lookups of the
+       crossing before still read it.
+     - High
+     - Two sets are kept, each tagged with its BX ID, and every block pair picks its own.
+     - Assertion ``a_ecal_same_crossing`` in every HCAL test
+   * - 17
+     - An APB access to the HCAL match LUT takes a cycle that a lookup needs.
+     - High
+     - The lookup always owns the RAM, and the access waits for a free cycle.
+     - ``test_registers.py::lut_window_under_lookups``, ``test_hcal.py::lut_access_under_traffic``
+   * - 18
+     - An HCAL LUT write that waits for a free cycle while a commit fires lands in a bank in use.
+     - High
+     - The refusal rules are applied in the cycle the RAM is written.
+     - ``test_registers.py::lut_write_across_commit``, ``test_hcal.py::lut_writes_meet_commit``
+   * - 19
+     - A halo point latches onto the spare a lane whose data it does not use, and then cannot latch
+       a lane it does use.
+     - Medium
+     - Each point evaluates only the lanes whose data it uses.
+     - ``test_failover.py::halo_and_preshower_lanes``
+   * - 20
+     - A DELAY write that lowers ALIGN leaves slots that no point clears, and a dead lane later
+       releases an old frame without a flag.
+     - High
+     - A write to ORBIT_LEN or DELAY that changes a field discards every buffered frame.
+     - ``test_setup_traffic.py::delay_under_traffic``, ``orbit_under_traffic``
+   * - 21
+     - A DELAY write that changes H_LEFT makes the points read stale epoch ring entries, so a
+       crossing can be computed with a bank that software is writing.
+     - High
+     - DELAY is refused while ARMED is set or SHADOW_FREE is 0, and an accepted write restamps the
+       ring with the active epoch.
+     - ``test_setup_traffic.py::delay_under_traffic``, ``test_registers.py::refused_while_armed``
+       and ``refused_while_in_use`` (DELAY refused)
+   * - 22
+     - A RELEASE_PHASE write jumps the schedule offset and cuts frames in flight.
+     - Medium
+     - The schedule crossing in progress finishes and the next one waits for the new phase.
+     - ``test_setup_traffic.py::delay_under_traffic``
+   * - 23
+     - Spy RAM rows hold random data after reset, and a staging read would release them.
+     - Medium
+     - A written flag per row, so an unwritten row reads and plays as zero.
+     - ``test_spy.py::reset_in_capture_and_playback``, ``test_spy_smoke.py``
+   * - 24
+     - The particle ID unit reads the tower unit's preshower image without a copy, so a maximum
+       delayed by two cycles would read the next crossing's image.
+     - Medium
+     - Two checker assertions bound to ``epc_pid`` (lookup BX equals image BX, no image load while
+       a crossing's pairs are read).
+     - Every ECAL test through ``epc_pid_checker``
+   * - 25
+     - Halo frames of crossings cut by a BCR that moves the timeline were flagged only for their
+       first strobes, so halo headers 7 to 14 cycles after the BCR went out unflagged.
+     - High
+     - The framer flags halo strobes over the whole window of the specification.
+     - ``test_lane_path.py::restart_window_phases`` (a timeline-moving BCR in every phase),
+       ``test_chain.py`` (every test)

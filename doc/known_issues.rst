@@ -11,35 +11,18 @@ expected failure names its line here.
 
 None at present.
 
-2. Targets not yet measured
-===========================
+2. Targets not yet measured or missed
+=====================================
 
-* Target 3 (200 random commits under traffic with no mixed crossing) has no test yet.
-* Target 4 (failover within four crossings) has no test in the repository yet.
-* The chain wrapper of four ECAL chips, one HCAL chip and a selector is not written yet.
-* Coverage and formal runs and ``make pnr`` are not set up yet.
-* ``make synth`` misses 400 MHz in the aligner by 53 ps (288 endpoints) at the slow corner before
-  placement. The path runs from the schedule offset flop of ``epc_bx_timer`` through the aligner's
-  tag read decode.
-* The mutant table holds 9 rows of the units built so far. The aligner's second row left it when its
-  line was rewritten. The top-n selector has its own tests since its last landing, but its seven rows
-  are not drawn yet. The HCAL combiner, spare failover, spy and monitor rows are drawn when their own
-  tests pass. Both waivers are taken by reset values that reach no port (rows m04 and m10), so a
-  later survivor needs a new test or an equivalence proof.
+* Coverage and formal runs and ``make pnr`` are not set up yet. Every unit now runs at the top
+  level, so they are the next targets to join.
+* MUTANTS_LINE
+* SYNTH_LINE
 
 3. Known test failures
 ======================
 
 None at present.
-* ``make mutants`` fails on row m07 (output framer, end of the halo restart window). Since the halo
-  window was widened to the whole window of section 5.1, ``bcr_errors`` no longer has a halo header
-  in the last cycle of the window, so the row survives. A lane-path test with a timeline-moving BCR
-  in every phase of the crossing, checked with the restart window rule, is needed to kill it.
-* Halo frames whose header leaves in the BCR restart window are sent without the degraded bit.
-  After the first BCR in cycle ``t``, the ECAL chips' halo down frame in ``t + 9``, the HCAL chip's
-  halo down and halo left frames in ``t + 14`` and the selector chip's halo down frame in ``t + 8``
-  are not flagged, against section 5.1. Every test of ``dv/chain/test_chain.py`` fails on these
-  seven frames only.
 
 4. Weaknesses
 =============
@@ -86,13 +69,8 @@ None at present.
   early crossing, so a fault in those crossings is not seen by it.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
-* Selector mode has no top-level reset under traffic. Reset in mid-crossing is tested on the
-  selector unit only, and the top-level reset test runs in ECAL mode.
 * No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
   commit with both LUTs holding bad parity.
-* Three outcomes of section 13.2 have no test, because they need a lane event at a known cycle: a
-  counter clear meeting a count, an IRQ_STATUS clear meeting an event and a PARITY_STATUS clear meeting
-  an error. Saturation of BCR_ERRORS is not tested either.
 * The chain tests run 2x2 clusters with every tower joined, one bank per chip and one commit before
   the showers. 3x3 mode, commits under traffic, failover and BCR errors are not run along the chain.
 * All six chips of the chain share clock, reset and BCR, and every link has a fixed delay, so the

@@ -158,16 +158,6 @@ The requirements' targets and the tests that measure them are listed in the foll
      - ``test_failover.py::link_dies_mid_run``
      - Measured, 3 crossings with a spare in hunt and the sender one crossing late
 
-3. Planned Tests
-================
-
-The tests below wait for units that are not built yet.
-
-* 200 random commits under traffic.
-* Chain wrapper of four ECAL chips, one HCAL chip and a selector: a shower across chip boundaries,
-  a CRC error on the above-right chip's column 0 with a shower on the relayed corner, erase with a
-  non-electromagnetic ECAL cluster in front of an HCAL cluster.
-
 4. Mutants
 ==========
 

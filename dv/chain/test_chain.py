@@ -12,9 +12,9 @@ import numpy as np
 import pytest
 
 import sim
-from bench import (ECAL_CHIPS, GLOBAL_COLUMNS, GLOBAL_ROWS, ORIGIN, SOURCE_LANE, Chain,
+from chain_bench import (ECAL_CHIPS, GLOBAL_COLUMNS, GLOBAL_ROWS, ORIGIN, SOURCE_LANE, Chain,
                    Plan, Scene, default_bank)
-from expect import (ELECTRON, HADRON, PHOTON, block_maxima, chip_views, cluster_et,
+from chain_expect import (ELECTRON, HADRON, PHOTON, block_maxima, chip_views, cluster_et,
                     constant_flags, ecal_results, global_anchor, hcal_maxima, hcal_view,
                     preshower_flags, selection, selector_inputs)
 from model import showers

@@ -823,9 +823,14 @@ async def bcr_errors(dut):
 
 @cocotb.test()
 async def restart_window_phases(dut):
-    """A timeline-moving BCR in each phase flags every frame of its restart window."""
+    """A timeline-moving BCR in each phase flags every frame of its restart window.
+
+    With RELEASE_PHASE 9 a BCR in phase 9 keeps the schedule offset running,
+    so the halo frames of the crossing in flight leave up to 14 cycles after it.
+    """
     plan = random_plan(73, orbit=64, bcr_offset=5)
     plan.latencies = [random.Random(73 + lane).randrange(0, 30) for lane in range(NUM_LANES)]
+    plan.delay = delays_for(plan.latencies, plan.remap, PHASES - 1)
     with_align(plan, 6)
     spacing = 36
     plan.crossings = 20 + PHASES * spacing + 20

@@ -841,6 +841,9 @@ async def refused_while_armed(dut):
     await check_bank(bench, "shadow", initial, "after writes while armed")
     await bench.refuse(regs.REG_COMMIT_BX, (bx + 7) % ORBIT_RESET, bx, what="while armed")
     await bench.refuse(regs.REG_ORBIT_LEN, 4000, ORBIT_RESET, what="while armed")
+    delay = (await bench.read(regs.REG_DELAY)).data
+    moved = delay + (1 << 16) if (delay >> 16) & 0x1F < 31 else delay - (1 << 16)
+    await bench.refuse(regs.REG_DELAY, moved, delay, what="ALIGN while armed")
     await bench.expect(regs.REG_STATUS, ARMED | BX_SYNCED, mask=ARMED | BX_SYNCED | 0xF0,
                        what="still armed, epoch 0")
 
@@ -879,6 +882,11 @@ async def refused_while_in_use(dut):
     access = await bench.put(regs.REG_CONTROL, ARM, error=True, what="ARM while in use")
     await bench.expect(regs.REG_STATUS, status_word(epoch=1, free=0), mask=0xFF,
                        what="ARM refused")
+    access = await bench.put(regs.REG_DELAY, Delay(1, 2, 30, 0).pack(), error=True,
+                             what="ALIGN while in use")
+    if access.last >= header:
+        raise AssertionError("the in-use window closed before the test finished")
+    await bench.expect(regs.REG_DELAY, delay.pack(), what="after DELAY refused while in use")
     if access.last >= header:
         raise AssertionError("the in-use window closed before the test finished")
     for name in names:

@@ -1,5 +1,5 @@
 # ============================================================================
-# bench.py : chain of four ECAL chips, HCAL chip and selector
+# chain_bench.py : chain of four ECAL chips, HCAL chip and selector
 # ============================================================================
 from __future__ import annotations
 

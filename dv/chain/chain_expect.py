@@ -1,5 +1,5 @@
 # ============================================================================
-# expect.py : chain results worked out from the placed showers
+# chain_expect.py : chain results worked out from the placed showers
 # ============================================================================
 """Expected maxima and candidates of the chain, computed over the whole
 calorimeter image rather than chip by chip, so that they are independent of
@@ -13,7 +13,7 @@ from typing import Callable, Dict, Iterable, List, Optional
 
 import numpy as np
 
-from bench import ABOVE, ECAL_CHIPS, ORIGIN, RIGHT_OF, SOURCE_LANE, Scene
+from chain_bench import ABOVE, ECAL_CHIPS, ORIGIN, RIGHT_OF, SOURCE_LANE, Scene
 from model.frames import candidate_word
 
 ET_SATURATED = 255

@@ -83,7 +83,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Figure | Result | Requirement | Measured by |
 |--------|--------|-------------|-------------|
 | Latency, last payload word to maxima header, ECAL and HCAL mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py`) |
-| Latency in ECAL and HCAL mode | 38 cycles | at most 40 | `make test` (`test_cluster_path.py::latency_ecal`, `latency_hcal`) |
+| Latency with shower traffic at the minimum alignment, ECAL and HCAL mode | 38 cycles | at most 40 | `make test` (`test_cluster_path.py::latency_ecal`, `latency_hcal`) |
 | Latency in selector mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_in_selector_mode`) |
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
 | Fully occupied crossings in a row in selector mode, every input nonzero | 2,011 | 2,000 with no dead time | `make test` (`test_selector.py::no_dead_time`) |
@@ -91,6 +91,8 @@ The figures below were measured by the make target named with each. Layout has n
 | Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 200 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
 | Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 200 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
 | Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
+| Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
+| CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement, without spy and monitor | -53 ps in `u_align` (288 endpoints), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` without spy and monitor | 354,519 cells, 49,205 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
