@@ -50,7 +50,9 @@ elab:
 # Simulation
 # ----------------------------------------------------------------------------
 MODELS      := $(PYTHON) dv/sim.py --build $(BUILD) --jobs $(JOBS) top chain $(UNITS)
-PYTEST      := cd dv && EPC_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest $(WORKERS)
+# Tests go out one at a time, so the long ones that dv/conftest.py lists
+# first start on workers of their own.
+PYTEST      := cd dv && EPC_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
 
 models:
 	$(MODELS)

@@ -14,8 +14,31 @@ if str(DV) not in sys.path:
 import sim  # noqa: E402
 
 
+# Simulations of more than a minute start first, so that the parallel workers
+# do not end on one long test.
+LONG_TESTS = (
+    "test_lane_path[long_orbit_wraps]",
+    "test_clears[bcr_errors_saturate]",
+    "test_latency.py::test_latency",
+    "test_commit_traffic[commits_hcal]",
+    "test_commit_traffic[commits_ecal]",
+    "test_cluster_path[no_dead_time]",
+    "test_selector[no_dead_time]",
+    "test_commit_traffic[commits_selector]",
+    "test_spy_smoke",
+)
+
+
+def _long_first(item) -> int:
+    for rank, name in enumerate(LONG_TESTS):
+        if name in item.nodeid:
+            return rank
+    return len(LONG_TESTS)
+
+
 def pytest_collection_modifyitems(config, items):
     """Refuse an xfail whose reason is not a line of the known-issues list."""
+    items.sort(key=_long_first)
     issues = None
     unknown = []
     for item in items:

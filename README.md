@@ -61,8 +61,9 @@ make lint test elab mutants
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. `bash .ci/run`
-creates that environment in `build/venv` from a clean checkout and runs the same command. The
-targets need Verilator 5.052, slang and Yosys with `read_slang` on the path. Single targets:
+creates that environment in `build/venv` from a clean checkout and runs the same targets, with
+lint and elaboration beside the model builds. The targets need Verilator 5.052, slang and Yosys
+with `read_slang` on the path. Single targets:
 
 | Target      | What it runs                                                                 |
 |-------------|------------------------------------------------------------------------------|
