@@ -14,25 +14,22 @@ the block through `sw/epc_regs.h`.
 ## Block diagram
 
 ```
-                 +---------------------------------------------------------------+
- phy_data[24] -->| epc_lane_rx x24 --> epc_align (delay RAMs, remap, release)     |
- phy_valid[24]   |   sync, CRC,          |  main release      | left/down halo    |
-                 |   BX checks           v                    v                   |
- bcr ----------->| epc_bx_timer     epc_tower --> epc_cluster  epc_halo_tx        |
-                 |   read points          --> epc_maxfind --> epc_pid   |         |
-                 |                  epc_topn (selector) --------+       |         |
-                 |                                              |       |         |
- APB4 ---------->| epc_cfg (banks,        +---------------------+-------+         |
- irq <-----------|   commit, epoch ring)  v                                       |
-                 |                  epc_out_framer ------------------------------->|--> out_data[4]
-                 | epc_spy (capture, playback in front of the receivers)          |
-                 | epc_monitor (occupancy counts from epc_tower)                  |
-                 +---------------------------------------------------------------+
+                 +-------------------------------------------------------------------+
+ phy_data[24] -->| epc_spy playback --> epc_lane_rx x24 --> epc_align                |
+ phy_valid[24]   |   (inject mask)        sync, CRC,         delay RAMs, remap,       |
+                 |                        BX checks          failover, release        |
+ bcr ----------->| epc_bx_timer             main release |          | left/down halo  |
+                 |   read points                         v          v                 |
+                 |          epc_tower --> epc_cluster --> epc_maxfind   epc_halo_tx   |
+                 |          epc_monitor     epc_pid --> epc_hcal_comb      |          |
+                 |          epc_topn (selector mode)         |             |          |
+ APB4 ---------->| epc_cfg (banks, commit,                   v             v          |
+ irq <-----------|   epoch ring, windows)        epc_out_framer ---------------------->|--> out_data[4]
+                 | epc_spy capture of the input and output lanes                     |
+                 +-------------------------------------------------------------------+
 ```
 
 ## Features
-
-Working now:
 
 * 24 lane receivers with frame sync, 32-bit parallel CRC-16, the per-lane BX latency check, the
   buffer window check and saturating error counters.
@@ -43,6 +40,12 @@ Working now:
   polarity, the 256-entry flag LUT with parity, and erase.
 * Top-n selector over the 128 source maxima with three type slots, a ten-stage bit-by-bit
   threshold search on saturating population counts, ties to the lower address and a four-word sort.
+* HCAL combiner adding the highest matching ECAL maximum to each HCAL block maximum, routed by
+  block and quadrant, with a four-slot address-match LUT in SRAM behind an APB window with wait
+  states and parity.
+* Spare failover with a latch per read point and logical lane, failover counters and a clear.
+* Setup writes under traffic with a defined outcome: one frame per crossing, every touched crossing
+  flagged degraded.
 * Four output lanes (maxima, halo down, halo left, candidates) at a fixed latency.
 * APB4 register file with two banks of every banked register, commit at a programmed BX ID, the
   4-bit epoch carried with every crossing, and the C register header.
@@ -50,7 +53,8 @@ Working now:
   frame-aligned playback in place of chosen lanes with the header BX ID and CRC regenerated, and
   per-block occupancy counts with an atomic snapshot.
 
-The features not built yet are listed in `doc/known_issues.rst`.
+Every unit of the first release is built and runs at the top level. Targets not yet met and the
+known weaknesses are listed in `doc/known_issues.rst`.
 
 ## Running the tests
 
