@@ -17,7 +17,13 @@ None at present.
 * Coverage and formal runs and ``make pnr`` are not set up yet. Every unit now runs at the top
   level, so they are the next targets to join.
 * MUTANTS_LINE
-* SYNTH_LINE
+* ``make synth`` misses 400 MHz in the aligner by 69.9 ps on 5 endpoints at the slow corner before
+  placement (an earlier run of this landing missed by 53.1 ps on 288 endpoints, and decoding the
+  aligner's evaluation strobes in the BX timer a cycle ahead moved the miss to these 5). The path
+  starts at a schedule flop of ``epc_bx_timer``, whose output net crosses into the aligner, the
+  configuration unit and the 24 receivers on one unbuffered inverter (945 ps), and ends through an
+  AO21 with 794 ps of load delay. Per-unit synthesis does not buffer nets between units, so the
+  figure is expected to change in layout, but no layout has been run to show it.
 
 3. Known test failures
 ======================

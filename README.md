@@ -77,7 +77,7 @@ with `read_slang` on the path. Single targets:
 | `make mutants` | Applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
-corner, with the register-file macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
+corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
 It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it reads, and
 writes the netlist, the timing report and a per-unit summary to `build/syn/`.
 
@@ -99,29 +99,30 @@ The figures below were measured by the make target named with each. Layout has n
 | Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
 | CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
-| Worst setup slack at 400 MHz, slow corner, before placement, without spy and monitor | -53 ps in `u_align` (288 endpoints), every other unit meets | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` without spy and monitor | 354,519 cells, 49,205 um2, plus 48 register-file and 4 SRAM macros | none | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | -69.9 ps in `u_align` (5 endpoints, on a cross-unit net that synthesis leaves unbuffered), every other unit meets | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` | 379,530 cells, 53,028 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
 | Mutants killed | 6 of the 9 rows in the table, 2 waived, m07 survives | every mutant killed or waived, at most 2 waived | `make mutants` |
 
-The cells, area and worst slack of each unit from `make synth` are given below. They were taken
-before the spy and monitor were added. The 24 lane
+The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
 receivers are counted together. Macro area is not included, and the slack assumes that the layout
 flow buffers the nets between units.
 
 | Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 |------|------:|-----------:|----------------------:|-----------------:|
-| Top-n selector (`u_topn`) | 118,466 | 16,168.5 | 5,514.3 | +1,485 |
-| Cluster former (`u_cluster`) | 58,592 | 8,202.1 | 2,436.3 | +1,232 |
-| Lane receivers (`u_lane_rx`, 24) | 41,444 | 6,281.2 | 2,856.4 | +126 |
-| Configuration (`u_cfg`) | 37,993 | 5,050.0 | 2,362.4 | +506 |
-| Aligner and failover (`u_align`) | 33,644 | 4,549.3 | 1,160.8 | -53 |
-| HCAL combiner (`u_hcal_comb`) | 20,036 | 2,727.5 | 1,190.7 | +1,528 |
-| Tower image (`u_tower`) | 17,578 | 2,726.7 | 1,537.8 | +1,889 |
+| Top-n selector (`u_topn`) | 118,551 | 16,182.0 | 5,514.3 | +1,513 |
+| Cluster former (`u_cluster`) | 58,862 | 8,223.8 | 2,436.3 | +1,203 |
+| Lane receivers (`u_lane_rx`, 24) | 41,337 | 6,291.3 | 2,856.4 | +197 |
+| Configuration (`u_cfg`) | 36,589 | 4,952.6 | 2,362.8 | +585 |
+| Aligner and failover (`u_align`) | 34,035 | 4,583.6 | 1,160.8 | -70 |
+| Spy (`u_spy`) | 22,074 | 3,261.1 | 1,300.1 | +663 |
+| HCAL combiner (`u_hcal_comb`) | 19,841 | 2,719.1 | 1,190.7 | +1,558 |
+| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,876 |
 | Particle ID (`u_pid`) | 13,523 | 1,498.3 | 244.0 | +1,558 |
-| Output framer (`u_out_framer`) | 4,891 | 879.1 | 506.7 | +1,645 |
+| Output framer (`u_out_framer`) | 4,868 | 877.1 | 506.7 | +1,635 |
+| Monitor (`u_monitor`) | 4,029 | 598.8 | 251.7 | +1,262 |
 | Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,060 |
 | Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,976 |
-| BX timer (`u_bx_timer`) | 873 | 119.2 | 39.0 | +264 |
+| BX timer (`u_bx_timer`) | 870 | 120.0 | 40.2 | +338 |
 
 ## Known issues
 
