@@ -16,7 +16,16 @@ None at present.
 
 * Coverage and formal runs and ``make pnr`` are not set up yet. Every unit now runs at the top
   level, so they are the next targets to join.
-* MUTANTS_LINE
+* The mutant table holds the 10 rows of the units that passed their own tests in earlier landings
+  (9 after row m03 left it when its aligner line was rewritten), with both waivers taken by reset
+  values that reach no port (rows m04 and m10). The 20 rows of the top-n selector, HCAL combiner,
+  spy, monitor and spare failover, whose own tests pass in this landing, were drawn and run outside
+  the table but not added to it, for two reasons. Three of them (reset values of ``sel_idx_s1``,
+  ``hcb_block_h3`` and ``hcb_parity_slot_o``, read only after their first load) survive every test
+  and were shown equivalent only with Yosys's equiv passes, not with eqy or mcy, which the runner
+  does not accept. And the whole table took 976 s of ``make mutants`` with 8 processes on a machine
+  shared with other runs, because every top-level row builds its own ``epc_top``, which does not fit
+  the CI budget.
 * ``make synth`` misses 400 MHz in the aligner by 69.9 ps on 5 endpoints at the slow corner before
   placement (an earlier run of this landing missed by 53.1 ps on 288 endpoints, and decoding the
   aligner's evaluation strobes in the BX timer a cycle ahead moved the miss to these 5). The path
@@ -24,6 +33,10 @@ None at present.
   configuration unit and the 24 receivers on one unbuffered inverter (945 ps), and ends through an
   AO21 with 794 ps of load delay. Per-unit synthesis does not buffer nets between units, so the
   figure is expected to change in layout, but no layout has been run to show it.
+* ``bash .ci/run`` takes 12 min 45 s on 8 cores from a clean checkout, over the aim of about ten
+  minutes. The ``epc_top`` and chain model builds take about six minutes of it, and the top-level
+  simulations run several times slower than before the selector, because its logic and checker are
+  evaluated in every cycle of every mode.
 
 3. Known test failures
 ======================

@@ -51,7 +51,8 @@ them.
    * - ``dv/tests/test_smoke.py``
      - Reset, ID registers, idle output framing and lane lock
    * - ``dv/tests/test_registers.py``
-     - Reset values, both bank views, refused writes, byte strobes, wait states, pulse and clear
+     - Reset values, both bank views, refused writes (DELAY among them while a commit is armed or its
+       bank in use), byte strobes, wait states, pulse and clear
        registers, interrupts, reset under traffic and an access in the first cycle after reset, the
        HCAL match LUT window (views, strobes, refusals, wait states against lookups, a write waiting
        across a commit) and an HCAL lookup parity error
@@ -72,7 +73,8 @@ them.
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
-       BCR errors, a dead lane over repeated slot and BX pairs, reset under traffic, a lane frame in
+       BCR errors, a timeline-moving BCR in every phase with the restart window checked at the pins,
+       a dead lane over repeated slot and BX pairs, reset under traffic, a lane frame in
        the first cycle after reset and the cycle of the LANE_STATUS sync changes
    * - ``dv/tests/test_latency.py``
      - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL, HCAL and
@@ -158,7 +160,7 @@ The requirements' targets and the tests that measure them are listed in the foll
      - ``test_failover.py::link_dies_mid_run``
      - Measured, 3 crossings with a spare in hunt and the sender one crossing late
 
-4. Mutants
+3. Mutants
 ==========
 
 The table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults, each with the test that must
@@ -166,7 +168,7 @@ catch it. Its lines were drawn once by ``dv/mutants/draw.py`` with ``shuf`` and 
 source, out of 30 for the units of the first release, in proportion to each unit's size. A unit's
 share joins the table when its own tests first pass, and a later draw only adds rows.
 
-4.1 Shares
+3.1 Shares
 ----------
 
 The sizes behind the shares are given in the following table. Built units are counted from their
@@ -248,7 +250,7 @@ odd row of each unit between the two pools, so half of all rows are control line
 fault is picked from five operators: invert a condition, swap and with or, change a comparison,
 change a constant by one and swap the inputs of a mux.
 
-4.2 Runner
+3.2 Runner
 ----------
 
 ``make mutants`` applies every row to a copy of ``rtl/`` in ``build/mutants/<id>``, found by the
@@ -259,7 +261,7 @@ Every catching test is also run on the unmodified design, and a test that fails 
 target. The target fails unless every row is killed or waived, and at most two rows may be waived.
 A row whose line cannot be found any more is reported and leaves the table.
 
-4.3 Results
+3.3 Results
 -----------
 
 The first run of the table gave the results in the following table. A row that survived its first
@@ -269,7 +271,9 @@ killed all eight active rows. A third run, after row m03 left the table, killed 
 rows in 407 s on three processes, with 623 s of processor time. That puts ``make mutants`` at about
 two minutes on eight processes, an estimate because no run was made on an idle eight-core machine.
 After the halo restart window of the output framer was widened, row m07 was run again and survived
-``bcr_errors``, ``first_bcr_mid_crossing`` and ``short_orbit``.
+``bcr_errors``, ``first_bcr_mid_crossing`` and ``short_orbit``. It is killed by
+``test_lane_path.py::restart_window_phases``, which moves the timeline with a BCR in every phase at
+RELEASE_PHASE 9, so that a halo frame leaves in the last cycle of its window.
 
 .. list-table::
    :header-rows: 1
@@ -321,8 +325,9 @@ After the halo restart window of the output framer was widened, row m07 was run 
      - Output framer
      - Control
      - Change compare
-     - ``test_lane_path.py::bcr_errors``
-     - Killed. ``first_bcr_mid_crossing`` did not catch it.
+     - ``test_lane_path.py::restart_window_phases``
+     - Killed. ``bcr_errors``, ``first_bcr_mid_crossing`` and ``short_orbit`` did not catch it
+       after the halo window was widened.
    * - m08
      - Configuration
      - Control
