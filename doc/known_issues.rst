@@ -132,10 +132,9 @@ None at present.
   and ``test_spy_smoke.py`` checks that the ECAL lanes lock on their PHY input again.
 * The selector playback test uses eight source lanes, to keep the pattern load short, and its
   candidates do not move when every MIN_ET is raised by 5.
-* The spy and monitor have been synthesized only as units of their own, with 500 ps input and output
-  budgets and the RAM macros as black boxes. The 2:1 multiplexer in front of every receiver input
-  register lies outside both and has no timing figure, and ``make synth`` of the whole block has not
-  been run with them.
+* The 2:1 multiplexer in front of every receiver input register, which selects the spy's playback,
+  lies on the path from the PHY pins. ``make synth`` times it only against the 500 ps input budget
+  of its constraints, because the PHY interface timing is not specified.
 * The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
   by a PID or HCAL parity error.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
