@@ -97,6 +97,10 @@ None at present.
   commit with both LUTs holding bad parity.
 * The chain tests run 2x2 clusters with every tower joined, one bank per chip and one commit before
   the showers. 3x3 mode, commits under traffic, failover and BCR errors are not run along the chain.
+* Along the chain the HCAL combination is checked for hadron showers that lie inside one ECAL chip
+  (``test_chain.py::erase_keeps_hcal_input``). A hadron shower straddling two ECAL chips, with its
+  HCAL maximum routed to ECAL maxima of both, is not run along the chain. The routing by quadrant
+  at an HCAL block edge is tested on one chip (``test_hcal.py::directed_combinations``).
 * All six chips of the chain share clock, reset and BCR, and every link has a fixed delay, so the
   chain has no skew between chips beyond the link delays. The HCAL chip's halo lanes are always
   switched off, because the chain holds one HCAL chip.
