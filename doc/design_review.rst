@@ -137,9 +137,9 @@ The findings of both readings are listed in the following table.
 2. Cases Found During Unit Design
 =================================
 
-The cases below were not found by an independent review. They came from the designers' own case
-work on the selector, HCAL combiner, failover, setup writes and spy, and from cases that the
-verifiers returned from the specification. Each is kept with its fix and the test that covers it.
+The cases below were not found by an independent review. They came from case work during the design
+of the selector, HCAL combiner, failover, setup writes and spy, and from test failures checked
+against the specification. Each is kept with its fix and the test that covers it.
 
 .. list-table::
    :header-rows: 1

@@ -111,7 +111,7 @@ them.
        under traffic with every crossing matched against both banks, three particle types with more
        than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
    * - ``dv/tests/test_spy_smoke.py``
-     - Designer's directed checks: a triggered capture read back against the pins at sampled rows of
+     - Directed checks: a triggered capture read back against the pins at sampled rows of
        all four RAMs, a capture that never triggers stopped by software, a reset in mid-capture with
        the RAM rows reading zero afterwards, a reset in mid-playback after which the lanes lock on
        their PHY input, and a loaded tower pattern replayed on 16 lanes with
