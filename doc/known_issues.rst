@@ -33,8 +33,8 @@ None at present.
   configuration unit and the 24 receivers on one unbuffered inverter (945 ps), and ends through an
   AO21 with 794 ps of load delay. Per-unit synthesis does not buffer nets between units, so the
   figure is expected to change in layout, but no layout has been run to show it.
-* ``bash .ci/run`` takes 12 min 45 s on 8 cores from a clean checkout, over the aim of about ten
-  minutes. The ``epc_top`` and chain model builds take about six minutes of it, and the top-level
+* ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
+  ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are
   evaluated in every cycle of every mode.
 

@@ -101,8 +101,8 @@ The figures below were measured by the make target named with each. Layout has n
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | -69.9 ps in `u_align` (5 endpoints, on a cross-unit net that synthesis leaves unbuffered), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 379,530 cells, 53,028 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
-| Mutants killed | 7 of the 9 rows in the table, the other 2 waived, in 142 s on 8 cores | every mutant killed or waived, at most 2 waived | `make mutants` |
-| Continuous integration, lint, test, elaboration and mutants from a clean checkout | 12 min 45 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
+| Mutants killed | 7 of the 9 rows in the table, the other 2 waived, in 156 s on 8 cores | every mutant killed or waived, at most 2 waived | `make mutants` |
+| Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
 receivers are counted together. Macro area is not included, and the slack assumes that the layout
