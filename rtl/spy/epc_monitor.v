@@ -2,27 +2,29 @@
 // epc_monitor.v : per-block tower occupancy counts
 // ============================================================================
 
-module epc_monitor (
-    input  wire         clk,
-    input  wire         rst_n,
+module epc_monitor #(
+    parameter integer COUNT_W = 32
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
     // tower image row groups
-    input  wire         twr_valid_i,
-    input  wire [  2:0] twr_idx_i,
+    input  wire                 twr_valid_i,
+    input  wire [          2:0] twr_idx_i,
     // row slots 0 and 5 and column 16 are halo, not counted
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [815:0] twr_rows_i,
+    input  wire [        815:0] twr_rows_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // bit 0 of the epoch names the bank
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  3:0] twr_epoch_i,
+    input  wire [          3:0] twr_epoch_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire         twr_degraded_i,
-    input  wire [  3:0] cfg_chip_mode_i,
+    input  wire                 twr_degraded_i,
+    input  wire [          3:0] cfg_chip_mode_i,
     // registers
-    input  wire [  7:0] mon_threshold_i,
-    input  wire         mon_snapshot_i,
-    input  wire         mon_clear_i,
-    output reg  [255:0] mon_count_o
+    input  wire [          7:0] mon_threshold_i,
+    input  wire                 mon_snapshot_i,
+    input  wire                 mon_clear_i,
+    output reg  [8*COUNT_W-1:0] mon_count_o
 );
 
   `include "epc_defs.vh"
@@ -34,7 +36,6 @@ module epc_monitor (
   localparam integer HALF_HITS = GROUP * HALF;
   localparam integer PART_W    = 7;
   localparam integer HALF_W    = 6;
-  localparam integer COUNT_W   = 32;
   localparam integer ROW_W     = EPC_HALO_COLS * EPC_ET_W;
   localparam [2:0]   LAST_IDX  = 3'd7;
   // verilog_format: on

@@ -1,0 +1,48 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for one ASAP7 layout partition
+# ============================================================================
+
+ifeq ($(strip $(UNIT)),)
+$(error UNIT is not set, for example make pnr UNIT=pid)
+endif
+
+PNR_HOME      := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+REPO_HOME     := $(abspath $(PNR_HOME)/../..)
+
+include $(PNR_HOME)/units/$(UNIT).mk
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM               = asap7
+export DESIGN_NICKNAME        = $(UNIT)
+export VERILOG_INCLUDE_DIRS   = $(REPO_HOME)/rtl/include
+export VERILOG_DEFINES        = -DEPC_ASAP7
+export SDC_FILE               = $(PNR_HOME)/constraint.sdc
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export ADDER_MAP_FILE         =
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER                 = WC
+export CORNERS                = WC BC
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and macros
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION      ?= 45
+export CORE_ASPECT_RATIO     ?= 1
+export CORE_MARGIN           ?= 2
+export PLACE_DENSITY         ?= 0.60
+export MACRO_PLACE_HALO       = 2 2
+export GDS_ALLOW_EMPTY        = fake.*
+export ADDITIONAL_LEFS        = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS        = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Constraint settings read by constraint.sdc
+export PNR_UNREGISTERED_IN   ?=
+export PNR_UNREGISTERED_OUT  ?=
