@@ -108,9 +108,9 @@ OUT_LANE_IDS = {
 }
 
 
-def out_latency(chip: str, out_lane: int) -> int:
+def out_latency(chip: str, out_lane: int, delays=None) -> int:
     """Cycles from the start of a crossing to the header of its frame on an output lane."""
-    delay = DELAYS[chip]
+    delay = (delays or DELAYS)[chip]
     if out_lane == OutLane.HALO_LEFT:
         return PHASES * delay.h_left + delay.phase + HALO_TO_HEADER
     if out_lane == OutLane.HALO_DOWN:
@@ -118,9 +118,9 @@ def out_latency(chip: str, out_lane: int) -> int:
     return PHASES * delay.align + delay.phase + MAIN_TO_HEADER
 
 
-def edge_latency(lane: int) -> int:
+def edge_latency(lane: int, delays=None) -> int:
     out_lane = OutLane.HALO_DOWN if lane == 16 else OutLane.HALO_LEFT
-    return out_latency("a", out_lane) + EDGE_LINK_DELAY
+    return out_latency("a", out_lane, delays) + EDGE_LINK_DELAY
 
 
 def python_latency(chip: str, lane: int) -> int:
@@ -195,6 +195,9 @@ class Plan:
     drive_edges: bool = True
     faults: Dict[tuple, list] = field(default_factory=dict)   # (chip, lane, scene) -> faults
     first: int = 10
+    delays: Dict[str, Delay] = field(default_factory=lambda: dict(DELAYS))
+    links: tuple = LINKS
+    spares: Dict[str, int] = field(default_factory=dict)      # chip -> standby spare lane
 
     @property
     def crossings(self) -> int:
@@ -205,8 +208,8 @@ def used_lanes(mode: int) -> List[int]:
     return frames.used_lanes(mode)
 
 
-def linked_lanes(chip: str) -> Dict[int, Link]:
-    return {link.lane: link for link in LINKS if link.receiver == chip}
+def linked_lanes(chip: str, links=None) -> Dict[int, Link]:
+    return {link.lane: link for link in (links or LINKS) if link.receiver == chip}
 
 
 def default_bank(chip: str, **changes) -> BankConfig:
@@ -224,25 +227,25 @@ def default_bank(chip: str, **changes) -> BankConfig:
     return replace(bank, **changes)
 
 
-def lane_latency(chip: str, lane: int) -> int:
-    link = linked_lanes(chip).get(lane)
+def lane_latency(chip: str, lane: int, delays=None, links=None) -> int:
+    link = linked_lanes(chip, links).get(lane)
     if link is not None:
-        return out_latency(link.sender, link.out_lane) + link.delay
+        return out_latency(link.sender, link.out_lane, delays) + link.delay
     if lane in EDGE_LANES.get(chip, ()):
-        return edge_latency(lane)
+        return edge_latency(lane, delays)
     return python_latency(chip, lane)
 
 
-def check_timing(chip: str, bank: BankConfig) -> List[str]:
+def check_timing(chip: str, bank: BankConfig, delays=None, links=None) -> List[str]:
     """Every enabled lane arrives in time for the read points that consume it,
     and inside the window of the main release point."""
-    delay = DELAYS[chip]
+    delay = (delays or DELAYS)[chip]
     problems = []
     read_delay = {"main": delay.align, "left": delay.h_left, "down": delay.h_down}
     for lane in used_lanes(MODE[chip]):
         if not bank.lane_enable >> lane & 1:
             continue
-        latency = lane_latency(chip, lane)
+        latency = lane_latency(chip, lane, delays, links)
         for point in points_of(MODE[chip], lane):
             check = PHASES * read_delay[point] + delay.phase + CHECK_OFFSET[point]
             if latency + CRC_POSITION + CRC_TO_CHECK > check:
@@ -257,32 +260,47 @@ def check_timing(chip: str, bank: BankConfig) -> List[str]:
 # ----------------------------------------------------------------------------
 # Register helpers
 # ----------------------------------------------------------------------------
-def bank_words(bank: BankConfig) -> Dict[int, int]:
+def register_words(bank: BankConfig) -> Dict[int, int]:
+    """Every banked register of a bank by its offset, the HCAL match LUT aside."""
     regs = register_map.load()
     words = {
         regs.BK_MODE: (bank.chip_mode | bank.cluster3 << 2 | bank.erase << 3
-                       | bank.polarity << 4),
+                       | bank.polarity << 4 | bank.failover_en << 5),
+        regs.BK_FRACTION: bank.fraction,
         regs.BK_LANE_ENABLE: bank.lane_enable,
+        regs.BK_SPARE: bank.spare_lane | bank.spare_en << 8,
         regs.BK_OUT_LANE_ID: sum(lane_id << (8 * index)
                                  for index, lane_id in enumerate(bank.out_lane_id)),
+        regs.BK_SOURCE_KIND: bank.source_kind,
     }
-    if bank.chip_mode == Mode.ECAL:
-        for word in range(16):
-            words[regs.BK_PID_LUT0 + 4 * word] = sum(
-                (bank.pid_lut[16 * word + entry] & 3) << (2 * entry) for entry in range(16))
-    if bank.chip_mode == Mode.SELECTOR:
-        words[regs.BK_SOURCE_KIND] = bank.source_kind
-        for slot, (min_et, ptype, count) in enumerate(bank.sel_slots):
-            words[regs.BK_SEL_SLOT0 + 4 * slot] = min_et | ptype << 16 | count << 20
-    if bank.chip_mode == Mode.HCAL:
-        for word, slots in enumerate(bank.route):
-            value = 0
-            for slot, index in enumerate(slots):
-                if index is not None:
-                    value |= (0x20 | index) << (8 * slot)
-            if value:
-                words[regs.BK_ROUTE0 + 4 * word] = value
+    for slot, (min_et, ptype, count) in enumerate(bank.sel_slots):
+        words[regs.BK_SEL_SLOT0 + 4 * slot] = min_et | ptype << 16 | count << 20
+    for lane, physical in enumerate(bank.remap):
+        words[regs.BK_REMAP0 + 4 * lane] = physical
+    for word, slots in enumerate(bank.route):
+        words[regs.BK_ROUTE0 + 4 * word] = sum((0x20 | index) << (8 * slot)
+                                               for slot, index in enumerate(slots)
+                                               if index is not None)
+    for row in range(32):
+        words[regs.BK_ADJ0 + 4 * row] = sum(
+            int(bank.join_right[row][column]) << column
+            | int(bank.join_up[row][column]) << (16 + column) for column in range(16))
+    for word in range(16):
+        words[regs.BK_PID_LUT0 + 4 * word] = sum(
+            (bank.pid_lut[16 * word + entry] & 3) << (2 * entry) for entry in range(16))
     return words
+
+
+def changed_words(old: BankConfig, new: BankConfig) -> Dict[int, int]:
+    """Banked registers whose value in ``new`` differs from ``old``."""
+    before = register_words(old)
+    return {offset: value for offset, value in register_words(new).items()
+            if before[offset] != value}
+
+
+def bank_words(bank: BankConfig) -> Dict[int, int]:
+    """Writes that load a bank into a shadow bank still at its reset values."""
+    return changed_words(BankConfig(), bank)
 
 
 class Pins:
@@ -315,6 +333,14 @@ class Chain:
         self.status = {}
         self.models = {}
         self.errors: List[str] = []
+        self.delays = plan.delays
+        self.links = plan.links
+        self.source_hooks = {}
+        self.model_commits = {}
+        self.model_banks = {}
+        self.setup_writes = {chip: [] for chip in CHIPS}
+        self.failover_clears = {chip: [] for chip in CHIPS}
+        self.final_epoch = 1
         self.apb = None
         self._handles = {}
         self._bcr_request = None
@@ -334,6 +360,8 @@ class Chain:
         dut = self.dut
         dut.bcr.value = 0
         dut.apb_chip.value = 0
+        dut.link_delay.value = sum(link.delay << (8 * index)
+                                   for index, link in enumerate(self.links))
         for chip in CHIPS:
             getattr(dut, f"phy_{chip}_data").value = 0
             getattr(dut, f"phy_{chip}_valid").value = 0
@@ -373,12 +401,14 @@ class Chain:
                 dut.bcr.value = 0
                 self._bcr_high = False
             if self._bcr_request is not None:
+                event, restart = self._bcr_request
                 dut.bcr.value = 1
                 self._bcr_high = True
-                self.bcr_cycle = cycle
-                self.timeline.restart(cycle)
-                self._bcr_request.set()
+                if restart:
+                    self.bcr_cycle = cycle
+                    self.timeline.restart(cycle)
                 self._bcr_request = None
+                event.set()
             for serializer in self.serializers.values():
                 serializer.drive(cycle)
 
@@ -399,9 +429,23 @@ class Chain:
         await event.wait()
 
     async def bcr(self) -> int:
-        self._bcr_request = Event()
-        await self._bcr_request.wait()
+        event = Event()
+        self._bcr_request = (event, True)
+        await event.wait()
         return self.bcr_cycle
+
+    async def bcr_at(self, cycle: int) -> int:
+        """BCR pulse in ``cycle`` that leaves the testbench timeline as it runs.
+
+        The senders keep their crossings, so the pulse is an error for every
+        chip whose BCR_OFFSET does not name the crossing that follows.
+        """
+        await self.until(cycle - 1)
+        event = Event()
+        self._bcr_request = (event, False)
+        await event.wait()
+        assert self.cycle == cycle, f"BCR driven in cycle {self.cycle}, not {cycle}"
+        return cycle
 
     # ------------------------------------------------------------------------
     # APB
@@ -426,30 +470,33 @@ class Chain:
     async def configure(self):
         """Setup registers and the shadow bank of every chip, serializers of the Python lanes."""
         regs = self.regs
-        problems = [text for chip in CHIPS for text in check_timing(chip, self.bank(chip))]
+        problems = [text for chip in CHIPS
+                    for text in check_timing(chip, self.bank(chip), self.delays, self.links)]
         assert not problems, "chain timing does not close: " + "; ".join(problems)
 
         for chip in CHIPS:
             mode = MODE[chip]
             bank = self.bank(chip)
+            spare = self.plan.spares.get(chip)
             await self.write(chip, regs.REG_BCR_OFFSET, BCR_OFFSET)
-            await self.write(chip, regs.REG_DELAY, DELAYS[chip].pack())
-            for lane in used_lanes(mode):
-                latency = lane_latency(chip, lane)
+            await self.write(chip, regs.REG_DELAY, self.delays[chip].pack())
+            for lane in used_lanes(mode) + ([spare] if spare is not None else []):
+                latency = self.lane_latency(chip, lane)
                 if latency:
                     await self.write(chip, self.lane_address(lane, regs.LANE_LATENCY),
                                      latency_register(latency))
 
-            # Python lanes
+            # Python lanes, a spare sending idle frames as standby
             serializer = self.serializers[chip]
-            linked = linked_lanes(chip)
+            linked = self.linked_lanes(chip)
             for lane in range(frames.NUM_LANES):
                 ftype = frames.input_type(mode, lane)
                 active = (ftype is not None and lane not in linked
                           and bank.lane_enable >> lane & 1
                           and (lane < 16 or lane > 17 or self.plan.drive_edges))
                 serializer.setup(lane, lane_id=lane, ftype=ftype or FrameType.IDLE,
-                                 latency=lane_latency(chip, lane), active=bool(active))
+                                 latency=self.lane_latency(chip, lane),
+                                 active=bool(active) or lane == spare)
             serializer.set_source(self._source(chip))
 
             for offset, value in bank_words(bank).items():
@@ -469,20 +516,30 @@ class Chain:
 
         def source(lane: int, crossing: int, bx: int) -> Optional[Frame]:
             setup = serializer.lanes[lane]
-            scene = crossing - self.plan.first
-            if 0 <= scene < len(self.plan.scenes):
-                key = (chip, scene)
-                if key not in self._payloads:
-                    self._payloads[key] = self.plan.scenes[scene].payloads(chip)
-                payload = self._payloads[key][lane]
-            else:
-                payload = [0] * frames.PAYLOAD_WORDS
-            return Frame(bx=bx, lane_id=setup.lane_id, ftype=setup.ftype, payload=payload)
+            frame = Frame(bx=bx, lane_id=setup.lane_id, ftype=setup.ftype,
+                          payload=self.payload(chip, lane, crossing))
+            hook = self.source_hooks.get(chip)
+            return frame if hook is None else hook(lane, crossing, frame)
 
         return source
 
+    def payload(self, chip: str, lane: int, crossing: int) -> List[int]:
+        """Payload of a logical lane in a crossing, zero outside the scenes."""
+        scene = crossing - self.plan.first
+        if not 0 <= scene < len(self.plan.scenes):
+            return [0] * frames.PAYLOAD_WORDS
+        key = (chip, scene)
+        if key not in self._payloads:
+            self._payloads[key] = self.plan.scenes[scene].payloads(chip)
+        return self._payloads[key][lane]
+
     async def run(self):
         """Configure, BCR, commit every chip at the first stimulus crossing and run to the end."""
+        await self.begin()
+        await self.end()
+
+    async def begin(self):
+        """Configure, BCR and arm every chip for the first stimulus crossing."""
         regs = self.regs
         await self.configure()
         await self.bcr()
@@ -496,11 +553,14 @@ class Chain:
             await self.write(chip, regs.REG_COMMIT_BX, self.commit_bx)
             await self.write(chip, regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
             self.arm_cycles[chip] = self.cycle
-        latest = min(self.timeline.start(self.plan.first + DELAYS[chip].h_left)
-                     + DELAYS[chip].phase for chip in CHIPS)
+        latest = min(self.timeline.start(self.plan.first + self.delays[chip].h_left)
+                     + self.delays[chip].phase for chip in CHIPS)
         assert self.cycle + 2 < latest, \
             f"ARM writes end in cycle {self.cycle}, the first commit is due in cycle {latest}"
 
+    async def end(self):
+        """Run to the selector frames of the last crossing and read the status registers."""
+        regs = self.regs
         last = self.plan.crossings - 1
         await self.until(self.header_cycle("sel", OutLane.MAXIMA, last) + 2 * PHASES)
         for chip in CHIPS:
@@ -508,7 +568,7 @@ class Chain:
             self.status[chip] = {"epoch": (status >> regs.STATUS_EPOCH_SHIFT) & 0xF,
                                  "armed": status >> regs.STATUS_ARMED_SHIFT & 1}
             self.status[chip]["lanes"] = {}
-            for lane in linked_lanes(chip):
+            for lane in self.linked_lanes(chip):
                 value = await self.read(chip, self.lane_address(lane, regs.LANE_STATUS))
                 self.status[chip]["lanes"][lane] = value
         await self.cycles(2)
@@ -516,8 +576,14 @@ class Chain:
     # ------------------------------------------------------------------------
     # Output timing
     # ------------------------------------------------------------------------
+    def lane_latency(self, chip: str, lane: int) -> int:
+        return lane_latency(chip, lane, self.delays, self.links)
+
+    def linked_lanes(self, chip: str) -> Dict[int, Link]:
+        return linked_lanes(chip, self.links)
+
     def header_cycle(self, chip: str, out_lane: int, crossing: int) -> int:
-        return self.timeline.start(crossing) + out_latency(chip, out_lane)
+        return self.timeline.start(crossing) + out_latency(chip, out_lane, self.delays)
 
     def out_frame(self, chip: str, out_lane: int, crossing: int):
         """Parsed frame of a crossing on an output lane, from the recorded pins."""
@@ -532,7 +598,7 @@ class Chain:
 
     def in_frame(self, chip: str, lane: int, crossing: int):
         """Parsed frame of a crossing at a chip's input lane, from the recorded pins."""
-        header = self.timeline.start(crossing) + lane_latency(chip, lane)
+        header = self.timeline.start(crossing) + self.lane_latency(chip, lane)
         words = []
         for cycle in range(header, header + frames.FRAME_WORDS):
             pins = self.pins[chip].get(cycle)
@@ -553,11 +619,13 @@ class Chain:
         return low + 1 + RESET_SYNC
 
     def setup_config(self, chip: str) -> SetupConfig:
-        delay = DELAYS[chip]
+        delay = self.delays[chip]
         setup = SetupConfig(orbit_len=ORBIT_LEN, bcr_offset=BCR_OFFSET, h_left=delay.h_left,
                             h_down=delay.h_down, align=delay.align, release_phase=delay.phase)
-        setup.lane_latency = [lane_latency(chip, lane) if frames.input_type(MODE[chip], lane)
-                              is not None else 0 for lane in range(frames.NUM_LANES)]
+        spare = self.plan.spares.get(chip)
+        setup.lane_latency = [self.lane_latency(chip, lane)
+                              if frames.input_type(MODE[chip], lane) is not None or lane == spare
+                              else 0 for lane in range(frames.NUM_LANES)]
         return setup
 
     def run_models(self):
@@ -571,10 +639,15 @@ class Chain:
                 words.append([(data >> (32 * lane)) & frames.WORD_MASK
                               for lane in range(frames.NUM_LANES)])
                 valid.append([(lanes >> lane) & 1 for lane in range(frames.NUM_LANES)])
-            commit = Commit(arm_cycle=self.arm_cycles[chip] - origin, commit_bx=self.commit_bx)
-            model = ChipModel(self.setup_config(chip), {0: BankConfig(), 1: self.bank(chip)},
-                              [commit])
-            self.models[chip] = model.run(words, valid, bcr)
+            commits = self.model_commits.get(chip) or [
+                Commit(arm_cycle=self.arm_cycles[chip], commit_bx=self.commit_bx)]
+            commits = [replace(commit, arm_cycle=commit.arm_cycle - origin) for commit in commits]
+            banks = self.model_banks.get(chip) or {0: BankConfig(), 1: self.bank(chip)}
+            writes = [replace(write, cycle=write.cycle - origin) for write in self.setup_writes[chip]]
+            clears = [cycle - origin for cycle in self.failover_clears[chip]]
+            model = ChipModel(self.setup_config(chip), banks, commits)
+            self.models[chip] = model.run(words, valid, bcr, failover_clears=clears,
+                                          setup_writes=writes)
 
     def compare_models(self) -> Dict[str, int]:
         """Every output frame of every chip after the BCR against its own model run."""
@@ -612,13 +685,13 @@ class Chain:
     def check_lane_status(self):
         regs = self.regs
         for chip in CHIPS:
-            if self.status[chip]["epoch"] != 1 or self.status[chip]["armed"]:
+            if self.status[chip]["epoch"] != self.final_epoch or self.status[chip]["armed"]:
                 self.report(f"chip {chip}: STATUS {self.status[chip]} after the commit")
             for lane, value in self.status[chip]["lanes"].items():
                 if not self.bank(chip).lane_enable >> lane & 1:
                     continue
                 seen = (value >> regs.LANE_STATUS_DISTANCE_SHIFT, value >> 16 & 0xF)
-                want = divmod(lane_latency(chip, lane), PHASES)
+                want = divmod(self.lane_latency(chip, lane), PHASES)
                 if seen != want:
                     self.report(f"chip {chip} lane {lane}: LANE_STATUS distance and phase "
                                 f"{seen}, timing worked out as {want}")

@@ -6,6 +6,8 @@ module epc_chain (
     input  logic         clk,
     input  logic         rst_n,
     input  logic         bcr,
+    // link delays in cycles, one byte per link, held from before reset
+    input  logic [103:0] link_delay,
     // PHY lanes not fed by another chip
     input  logic [767:0] phy_a_data,
     input  logic [ 23:0] phy_a_valid,
@@ -46,23 +48,6 @@ module epc_chain (
   localparam logic [2:0] CHIP_D = 3'd3;
   localparam logic [2:0] CHIP_HCAL = 3'd4;
   localparam logic [2:0] CHIP_SEL = 3'd5;
-
-  // --------------------------------------------------------------------------
-  // Link delays in cycles
-  // --------------------------------------------------------------------------
-  localparam int DELAY_C_DOWN = 3;
-  localparam int DELAY_D_DOWN = 4;
-  localparam int DELAY_B_LEFT = 2;
-  localparam int DELAY_D_LEFT = 5;
-  localparam int DELAY_A_UNERASED = 6;
-  localparam int DELAY_B_UNERASED = 7;
-  localparam int DELAY_C_UNERASED = 4;
-  localparam int DELAY_D_UNERASED = 5;
-  localparam int DELAY_A_MAXIMA = 3;
-  localparam int DELAY_B_MAXIMA = 2;
-  localparam int DELAY_C_MAXIMA = 5;
-  localparam int DELAY_D_MAXIMA = 4;
-  localparam int DELAY_HCAL_MAXIMA = 6;
 
   // --------------------------------------------------------------------------
   // Chip pins
@@ -157,143 +142,130 @@ module epc_chain (
   logic [ 31:0] link_hcal_maxima_data;
   logic         link_hcal_maxima_valid;
 
-  epc_chain_link #(
-      .DELAY(DELAY_C_DOWN)
-  ) u_link_c_down (
+  epc_chain_link u_link_c_down (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*0+:7]),
       .link_data_i (chip_c_out_data[32*1+:32]),
       .link_valid_i(chip_c_out_valid[1]),
       .link_data_o (link_c_down_data),
       .link_valid_o(link_c_down_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_D_DOWN)
-  ) u_link_d_down (
+  epc_chain_link u_link_d_down (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*1+:7]),
       .link_data_i (chip_d_out_data[32*1+:32]),
       .link_valid_i(chip_d_out_valid[1]),
       .link_data_o (link_d_down_data),
       .link_valid_o(link_d_down_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_B_LEFT)
-  ) u_link_b_left (
+  epc_chain_link u_link_b_left (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*2+:7]),
       .link_data_i (chip_b_out_data[32*2+:32]),
       .link_valid_i(chip_b_out_valid[2]),
       .link_data_o (link_b_left_data),
       .link_valid_o(link_b_left_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_D_LEFT)
-  ) u_link_d_left (
+  epc_chain_link u_link_d_left (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*3+:7]),
       .link_data_i (chip_d_out_data[32*2+:32]),
       .link_valid_i(chip_d_out_valid[2]),
       .link_data_o (link_d_left_data),
       .link_valid_o(link_d_left_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_A_UNERASED)
-  ) u_link_a_unerased (
+  epc_chain_link u_link_a_unerased (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*4+:7]),
       .link_data_i (chip_a_out_data[32*3+:32]),
       .link_valid_i(chip_a_out_valid[3]),
       .link_data_o (link_a_unerased_data),
       .link_valid_o(link_a_unerased_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_B_UNERASED)
-  ) u_link_b_unerased (
+  epc_chain_link u_link_b_unerased (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*5+:7]),
       .link_data_i (chip_b_out_data[32*3+:32]),
       .link_valid_i(chip_b_out_valid[3]),
       .link_data_o (link_b_unerased_data),
       .link_valid_o(link_b_unerased_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_C_UNERASED)
-  ) u_link_c_unerased (
+  epc_chain_link u_link_c_unerased (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*6+:7]),
       .link_data_i (chip_c_out_data[32*3+:32]),
       .link_valid_i(chip_c_out_valid[3]),
       .link_data_o (link_c_unerased_data),
       .link_valid_o(link_c_unerased_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_D_UNERASED)
-  ) u_link_d_unerased (
+  epc_chain_link u_link_d_unerased (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*7+:7]),
       .link_data_i (chip_d_out_data[32*3+:32]),
       .link_valid_i(chip_d_out_valid[3]),
       .link_data_o (link_d_unerased_data),
       .link_valid_o(link_d_unerased_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_A_MAXIMA)
-  ) u_link_a_maxima (
+  epc_chain_link u_link_a_maxima (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*8+:7]),
       .link_data_i (chip_a_out_data[32*0+:32]),
       .link_valid_i(chip_a_out_valid[0]),
       .link_data_o (link_a_maxima_data),
       .link_valid_o(link_a_maxima_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_B_MAXIMA)
-  ) u_link_b_maxima (
+  epc_chain_link u_link_b_maxima (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*9+:7]),
       .link_data_i (chip_b_out_data[32*0+:32]),
       .link_valid_i(chip_b_out_valid[0]),
       .link_data_o (link_b_maxima_data),
       .link_valid_o(link_b_maxima_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_C_MAXIMA)
-  ) u_link_c_maxima (
+  epc_chain_link u_link_c_maxima (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*10+:7]),
       .link_data_i (chip_c_out_data[32*0+:32]),
       .link_valid_i(chip_c_out_valid[0]),
       .link_data_o (link_c_maxima_data),
       .link_valid_o(link_c_maxima_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_D_MAXIMA)
-  ) u_link_d_maxima (
+  epc_chain_link u_link_d_maxima (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*11+:7]),
       .link_data_i (chip_d_out_data[32*0+:32]),
       .link_valid_i(chip_d_out_valid[0]),
       .link_data_o (link_d_maxima_data),
       .link_valid_o(link_d_maxima_valid)
   );
 
-  epc_chain_link #(
-      .DELAY(DELAY_HCAL_MAXIMA)
-  ) u_link_hcal_maxima (
+  epc_chain_link u_link_hcal_maxima (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_delay_i(link_delay[8*12+:7]),
       .link_data_i (chip_hcal_out_data[32*0+:32]),
       .link_valid_i(chip_hcal_out_valid[0]),
       .link_data_o (link_hcal_maxima_data),

@@ -1,38 +1,44 @@
 // ============================================================================
-// epc_chain_link.sv : serializer link model with a fixed delay
+// epc_chain_link.sv : serializer link model with a set delay
 // ============================================================================
 
 module epc_chain_link #(
-    parameter int DELAY = 1
+    parameter int DEPTH = 128
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic [31:0] link_data_i,
-    input  logic        link_valid_i,
-    output logic [31:0] link_data_o,
-    output logic        link_valid_o
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [$clog2(DEPTH)-1:0] link_delay_i,
+    input  logic [             31:0] link_data_i,
+    input  logic                     link_valid_i,
+    output logic [             31:0] link_data_o,
+    output logic                     link_valid_o
 );
 
-  logic [31:0] data_q [DELAY];
-  logic        valid_q[DELAY];
+  localparam int PointerWidth = $clog2(DEPTH);
 
+  logic [            31:0] data_q   [DEPTH];
+  logic [       DEPTH-1:0] valid_q;
+  logic [PointerWidth-1:0] write_q;
+  logic [PointerWidth-1:0] read_index;
+
+  // ring of the last DEPTH words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = 0; stage < DELAY; stage++) begin
-        data_q[stage]  <= '0;
-        valid_q[stage] <= 1'b0;
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        data_q[slot] <= '0;
       end
+      valid_q <= '0;
+      write_q <= '0;
     end else begin
-      data_q[0]  <= link_data_i;
-      valid_q[0] <= link_valid_i;
-      for (int stage = 1; stage < DELAY; stage++) begin
-        data_q[stage]  <= data_q[stage-1];
-        valid_q[stage] <= valid_q[stage-1];
-      end
+      data_q[write_q]  <= link_data_i;
+      valid_q[write_q] <= link_valid_i;
+      write_q          <= write_q + 1'b1;
     end
   end
 
-  assign link_data_o  = data_q[DELAY-1];
-  assign link_valid_o = valid_q[DELAY-1];
+  // A delay of 0 reads the oldest word, so the testbench never sets it.
+  assign read_index   = write_q - link_delay_i;
+  assign link_data_o  = data_q[read_index];
+  assign link_valid_o = valid_q[read_index];
 
 endmodule
