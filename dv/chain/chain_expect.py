@@ -12,6 +12,7 @@ from dataclasses import dataclass
 from typing import Callable, Dict, Iterable, List, Optional
 
 import numpy as np
+from scipy import ndimage
 
 from chain_bench import ABOVE, ECAL_CHIPS, ORIGIN, RIGHT_OF, SOURCE_LANE, Scene
 from model.frames import candidate_word
@@ -82,6 +83,7 @@ class Found:
     address: int
     column: int
     row: int
+    anchor: Optional[tuple] = None     # (column, row) of the PID cells in 3x3 mode
 
 
 def block_maxima(et: np.ndarray) -> List[Found]:
@@ -92,6 +94,45 @@ def block_maxima(et: np.ndarray) -> List[Found]:
         values = et[top:top + 8, left:left + 8].ravel()
         address = int(np.argmax(values))
         found.append(Found(int(values[address]), address, left + address % 8, top + address // 8))
+    return found
+
+
+# 3x3 neighbours before and after the center in address order, [row, column]
+PRECEDING = np.array([[1, 1, 1], [1, 0, 0], [0, 0, 0]])
+FOLLOWING = np.array([[0, 0, 0], [0, 0, 1], [1, 1, 1]])
+
+
+def local_maxima(view: np.ndarray, fraction: int) -> List[Found]:
+    """3x3 local maxima per 8 x 8 block, all towers joined, ties to the lower address.
+
+    Only centers in columns 1 to 15 and rows 1 to 31 are candidates. The PID
+    anchor is the highest of the four 2x2 clusters holding the center.
+    """
+    towers = view.astype(np.int64)
+    raw = ndimage.correlate(towers, np.ones((3, 3), dtype=np.int64), mode="constant", cval=0)
+    saturated = ndimage.maximum_filter(towers == ET_SATURATED, size=3, mode="constant", cval=0)
+    before = ndimage.maximum_filter(towers, footprint=PRECEDING, mode="constant", cval=0)
+    after = ndimage.maximum_filter(towers, footprint=FOLLOWING, mode="constant", cval=0)
+    qualified = ((towers > before) & (towers >= after)
+                 & ((64 * towers >= fraction * raw) | (towers == ET_SATURATED)))
+    inside = np.zeros_like(qualified)
+    inside[1:32, 1:16] = True
+    qualified &= inside
+    et = np.where(saturated, CLUSTER_ET_MAX, np.minimum(raw, CLUSTER_ET_MAX))
+    quads = cluster_et(view)
+
+    found = []
+    for block in range(8):
+        top, left = 8 * (block // 2), 8 * (block % 2)
+        best = None
+        for address in range(64):
+            row, column = top + address // 8, left + address % 8
+            if not qualified[row, column] or (best is not None and et[row, column] <= best.et):
+                continue
+            anchors = [(column - 1, row - 1), (column, row - 1), (column - 1, row), (column, row)]
+            sums = [int(quads[r, c]) for c, r in anchors]
+            best = Found(int(et[row, column]), address, column, row, anchors[sums.index(max(sums))])
+        found.append(best or Found(0, 0, left, top))
     return found
 
 
@@ -110,12 +151,20 @@ class EcalResult:
 FlagRule = Callable[[str, Found], int]
 
 
+def maxima_2x2(view: np.ndarray) -> List[Found]:
+    return block_maxima(cluster_et(view))
+
+
+Finder = Callable[[np.ndarray], List[Found]]
+
+
 def ecal_results(views: Dict[str, np.ndarray], flag_rule: FlagRule,
-                 erase: bool = False) -> Dict[str, EcalResult]:
-    """Unerased and maxima lane words of every ECAL chip."""
+                 erase: bool = False, finder: Optional[Dict[str, Finder]] = None
+                 ) -> Dict[str, EcalResult]:
+    """Unerased and maxima lane words of every ECAL chip, 2x2 unless ``finder`` names one."""
     results = {}
     for chip in ECAL_CHIPS:
-        found = block_maxima(cluster_et(views[chip]))
+        found = (finder or {}).get(chip, maxima_2x2)(views[chip])
         flags = [flag_rule(chip, item) if item.et else 0 for item in found]
         unerased = [maxima_word(item.et, item.address, flag) for item, flag in zip(found, flags)]
         maxima = [maxima_word(0 if erase and not flag else item.et, item.address,
@@ -126,14 +175,14 @@ def ecal_results(views: Dict[str, np.ndarray], flag_rule: FlagRule,
 
 
 def hcal_maxima(scene: Scene, unerased: Optional[Dict[str, List[int]]] = None,
-                route=None, match=None) -> List[int]:
+                route=None, match=None, finder: Optional[Finder] = None) -> List[int]:
     """HCAL block maxima, with the highest matching ECAL ET added.
 
     ``unerased`` holds the unerased maxima words of each ECAL chip, ``route``
     the ROUTE table as ``route[4B + Q][s]`` and ``match`` the match LUT rows
     of the bank as ``match[s][row]``.
     """
-    found = block_maxima(cluster_et(hcal_view(scene)))
+    found = (finder or maxima_2x2)(hcal_view(scene))
     words = []
     for block, item in enumerate(found):
         added = 0
@@ -164,8 +213,9 @@ def preshower_flags(scene: Scene) -> FlagRule:
     """Photon when any of the four cells of the cluster has its preshower bit."""
     def rule(chip: str, item: Found) -> int:
         column, row = ORIGIN[chip]
-        column += item.column
-        row += item.row
+        anchor = item.anchor or (item.column, item.row)
+        column += anchor[0]
+        row += anchor[1]
         cells = scene.preshower[row:row + 2, column + 1:column + 3]
         return PHOTON_FLAG if cells.any() else 0
     return rule
