@@ -20,6 +20,7 @@ LONG_TESTS = (
     "test_lane_path[long_orbit_wraps]",
     "test_clears[bcr_errors_saturate]",
     "test_latency.py::test_latency",
+    "test_chain_more[commits_along_chain]",
     "test_commit_traffic[commits_hcal]",
     "test_commit_traffic[commits_ecal]",
     "test_cluster_path[no_dead_time]",
