@@ -52,7 +52,8 @@ class Link:
     delay: int
 
 
-# the same delays as the localparams of epc_chain.sv
+# default delays, in the order of the bytes of link_delay in epc_chain.sv
+LINK_DELAY_MAX = 127
 LINKS = (
     Link("c", OutLane.HALO_DOWN, "a", 16, 3),
     Link("d", OutLane.HALO_DOWN, "b", 16, 4),
@@ -360,6 +361,8 @@ class Chain:
         dut = self.dut
         dut.bcr.value = 0
         dut.apb_chip.value = 0
+        assert all(1 <= link.delay <= LINK_DELAY_MAX for link in self.links), \
+            f"link delays {[link.delay for link in self.links]} outside 1 to {LINK_DELAY_MAX}"
         dut.link_delay.value = sum(link.delay << (8 * index)
                                    for index, link in enumerate(self.links))
         for chip in CHIPS:

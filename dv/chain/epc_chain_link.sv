@@ -14,12 +14,12 @@ module epc_chain_link #(
     output logic                     link_valid_o
 );
 
-  localparam int PointerWidth = $clog2(DEPTH);
+  localparam int POINTER_WIDTH = $clog2(DEPTH);
 
-  logic [            31:0] data_q   [DEPTH];
-  logic [       DEPTH-1:0] valid_q;
-  logic [PointerWidth-1:0] write_q;
-  logic [PointerWidth-1:0] read_index;
+  logic [             31:0] data_q     [DEPTH];
+  logic [        DEPTH-1:0] valid_q;
+  logic [POINTER_WIDTH-1:0] write_q;
+  logic [POINTER_WIDTH-1:0] read_index;
 
   // ring of the last DEPTH words
   always_ff @(posedge clk or negedge rst_n) begin
