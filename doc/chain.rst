@@ -4,8 +4,8 @@ Epicenter-L0CALO Chain Testbench
 
 The chain testbench joins six ``epc_top`` instances as they sit in the crates: four ECAL chips in a
 2 x 2 arrangement, one HCAL chip and one selector. The wrapper ``epc_chain`` (``dv/chain``) connects
-their output lanes to the input lanes of the receiving chips through link models of a fixed delay,
-and every lane that no chip feeds is a PHY port driven from Python. The six chips share the clock,
+their output lanes to the input lanes of the receiving chips through link models, whose delays the
+testbench sets before reset, and every lane that no chip feeds is a PHY port driven from Python. The six chips share the clock,
 ``rst_n`` and ``bcr``, so they run on one crossing timeline. They are configured over one APB bus,
 on which ``apb_chip`` selects the chip that gets ``psel`` and ``penable`` and whose read data, ready
 and error are returned.
@@ -36,9 +36,11 @@ SEL    5         None
 2. Links
 ========
 
-Each link delays the words and ``out_valid`` of one output lane by a fixed number of cycles. The
-links and the logical lane that each one feeds are listed in the following table. The physical lane
-of a linked input equals its logical lane, and the OUT_LANE_ID of the sending lane is set to it.
+Each link delays the words and ``out_valid`` of one output lane by 1 to 127 cycles. The delay is
+taken from one byte of the wrapper input ``link_delay``, in the order of the table below, which the
+testbench drives before reset and holds for the whole run. The links, the logical lane that each one
+feeds and the default delays are listed in the following table. The physical lane of a linked input
+equals its logical lane, and the OUT_LANE_ID of the sending lane is set to it.
 
 =============================  =================  =====
 Sender and output lane         Receiver and lane  Delay
@@ -114,6 +116,10 @@ SEL lane 4         187      (18, 7)             2
 Python edge lanes have a latency of 71 (lane 16) and 41 (lane 17). With these settings the
 selector's frames of crossing ``x`` leave 235 cycles after the start of ``x``.
 
+A test can set its own read point settings and link delays. The testbench then applies both rules
+of this section to them before it starts, and the latencies it programs and checks in LANE_STATUS
+follow from them in the same way.
+
 4. Checks
 =========
 
@@ -129,12 +135,19 @@ routed and matching ECAL maxima added, and the selector candidates with an indep
 over the five source lanes.
 
 All chips commit their first bank at the same BX ID, which is the first crossing that carries
-showers, so no crossing along the chain mixes epochs.
+showers, so no crossing along the chain mixes epochs. A test that commits again gives each chip's
+model run one bank per commit and the ARM cycle of every commit. Setup writes under traffic
+(BCR_OFFSET) and failover latches are modelled per chip in the same way.
+
+In 3x3 mode the end-to-end maxima are found with SciPy's ndimage filters. The raw sums come from a
+3 x 3 correlation, and the neighbours that precede and follow the center in address order from two
+maximum filters. Every tower is joined in these checks.
 
 5. Tests
 ========
 
-The tests of ``dv/chain/test_chain.py`` are listed in the following table.
+The tests of ``dv/chain/test_chain.py`` are listed in the following table. Unless a test says
+otherwise, the chips run 2x2 clusters with every tower joined, the default delays and one commit.
 
 .. list-table::
    :header-rows: 1
@@ -168,27 +181,80 @@ The tests of ``dv/chain/test_chain.py`` are listed in the following table.
        unerased maxima reach the HCAL chip pins, and the HCAL maxima carry the ECAL energy.
      - Driven
 
+The tests of ``dv/chain/test_chain_more.py`` are listed in the following table. Every one of them
+also compares every crossing end to end, from the ECAL maxima to the selector candidates, except the
+crossings that its faults flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and checks
+   * - ``hadron_straddles_ecal_chips``
+     - Hadron showers across A|B, A|C, B|D and C|D, each with an ECAL shower on both sides and an
+       HCAL shower behind the boundary. ROUTE sends the HCAL block to the ECAL blocks of both chips
+       in slots 0 and 1. In every fourth crossing the match bit of the higher ECAL maximum is left
+       out, so that the lower one is added. The ECAL maxima are checked at the HCAL chip pins, the
+       combined HCAL words at its maxima lane and the combined ET among the selector's hadrons.
+   * - ``cluster3_along_chain``
+     - 3x3 mode on the four ECAL chips and the HCAL chip, with FRACTION 0, 16, 24, 32 and 20, a
+       preshower-only PID LUT and showers centered on the chip boundaries. A center on column 0 or
+       row 0 of a chip is reported by no chip.
+   * - ``commits_along_chain``
+     - 52 commits under random traffic. Before each one every chip's STATUS shows the shadow bank
+       free and the last epoch, and one or two knobs change per chip (CLUSTER_3X3, FRACTION and
+       ERASE of the cluster chips, a SEL_SLOT or SOURCE_KIND of the selector). All six chips are
+       armed for the same BX ID. Every frame of a crossing, at every output lane and every linked
+       input lane, carries the epoch of the commits up to that crossing, and every crossing is
+       compared end to end under its own banks.
+   * - ``failover_and_bcr_error``
+     - B's lane 0 dies in one crossing and its sender moves to the standby spare lane 23 one crossing
+       later. C gets a BCR_OFFSET that moves it two crossings ahead at a BCR that is no error for the
+       other chips, and the correct one at the next BCR six crossings later. B flags only the
+       failover crossing and counts one failover, C counts two BCR errors and flags a window of at
+       least 32 crossings, and the selector flags every crossing that B or C flags.
+   * - ``link_delays_spread``
+     - Link delays of 3 to 100 cycles, with the read points moved out to match (ECAL H_DOWN 7 and
+       ALIGN 13, HCAL ALIGN 23, selector ALIGN 29). The window distances of the linked lanes run
+       from 2 to 9 on the ECAL chips, 2 to 7 on the HCAL chip and 2 to 13 on the selector. Every
+       linked frame arrives good with its crossing's BX ID.
+
 6. Results
 ==========
 
-The results below were measured with pytest and three workers, as ``make test`` runs it. Every test
-compares each output frame of every chip after the BCR with its own model run and fails on seven
-halo frames in the BCR restart window only, which stand in the known-issues list. All end-to-end
-checks pass, and LANE_STATUS of every linked lane equals the latency of section 3. The results per
-test are given in the following table.
+The results below were measured with ``python -m pytest -n 2 --maxschedchunk=1 chain`` in ``dv``,
+which runs the chain tests as ``make test`` does but with two workers, on a shared machine whose
+load average stayed near 20. The wall times are therefore several times those of an idle machine.
+Every test passes. Each compares every output frame of every chip after the BCR with its own model
+run, all end-to-end checks pass, and LANE_STATUS of every linked lane equals the latency of section
+3. The results per test are given in the following table.
 
-============================  =========  ===============  ======  =========  =======
-Test                          Crossings  Frames per chip  Cycles  Wall time  Outcome
-============================  =========  ===============  ======  =========  =======
-``boundary_showers``          20         237              1484    10.0 s     xfail
-``halo_disabled_at_split``    16         221              1444    8.0 s      xfail
-``crc_error_two_chips_away``  14         213              1424    7.4 s      xfail
-``random_showers``            40         317              1684    8.8 s      xfail
-``erase_keeps_hcal_input``    10         197              1487    8.8 s      xfail
-============================  =========  ===============  ======  =========  =======
+=================================  =========  ===============  ======  =========  =======
+Test                               Crossings  Frames per chip  Cycles  Wall time  Outcome
+=================================  =========  ===============  ======  =========  =======
+``boundary_showers``               20         237              1468    14.5 s     pass
+``halo_disabled_at_split``         16         221              1428    30.0 s     pass
+``crc_error_two_chips_away``       14         213              1408    34.7 s     pass
+``random_showers``                 40         317              1668    38.8 s     pass
+``erase_keeps_hcal_input``         10         197              1487    34.1 s     pass
+``hadron_straddles_ecal_chips``    16         221              1632    37.8 s     pass
+``cluster3_along_chain``           24         253              1540    40.5 s     pass
+``commits_along_chain``            1549       6353             16758   383.1 s    pass
+``failover_and_bcr_error``         92         545              2252    60.0 s     pass
+``link_delays_spread``             30         313              1658    37.4 s     pass
+=================================  =========  ===============  ======  =========  =======
 
 The crossings column counts the crossings that carry showers. The frames column gives the frames of
-each ECAL chip and the selector, and the HCAL chip has one fewer. The boundary test checks 140
-showers, each reported once. The random test sends 480 nonzero candidate words, and the erase test
-erases 81 maxima for the selector and adds ECAL energy to 30 HCAL maxima. The chain model took
-4 minutes 20 seconds to build with three jobs.
+each ECAL chip. The boundary test checks 140 showers, each reported once. The random test sends 480
+nonzero candidate words, and the erase test erases 81 maxima for the selector and adds ECAL energy
+to 30 HCAL maxima. The straddle test combines 64 HCAL maxima with ECAL maxima of two chips, 58 with
+both matching and 6 with the lower one alone, and finds all 64 among the selector's hadrons. The 3x3
+test reports 748 maxima and drops 48 showers centered on a chip's column 0 or row 0. The commit test
+checks the epoch of 37,176 frames, and 40 of its 51 commits under traffic change the selector
+candidates of the commit crossing. The failover test flags 46 crossings at the selector and checks
+the other 46 end to end, and B flags only the crossing in which its lane died.
+
+An earlier build of the chain model took 4 minutes 20 seconds with three jobs. The build for these
+results took 13 minutes with two jobs (``python3 dv/sim.py --build build --jobs 2 chain``) on the
+loaded machine.

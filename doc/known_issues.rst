@@ -95,15 +95,20 @@ None at present.
   block carries one maximum. Ties are decided by lane and block alone.
 * No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
   commit with both LUTs holding bad parity.
-* The chain tests run 2x2 clusters with every tower joined, one bank per chip and one commit before
-  the showers. 3x3 mode, commits under traffic, failover and BCR errors are not run along the chain.
-* Along the chain the HCAL combination is checked for hadron showers that lie inside one ECAL chip
-  (``test_chain.py::erase_keeps_hcal_input``). A hadron shower straddling two ECAL chips, with its
-  HCAL maximum routed to ECAL maxima of both, is not run along the chain. The routing by quadrant
-  at an HCAL block edge is tested on one chip (``test_hcal.py::directed_combinations``).
-* All six chips of the chain share clock, reset and BCR, and every link has a fixed delay, so the
-  chain has no skew between chips beyond the link delays. The HCAL chip's halo lanes are always
-  switched off, because the chain holds one HCAL chip.
+* The chain tests run every tower joined (ADJ at its reset value). The commits along the chain
+  (``test_chain_more.py::commits_along_chain``) change CLUSTER_3X3, FRACTION, ERASE, SEL_SLOT and
+  SOURCE_KIND only, so a commit that changes the PID LUT, ADJ, REMAP, LANE_ENABLE, ROUTE or the
+  HCAL match LUT is run on one chip but not along the chain.
+* In ``test_chain_more.py::hadron_straddles_ecal_chips`` the match bit left out of a crossing is
+  often needed by another crossing with the same HCAL and ECAL addresses, so only 6 of the 16
+  crossings planned to add the lower ECAL maximum do so. The rest add the higher one.
+* The six chips of the chain share ``bcr``, so a BCR error is made by giving one chip a BCR_OFFSET
+  that the others do not have. That chip is out of step until the next BCR, which is a second BCR
+  error. A BCR that reaches one chip alone is not run.
+* All six chips of the chain share clock and reset, and a link delay is set before reset and held
+  for the whole run (1 to 127 cycles), so the chain has no skew between chips beyond the link
+  delays and no delay that changes under traffic. The HCAL chip's halo lanes are always switched
+  off, because the chain holds one HCAL chip.
 * The chain starts from zeroed state, not random initial state. Each chip is verilated as a
   hierarchy block, whose clock input can show an edge at time zero, and a bound checker then fires
   on random state before reset. The single-chip tests keep random initial state.
@@ -113,8 +118,9 @@ None at present.
   the working one.
 * The PID flags of the chain's end-to-end checks come from constant LUTs or a preshower-only LUT.
   Along the chain the bi-pad match path is checked only by the per-chip model runs.
-* The BCR restart window is checked along the chain only after the first BCR, with every chip in
-  epoch 0.
+* The BCR restart window is checked along the chain after the first BCR, with every chip in epoch
+  0, and at the BCR errors of ``test_chain_more.py::failover_and_bcr_error``, in epoch 1. A BCR
+  that meets a commit is not run along the chain.
 * Playback always regenerates the CRC word of a frame whose header carries the marker, so a pattern
   cannot replay a deliberate CRC error. ``phy_valid`` is not captured, and played lanes are valid in
   every cycle.

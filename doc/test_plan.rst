@@ -88,6 +88,11 @@ them.
        every chip boundary and the four-chip corner, halo disabled at a split, a CRC error two chips
        away from the selector, random showers end to end to the candidates, erase in front of an
        HCAL cluster. Every frame of every chip is compared with its own model run
+   * - ``dv/chain/test_chain_more.py``
+     - The same chain: hadron showers straddling two ECAL chips with the HCAL maximum routed to
+       both, 3x3 mode on every cluster chip, 52 commits under traffic at one BX ID on all chips, a
+       failover on one ECAL chip with a BCR error on another, and link delays spread over the
+       alignment window, each compared per chip with the model and end to end
    * - ``dv/tests/test_hcal_model.py``
      - The HCAL combination of the model against an array form of the rule and against the
        directed cases worked out by hand, the failover cost of the model against the costs derived
