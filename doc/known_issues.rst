@@ -36,7 +36,10 @@ None at present.
 * ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
   ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are
-  evaluated in every cycle of every mode.
+  evaluated in every cycle of every mode. The five tests of ``test_chain_more.py`` were added after
+  that run and have not been through ``.ci/run``. They took 9 min 19 s of worker time with two
+  workers on a loaded machine, 6 min 23 s of it in ``commits_along_chain``, which
+  ``dv/conftest.py`` lists among the long tests that start first.
 
 3. Known test failures
 ======================
