@@ -19,6 +19,7 @@ from chain_expect import (ELECTRON, HADRON, PHOTON, block_maxima, chip_views, cl
                     preshower_flags, selection, selector_inputs)
 from model import showers
 from model.frames import FrameType, OutLane
+from tb.cases import seed_of
 from tb.serializer import Fault
 
 ECAL_FLAGS = {"a": 1, "b": 2, "c": 1, "d": 2}
@@ -184,7 +185,7 @@ def candidates_sent(chain: Chain) -> int:
 @cocotb.test()
 async def boundary_showers(dut):
     """Showers across every chip boundary and on the four-chip corner, edges driven."""
-    rng = np.random.default_rng(301)
+    rng = np.random.default_rng(seed_of("test_chain", "boundary_showers"))
     scenes, placed = [], []
     for _ in range(20):
         scene = Scene.empty()
@@ -239,7 +240,7 @@ async def boundary_showers(dut):
 @cocotb.test()
 async def halo_disabled_at_split(dut):
     """Halo lanes off at a split between A|B and C|D: the edge clusters stop, never degraded."""
-    rng = np.random.default_rng(302)
+    rng = np.random.default_rng(seed_of("test_chain", "halo_disabled_at_split"))
     scenes = []
     for _ in range(16):
         scene = Scene.empty()
@@ -284,7 +285,7 @@ async def halo_disabled_at_split(dut):
 @cocotb.test()
 async def crc_error_two_chips_away(dut):
     """CRC errors on D's column 0 with a shower on the relayed corner reach the selector."""
-    rng = np.random.default_rng(303)
+    rng = np.random.default_rng(seed_of("test_chain", "crc_error_two_chips_away"))
     scenes = []
     for _ in range(14):
         scene = Scene.empty()
@@ -337,7 +338,7 @@ async def crc_error_two_chips_away(dut):
 @cocotb.test()
 async def random_showers(dut):
     """Random showers over a 5 to 10 percent background, end to end to the candidates."""
-    rng = np.random.default_rng(304)
+    rng = np.random.default_rng(seed_of("test_chain", "random_showers"))
     scenes = []
     for _ in range(40):
         scene = Scene.empty()
@@ -361,7 +362,7 @@ async def random_showers(dut):
 @cocotb.test()
 async def erase_keeps_hcal_input(dut):
     """With erase on, a hadronic ECAL cluster still reaches the HCAL chip unerased."""
-    rng = np.random.default_rng(305)
+    rng = np.random.default_rng(seed_of("test_chain", "erase_keeps_hcal_input"))
     # HCAL tower (c, r) sits behind ECAL towers (2c, 2r) to (2c + 1, 2r + 1)
     hadrons = ((5, 9), (12, 20), (3, 27))
     scenes = []

@@ -76,44 +76,24 @@ def empty_image():
     return np.zeros((IMAGE_ROWS, IMAGE_COLS), dtype=np.int64)
 
 
-def tie_images(rng):
-    """Equal maxima, isolated towers and plateaus at group and block edges."""
-    images = []
+def tie_images(rng, crafted):
+    """Equal maxima, isolated towers and plateaus at group and block edges.
 
-    # isolated towers: four equal 2x2 sums, one 3x3 center
-    towers = empty_image()
-    for row, column in ((3, 7), (4, 8), (12, 2), (20, 15), (31, 9), (32, 5), (7, 16)):
-        towers[row, column] = 77
-    images.append(("isolated", towers))
-
-    # one shower copied to every block, twice
-    towers = empty_image()
-    patch = np.array([[5, 12, 5], [12, 60, 12], [5, 12, 5]])
-    for block in range(8):
-        for row, column in ((2, 2), (5, 5)):
-            top = 8 * (block // 2) + row - 1
-            left = 8 * (block % 2) + column - 1
-            towers[top:top + 3, left:left + 3] = patch
-    images.append(("copies", towers))
-
-    # plateaus across row groups and block columns
-    towers = empty_image()
-    towers[3:5, 6:10] = 40
-    towers[11:14, 11:14] = 40
-    towers[23:26, 1:4] = 90
-    towers[28:33, 14:17] = 33
-    images.append(("plateaus", towers))
-
-    # plateau plus a noise background
+    ``crafted`` holds the stored images by name. The noisy plateau image holds
+    only its plateaus, which are laid over a noise background.
+    """
+    images = [(name, crafted[name].copy()) for name in ("isolated", "copies", "plateaus")]
     towers = background(rng, 0.08)
-    towers[15:17, 7:9] = 120
-    towers[8:10, 0:3] = 120
-    images.append(("noisy plateau", towers))
+    plateaus = crafted["noisy plateau"]
+    images.append(("noisy plateau", np.where(plateaus > 0, plateaus, towers)))
     return images
 
 
-def fraction_images(rng):
-    """Showers with saturated and unsaturated centers at several spreads."""
+def fraction_images(rng, crafted):
+    """Showers with saturated and unsaturated centers at several spreads.
+
+    The last image is the stored fraction boundary image of ``crafted``.
+    """
     images = []
     for spread in (0, 10, 40, 120, 250):
         towers = background(rng, 0.06)
@@ -125,17 +105,7 @@ def fraction_images(rng):
                 rng.integers(0, spread + 1, size=(3, 3)), center - 1 if center < 255 else 254)
             towers[row, column] = center
         images.append((f"spread {spread}", towers))
-
-    # 64 * center equal to FRACTION * sum, and one count beyond, for 32 and 63
-    towers = empty_image()
-    cases = [(100, 100), (100, 101), (63, 1), (63, 2), (255, 900), (40, 0), (255, 40), (254, 40)]
-    for block, (center, around) in enumerate(cases):
-        row = 8 * (block // 2) + 3
-        column = 8 * (block % 2) + 4
-        ring = np.full(8, around // 8)
-        ring[:around % 8] += 1
-        towers[row - 1:row + 2, column - 1:column + 2] = np.insert(ring, 4, center).reshape(3, 3)
-    images.append(("fraction boundary", towers))
+    images.append(("fraction boundary", crafted["boundary"].copy()))
     return images
 
 

@@ -7,8 +7,9 @@ from scipy import ndimage
 
 from model import cluster, showers
 from model.config import BankConfig
+from tb.cases import seeds_of
 
-SEEDS = range(40)
+SEEDS = seeds_of("test_cluster_model", "showers")
 ROWS, COLS = cluster.ROWS, cluster.COLS
 
 # kernels over [d_row + 1, d_col + 1]

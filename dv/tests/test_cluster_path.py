@@ -12,6 +12,7 @@ import sim
 from model import cluster, frames, showers
 from model.config import BankConfig
 from model.frames import FrameType, Mode, OutLane
+from tb.cases import pid_table, seed_of, tower_images
 from tb.env import Delay, Env
 
 # ----------------------------------------------------------------------------
@@ -98,11 +99,7 @@ def random_lut(rng, empty: float = 0.3) -> List[int]:
 
 def match_lut() -> List[int]:
     """Electron on any matched cell, photon on preshower without a match."""
-    lut = []
-    for entry in range(256):
-        match, preshower = entry >> 4, entry & 0xF
-        lut.append(2 if match else (1 if preshower else 0))
-    return lut
+    return pid_table("match")
 
 
 # ----------------------------------------------------------------------------
@@ -129,7 +126,8 @@ def hcal_lanes(towers, rng):
 
 def mixed_images(rng):
     """Random showers interleaved with ties, plateaus, fractions and saturation."""
-    crafted = [towers for _, towers in showers.tie_images(rng) + showers.fraction_images(rng)]
+    crafted = [towers for _, towers in showers.tie_images(rng, tower_images("ties"))
+               + showers.fraction_images(rng, tower_images("fractions"))]
     crafted.append(showers.saturated_image())
     count = 0
     while True:
@@ -369,7 +367,7 @@ def count_fields(results, epochs):
 @cocotb.test()
 async def random_crossings_2x2(dut):
     """Random showers in 2x2 mode, random and cell-size masks, random LUT, unused bits set."""
-    rng = np.random.default_rng(101)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "random_crossings_2x2"))
     images = mixed_images(rng)
     lanes = [ecal_lanes(next(images), rng, junk=True) for _ in range(70)]
     banks = [with_masks(bank_for(Mode.ECAL, pid_lut=random_lut(rng)), showers.random_masks(rng)),
@@ -381,7 +379,7 @@ async def random_crossings_2x2(dut):
 @cocotb.test()
 async def random_crossings_3x3(dut):
     """Random showers in 3x3 mode with erase, two fractions, random masks, unused bits set."""
-    rng = np.random.default_rng(102)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "random_crossings_3x3"))
     images = mixed_images(rng)
     lanes = [ecal_lanes(next(images), rng, junk=True) for _ in range(70)]
     banks = [bank_for(Mode.ECAL, cluster3=1, fraction=20, erase=1, pid_lut=random_lut(rng)),
@@ -393,8 +391,9 @@ async def random_crossings_3x3(dut):
 @cocotb.test()
 async def equal_maxima_and_saturation(dut):
     """Several equal maxima per block and all towers saturated, in both modes."""
-    rng = np.random.default_rng(103)
-    crafted = [towers for _, towers in showers.tie_images(rng)] + [showers.saturated_image()]
+    rng = np.random.default_rng(seed_of("test_cluster_path", "equal_maxima_and_saturation"))
+    crafted = [towers for _, towers in showers.tie_images(rng, tower_images("ties"))]
+    crafted.append(showers.saturated_image())
     lanes = [ecal_lanes(crafted[index % len(crafted)], rng) for index in range(40)]
     banks = [bank_for(Mode.ECAL, pid_lut=random_lut(rng)),
              bank_for(Mode.ECAL, cluster3=1, fraction=16, pid_lut=random_lut(rng))]
@@ -410,8 +409,10 @@ async def equal_maxima_and_saturation(dut):
 
 
 async def saturated_centers(dut, fractions):
-    rng = np.random.default_rng(104 + fractions[0])
-    crafted = [towers for _, towers in showers.fraction_images(rng)] + [showers.saturated_image()]
+    rng = np.random.default_rng(seed_of("test_cluster_path", "saturated_centers")
+                                + fractions[0])
+    crafted = [towers for _, towers in showers.fraction_images(rng, tower_images("fractions"))]
+    crafted.append(showers.saturated_image())
     lanes = [ecal_lanes(crafted[index % len(crafted)], rng) for index in range(36)]
     banks = [bank_for(Mode.ECAL, cluster3=1, fraction=fraction, pid_lut=random_lut(rng))
              for fraction in fractions]
@@ -433,7 +434,7 @@ async def saturated_center_fractions_1_63(dut):
 @cocotb.test()
 async def halo_disabled_at_split(dut):
     """Halo lanes off and edge masks cleared: no halo energy, never degraded."""
-    rng = np.random.default_rng(105)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "halo_disabled_at_split"))
     lanes = []
     for _ in range(60):
         towers = showers.shower_image(rng)
@@ -461,7 +462,7 @@ async def halo_disabled_at_split(dut):
 @cocotb.test()
 async def cell_size_boundaries(dut):
     """Showers across cell-size boundaries set by the masks, both modes."""
-    rng = np.random.default_rng(106)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "cell_size_boundaries"))
     column_breaks, row_breaks = (2, 7, 12), (5, 15, 16, 27)
     lanes = []
     for index in range(40):
@@ -481,7 +482,7 @@ async def cell_size_boundaries(dut):
 @cocotb.test()
 async def magnet_polarity(dut):
     """The bending side follows MODE.MAGNET_POLARITY in both cluster modes."""
-    rng = np.random.default_rng(107)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "magnet_polarity"))
     lanes = [ecal_lanes(showers.shower_image(rng, showers=8), rng, 0.35) for _ in range(90)]
     banks = [bank_for(Mode.ECAL, polarity=0, pid_lut=match_lut()),
              bank_for(Mode.ECAL, polarity=1, pid_lut=match_lut()),
@@ -506,7 +507,7 @@ async def magnet_polarity(dut):
 @cocotb.test()
 async def pid_lut_and_erase(dut):
     """LUT flags reach the maxima, and erase zeroes maxima without a flag."""
-    rng = np.random.default_rng(108)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "pid_lut_and_erase"))
     lanes = [ecal_lanes(showers.shower_image(rng, showers=8), rng, 0.3) for _ in range(50)]
     banks = [bank_for(Mode.ECAL, erase=1, pid_lut=random_lut(rng, 0.5)),
              bank_for(Mode.ECAL, erase=1, cluster3=1, fraction=12, pid_lut=random_lut(rng, 0.5))]
@@ -521,7 +522,7 @@ async def pid_lut_and_erase(dut):
 @cocotb.test()
 async def parity_error_in_active_bank(dut):
     """A LUT word written with inverted parity: flags 0, degraded, status and irq."""
-    rng = np.random.default_rng(109)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "parity_error_in_active_bank"))
     bad_word = 0xA
     bad_entry = 0xAA
     hit = 30
@@ -578,7 +579,7 @@ async def parity_error_in_active_bank(dut):
 @cocotb.test()
 async def hcal_mode(dut):
     """HCAL mode: maxima with flags 0 and no erase, candidate lane idle."""
-    rng = np.random.default_rng(110)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "hcal_mode"))
     images = mixed_images(rng)
     lanes = [hcal_lanes(next(images), rng) for _ in range(60)]
     banks = [bank_for(Mode.HCAL, erase=1, pid_lut=[3] * 256),
@@ -591,7 +592,7 @@ async def hcal_mode(dut):
 @cocotb.test()
 async def no_dead_time(dut):
     """2,000 consecutive crossings with every tower nonzero, every frame checked."""
-    rng = np.random.default_rng(111)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "no_dead_time"))
     count = 2000
     lanes = [ecal_lanes(showers.full_image(rng), rng) for _ in range(count + 6)]
     banks = [bank_for(Mode.ECAL, pid_lut=random_lut(rng)),
@@ -605,7 +606,7 @@ async def no_dead_time(dut):
 
 async def minimum_alignment(dut, mode, phase, lanes_of):
     """Latency at the minimum alignment: release check five cycles after the last CRC."""
-    rng = np.random.default_rng(112 + mode)
+    rng = np.random.default_rng(seed_of("test_cluster_path", "minimum_alignment") + mode)
     latest = 10 * 2 + phase - 5 - (frames.FRAME_WORDS - 1)
     latencies = [int(value) for value in rng.integers(0, latest + 1, size=frames.NUM_LANES)]
     latencies[0] = latencies[17] = latest

@@ -16,6 +16,7 @@ from model.chip import ChipModel, Commit, down_payload
 from model.config import BankConfig
 from model.frames import Frame, FrameType, Mode, OutLane
 from model.lanepath import NUM_LANES, OUT_AFTER_CHECK, PHASES, expected_types
+from tb.cases import seed_of
 from tb.env import Delay
 from tb.serializer import Fault
 from test_lane_path import LanePath, Plan, at_cycle, delays_for
@@ -382,7 +383,8 @@ def checked_range(run: FailoverRun) -> Tuple[int, int]:
 @cocotb.test()
 async def link_dies_mid_run(dut):
     """Lane 0 dies and its sender moves one crossing later to a spare in hunt: target 4."""
-    plan = failover_plan(201, align=24, crossings=60)
+    seed = seed_of("test_failover", "link_dies_mid_run")
+    plan = failover_plan(seed, align=24, crossings=60)
     assert plan.delay.align - plan.delay.h_left >= 16, plan.delay
     run = FailoverRun(dut, plan)
     run.kill(0, DEATH)
@@ -412,7 +414,8 @@ async def link_dies_mid_run(dut):
 @cocotb.test()
 async def halo_and_preshower_lanes(dut):
     """Halo row, halo column and a preshower lane fail over in turn to a standby spare."""
-    plan = failover_plan(202, crossings=80, spare_idle=True)
+    seed = seed_of("test_failover", "halo_and_preshower_lanes")
+    plan = failover_plan(seed, crossings=80, spare_idle=True)
     run = FailoverRun(dut, plan)
     spans = [(16, 12), (17, 34), (20, 56)]
     bad = 6
@@ -451,8 +454,9 @@ async def halo_and_preshower_lanes(dut):
 async def spare_disabled(dut):
     """FAILOVER_EN clear, then SPARE_EN clear: the lane stays zeroed and degraded."""
     previous = None
+    seed = seed_of("test_failover", "spare_disabled")
     for index, changes in enumerate(({"failover_en": 0}, {"spare_en": 0})):
-        plan = failover_plan(203 + index, crossings=36, **changes)
+        plan = failover_plan(seed + index, crossings=36, **changes)
         run = FailoverRun(dut, plan, previous.env if previous else None)
         run.kill(5, DEATH)
         run.move(5, DEATH)
@@ -474,7 +478,8 @@ async def spare_disabled(dut):
 @cocotb.test()
 async def spare_also_fails(dut):
     """After a failover the spare dies too: the lane is zeroed and degraded, no way back."""
-    plan = failover_plan(205, crossings=44)
+    seed = seed_of("test_failover", "spare_also_fails")
+    plan = failover_plan(seed, crossings=44)
     run = FailoverRun(dut, plan)
     run.kill(9, DEATH, 30)
     run.move(9, DEATH, 26)
@@ -494,7 +499,8 @@ async def spare_also_fails(dut):
 @cocotb.test()
 async def two_lanes_fail(dut):
     """Two lanes die, the spare carries one, then the other, which latches only after a clear."""
-    plan = failover_plan(206, crossings=60)
+    seed = seed_of("test_failover", "two_lanes_fail")
+    plan = failover_plan(seed, crossings=60)
     run = FailoverRun(dut, plan)
     switch = 30
     run.kill(3, DEATH)
@@ -526,7 +532,8 @@ async def two_lanes_fail(dut):
 @cocotb.test()
 async def clear_with_primary_healthy(dut):
     """FAILOVER_CLEAR after the primary recovers: every point reads the primary again."""
-    plan = failover_plan(207, crossings=60, align=12)
+    seed = seed_of("test_failover", "clear_with_primary_healthy")
+    plan = failover_plan(seed, crossings=60, align=12)
     run = FailoverRun(dut, plan)
     run.kill(0, DEATH, DEATH + 6)
     run.move(0, DEATH, 56)
@@ -552,7 +559,8 @@ async def clear_with_primary_healthy(dut):
 @cocotb.test()
 async def clear_meets_latch(dut):
     """FAILOVER_CLEAR in the main point's evaluation cycle that sets a latch: the latch stays."""
-    plan = failover_plan(211, crossings=44, spare_idle=True)
+    seed = seed_of("test_failover", "clear_meets_latch")
+    plan = failover_plan(seed, crossings=44, spare_idle=True)
     run = FailoverRun(dut, plan)
     run.kill(0, DEATH)
     run.move(0, DEATH)
@@ -578,7 +586,8 @@ async def clear_meets_latch(dut):
 @cocotb.test()
 async def bcr_error_while_latched(dut):
     """A BCR error while a lane reads the spare: 32 crossings flagged, the latch kept."""
-    plan = failover_plan(213, crossings=100, spare_idle=True)
+    seed = seed_of("test_failover", "bcr_error_while_latched")
+    plan = failover_plan(seed, crossings=100, spare_idle=True)
     run = FailoverRun(dut, plan)
     run.kill(3, DEATH)
     run.move(3, DEATH)
@@ -613,7 +622,8 @@ async def bcr_error_while_latched(dut):
 @cocotb.test()
 async def commit_in_failover_crossing(dut):
     """A commit fires at the crossing whose lane fails over."""
-    plan = failover_plan(208, crossings=50, spare_idle=True)
+    seed = seed_of("test_failover", "commit_in_failover_crossing")
+    plan = failover_plan(seed, crossings=50, spare_idle=True)
     run = FailoverRun(dut, plan)
     death = DEATH + 12
     run.kill(7, death)
@@ -641,7 +651,8 @@ async def commit_in_failover_crossing(dut):
 @cocotb.test()
 async def spare_changed_by_commit(dut):
     """HCAL mode: a commit names another spare while a lane is latched, which follows it."""
-    plan = failover_plan(212, mode=Mode.HCAL, crossings=64, spare_idle=True)
+    seed = seed_of("test_failover", "spare_changed_by_commit")
+    plan = failover_plan(seed, mode=Mode.HCAL, crossings=64, spare_idle=True)
     plan.route = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
     plan.hcal_lut = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
     run = FailoverRun(dut, plan)
@@ -673,7 +684,8 @@ async def spare_changed_by_commit(dut):
 @cocotb.test()
 async def failover_hcal_mode(dut):
     """HCAL mode: an ECAL maxima lane fails over, with the match LUT programmed."""
-    plan = failover_plan(209, mode=Mode.HCAL, crossings=44)
+    seed = seed_of("test_failover", "failover_hcal_mode")
+    plan = failover_plan(seed, mode=Mode.HCAL, crossings=44)
     run = FailoverRun(dut, plan)
     run.kill(19, DEATH)
     run.move(19, DEATH)
@@ -694,7 +706,8 @@ async def failover_hcal_mode(dut):
 @cocotb.test()
 async def failover_selector_mode(dut):
     """Selector mode: a hadron source lane fails over and its candidates come back."""
-    plan = failover_plan(210, mode=Mode.SELECTOR, crossings=44, source_kind=1 << 6,
+    seed = seed_of("test_failover", "failover_selector_mode")
+    plan = failover_plan(seed, mode=Mode.SELECTOR, crossings=44, source_kind=1 << 6,
                          sel_slots=[(20, 0, 4), (20, 1, 4), (0, 2, 4)])
     run = FailoverRun(dut, plan)
     run.kill(6, DEATH)

@@ -9,8 +9,9 @@ import pytest
 
 from model import frames
 from model.frames import Candidate, Frame, FrameType, Header, Maximum, Mode
+from tb.cases import seed_of
 
-RNG_SEED = 20240611
+RNG_SEED = seed_of("test_frames_model", "words")
 
 
 # ----------------------------------------------------------------------------

@@ -12,6 +12,7 @@ import sim
 from model import cluster, frames, hcal, showers
 from model.config import BankConfig
 from model.frames import FrameType, Mode, OutLane
+from tb.cases import hcal_case_tables, hcal_directed, seed_of
 from tb.env import Env
 from tb.serializer import Fault
 from test_cluster_path import (CTRL_ARM, IRQ_PARITY, PARITY_VALID, REG_COMMIT_BX, REG_CONTROL,
@@ -26,7 +27,6 @@ HLUT_SHADOW    = 0x4000
 HLUT_ACTIVE    = 0x6000
 CTRL_PARITY    = 1 << 2
 ECAL_LANES     = list(range(hcal.ECAL_LANE0, hcal.ECAL_LANE0 + hcal.ECAL_LANES))
-EMPTY_ROUTE    = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
 EMPTY_LUT      = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
 
 
@@ -236,59 +236,9 @@ class Case:
         return cluster.address_of(*self.anchor)
 
 
-def quad(column: int, row: int, *values: int) -> Dict[Tuple[int, int], int]:
-    """A full 2x2 cluster, so that its own anchor is the only one that holds it all."""
-    cells = [(column, row), (column + 1, row), (column, row + 1), (column + 1, row + 1)]
-    return dict(zip(cells, values))
-
-
 def directed_cases() -> List[List[Case]]:
     """Crossings of cases, one block each. Unrouted blocks keep ET and flags 0."""
-    return [[
-        # a cluster at the right edge of block 0 (quadrant 1) whose ECAL maximum lies
-        # in front of block 1 and comes through slot 1
-        Case("block edge", (7, 3), quad(7, 3, 60, 45, 10, 5), [6, 1, None, None],
-             {6: (30, 5), 1: (70, 40)}, {1}, 120 + 70, 1),
-        Case("no match", (2, 10), quad(2, 10, 50, 20, 10, 10), [2, 3, 4, 5],
-             {2: (40, 9), 3: (41, 33), 4: (42, 63), 5: (43, 0)}, set(), 90, 0),
-        Case("highest of four", (13, 14), quad(13, 14, 80, 11, 5, 5), [8, 9, 10, 11],
-             {8: (100, 12), 9: (250, 44), 10: (180, 31), 11: (60, 2)}, {8, 9, 10, 11},
-             101 + 250, 1),
-        Case("equal ETs", (4, 21), quad(4, 21, 33, 33, 1, 1), [12, 13, None, 14],
-             {12: (90, 17), 13: (90, 50), 14: (200, 3)}, {12, 13}, 68 + 90, 1),
-        # the saturated tower sits in the top right corner, so that only block 5 sees it
-        Case("saturated tower", (14, 22), {(15, 23): 255}, [None, None, None, 16],
-             {16: (300, 7)}, {16}, 1023, 1),
-        Case("sum past 1023", (1, 25), quad(1, 25, 240, 250, 100, 100), [None, None, 17, None],
-             {17: (600, 27)}, {17}, 1023, 1),
-        Case("empty slot", (10, 26), quad(10, 26, 70, 10, 5, 5), [None, 20, None, None],
-             {0: (500, 36), 20: (44, 21)}, set(), 90, 0),
-    ], [
-        # the same block 0 in quadrant 0 reads its own route
-        Case("quadrant 0", (1, 1), quad(1, 1, 25, 25, 10, 10), [0, None, None, None],
-             {0: (30, 5), 1: (70, 40)}, {0}, 70 + 30, 1),
-        # an ECAL maximum of ET 0 makes no lookup, even with its match bit set
-        Case("zero ECAL ET", (12, 4), quad(12, 4, 9, 9, 1, 1), [None, None, None, 22],
-             {22: (0, 11)}, {22}, 20, 0),
-    ]]
-
-
-def case_tables(crossings: List[List[Case]]):
-    """ROUTE and LUT that realize every case, with empty slots matching index 0."""
-    route = [list(entries) for entries in EMPTY_ROUTE]
-    lut = [list(rows) for rows in EMPTY_LUT]
-    for cases in crossings:
-        for case in cases:
-            words = route[hcal.QUADRANTS * case.block + hcal.quadrant(case.address)]
-            for slot, entry in enumerate(case.routes):
-                words[slot] = entry
-                # an empty byte reads as index 0, so its LUT bit for ECAL maximum 0 is set
-                index = entry if entry is not None else 0
-                address = case.ecal.get(index, (0, 0))[1]
-                row = hcal.lut_row(case.address, address)
-                if entry is None or entry in case.matching:
-                    lut[slot][row] |= 1 << (address & 0x1F)
-    return route, lut
+    return [[Case(**case) for case in crossing] for crossing in hcal_directed("directed")]
 
 
 def case_image(cases: List[Case]) -> np.ndarray:
@@ -303,7 +253,7 @@ def case_image(cases: List[Case]) -> np.ndarray:
 async def directed_combinations(dut):
     """Block edge, no match, highest of several, equal ETs, saturation, empty slot."""
     crossings = directed_cases()
-    route, lut = case_tables(crossings)
+    route, lut = hcal_case_tables("directed")
     lanes = []
     for _ in range(24):
         for cases in crossings:
@@ -331,7 +281,7 @@ async def directed_combinations(dut):
 async def degraded_ecal_lane(dut):
     """ECAL maxima lanes: errors zero the lane, a sender's degraded bit keeps it, a disabled
     lane reads zero without a flag."""
-    rng = np.random.default_rng(301)
+    rng = np.random.default_rng(seed_of("test_hcal", "degraded_ecal_lane"))
     route, lut = sparse_tables(rng, rows=48)
     lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(90)]
     faults = {(19, 14): [Fault.crc(word=3, bit=7)], (21, 17): [Fault.crc(word=9, bit=0)],
@@ -357,10 +307,10 @@ async def degraded_ecal_lane(dut):
 async def parity_error_in_active_bank(dut):
     """Two LUT rows with inverted parity: no match from their slots, degraded, the lower slot
     in PARITY_STATUS, irq."""
-    rng = np.random.default_rng(302)
+    rng = np.random.default_rng(seed_of("test_hcal", "parity_error_in_active_bank"))
     hit = 18
     crossings = directed_cases()
-    route, lut = case_tables(crossings)
+    route, lut = hcal_case_tables("directed")
     case = crossings[0][2]
     rows = {(slot, hcal.lut_row(case.address, case.ecal[case.routes[slot]][1])) for slot in (2, 1)}
     lanes = []
@@ -454,7 +404,7 @@ async def lut_traffic(env: Env, rng: np.random.Generator, log: list, rounds: int
 @cocotb.test()
 async def lut_access_under_traffic(dut):
     """APB LUT accesses meet the lookups: they wait 2 to 11 cycles, nothing lost or reordered."""
-    rng = np.random.default_rng(303)
+    rng = np.random.default_rng(seed_of("test_hcal", "lut_access_under_traffic"))
     route, lut = random_tables(rng)
     lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(120)]
     plan = HcalPlan(Mode.HCAL, [hcal_bank(route, lut)], lanes)
@@ -463,7 +413,8 @@ async def lut_access_under_traffic(dut):
 
     async def traffic(env):
         env.add_sampler(waits.sample)
-        await lut_traffic(env, np.random.default_rng(304), log, 40)
+        traffic_rng = np.random.default_rng(seed_of("test_hcal", "lut_traffic"))
+        await lut_traffic(env, traffic_rng, log, 40)
 
     await run_and_check(dut, plan, traffic)
 
@@ -494,7 +445,7 @@ async def lut_access_under_traffic(dut):
 @cocotb.test()
 async def lut_writes_meet_commit(dut):
     """LUT writes are refused from ARM until the old bank is free, PARITY_INJECT stays pending."""
-    rng = np.random.default_rng(307)
+    rng = np.random.default_rng(seed_of("test_hcal", "lut_writes_meet_commit"))
     lanes = [random_hcal_lanes(showers.shower_image(rng, showers=8), rng) for _ in range(90)]
     first = hcal_bank(*random_tables(rng))
     third = hcal_bank(*sparse_tables(rng, rows=8))
@@ -571,7 +522,7 @@ def sparse_tables(rng: np.random.Generator, rows: int = 40):
 @cocotb.test()
 async def lut_bank_switch_under_traffic(dut):
     """Commits switch the LUT bank under traffic, every crossing under one bank."""
-    rng = np.random.default_rng(305)
+    rng = np.random.default_rng(seed_of("test_hcal", "lut_bank_switch_under_traffic"))
     lanes = [random_hcal_lanes(showers.shower_image(rng, showers=10), rng) for _ in range(190)]
     first = random_tables(rng)
     second = sparse_tables(rng)
@@ -596,7 +547,7 @@ async def lut_bank_switch_under_traffic(dut):
 @cocotb.test()
 async def random_crossings(dut):
     """Random showers, routes and LUTs in both cluster modes against the model."""
-    rng = np.random.default_rng(306)
+    rng = np.random.default_rng(seed_of("test_hcal", "random_crossings"))
     lanes = []
     for index in range(460):
         towers = showers.shower_image(rng, showers=int(rng.integers(2, 12)))

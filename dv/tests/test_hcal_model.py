@@ -9,10 +9,11 @@ from model.chip import ChipModel, place_frames
 from model.config import BankConfig, SetupConfig
 from model.frames import Mode
 from model.lanepath import NUM_LANES, PHASES, Failover, build_frame, expected_types
-from test_hcal import (case_image, case_tables, directed_cases, hcal_bank, hcal_crossing,
-                       random_hcal_lanes, random_tables)
+from tb.cases import hcal_case_tables, seeds_of
+from test_hcal import (case_image, directed_cases, hcal_bank, hcal_crossing, random_hcal_lanes,
+                       random_tables)
 
-SEEDS = range(30)
+SEEDS = seeds_of("test_hcal_model", "combination")
 
 
 # ----------------------------------------------------------------------------
@@ -71,7 +72,7 @@ def test_combination_matches_array_form(seed):
 def test_directed_cases_by_hand():
     """Every directed case of the top-level test gives the outcome worked out by hand."""
     crossings = directed_cases()
-    route, lut = case_tables(crossings)
+    route, lut = hcal_case_tables("directed")
     bank = hcal_bank(route, lut)
     for cases in crossings:
         ecal = {index: value for case in cases for index, value in case.ecal.items()}
@@ -85,7 +86,7 @@ def test_directed_cases_by_hand():
 def test_empty_slot_is_not_index_zero():
     """The empty-slot case tells a valid bit apart from an index of 0."""
     crossings = directed_cases()
-    route, lut = case_tables(crossings)
+    route, lut = hcal_case_tables("directed")
     ignoring = [[entry if entry is not None else 0 for entry in words] for words in route]
     cases = crossings[0]
     ecal = {index: value for case in cases for index, value in case.ecal.items()}

@@ -17,6 +17,7 @@ from model.config import BankConfig, SetupConfig
 from model.frames import Frame, Mode
 from model.lanepath import (CHECK_OFFSET, NUM_LANES, PHASES, RX_VALID_LAT, consumed_lanes,
                             counter_value, expected_types, latency_register)
+from tb.cases import seed_of, seeds_of
 from tb.env import Delay, Env
 from tb.serializer import Fault
 
@@ -458,7 +459,7 @@ def degraded_crossings(run: LanePath, point: str, first: int, last: int) -> List
 @cocotb.test()
 async def clean_traffic(dut):
     """Random skews, phases and remap: every crossing after the commit is clean."""
-    plan = random_plan(3)
+    plan = random_plan(seed_of("test_lane_path", "clean_traffic"))
     await clean_check(dut, plan)
 
 
@@ -467,7 +468,8 @@ async def first_bcr_mid_crossing(dut):
     """The first BCR restarts the timer in whatever phase it arrives."""
     previous = None
     for phase in range(PHASES - 1):
-        plan = random_plan(5 + phase, crossings=20)
+        plan = random_plan(seed_of("test_lane_path", "first_bcr_mid_crossing") + phase,
+                           crossings=20)
         plan.delay = Delay(h_left=0, h_down=0, align=31, phase=9)
         plan.latencies = [12] * NUM_LANES
         if previous is None:
@@ -486,7 +488,7 @@ async def first_bcr_mid_crossing(dut):
 @cocotb.test()
 async def clean_traffic_minimum_delays(dut):
     """The smallest read delays that still release every lane at every point."""
-    plan = random_plan(4)
+    plan = random_plan(seed_of("test_lane_path", "clean_traffic_minimum_delays"))
     plan.delay = delays_for(plan.latencies, plan.remap, plan.delay.phase)
     await clean_check(dut, plan)
 
@@ -510,9 +512,10 @@ async def clean_check(dut, plan: Plan):
 @cocotb.test()
 async def lane_errors(dut):
     """CRC, valid, lane ID, type and sender errors zero their lane and degrade the crossing."""
-    plan = random_plan(7, crossings=70)
+    seed = seed_of("test_lane_path", "lane_errors")
+    plan = random_plan(seed, crossings=70)
     run = LanePath(dut, plan)
-    rng = random.Random(7)
+    rng = random.Random(seed)
     physical = plan.remap
     faults = [
         (physical[0], 10, Fault.crc(word=3, bit=5)),
@@ -554,7 +557,7 @@ async def lane_errors(dut):
 @cocotb.test()
 async def lane_realignment(dut):
     """Lock loss and relock of a tower lane and a halo lane, and three misses that keep lock."""
-    plan = random_plan(9, crossings=60)
+    plan = random_plan(seed_of("test_lane_path", "lane_realignment"), crossings=60)
     run = LanePath(dut, plan)
     tower, halo = plan.remap[6], plan.remap[17]
     for crossing in range(12, 18):
@@ -586,7 +589,7 @@ async def lane_realignment(dut):
 @cocotb.test()
 async def bx_mismatch(dut):
     """A lane one BX ahead is never used, a lane whose latency moves is dropped while it differs."""
-    plan = random_plan(12, crossings=60)
+    plan = random_plan(seed_of("test_lane_path", "bx_mismatch"), crossings=60)
     run = LanePath(dut, plan)
     ahead, moved = plan.remap[4], plan.remap[20]
     await run.start()
@@ -637,7 +640,8 @@ async def check_cycle_boundaries(dut):
         5: late_by(delay, "main", RX_VALID_LAT),
         18: late_by(delay, "main", RX_VALID_LAT - 1),
     }
-    plan = boundary_plan(21, delay, latencies, base=3)
+    seeds = seeds_of("test_lane_path", "check_cycle_boundaries")
+    plan = boundary_plan(seeds[0], delay, latencies, base=3)
     run = await clean_run(dut, plan)
     await run.crossings(plan.crossings)
     await run.finish()
@@ -651,7 +655,7 @@ async def check_cycle_boundaries(dut):
 
     # the same lanes against the left point moved by one cycle
     delay = Delay(h_left=2, h_down=3, align=5, phase=6)
-    plan = boundary_plan(22, delay, {0: late_by(delay, "left", RX_VALID_LAT - 1)}, base=3)
+    plan = boundary_plan(seeds[1], delay, {0: late_by(delay, "left", RX_VALID_LAT - 1)}, base=3)
     run = await clean_run(dut, plan)
     await run.crossings(plan.crossings)
     await run.finish()
@@ -665,8 +669,9 @@ async def check_cycle_boundaries(dut):
 async def window_distances(dut):
     """Distance 32 is refused, 31 is released, 1 is accepted too late and 0 is refused."""
     # early frames: the largest delay with the release phase late in the crossing
+    seeds = seeds_of("test_lane_path", "window_distances")
     delay = Delay(h_left=0, h_down=0, align=31, phase=9)
-    plan = boundary_plan(31, delay, {3: 0, 7: 7}, base=12)
+    plan = boundary_plan(seeds[0], delay, {3: 0, 7: 7}, base=12)
     plan.crossings = 70
     run = await clean_run(dut, plan)
     await run.crossings(plan.crossings)
@@ -682,7 +687,7 @@ async def window_distances(dut):
 
     # late frames: a short delay, so that slow lanes reach distances 1 and 0
     delay = Delay(h_left=0, h_down=1, align=2, phase=0)
-    plan = boundary_plan(32, delay, {4: 8, 8: 18}, base=2)
+    plan = boundary_plan(seeds[1], delay, {4: 8, 8: 18}, base=2)
     run = await clean_run(dut, plan)
     await run.crossings(plan.crossings)
     await run.finish()
@@ -700,7 +705,8 @@ async def window_distances(dut):
 @cocotb.test()
 async def header_points_at_pending_slot(dut):
     """A header whose flipped BX bits name a crossing still in the buffer changes nothing else."""
-    plan = random_plan(41, crossings=50, bcr_offset=100)
+    plan = random_plan(seed_of("test_lane_path", "header_points_at_pending_slot"), crossings=50,
+                       bcr_offset=100)
     plan.delay = Delay(h_left=plan.delay.h_left, h_down=plan.delay.h_down,
                        align=max(plan.delay.align, 12), phase=plan.delay.phase)
     run = LanePath(dut, plan)
@@ -751,8 +757,9 @@ def with_align(plan: Plan, align: int) -> Plan:
 @cocotb.test()
 async def long_orbit_wraps(dut):
     """Orbit 3564 with ALIGN 14 over three orbit wraps, with a correct BCR every orbit."""
-    plan = random_plan(51, orbit=3564, bcr_offset=3550)
-    plan.latencies = [random.Random(51 + lane).randrange(0, 30) for lane in range(NUM_LANES)]
+    seed = seed_of("test_lane_path", "long_orbit_wraps")
+    plan = random_plan(seed, orbit=3564, bcr_offset=3550)
+    plan.latencies = [random.Random(seed + lane).randrange(0, 30) for lane in range(NUM_LANES)]
     with_align(plan, 14)
     wraps = 3
     plan.crossings = 14 + plan.orbit * (wraps - 1) + 40
@@ -770,7 +777,7 @@ async def long_orbit_wraps(dut):
 @cocotb.test()
 async def short_orbit(dut):
     """Orbit 100 at ALIGN 7 over four orbits."""
-    plan = random_plan(61, orbit=100, bcr_offset=90)
+    plan = random_plan(seed_of("test_lane_path", "short_orbit"), orbit=100, bcr_offset=90)
     plan.latencies = [min(latency, 40) for latency in plan.latencies]
     with_align(plan, 7)
     plan.crossings = 420
@@ -788,8 +795,9 @@ async def short_orbit(dut):
 @cocotb.test()
 async def bcr_errors(dut):
     """A BCR in the wrong phase and one with the wrong BX each degrade 32 schedule crossings."""
-    plan = random_plan(71, orbit=64, bcr_offset=5)
-    plan.latencies = [random.Random(71 + lane).randrange(0, 30) for lane in range(NUM_LANES)]
+    seed = seed_of("test_lane_path", "bcr_errors")
+    plan = random_plan(seed, orbit=64, bcr_offset=5)
+    plan.latencies = [random.Random(seed + lane).randrange(0, 30) for lane in range(NUM_LANES)]
     with_align(plan, 6)
     plan.crossings = 160
     run = await clean_run(dut, plan)
@@ -828,8 +836,9 @@ async def restart_window_phases(dut):
     With RELEASE_PHASE 9 a BCR in phase 9 keeps the schedule offset running,
     so the halo frames of the crossing in flight leave up to 14 cycles after it.
     """
-    plan = random_plan(73, orbit=64, bcr_offset=5)
-    plan.latencies = [random.Random(73 + lane).randrange(0, 30) for lane in range(NUM_LANES)]
+    seed = seed_of("test_lane_path", "restart_window_phases")
+    plan = random_plan(seed, orbit=64, bcr_offset=5)
+    plan.latencies = [random.Random(seed + lane).randrange(0, 30) for lane in range(NUM_LANES)]
     plan.delay = delays_for(plan.latencies, plan.remap, PHASES - 1)
     with_align(plan, 6)
     spacing = 36
@@ -867,7 +876,8 @@ async def restart_window_phases(dut):
 @cocotb.test()
 async def dead_lane(dut):
     """A dead lane over four orbits of 64: every crossing degraded with the lane zeroed."""
-    plan = random_plan(81, orbit=64, bcr_offset=0, stamp_rows=True)
+    plan = random_plan(seed_of("test_lane_path", "dead_lane"), orbit=64, bcr_offset=0,
+                       stamp_rows=True)
     plan.latencies = [min(latency, 50) for latency in plan.latencies]
     with_align(plan, 9)
     plan.crossings = 20 + 4 * plan.orbit + 20
@@ -894,7 +904,8 @@ async def dead_lane(dut):
 @cocotb.test()
 async def reset_under_traffic(dut):
     """Reset in mid-traffic: quiet pins, an APB access in the first cycle after, clean restart."""
-    plan = random_plan(91, crossings=30)
+    seeds = seeds_of("test_lane_path", "reset_under_traffic")
+    plan = random_plan(seeds[0], crossings=30)
     run = await clean_run(dut, plan)
     env, regs = run.env, run.regs
     await run.crossings(20)
@@ -948,7 +959,7 @@ async def reset_under_traffic(dut):
     assert await env.read(regs.REG_DELAY) == Delay().pack()
 
     # a fresh start behind the reset, compared from its own first cycle
-    after = LanePath(dut, random_plan(92, crossings=40), env)
+    after = LanePath(dut, random_plan(seeds[1], crossings=40), env)
     await after.follow(run, reset=False)
     await after.sync()
     await after.crossings(after.plan.crossings)

@@ -13,6 +13,7 @@ from model.frames import Mode
 from model.lanepath import NUM_LANES, PHASES, RX_VALID_LAT
 from model.chip import OUT_MAXIMA
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
+from tb.cases import seed_of
 from tb.env import Delay
 from test_failover import FailoverPlan, FailoverRun, used_lanes
 from test_lane_path import ECAL_LANES, LanePath, Plan
@@ -45,7 +46,7 @@ def phase_plan(phase: int, early: int) -> Plan:
 
     Every other lane arrives at least one cycle earlier.
     """
-    rng = random.Random(100 + phase)
+    rng = random.Random(seed_of("test_latency", "phase_plan") + phase)
     latest = PHASES + (phase - CRC_POSITION) % PHASES
     latencies = [rng.randrange(0, latest) for _ in range(NUM_LANES)]
     latencies[LATEST] = latest

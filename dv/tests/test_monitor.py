@@ -11,6 +11,7 @@ import sim
 from model import frames, showers, spy
 from model.frames import Mode, OutLane
 from tb import spy as access
+from tb.cases import seed_of
 from tb.env import Env, MAIN_TO_HEADER
 from tb.serializer import Fault
 from tb.spy import CLEAR, SNAPSHOT, Pins
@@ -150,9 +151,10 @@ def check(seen, results, errors):
 @cocotb.test()
 async def counts_over_random_crossings(dut):
     """Snapshots taken while counting, with and without a clear, at two thresholds."""
-    rng = np.random.default_rng(31)
+    seed = seed_of("test_monitor", "counts_over_random_crossings")
+    rng = np.random.default_rng(seed)
     images = {}
-    env = await started(dut, 31, rng, images, faults=[(3, 30), (9, 47)])
+    env = await started(dut, seed, rng, images, faults=[(3, 30), (9, 47)])
     regs = env.regs
     pins = Pins(keep=False).attach(env)
     threshold = int(rng.integers(10, 60))
@@ -185,9 +187,10 @@ async def counts_over_random_crossings(dut):
 @cocotb.test()
 async def clear_meets_a_count(dut):
     """SNAPSHOT with CLEAR swept over ten phases never counts a crossing twice."""
-    rng = np.random.default_rng(32)
+    seed = seed_of("test_monitor", "clear_meets_a_count")
+    rng = np.random.default_rng(seed)
     images = {}
-    env = await started(dut, 32, rng, images)
+    env = await started(dut, seed, rng, images)
     regs = env.regs
     pins = Pins(keep=False).attach(env)
     threshold = 25
@@ -210,9 +213,10 @@ async def clear_meets_a_count(dut):
 @cocotb.test()
 async def threshold_change_while_counting(dut):
     """A threshold written during a measurement applies to whole crossings from some crossing on."""
-    rng = np.random.default_rng(33)
+    seed = seed_of("test_monitor", "threshold_change_while_counting")
+    rng = np.random.default_rng(seed)
     images = {}
-    env = await started(dut, 33, rng, images)
+    env = await started(dut, seed, rng, images)
     regs = env.regs
     pins = Pins(keep=False).attach(env)
     before, after = 12, 40
@@ -275,7 +279,7 @@ def mode_hits(env):
 @cocotb.test()
 async def counted_modes(dut):
     """ECAL and HCAL crossings are counted at threshold 0, selector crossings are not."""
-    env = Env(dut, seed=34)
+    env = Env(dut, seed=seed_of("test_monitor", "counted_modes"))
     await env.start()
     await env.reset()
     await env.bcr()

@@ -16,6 +16,7 @@ from model.config import BankConfig
 from model.frames import Frame, FrameType, Mode
 from model.lanepath import NUM_LANES, PHASES
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
+from tb.cases import seed_of, seeds_of
 from tb.serializer import Fault
 from test_lane_path import LanePath, Plan, random_plan
 
@@ -230,8 +231,9 @@ def selector_crossings(run: SelectorPath) -> List[int]:
 @cocotb.test()
 async def random_crossings(dut):
     """Random maxima, skews, remap, SOURCE_KIND and slots, then two source lanes disabled."""
-    rng = np.random.default_rng(401)
-    plan = random_plan(401, crossings=90)
+    seed = seed_of("test_selector", "random_crossings")
+    rng = np.random.default_rng(seed)
+    plan = random_plan(seed, crossings=90)
     disabled = (1 << 3) | (1 << 12)
     banks = [selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng)),
              selector_bank(int(rng.integers(0, 1 << 16)), random_slots(rng),
@@ -259,8 +261,9 @@ async def random_crossings(dut):
 @cocotb.test()
 async def degraded_source_lane(dut):
     """A CRC error zeroes its lane and degrades the crossing, a sender's degraded bit keeps data."""
-    rng = np.random.default_rng(402)
-    plan = random_plan(402, crossings=60)
+    seed = seed_of("test_selector", "degraded_source_lane")
+    rng = np.random.default_rng(seed)
+    plan = random_plan(seed, crossings=60)
     crc_crossings, sender_crossings = (20, 26, 33), (23, 30)
     crc_lane, sender_lane = 6, 13
 
@@ -303,8 +306,9 @@ async def degraded_source_lane(dut):
 @cocotb.test()
 async def source_kind_per_lane(dut):
     """Each lane's SOURCE_KIND bit turns its maxima into hadrons, changed at two commits."""
-    rng = np.random.default_rng(403)
-    plan = random_plan(403, crossings=110)
+    seed = seed_of("test_selector", "source_kind_per_lane")
+    rng = np.random.default_rng(seed)
+    plan = random_plan(seed, crossings=110)
 
     def sources(rng_, crossing):
         # every input has a photon or electron flag, so the kind alone makes hadrons
@@ -340,8 +344,9 @@ async def source_kind_per_lane(dut):
 @cocotb.test()
 async def slot_commit_under_traffic(dut):
     """SEL_SLOT changed by commits under traffic: every crossing matches exactly one bank."""
-    rng = np.random.default_rng(404)
-    plan = random_plan(404, crossings=120)
+    seed = seed_of("test_selector", "slot_commit_under_traffic")
+    rng = np.random.default_rng(seed)
+    plan = random_plan(seed, crossings=120)
     kind = 0x0F0F
     first = [Slot(200, PHOTON, 4), Slot(200, ELECTRON, 4), Slot(200, HADRON, 4)]
     second = [Slot(500, ELECTRON, 2), Slot(50, HADRON, 3), Slot(600, PHOTON, 1)]
@@ -378,7 +383,7 @@ async def slot_commit_under_traffic(dut):
 @cocotb.test()
 async def three_types_above_count(dut):
     """A hadron, a photon and an electron, each with more than COUNT inputs above MIN_ET."""
-    plan = random_plan(405, crossings=50)
+    plan = random_plan(seed_of("test_selector", "three_types_above_count"), crossings=50)
 
     kind = 0xC000
     slots = [Slot(300, HADRON, 3), Slot(300, PHOTON, 4), Slot(300, ELECTRON, 2)]
@@ -417,8 +422,9 @@ async def three_types_above_count(dut):
 async def no_dead_time(dut):
     """2,000 consecutive crossings with every input nonzero, every frame present and in order."""
     count = 2000
-    rng = np.random.default_rng(406)
-    plan = random_plan(406, crossings=count + 20)
+    seed = seed_of("test_selector", "no_dead_time")
+    rng = np.random.default_rng(seed)
+    plan = random_plan(seed, crossings=count + 20)
     kind = int(rng.integers(0, 1 << 16))
     banks = [selector_bank(kind, [Slot(400, PHOTON, 4), Slot(300, ELECTRON, 4),
                                   Slot(200, HADRON, 4)])]
@@ -436,8 +442,9 @@ async def no_dead_time(dut):
 @cocotb.test()
 async def reset_under_traffic(dut):
     """Reset in mid-traffic in selector mode: quiet output lanes, then a clean restart."""
-    rng = np.random.default_rng(407)
-    plan = random_plan(407, crossings=30)
+    seeds = seeds_of("test_selector", "reset_under_traffic")
+    rng = np.random.default_rng(seeds[0])
+    plan = random_plan(seeds[0], crossings=30)
     run = await selector_run(dut, plan, [selector_bank(0x3003, random_slots(rng))], full_sources,
                              crossings=20)
     env = run.env
@@ -457,7 +464,7 @@ async def reset_under_traffic(dut):
         quiet.append((dut.out_valid.value.to_unsigned(), dut.out_data.value.to_unsigned()))
     assert all(sample == (0, 0) for sample in quiet), quiet
 
-    after = SelectorPath(dut, random_plan(408, crossings=40),
+    after = SelectorPath(dut, random_plan(seeds[1], crossings=40),
                          [selector_bank(0xC0C0, random_slots(rng))], full_sources, env)
     await after.follow(run, reset=False)
     await after.sync()

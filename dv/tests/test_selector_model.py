@@ -6,6 +6,7 @@ import pytest
 
 from model import selector
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
+from tb.cases import seeds_of
 
 BX = 0x5A3
 
@@ -45,9 +46,9 @@ def by_threshold(sources, source_kind, slot):
     return ordered
 
 
-@pytest.mark.parametrize("seed", range(4))
+@pytest.mark.parametrize("seed", seeds_of("test_selector_model", "random_against_threshold"))
 def test_random_against_threshold(seed):
-    rng = np.random.default_rng(900 + seed)
+    rng = np.random.default_rng(seed)
     for _ in range(60):
         narrow = rng.random() < 0.5
         sources = sources_from(rng, et_high=int(rng.choice([4, 40, 1024])) if narrow else 1024)

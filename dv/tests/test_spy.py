@@ -12,6 +12,7 @@ from model import cluster, frames, selector, showers, spy
 from model.config import BankConfig
 from model.frames import Mode, OutLane
 from tb import spy as access
+from tb.cases import seed_of
 from tb.env import RESET_RELEASE, Env
 from tb.spy import CAPTURE, CAPTURING, PLAYBACK, PLAYING, TRIGGERED, WRAPPED, Pins
 
@@ -82,9 +83,10 @@ async def check_window(env, pins: Pins, window: spy.Window, rng, errors: list):
 @cocotb.test()
 async def capture_on_orbit_wrap(dut):
     """A trigger on BX 0 after the wrap of a short orbit closes a wrapped window."""
-    env = await started(dut, 21, orbit=SHORT_ORBIT)
+    seed = seed_of("test_spy", "capture_on_orbit_wrap")
+    env = await started(dut, seed, orbit=SHORT_ORBIT)
     regs = env.regs
-    rng = np.random.default_rng(21)
+    rng = np.random.default_rng(seed)
     pins = Pins().attach(env)
     cocotb.start_soon(access.drive_random(env, rng))
     post = 177
@@ -108,9 +110,10 @@ async def capture_on_orbit_wrap(dut):
 @cocotb.test()
 async def capture_without_trigger(dut):
     """A trigger BX past the orbit runs a ring until CAPTURE is cleared."""
-    env = await started(dut, 22)
+    seed = seed_of("test_spy", "capture_without_trigger")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(22)
+    rng = np.random.default_rng(seed)
     pins = Pins().attach(env)
     cocotb.start_soon(access.drive_random(env, rng))
     staged = 0x5A5A1234
@@ -150,9 +153,10 @@ async def capture_without_trigger(dut):
 @cocotb.test()
 async def capture_rearmed(dut):
     """SPY_TRIGGER_BX and SPY_POST written during a capture, before and after the trigger."""
-    env = await started(dut, 25)
+    seed = seed_of("test_spy", "capture_rearmed")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(25)
+    rng = np.random.default_rng(seed)
     pins = Pins().attach(env)
     cocotb.start_soon(access.drive_random(env, rng))
     orbit = env.timeline.orbit
@@ -186,9 +190,10 @@ async def capture_rearmed(dut):
 @cocotb.test()
 async def stop_meets_last_cycle(dut):
     """A stop write in the last captured cycle keeps TRIGGERED, one a cycle earlier does not."""
-    env = await started(dut, 27)
+    seed = seed_of("test_spy", "stop_meets_last_cycle")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(27)
+    rng = np.random.default_rng(seed)
     pins = Pins(keep=False).attach(env)
     cocotb.start_soon(access.drive_random(env, rng))
     post = 40
@@ -289,9 +294,10 @@ def compare_maxima(env, expected_lanes, since: int, bank: BankConfig, errors: li
 @cocotb.test()
 async def inject_showers(dut):
     """Injected shower frames give the model's maxima with and without live lanes."""
-    env = await started(dut, 23)
+    seed = seed_of("test_spy", "inject_showers")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(23)
+    rng = np.random.default_rng(seed)
     pins = Pins(keep=False).attach(env)
     tower_lanes = list(range(TOWER_LANES))
     images, stored = pattern_lanes(rng, tower_lanes)
@@ -442,9 +448,10 @@ def source_maxima(rng, count: int) -> List[List[int]]:
 @cocotb.test()
 async def inject_selector(dut):
     """Maxima of ECAL showers played into selector lanes give the model's candidates."""
-    env = await started(dut, 26)
+    seed = seed_of("test_spy", "inject_selector")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(26)
+    rng = np.random.default_rng(seed)
     pins = Pins(keep=False).attach(env)
     source_lanes = list(range(SELECTOR_SOURCES))
     crossings = spy.PLAY_ROWS // frames.FRAME_WORDS
@@ -531,9 +538,10 @@ async def reset_with_access(env, address: int):
 @cocotb.test()
 async def reset_in_capture_and_playback(dut):
     """Reset stops a capture or a playback, zeroes every spy row and clears the monitor."""
-    env = await started(dut, 24)
+    seed = seed_of("test_spy", "reset_in_capture_and_playback")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(24)
+    rng = np.random.default_rng(seed)
     cocotb.start_soon(access.drive_random(env, rng))
 
     await env.write(regs.REG_SPY_TRIGGER_BX, env.timeline.orbit)

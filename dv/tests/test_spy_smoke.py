@@ -9,6 +9,7 @@ from cocotb.triggers import RisingEdge
 import sim
 from model import frames
 from model.frames import FrameType, Mode, OutLane
+from tb.cases import playback_towers, seed_of
 from tb.env import Env
 
 # ----------------------------------------------------------------------------
@@ -68,7 +69,8 @@ async def write_row(env: Env, ram: int, row: int, value: int):
 @cocotb.test()
 async def capture_window(dut):
     """A capture stops POST cycles after the trigger and reads back the pins it saw."""
-    env = await started(dut, 11)
+    seed = seed_of("test_spy_smoke", "capture_window")
+    env = await started(dut, seed)
     regs = env.regs
     pins = {}
 
@@ -113,7 +115,7 @@ async def capture_window(dut):
     assert env.timeline.bx(trigger_at) == trigger and phase == 0, \
         f"trigger row holds cycle {trigger_cycle}, BX {env.timeline.bx(trigger_at)} phase {phase}"
 
-    rng = np.random.default_rng(11)
+    rng = np.random.default_rng(seed)
     rows = {start, end, (end - POST) % ROWS} | set(int(row) for row in rng.integers(0, ROWS, SAMPLED_ROWS))
     for row in sorted(rows):
         cycle, phy, out = pins[last_label - (end - row) % ROWS]
@@ -128,7 +130,7 @@ async def capture_window(dut):
 @cocotb.test()
 async def capture_without_trigger(dut):
     """A trigger that never comes leaves a ring, which a write of CAPTURE = 0 stops."""
-    env = await started(dut, 13)
+    env = await started(dut, seed_of("test_spy_smoke", "capture_without_trigger"))
     regs = env.regs
     labels = {}
 
@@ -165,7 +167,7 @@ async def capture_without_trigger(dut):
 @cocotb.test()
 async def reset_in_capture(dut):
     """A reset in mid-capture clears the spy state, and every row then reads as zero."""
-    env = await started(dut, 14)
+    env = await started(dut, seed_of("test_spy_smoke", "reset_in_capture"))
     regs = env.regs
     dut.phy_data.value = (1 << (32 * frames.NUM_LANES)) - 1
     await env.write(regs.REG_SPY_POST, 5)
@@ -187,7 +189,7 @@ async def reset_in_capture(dut):
 @cocotb.test()
 async def reset_in_playback(dut):
     """A reset in mid-playback hands every lane back to its PHY input."""
-    env = await started(dut, 15)
+    env = await started(dut, seed_of("test_spy_smoke", "reset_in_playback"))
     regs = env.regs
     await env.write(regs.REG_SPY_INJECT, (1 << frames.NUM_LANES) - 1)
     await env.write(regs.REG_SPY_CTRL, PLAYBACK)
@@ -211,9 +213,8 @@ async def reset_in_playback(dut):
 # ----------------------------------------------------------------------------
 # Playback and monitor
 # ----------------------------------------------------------------------------
-def tower_pattern(rng):
-    """One tower image and its 25 frames per lane, BX ID and CRC left wrong."""
-    image = rng.integers(0, 256, size=(TOWER_LANES, frames.TOWER_ROWS))
+def tower_pattern(image):
+    """The 25 frames per lane of one tower image, BX ID and CRC left wrong."""
     lanes = []
     for lane in range(TOWER_LANES):
         payload = frames.tower_payload([int(value) for value in image[lane]])
@@ -227,10 +228,9 @@ def tower_pattern(rng):
 @cocotb.test()
 async def playback_and_monitor(dut):
     """Replayed tower frames lock every injected lane and feed the monitor."""
-    env = await started(dut, 12)
+    env = await started(dut, seed_of("test_spy_smoke", "playback_and_monitor"))
     regs = env.regs
-    rng = np.random.default_rng(12)
-    image, lanes = tower_pattern(rng)
+    image, lanes = tower_pattern(playback_towers("monitor_towers"))
     threshold = 100
 
     for row in range(PLAY_ROWS):

@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from model import cluster, showers
+from tb.cases import seed_of, tower_images
 
 CYCLES_PER_CROSSING = 10
 ROW_GROUPS = 8
@@ -313,7 +314,7 @@ def random_crossing(rng, label, masks=None, towers=None):
 @cocotb.test()
 async def random_showers_both_modes(dut):
     """Random showers, bank 0 in 2x2 mode and bank 1 in 3x3 mode."""
-    rng = np.random.default_rng(11)
+    rng = np.random.default_rng(seed_of("cluster_tests", "random_showers_both_modes"))
     banks = [Bank(0, 0), Bank(1, 24)]
     crossings = [random_crossing(rng, "random") for _ in range(160)]
     await run(dut, banks, crossings)
@@ -322,7 +323,7 @@ async def random_showers_both_modes(dut):
 @cocotb.test()
 async def random_masks_3x3(dut):
     """Sparse masks, so some centers have no preceding neighbour."""
-    rng = np.random.default_rng(12)
+    rng = np.random.default_rng(seed_of("cluster_tests", "random_masks_3x3"))
     banks = [Bank(1, 0), Bank(1, 40)]
     crossings = []
     for index in range(80):
@@ -334,7 +335,7 @@ async def random_masks_3x3(dut):
 @cocotb.test()
 async def saturated_towers(dut):
     """All towers saturated, and saturated towers scattered over showers."""
-    rng = np.random.default_rng(13)
+    rng = np.random.default_rng(seed_of("cluster_tests", "saturated_towers"))
     banks = [Bank(0, 0), Bank(1, 63)]
     crossings = []
     for epoch in (0, 1, 2, 3):
@@ -353,9 +354,10 @@ async def saturated_towers(dut):
 @cocotb.test()
 async def equal_maxima_and_plateaus(dut):
     """Ties go to the lower address and a plateau gives one maximum."""
-    rng = np.random.default_rng(14)
+    rng = np.random.default_rng(seed_of("cluster_tests", "equal_maxima_and_plateaus"))
     crossings = []
-    for label, towers in showers.tie_images(rng) + [("empty", showers.empty_image())]:
+    for label, towers in (showers.tie_images(rng, tower_images("ties"))
+                          + [("empty", showers.empty_image())]):
         for epoch in (0, 1):
             crossing = random_crossing(rng, label, masks=joined(), towers=towers)
             crossing.epoch = epoch
@@ -368,7 +370,7 @@ async def equal_maxima_and_plateaus(dut):
 async def run_fractions(dut, seed, low, high):
     rng = np.random.default_rng(seed)
     crossings = []
-    for label, towers in showers.fraction_images(rng):
+    for label, towers in showers.fraction_images(rng, tower_images("fractions")):
         for epoch in (0, 1):
             crossing = random_crossing(rng, label, towers=towers)
             crossing.epoch = epoch
@@ -380,10 +382,10 @@ async def run_fractions(dut, seed, low, high):
 @cocotb.test()
 async def fractions_0_and_1(dut):
     """Fraction values 0 and 1 against saturated and spread centers."""
-    await run_fractions(dut, 15, 0, 1)
+    await run_fractions(dut, seed_of("cluster_tests", "fractions_0_and_1"), 0, 1)
 
 
 @cocotb.test()
 async def fractions_32_and_63(dut):
     """Fraction values 32 and 63 against saturated and spread centers."""
-    await run_fractions(dut, 16, 32, 63)
+    await run_fractions(dut, seed_of("cluster_tests", "fractions_32_and_63"), 32, 63)

@@ -11,6 +11,7 @@ from bench import (CLEAR_BX, CLEAR_CRC, CLEAR_LOCK, CLOCK_PS, PHASES, Bench, def
                    frame_at, locked_from, valid_cycles)
 from model.lanepath import (CNT_MAX, CONFIRM, HUNT, LOCKED, MARKER, SLOTS, build_frame,
                             frame_crc, header_word, latency_register)
+from tb.cases import seed_of
 
 
 def start_clock(dut):
@@ -63,7 +64,7 @@ def quiet_garbage(rng, count):
 async def sync_hunt_confirm_lock(dut):
     """Lock after two good frames, and every way of falling back to hunt while confirming."""
     start_clock(dut)
-    rng = random.Random(11)
+    rng = random.Random(seed_of("lane_rx_tests", "sync_hunt_confirm_lock"))
 
     # after garbage, the third frame is the first one written
     bench = Bench(dut, default_setup(), 200)
@@ -356,7 +357,7 @@ async def refused_headers_write_nothing(dut):
 async def tags_and_rows(dut):
     """Random header fields and payloads land in the tag RAM and buffer rows of their slot."""
     start_clock(dut)
-    rng = random.Random(5)
+    rng = random.Random(seed_of("lane_rx_tests", "tags_and_rows"))
 
     for align in (3, 17, 31):
         bench = Bench(dut, default_setup(13, align=align + 1), 900)

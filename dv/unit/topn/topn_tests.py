@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from model import selector
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
+from tb.cases import seed_of
 
 CLOCK_PS        = 2500
 NUM_SOURCES     = 16
@@ -349,7 +350,8 @@ def random_mix(rng, count: int) -> List[List[List[int]]]:
 @cocotb.test()
 async def random_crossings(dut):
     """Random crossings with a random epoch each, banks and slots changed between segments."""
-    bench = Bench(dut, 301)
+    seed = seed_of("topn_tests", "random_crossings")
+    bench = Bench(dut, seed)
     rng = bench.rng
     for segment in range(6):
         config = Config(kinds=[int(rng.integers(0, 1 << 16)) for _ in range(2)],
@@ -372,7 +374,8 @@ async def random_crossings(dut):
 @cocotb.test()
 async def crossing_gaps(dut):
     """Crossings 10 to 16 cycles apart keep their fixed latency."""
-    bench = Bench(dut, 302)
+    seed = seed_of("topn_tests", "crossing_gaps")
+    bench = Bench(dut, seed)
     rng = bench.rng
     bench.configure(0, Config(kinds=[0x00FF, 0xF0F0],
                               slots=[random_slots(rng, 200, 200), random_slots(rng, 300, 300)]))
@@ -387,7 +390,8 @@ async def crossing_gaps(dut):
 @cocotb.test()
 async def back_to_back_full(dut):
     """Every input nonzero, a crossing every ten cycles, no crossing lost."""
-    bench = Bench(dut, 303)
+    seed = seed_of("topn_tests", "back_to_back_full")
+    bench = Bench(dut, seed)
     rng = bench.rng
     bench.configure(0, Config(kinds=[0x0F0F, 0x3C3C],
                               slots=[[Slot(500, PHOTON, 4), Slot(300, ELECTRON, 4),
@@ -406,7 +410,8 @@ async def back_to_back_full(dut):
 @cocotb.test()
 async def all_inputs_equal(dut):
     """128 equal inputs pick the lowest addresses, at 1 and at 1023."""
-    bench = Bench(dut, 304, same_banks(0x00F0, [Slot(0, PHOTON, 4), Slot(0, ELECTRON, 4),
+    seed = seed_of("topn_tests", "all_inputs_equal")
+    bench = Bench(dut, seed, same_banks(0x00F0, [Slot(0, PHOTON, 4), Slot(0, ELECTRON, 4),
                                                 Slot(0, HADRON, 4)]))
     start = 1
     for et in (1, 517, ET_MAX):
@@ -427,7 +432,8 @@ async def all_inputs_equal(dut):
 @cocotb.test()
 async def ties_at_threshold(dut):
     """Equal ETs at the threshold across lanes, blocks and addresses."""
-    bench = Bench(dut, 305, same_banks(0, [Slot(99, PHOTON, 4), Slot(99, ELECTRON, 3),
+    seed = seed_of("topn_tests", "ties_at_threshold")
+    bench = Bench(dut, seed, same_banks(0, [Slot(99, PHOTON, 4), Slot(99, ELECTRON, 3),
                                            Slot(99, PHOTON, 2)]))
     rng = bench.rng
     start = 1
@@ -464,7 +470,8 @@ async def ties_at_threshold(dut):
 @cocotb.test()
 async def counts_and_shortfall(dut):
     """COUNT 0 to 4, and fewer eligible inputs than COUNT."""
-    bench = Bench(dut, 306)
+    seed = seed_of("topn_tests", "counts_and_shortfall")
+    bench = Bench(dut, seed)
     rng = bench.rng
     for count in range(5):
         slots = [Slot(50, PHOTON, count), Slot(50, ELECTRON, 4 - count), Slot(50, HADRON, count)]
@@ -494,7 +501,8 @@ async def counts_and_shortfall(dut):
 @cocotb.test()
 async def minimum_et_boundary(dut):
     """ET equal to MIN_ET is not eligible, MIN_ET + 1 is, at MIN_ET 0, 1, 512, 1022 and 1023."""
-    bench = Bench(dut, 307)
+    seed = seed_of("topn_tests", "minimum_et_boundary")
+    bench = Bench(dut, seed)
     for min_et in (0, 1, 512, 1022, ET_MAX):
         slots = [Slot(min_et, PHOTON, 4), Slot(min_et, ELECTRON, 4), Slot(min_et, HADRON, 4)]
         start = bench.drained()
@@ -519,7 +527,8 @@ async def minimum_et_boundary(dut):
 @cocotb.test()
 async def saturated_inputs(dut):
     """All 128 inputs at 1023 in every type."""
-    bench = Bench(dut, 308)
+    seed = seed_of("topn_tests", "saturated_inputs")
+    bench = Bench(dut, seed)
     for kind, flags in ((0, FLAG_PHOTON), (0, FLAG_ELECTRON), (0xFFFF, 0), (0x5555, 3)):
         slots = [Slot(1022, PHOTON, 4), Slot(0, ELECTRON, 4), Slot(500, HADRON, 4)]
         start = bench.drained()
@@ -532,7 +541,8 @@ async def saturated_inputs(dut):
 @cocotb.test()
 async def types_per_slot(dut):
     """One slot per type, then two slots of one type with different counts and thresholds."""
-    bench = Bench(dut, 309)
+    seed = seed_of("topn_tests", "types_per_slot")
+    bench = Bench(dut, seed)
     rng = bench.rng
     plans = [[Slot(100, PHOTON, 4), Slot(100, ELECTRON, 4), Slot(100, HADRON, 4)],
              [Slot(100, HADRON, 4), Slot(100, PHOTON, 4), Slot(100, ELECTRON, 4)],
@@ -553,7 +563,8 @@ async def types_per_slot(dut):
 @cocotb.test()
 async def inactive_bank_changes(dut):
     """The bank that a crossing does not use changes every cycle without effect."""
-    bench = Bench(dut, 310)
+    seed = seed_of("topn_tests", "inactive_bank_changes")
+    bench = Bench(dut, seed)
     rng = bench.rng
     steady = [Slot(150, PHOTON, 4), Slot(150, ELECTRON, 4), Slot(150, HADRON, 4)]
     start = 2
@@ -577,7 +588,8 @@ async def inactive_bank_changes(dut):
 @cocotb.test()
 async def reset_under_traffic(dut):
     """Reset in mid-crossing, then a crossing in the first cycle after reset."""
-    bench = Bench(dut, 311, same_banks(0x00FF, [Slot(10, PHOTON, 4), Slot(10, ELECTRON, 4),
+    seed = seed_of("topn_tests", "reset_under_traffic")
+    bench = Bench(dut, seed, same_banks(0x00FF, [Slot(10, PHOTON, 4), Slot(10, ELECTRON, 4),
                                                 Slot(10, HADRON, 4)]))
     rng = bench.rng
     bench.series(3, [random_sources(rng) for _ in range(6)])
@@ -593,7 +605,8 @@ async def reset_under_traffic(dut):
 @cocotb.test()
 async def quiet_after_reset(dut):
     """From random initial state, no pulse before the first crossing and none after the last."""
-    bench = Bench(dut, 312, same_banks(0, [Slot(0, PHOTON, 4)] * 3))
+    seed = seed_of("topn_tests", "quiet_after_reset")
+    bench = Bench(dut, seed, same_banks(0, [Slot(0, PHOTON, 4)] * 3))
     bench.add(150, random_sources(bench.rng), label="single")
     await bench.run(tail=150)
     bench.finish()
