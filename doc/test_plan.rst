@@ -9,10 +9,10 @@ output frame and compare it with the model. Every simulation starts from random 
 (``+verilator+rand+reset+2``) with the bound checkers of ``dv/sva`` and assertions on. Stimulus comes
 from NumPy generators on fixed seeds.
 
-The test inputs that the project writes itself are kept in ``dv/tests/cases`` and read through
+The test inputs that the project writes itself are kept in ``tests/cases`` and read through
 ``dv/tb/cases.py``: the seed of every random test, the crafted tower images, the PID and HCAL LUT
-tables of the directed tests and the spy playback pattern. ``dv/tests/cases/generate.py`` writes
-every file there except the seed list, which is written by hand. Nothing is taken from elsewhere,
+tables of the directed tests and the spy playback pattern. ``tests/cases/generate.py`` writes
+every file there except the seed list, which is not generated. Nothing is taken from elsewhere,
 so there is no ``dv/tests/fixtures`` folder. The cocotb run seed of every simulation is the
 ``SEED`` of ``dv/sim.py``.
 
@@ -102,7 +102,7 @@ them.
        alignment window, each compared per chip with the model and end to end
    * - ``dv/tests/test_hcal_model.py``
      - The HCAL combination of the model against an array form of the rule and against the
-       directed cases worked out by hand, the failover cost of the model against the costs derived
+       directed cases with expected outcomes derived from the specification, the failover cost of the model against the costs derived
        in the specification, and a FAILOVER_CLEAR in the evaluation cycle of a point
    * - ``dv/tests/test_hcal.py``
      - HCAL combiner at the pins: a cluster at a block edge routed by quadrant, no match, the

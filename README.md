@@ -65,7 +65,7 @@ make lint test elab mutants
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. The test inputs
-that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its README),
+that the project writes itself, seeds among them, are kept in `tests/cases` (see its README),
 and nothing is taken from elsewhere. `bash .ci/run`
 creates that environment in `build/venv` from a clean checkout and runs the same targets, with
 lint and elaboration beside the model builds. The targets need Verilator 5.052, slang and Yosys
