@@ -421,8 +421,8 @@ lane, type 0 and a zero payload.
 Failover is enabled for a crossing at a read point when MODE.FAILOVER_EN and SPARE.SPARE_EN are both
 set in the bank of the crossing's epoch at that point. The spare lane is the physical lane in
 SPARE bits 4:0 of the same bank. Each read point (main release, left halo, down halo) keeps its own
-latch for every logical lane. The latches are not banked, are cleared by reset and keep their state
-across commits.
+latch for every logical lane. The latches are cleared by reset, by FAILOVER_CLEAR and, lane by lane,
+by a commit that moves the lane (section 7.4).
 
 Each point evaluates a crossing in the cycle after its check cycle, at offset 1 for the main release,
 2 for the left halo and 9 for the down halo. It evaluates only the live lanes whose data it uses
@@ -437,13 +437,12 @@ With failover enabled, the latch of an evaluated lane ``l`` at a point is set wh
   is the one expected for ``l`` in the chip mode.
 
 The crossing that sets the latch is already read from the spare. While a latch is set and failover is
-enabled for the crossing, the point reads lane ``l`` from the spare and does not look at the primary.
-A latched lane reads the spare lane named by the crossing's bank, so a commit that changes SPARE
-moves it to the new spare lane. With failover disabled in the crossing's bank, every lane reads its
-primary, no latch is set and the latches keep their state. A disabled or unused lane never sets a
-latch, and a latched lane that is disabled later reads zero and is not degraded. The spare's frame
-carries one lane ID, so at most one latch per point can be set, and at most one logical lane per
-point reads the spare in any crossing.
+enabled for the crossing, the point reads lane ``l`` from the spare lane of the crossing's bank and
+does not look at the primary. With failover disabled in the crossing's bank, every lane reads its
+primary, no latch is set and the latches keep their state, apart from the drop of section 7.4. A
+disabled or unused lane never sets a latch, and a latched lane that is disabled later reads zero and
+is not degraded. The spare's frame carries one lane ID, so at most one latch per point can be set,
+and at most one logical lane per point reads the spare in any crossing.
 
 Each point switches at the first crossing it reads whose primary fails and whose spare frame passes,
 so crossings that still wait in the buffer for a later point keep their good primary data. The
@@ -478,8 +477,8 @@ The following cases follow from these rules.
 * Two lanes fail. Only the lane whose ID the spare's frames carry can be latched. The other is zeroed
   and degraded in every crossing until its primary passes again.
 * The spare also fails. No latch is set, and the lane is zeroed and degraded.
-* The spare changes to another lane ID while a lane is latched. The latched lane is zeroed and
-  degraded, and the new lane cannot be latched until FAILOVER_CLEAR.
+* The spare changes to another lane ID while a lane is latched and no commit moves it. The latched
+  lane is zeroed and degraded, and the new lane cannot be latched until FAILOVER_CLEAR.
 * FAILOVER_EN or SPARE_EN is clear. The failed lane stays zeroed and degraded.
 * HCAL mode. The same rules apply with the HCAL types of section 4.1, including the unerased ECAL
   maxima lanes 18 to 21.
@@ -503,6 +502,42 @@ clear written earlier latches the lane again at each point that still reads a cr
 spare alone. A sender that moves the lane from the spare straight to its primary costs every crossing
 from the move to the clear, because the latched points read a spare that no longer carries the lane.
 These crossings are flagged degraded.
+
+7.4 Failover latches at a commit
+--------------------------------
+
+A latch records that the spare lane of a bank carries logical lane ``l`` in place of the primary
+``REMAP[l]`` of that bank, so it holds only while both physical lanes stay the same. Each point
+therefore drops latches at the first evaluation it makes in a new epoch. The latch of lane ``l`` is
+dropped when the bank of the new epoch differs from the bank of the point's previous evaluation in
+``REMAP[l]`` or in SPARE bits 4:0. SPARE_EN, FAILOVER_EN and the other banked registers do not drop a
+latch, and a latch of a lane whose primary and spare stay the same is kept.
+
+The drop takes effect before the evaluation, which then treats the lane as unlatched under the rules
+of section 7.3. The first crossing of the new epoch at that point is read as follows:
+
+* the primary passes, so the lane is read from it and no latch is set;
+* the primary fails and the new spare frame passes for ``l``, so the latch is set again, the crossing
+  is read from the new spare and CNT_FAILOVER of the new ``REMAP[l]`` increments at the main point;
+* neither passes, so the lane is zeroed and the crossing is degraded, as in section 7.2.
+
+A crossing is therefore always read from the physical lanes named by its own bank, and never from a
+spare chosen under another bank. Because each point drops its latches in the crossing where its own
+epoch changes, crossings of the old epoch still waiting for a later point keep the old spare. The
+drop also frees the point's latch, so another failed lane whose frames the new spare carries is
+latched in that same evaluation.
+
+The following cases follow from these rules.
+
+* SPARE moves away from a latched lane. The lane is read from its primary again, or is zeroed and
+  degraded while that primary still fails. A lane whose frames the new spare carries is latched at
+  the commit without a FAILOVER_CLEAR.
+* SPARE moves to a lane that carries the failed lane. The lane is latched onto the new spare in the
+  first crossing of the new epoch and passes from then on.
+* REMAP moves the failed lane to a working physical lane. The lane is read from that primary from
+  the first crossing of the new epoch, and the old spare is free for another lane.
+* REMAP moves the failed lane onto the spare lane itself. The lane passes as a primary, no latch is
+  set and the spare check of every other lane fails, as described in section 7.3.
 
 8. Tower Image and Clusters
 ===========================
@@ -1012,6 +1047,9 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The latch set by that evaluation stays set and is counted, and every other latch is cleared
    * - FAILOVER_CLEAR write while a point reads a crossing from the spare
      - That crossing keeps the spare, and the point reads primaries from its next evaluation
+   * - Commit that moves a latched lane, and crossings of the old epoch still waiting for a point
+     - Those crossings keep the old bank's spare. The point drops the latch at its first evaluation
+       in the new epoch (section 7.4)
    * - IRQ_STATUS clear in the cycle of a new event
      - The bit stays set
    * - PARITY_STATUS clear in the cycle of a new error

@@ -78,11 +78,12 @@ None at present.
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
 * A BCR error is tested only while a lane is already latched, not in the crossings of a failover.
   A FAILOVER_CLEAR in an evaluation cycle is tested at the main point only.
+* The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
+  and, for one REMAP case, in ECAL mode. A FAILOVER_CLEAR in the evaluation that drops a latch, a
+  drop in selector mode and a commit while a spare is still in hunt are not run.
 * The top-n selector is 118,551 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   has a source-count parameter for a reduced-size layout, which has not been run.
-* The failover latches are not banked. A commit that changes REMAP or SPARE leaves a latched lane
-  reading the spare named by the new bank until FAILOVER_CLEAR.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame

@@ -220,6 +220,16 @@ cycle winning. The main point's set is decoded into the primary's physical lane 
 bank's REMAP and drives one ``epc_rx_counter`` per physical lane, cleared by bit 3 of that lane's
 ``cfg_cnt_clear``.
 
+The latches are not banked. Each point instead keeps one flop with the bank of its last evaluation,
+and ``aln_moved`` flags every logical lane whose REMAP entry or spare lane differs between the two
+banks. An evaluation whose bank differs from the point's flop masks the moved lanes out of the
+point's latches before the free test and the spare choice, and writes the masked set back, so a
+latch never carries a spare choice from one bank into a crossing of the other. The comparison reads
+both banks directly. That is safe because the shadow bank is frozen from ARM until every point has
+made its first evaluation in the new epoch. Banked latches would need a
+second set of 72 flops and would still have to be cleared when their bank comes back into use, so
+they give the same behaviour at a higher cost.
+
 The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
 and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not
 exist at a reduced size drop out of the down-halo word, which then carries zero in their place.

@@ -105,6 +105,13 @@ them.
        primary healthy again and in the evaluation cycle that sets a latch, a commit in the failover
        crossing, a commit that names another spare while a lane is latched, a BCR error while a
        lane is latched, HCAL and selector mode
+   * - ``dv/tests/test_failover_commit.py``
+     - Commits that move a latched lane, against the chip model and the data as sent: SPARE moved
+       away from a latched lane to a lane that carries another failed lane, SPARE moved from a
+       latched lane whose primary is back to a lane that carries a newly failed lane, REMAP giving
+       a latched lane a new primary and freeing the spare for a later failure, and REMAP making
+       the spare lane the primary with the dead link named as SPARE, each with the expected source,
+       degraded bit and CNT_FAILOVER at every read point
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits

@@ -582,20 +582,35 @@ class Failover:
     the lanes whose data it uses. A FAILOVER_CLEAR completing in cycle ``t``
     clears every latch on the edge that ends ``t``, so an evaluation in ``t``
     still sees the old latches and a latch that it sets survives the clear.
+    An evaluation under another bank than the point's previous one first
+    drops the latch of every lane whose REMAP entry or spare lane differs
+    between the two banks.
     """
 
     def __init__(self, clears: Sequence[int] = ()):
         self.clears = sorted(clears)
         self.latched = {name: [False] * NUM_LANES for name in CHECK_OFFSET}
         self.last_evaluation = {name: -1 for name in CHECK_OFFSET}
+        self.last_bank: Dict[str, Optional[BankConfig]] = {name: None for name in CHECK_OFFSET}
         self.clear_after = {name: False for name in CHECK_OFFSET}
         self.events: List[tuple] = []      # (point, evaluation cycle, logical lane, primary)
+        self.drops: List[tuple] = []       # (point, evaluation cycle, logical lane)
 
-    def begin(self, point: str, evaluation: int) -> List[bool]:
-        """Latches that the evaluation in cycle ``evaluation`` sees."""
+    def begin(self, point: str, evaluation: int,
+              bank: Optional[BankConfig] = None) -> List[bool]:
+        """Latches that the evaluation in cycle ``evaluation`` under ``bank`` sees."""
         last = self.last_evaluation[point]
         if any(last < clear < evaluation for clear in self.clears):
             self.latched[point] = [False] * NUM_LANES
+        previous = self.last_bank[point]
+        if bank is not None and previous is not None:
+            spare_moved = previous.spare_lane != bank.spare_lane
+            for lane, held in enumerate(self.latched[point]):
+                if held and (spare_moved or previous.remap[lane] != bank.remap[lane]):
+                    self.latched[point][lane] = False
+                    self.drops.append((point, evaluation, lane))
+        if bank is not None:
+            self.last_bank[point] = bank
         self.clear_after[point] = evaluation in self.clears
         self.last_evaluation[point] = evaluation
         return self.latched[point]
@@ -635,7 +650,7 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
     latched = None
     spare_sample = None
     if failover is not None:
-        latched = failover.begin(point, check_cycle + 1)
+        latched = failover.begin(point, check_cycle + 1, bank)
         if enabled:
             spare_sample = traces[bank.spare_lane].samples[point].get(check_cycle)
     free = latched is not None and not any(latched)

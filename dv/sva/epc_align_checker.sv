@@ -208,6 +208,8 @@ module epc_align_failover_checker #(
     input logic             left_eval,
     input logic             down_eval,
     input logic             enable,
+    input logic             bank,
+    input logic [LANES-1:0] moved,
     input logic [LANES-1:0] live,
     input logic [LANES-1:0] primary_pass,
     input logic [LANES-1:0] spare_pass,
@@ -224,20 +226,48 @@ module epc_align_failover_checker #(
   endclocking
 
   // --------------------------------------------------------------------------
+  // Bank of each point's last evaluation
+  // --------------------------------------------------------------------------
+  logic main_bank;
+  logic left_bank;
+  logic down_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_bank <= 1'b0;
+      left_bank <= 1'b0;
+      down_bank <= 1'b0;
+    end else begin
+      if (main_eval) main_bank <= bank;
+      if (left_eval) left_bank <= bank;
+      if (down_eval) down_bank <= bank;
+    end
+  end
+
+  // latches dropped by the first evaluation in the other bank
+  logic [LANES-1:0] main_drop;
+  logic [LANES-1:0] left_drop;
+  logic [LANES-1:0] down_drop;
+
+  assign main_drop = (main_eval && bank != main_bank) ? moved : '0;
+  assign left_drop = (left_eval && bank != left_bank) ? moved : '0;
+  assign down_drop = (down_eval && bank != down_bank) ? moved : '0;
+
+  // --------------------------------------------------------------------------
   // Latch set and clear
   // --------------------------------------------------------------------------
   // A latch may only rise in the cycle after its point's evaluation, on a
   // live lane whose primary failed and whose spare passed, and only while
-  // the point held no latch.
+  // the point held no latch after the drop.
   logic [LANES-1:0] failover_case;
   logic [LANES-1:0] main_allowed;
   logic [LANES-1:0] left_allowed;
   logic [LANES-1:0] down_allowed;
 
   assign failover_case = enable ? live & ~primary_pass & spare_pass : '0;
-  assign main_allowed = (main_eval && main_latch == '0) ? failover_case : '0;
-  assign left_allowed = (left_eval && left_latch == '0) ? failover_case : '0;
-  assign down_allowed = (down_eval && down_latch == '0) ? failover_case : '0;
+  assign main_allowed = (main_eval && (main_latch & ~main_drop) == '0) ? failover_case : '0;
+  assign left_allowed = (left_eval && (left_latch & ~left_drop) == '0) ? failover_case : '0;
+  assign down_allowed = (down_eval && (down_latch & ~down_drop) == '0) ? failover_case : '0;
 
   a_main_latch_sets :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,8 +288,31 @@ module epc_align_failover_checker #(
 
   a_latch_falls_on_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ($past(main_latch) & ~main_latch) != '0 || ($past(left_latch) & ~left_latch) != '0 ||
-      ($past(down_latch) & ~down_latch) != '0 |-> $past(failover_clear));
+      ($past(main_latch) & ~$past(main_drop) & ~main_latch) != '0 ||
+      ($past(left_latch) & ~$past(left_drop) & ~left_latch) != '0 ||
+      ($past(down_latch) & ~$past(down_drop) & ~down_latch) != '0 |-> $past(failover_clear));
+
+  // --------------------------------------------------------------------------
+  // Commit that moves a latched lane
+  // --------------------------------------------------------------------------
+  // A crossing of the new bank reads a moved lane from the spare only when
+  // its own evaluation latches it again, and the old latch does not survive.
+  a_moved_lane_reevaluated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (use_spare & ((main_drop & ~main_allowed) | (left_drop & ~left_allowed) |
+                    (down_drop & ~down_allowed))) == '0);
+
+  a_main_moved_latch_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      main_drop != '0 |=> (main_latch & $past(main_drop & ~main_allowed)) == '0);
+
+  a_left_moved_latch_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      left_drop != '0 |=> (left_latch & $past(left_drop & ~left_allowed)) == '0);
+
+  a_down_moved_latch_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      down_drop != '0 |=> (down_latch & $past(down_drop & ~down_allowed)) == '0);
 
   // only a latch set by the evaluation in the clear cycle survives a clear
   a_clear_returns_all :
@@ -450,6 +503,8 @@ bind epc_align_failover epc_align_failover_checker #(
     .left_eval     (aln_left_eval_i),
     .down_eval     (aln_down_eval_i),
     .enable        (aln_enable_i),
+    .bank          (aln_bank_i),
+    .moved         (aln_moved_i),
     .live          (aln_live_i),
     .primary_pass  (aln_primary_pass_i),
     .spare_pass    (aln_spare_pass_i),

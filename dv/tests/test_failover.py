@@ -640,7 +640,7 @@ async def commit_in_failover_crossing(dut):
 
 @cocotb.test()
 async def spare_changed_by_commit(dut):
-    """HCAL mode: a commit names another spare while a lane is latched, which follows it."""
+    """HCAL mode: a commit names another spare while a lane is latched, which latches again."""
     plan = failover_plan(212, mode=Mode.HCAL, crossings=64, spare_idle=True)
     plan.route = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
     plan.hcal_lut = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
@@ -667,7 +667,8 @@ async def spare_changed_by_commit(dut):
         rel = run.release("main", crossing)
         assert rel.spare_used[5] and rel.passed[5], crossing
         assert rel.bank.spare_lane == (other if crossing >= change else SPARE), crossing
-    assert run.failover_counts[plan.remap[5]] == 1
+    # the commit drops the latch and the first crossing of the new epoch sets it again
+    assert run.failover_counts[plan.remap[5]] == 2
 
 
 @cocotb.test()

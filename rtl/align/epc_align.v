@@ -344,6 +344,17 @@ module epc_align #(
                                  aln_at_left_select ? LEFT_MASK : DOWN_MASK;
   wire [NL-1:0] aln_point_lanes = aln_at_main_select ? {NL{1'b1}} : aln_halo_lanes;
 
+  // logical lanes whose primary or spare differs between the banks
+  wire [NL-1:0] aln_moved;
+  wire aln_spare_moved = (aln_spare0 != aln_spare1);
+
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_moved
+      assign aln_moved[lane] = aln_spare_moved |
+                               (aln_remap0[lane*SEL_W+:SEL_W] != aln_remap1[lane*SEL_W+:SEL_W]);
+    end
+  endgenerate
+
   epc_align_failover #(
       .LANES(NL)
   ) u_failover (
@@ -353,6 +364,8 @@ module epc_align #(
       .aln_left_eval_i     (aln_at_left_select),
       .aln_down_eval_i     (aln_at_down_select),
       .aln_enable_i        (aln_check_failover),
+      .aln_bank_i          (aln_check_bank),
+      .aln_moved_i         (aln_moved),
       .aln_live_i          (aln_live & aln_point_lanes),
       .aln_primary_pass_i  (aln_primary_pass),
       .aln_spare_pass_i    (aln_spare_pass),

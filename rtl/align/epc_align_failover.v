@@ -13,6 +13,8 @@ module epc_align_failover #(
     input  wire                aln_down_eval_i,
     // checks of the point being evaluated
     input  wire                aln_enable_i,
+    input  wire                aln_bank_i,
+    input  wire [   LANES-1:0] aln_moved_i,
     input  wire [   LANES-1:0] aln_live_i,
     input  wire [   LANES-1:0] aln_primary_pass_i,
     input  wire [   LANES-1:0] aln_spare_pass_i,
@@ -36,30 +38,59 @@ module epc_align_failover #(
   reg [LANES-1:0] fov_left_q;
   reg [LANES-1:0] fov_down_q;
 
+  reg fov_main_bank_q;
+  reg fov_left_bank_q;
+  reg fov_down_bank_q;
+
   wire [LANES-1:0] fov_latched = aln_left_eval_i ? fov_left_q :
                                  aln_down_eval_i ? fov_down_q : fov_main_q;
+  wire fov_last_bank = aln_left_eval_i ? fov_left_bank_q :
+                       aln_down_eval_i ? fov_down_bank_q : fov_main_bank_q;
   wire fov_eval = aln_main_eval_i | aln_left_eval_i | aln_down_eval_i;
-  wire fov_free = ~|fov_latched;
+
+  // The first evaluation of a point in the other bank drops the latch of a
+  // lane whose REMAP entry or spare lane differs between the banks, because
+  // the latch was set for the physical lanes of the old bank.
+  wire fov_switch = fov_eval & (aln_bank_i != fov_last_bank);
+  wire [LANES-1:0] fov_drop = {LANES{fov_switch}} & aln_moved_i;
+  wire [LANES-1:0] fov_held = fov_latched & ~fov_drop;
+  wire fov_free = ~|fov_held;
 
   // A lane takes the spare only while no other lane of the point holds it,
   // and the spare's frame carries one lane ID, so at most one bit sets.
   wire [LANES-1:0] fov_set = {LANES{fov_eval & aln_enable_i & fov_free}} & aln_live_i &
                              ~aln_primary_pass_i & aln_spare_pass_i;
 
-  assign aln_use_spare_o = {LANES{aln_enable_i}} & (fov_latched | fov_set);
+  assign aln_use_spare_o = {LANES{aln_enable_i}} & (fov_held | fov_set);
 
   // A clear meeting an evaluation keeps the latch that evaluation sets.
   wire [LANES-1:0] fov_keep = {LANES{~cfg_failover_clear_i}};
 
+  // latches and bank of each point
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fov_main_q <= {LANES{1'b0}};
-      fov_left_q <= {LANES{1'b0}};
-      fov_down_q <= {LANES{1'b0}};
+      fov_main_q      <= {LANES{1'b0}};
+      fov_left_q      <= {LANES{1'b0}};
+      fov_down_q      <= {LANES{1'b0}};
+      fov_main_bank_q <= 1'b0;
+      fov_left_bank_q <= 1'b0;
+      fov_down_bank_q <= 1'b0;
     end else begin
-      fov_main_q <= (fov_main_q & fov_keep) | (fov_set & {LANES{aln_main_eval_i}});
-      fov_left_q <= (fov_left_q & fov_keep) | (fov_set & {LANES{aln_left_eval_i}});
-      fov_down_q <= (fov_down_q & fov_keep) | (fov_set & {LANES{aln_down_eval_i}});
+      fov_main_q <= ((aln_main_eval_i ? fov_held : fov_main_q) & fov_keep) |
+                    (fov_set & {LANES{aln_main_eval_i}});
+      fov_left_q <= ((aln_left_eval_i ? fov_held : fov_left_q) & fov_keep) |
+                    (fov_set & {LANES{aln_left_eval_i}});
+      fov_down_q <= ((aln_down_eval_i ? fov_held : fov_down_q) & fov_keep) |
+                    (fov_set & {LANES{aln_down_eval_i}});
+      if (aln_main_eval_i) begin
+        fov_main_bank_q <= aln_bank_i;
+      end
+      if (aln_left_eval_i) begin
+        fov_left_bank_q <= aln_bank_i;
+      end
+      if (aln_down_eval_i) begin
+        fov_down_bank_q <= aln_bank_i;
+      end
     end
   end
 
