@@ -1224,9 +1224,11 @@ threshold of 0 counts every tower. The counts saturate at 0xFFFFFFFF. Crossings 
 mode are not counted.
 
 A crossing is added to all eight counts in one cycle, after its last row group has passed the tower
-image and before its maxima frame header leaves. A crossing released degraded (section 7.2) is not
-counted. Parity errors in the PID or HCAL LUTs arise later in the pipeline and do not prevent the
-count.
+image and before its maxima frame header leaves. Degraded crossings are counted like any other,
+whatever the cause (section 7.2). The count is taken from the towers as released, so the towers of a
+lane zeroed at release count as ET 0, and a PID or HCAL parity error does not change it. Only a
+crossing whose release a BCR cuts short (section 5.1) is not counted, because its last row group
+never reaches the tower image.
 
 The live counts are not readable. Writing 1 to MON_CTRL.SNAPSHOT copies all eight live counts into
 MON_COUNT0-7 in the cycle the write takes effect, so a snapshot always holds whole crossings and the

@@ -81,6 +81,8 @@ None at present.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case, in ECAL mode. A FAILOVER_CLEAR in the evaluation that drops a latch, a
   drop in selector mode and a commit while a spare is still in hunt are not run.
+* ``epc_monitor`` keeps its ``twr_degraded_i`` input, unused since degraded crossings are counted,
+  because the top level still connects it.
 * The top-n selector is 118,551 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   has a source-count parameter for a reduced-size layout, which has not been run.
@@ -140,8 +142,6 @@ None at present.
 * The 2:1 multiplexer in front of every receiver input register, which selects the spy's playback,
   lies on the path from the PHY pins. ``make synth`` times it only against the 500 ps input budget
   of its constraints, because the PHY interface timing is not specified.
-* The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
-  by a PID or HCAL parity error.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
   The testbench lane monitors accept it only where a test announces it (``allow_gap``).
 * The testbench takes the first BCR after reset as a move of the timeline, so the output monitors

@@ -472,6 +472,6 @@ front of the receiver input register, selected by SPY_INJECT while the played ro
 rows ``4k`` to ``4k+3`` with MON_THRESHOLD (stage 1), counts the hits of the left and right block
 (stage 2) and adds the two counts to the crossing totals of blocks ``2(k div 2)`` and
 ``2(k div 2) + 1`` (stage 3). One cycle after row group 7 the eight totals are added to the 32-bit
-live counts with saturation, unless a row group of the crossing was degraded or its epoch's mode
-is the selector. A snapshot copies the live counts into the MON_COUNT registers on the edge that
+live counts with saturation, unless its epoch's mode is the selector. The degraded bit of the
+stream is not used, because degraded crossings are counted as well. A snapshot copies the live counts into the MON_COUNT registers on the edge that
 ends the write, before that edge's add, and a clear on the same edge wins over the add.

@@ -141,6 +141,12 @@ them.
        CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
        with CLEAR at all ten phases without a crossing counted twice, a threshold change while
        counting, and threshold 0 in selector, HCAL and ECAL mode
+   * - ``dv/tests/test_monitor_degraded.py``
+     - Degraded crossings in the counts: three crossings degraded at release by CRC faults, counted
+       with the failed columns as zero and shown not to fit a count that skips them or one of the
+       towers as sent, and crossings degraded only by a PID LUT parity error in the active bank,
+       after clean maxima frames of the other bank and with PARITY_STATUS naming the PID LUT and
+       bank, counted in full
 
 2. Targets
 ==========

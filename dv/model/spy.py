@@ -165,9 +165,8 @@ class Monitor:
         self.live = [0] * frames.NUM_BLOCKS
         self.snapshot_counts = [0] * frames.NUM_BLOCKS
 
-    def add(self, hits: Optional[Sequence[int]], degraded: bool = False):
-        if degraded:
-            return
+    def add(self, hits: Sequence[int]):
+        """A crossing as released, degraded or not."""
         self.live = [min(COUNT_MAX, live + hit) for live, hit in zip(self.live, hits)]
 
     def control(self, snapshot: bool, clear: bool):

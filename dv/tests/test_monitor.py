@@ -26,7 +26,11 @@ THRESHOLD_DELAY = 11
 SPACING         = 6 * frames.PHASES + 1
 
 
-async def started(dut, seed: int, rng, images: dict, faults=()) -> Env:
+async def started(dut, seed: int, rng, images: dict, faults=(), zeroed=None) -> Env:
+    """ECAL traffic on the tower lanes, with a CRC fault per (lane, crossing offset).
+
+    ``zeroed`` collects the lanes that each fault zeroes, by crossing.
+    """
     env = Env(dut, seed=seed)
     await env.start()
     await env.reset()
@@ -47,6 +51,8 @@ async def started(dut, seed: int, rng, images: dict, faults=()) -> Env:
     crossing, _ = env.timeline.locate(env.cycle)
     for lane, offset in faults:
         env.serializer.inject(lane, crossing + offset, Fault.crc())
+        if zeroed is not None:
+            zeroed.setdefault(crossing + offset, set()).add(lane)
     env.serializer.start(crossing + 1)
 
     for lane in range(TOWER_LANES):
@@ -62,16 +68,31 @@ async def started(dut, seed: int, rng, images: dict, faults=()) -> Env:
 # ----------------------------------------------------------------------------
 # Expected counts
 # ----------------------------------------------------------------------------
-def crossings_seen(env, images, threshold_at):
-    """(header cycle, hits or None when degraded) of every maxima frame, by header cycle."""
+def released_image(images, crossing, zeroed):
+    """Towers of a crossing as released, with the columns of failed lanes zeroed."""
+    towers = np.array(images[crossing])
+    for lane in zeroed.get(crossing, ()):
+        towers[:spy.OWN_ROWS, lane] = 0
+    return towers
+
+
+def crossings_seen(env, images, threshold_at, zeroed=None):
+    """(header cycle, hits as released) of every maxima frame, by header cycle.
+
+    A degraded frame that no fault in ``zeroed`` explains, such as one sent
+    before the lanes locked, has hits None and explains no count.
+    """
+    zeroed = zeroed or {}
     by_bx = {env.timeline.bx(crossing): crossing for crossing in images}
     seen = []
     for item in env.monitors[OutLane.MAXIMA].frames:
         crossing = by_bx.get(item.frame.bx)
         if crossing is None:
             continue
-        hits = None if item.frame.degraded else \
-            spy.block_hits(images[crossing], threshold_at(item.cycle))
+        if item.frame.degraded and crossing not in zeroed:
+            seen.append((item.cycle, None))
+            continue
+        hits = spy.block_hits(released_image(images, crossing, zeroed), threshold_at(item.cycle))
         seen.append((item.cycle, hits))
     return sorted(seen, key=lambda entry: entry[0])
 
@@ -89,10 +110,12 @@ def explain(seen, clear_cycle, snapshot_cycle, counts):
              if snapshot_cycle - frames.PHASES < header <= snapshot_cycle + MAIN_TO_HEADER]
     found = []
     for first, last in itertools.product(firsts, lasts):
+        if any(hits is None for _, hits in seen[first:last + 1]):
+            continue
         monitor = spy.Monitor()
         monitor.control(snapshot=False, clear=True)
         for _, hits in seen[first:last + 1]:
-            monitor.add(hits, degraded=hits is None)
+            monitor.add(hits)
         monitor.control(snapshot=True, clear=False)
         if monitor.snapshot_counts == counts:
             found.append((first, last))
@@ -152,7 +175,8 @@ async def counts_over_random_crossings(dut):
     """Snapshots taken while counting, with and without a clear, at two thresholds."""
     rng = np.random.default_rng(31)
     images = {}
-    env = await started(dut, 31, rng, images, faults=[(3, 30), (9, 47)])
+    zeroed = {}
+    env = await started(dut, 31, rng, images, faults=[(3, 30), (9, 47)], zeroed=zeroed)
     regs = env.regs
     pins = Pins(keep=False).attach(env)
     threshold = int(rng.integers(10, 60))
@@ -174,11 +198,11 @@ async def counts_over_random_crossings(dut):
     errors = []
     checked = 0
     for level, results in blocks:
-        seen = crossings_seen(env, images, lambda header: level)
+        seen = crossings_seen(env, images, lambda header: level, zeroed)
         checked += check(seen, results, errors)
     assert not errors, "\n".join(errors)
     assert checked >= 14, f"{checked} snapshots checked"
-    degraded = sum(1 for _, hits in seen if hits is None)
+    degraded = sum(1 for item in env.monitors[OutLane.MAXIMA].frames if item.frame.degraded)
     assert degraded >= 2, f"{degraded} degraded crossings, the CRC faults were not seen"
 
 
@@ -239,6 +263,8 @@ async def threshold_change_while_counting(dut):
             continue
         if not (snapshot_cycle - frames.PHASES < old[last][0] <= snapshot_cycle + MAIN_TO_HEADER):
             continue
+        if any(hits is None for _, hits in old[first:last + 1]):
+            continue
         for switch in range(first, last + 2):
             # crossing ``switch`` is the first one counted with the new value
             if switch <= last and old[switch][0] - 1 <= changed:
@@ -248,7 +274,7 @@ async def threshold_change_while_counting(dut):
             monitor = spy.Monitor()
             for index in range(first, last + 1):
                 hits = (old if index < switch else new)[index][1]
-                monitor.add(hits, degraded=hits is None)
+                monitor.add(hits)
             monitor.control(snapshot=True, clear=False)
             if monitor.snapshot_counts == counts:
                 found.append((first, switch, last))
@@ -262,9 +288,7 @@ def mode_hits(env):
     """(header cycle, hits) of every maxima lane frame at threshold 0, by its type."""
     seen = []
     for item in env.monitors[OutLane.MAXIMA].frames:
-        if item.frame.degraded:
-            hits = None
-        elif item.frame.ftype == frames.FrameType.MAXIMA:
+        if item.frame.ftype == frames.FrameType.MAXIMA:
             hits = [frames.BLOCK_DIM ** 2] * frames.NUM_BLOCKS
         else:
             hits = [0] * frames.NUM_BLOCKS

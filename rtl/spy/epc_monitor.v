@@ -18,7 +18,10 @@ module epc_monitor #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          3:0] twr_epoch_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // degraded crossings are counted like any other
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                 twr_degraded_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          3:0] cfg_chip_mode_i,
     // registers
     input  wire [          7:0] mon_threshold_i,
@@ -87,7 +90,7 @@ module epc_monitor #(
     end else begin
       mon_valid_s1 <= twr_valid_i;
       mon_idx_s1   <= twr_idx_i;
-      mon_skip_s1  <= twr_degraded_i | (mon_mode == EPC_MODE_SEL);
+      mon_skip_s1  <= (mon_mode == EPC_MODE_SEL);
       mon_hit_s1   <= mon_hit;
     end
   end
