@@ -269,17 +269,18 @@ module epc_align_failover_checker #(
   assign left_allowed = (left_eval && (left_latch & ~left_drop) == '0) ? failover_case : '0;
   assign down_allowed = (down_eval && (down_latch & ~down_drop) == '0) ? failover_case : '0;
 
+  // a latch dropped and set again by one evaluation counts as a new latch
   a_main_latch_sets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (main_latch & ~$past(main_latch) & ~$past(main_allowed)) == '0);
+      (main_latch & ~$past(main_latch & ~main_drop) & ~$past(main_allowed)) == '0);
 
   a_left_latch_sets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (left_latch & ~$past(left_latch) & ~$past(left_allowed)) == '0);
+      (left_latch & ~$past(left_latch & ~left_drop) & ~$past(left_allowed)) == '0);
 
   a_down_latch_sets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (down_latch & ~$past(down_latch) & ~$past(down_allowed)) == '0);
+      (down_latch & ~$past(down_latch & ~down_drop) & ~$past(down_allowed)) == '0);
 
   // a failover found by an evaluation is always taken
   a_failover_taken :
@@ -341,11 +342,11 @@ module epc_align_failover_checker #(
   // --------------------------------------------------------------------------
   a_count_on_main_latch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count |-> $past(main_eval) && (main_latch & ~$past(main_latch)) != '0);
+      count |-> $past(main_eval) && (main_latch & ~$past(main_latch & ~main_drop)) != '0);
 
   a_count_every_main_latch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (main_latch & ~$past(main_latch)) != '0 |-> count);
+      (main_latch & ~$past(main_latch & ~main_drop)) != '0 |-> count);
 
   a_count_lane_exists :
   assert property (@(posedge clk) disable iff (!rst_n) count |-> int'(count_lane) < LANES);
