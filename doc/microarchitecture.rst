@@ -226,9 +226,9 @@ banks. An evaluation whose bank differs from the point's flop masks the moved la
 point's latches before the free test and the spare choice, and writes the masked set back, so a
 latch never carries a spare choice from one bank into a crossing of the other. The comparison reads
 both banks directly. That is safe because the shadow bank is frozen from ARM until every point has
-made its first evaluation in the new epoch. Banked latches would need a
-second set of 72 flops and would still have to be cleared when their bank comes back into use, so
-they give the same behaviour at a higher cost.
+made its first evaluation in the new epoch. Banked latches would need a second set of 72 flops and
+would still have to be cleared when their bank comes back into use, so they give the same behaviour
+at a higher cost.
 
 The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
 and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not
@@ -473,5 +473,6 @@ rows ``4k`` to ``4k+3`` with MON_THRESHOLD (stage 1), counts the hits of the lef
 (stage 2) and adds the two counts to the crossing totals of blocks ``2(k div 2)`` and
 ``2(k div 2) + 1`` (stage 3). One cycle after row group 7 the eight totals are added to the 32-bit
 live counts with saturation, unless its epoch's mode is the selector. The degraded bit of the
-stream is not used, because degraded crossings are counted as well. A snapshot copies the live counts into the MON_COUNT registers on the edge that
-ends the write, before that edge's add, and a clear on the same edge wins over the add.
+stream is not used, because degraded crossings are counted as well. A snapshot copies the live
+counts into the MON_COUNT registers on the edge that ends the write, before that edge's add, and a
+clear on the same edge wins over the add.
