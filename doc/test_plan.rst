@@ -117,6 +117,13 @@ them.
        primary healthy again and in the evaluation cycle that sets a latch, a commit in the failover
        crossing, a commit that names another spare while a lane is latched, a BCR error while a
        lane is latched, HCAL and selector mode
+   * - ``dv/tests/test_failover_commit.py``
+     - Commits that move a latched lane, against the chip model and the data as sent: SPARE moved
+       away from a latched lane to a lane that carries another failed lane, SPARE moved from a
+       latched lane whose primary is back to a lane that carries a newly failed lane, REMAP giving
+       a latched lane a new primary and freeing the spare for a later failure, and REMAP making
+       the spare lane the primary with the dead link named as SPARE, each with the expected source,
+       degraded bit and CNT_FAILOVER at every read point
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
@@ -146,6 +153,12 @@ them.
        CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
        with CLEAR at all ten phases without a crossing counted twice, a threshold change while
        counting, and threshold 0 in selector, HCAL and ECAL mode
+   * - ``dv/tests/test_monitor_degraded.py``
+     - Degraded crossings in the counts: three crossings degraded at release by CRC faults, counted
+       with the failed columns as zero and shown not to fit a count that skips them or one of the
+       towers as sent, and crossings degraded only by a PID LUT parity error in the active bank,
+       after clean maxima frames of the other bank and with PARITY_STATUS naming the PID LUT and
+       bank, counted in full
 
 2. Targets
 ==========
