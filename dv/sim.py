@@ -7,11 +7,13 @@ Models are built once by ``make models`` before pytest starts, so parallel
 pytest workers only run simulations. Every pytest function that runs a cocotb
 module calls :func:`run`, which fails when the model has not been built.
 
-    python dv/sim.py [--build DIR] [--jobs N] top [chain] [UNIT ...]
+    python dv/sim.py [--build DIR] [--jobs N] [--coverage] top [chain] [UNIT ...]
 
 builds ``epc_top`` with every checker in dv/sva/, and each named unit from
 dv/unit/<unit>/sim.f, whose ``--top-module`` line names its top level.
 ``chain`` builds the chain wrapper of dv/chain/sim.f with every checker.
+``--coverage`` adds Verilator line coverage, and every run of such a model
+writes its own coverage file into its run folder.
 """
 
 from __future__ import annotations
@@ -20,6 +22,7 @@ import argparse
 import json
 import os
 import sys
+import uuid
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
@@ -54,6 +57,9 @@ BUILD_ARGS = [
 MAKE_OVERRIDES = "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 TIMESCALE      = ("1ns", "1ps")
 RUN_PLUSARGS   = ["+verilator+rand+reset+2"]
+# Line coverage holds the branch points too. Toggle and expression coverage
+# are left out because they triple the build time and are not measured.
+COVERAGE_ARGS  = ["--coverage-line"]
 
 
 def build_root() -> Path:
@@ -127,7 +133,7 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
           jobs: int | None = None, base: Path = ROOT,
-          make_overrides: str = MAKE_OVERRIDES, build_args=()) -> Path:
+          make_overrides: str = MAKE_OVERRIDES, build_args=(), coverage: bool = False) -> Path:
     """Build the Verilator model of ``toplevel`` and return its folder.
 
     Sources come from ``file_list`` (a .f file, its paths taken from ``base``)
@@ -153,7 +159,8 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     try:
         simulator.build(sources=sources, includes=files.includes, defines=all_defines,
                         hdl_toplevel=toplevel, build_dir=folder,
-                        build_args=[*BUILD_ARGS, *build_args],
+                        build_args=[*BUILD_ARGS, *build_args,
+                                    *(COVERAGE_ARGS if coverage else [])],
                         timescale=TIMESCALE, log_file=log)
     except (RuntimeError, SystemExit) as error:
         tail = "\n".join(log.read_text(errors="replace").splitlines()[-60:]) if log.exists() else ""
@@ -169,18 +176,19 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
     stamp.write_text(json.dumps({"toplevel": toplevel,
                                  "sources": [str(source) for source in sources],
                                  "defines": {key: str(value) for key, value in all_defines.items()},
+                                 "coverage": coverage,
                                  "warnings": warnings}, indent=1))
     print(f"built {toplevel} in {folder}, {warnings} Verilator warnings")
     return folder
 
 
-def build_top(jobs: int | None = None) -> Path:
+def build_top(jobs: int | None = None, coverage: bool = False) -> Path:
     """Top level with every bound checker of dv/sva/."""
     checkers = sorted((DV / "sva").glob("*.sv"))
-    return build(TOP, TOP_LIST, extra=checkers, jobs=jobs)
+    return build(TOP, TOP_LIST, extra=checkers, jobs=jobs, coverage=coverage)
 
 
-def build_chain(jobs: int | None = None) -> Path:
+def build_chain(jobs: int | None = None, coverage: bool = False) -> Path:
     """Chain wrapper of six chips with every bound checker of dv/sva/.
 
     epc_top is verilated once as a hierarchy block (dv/chain/hier.vlt).
@@ -191,16 +199,16 @@ def build_chain(jobs: int | None = None) -> Path:
         raise ValueError(f"{file_list} has no --top-module line")
     checkers = sorted((DV / "sva").glob("*.sv"))
     return build(files.toplevel, file_list, extra=[DV / "chain" / "hier.vlt", *checkers],
-                 jobs=jobs, build_args=["--hierarchical"])
+                 jobs=jobs, build_args=["--hierarchical"], coverage=coverage)
 
 
-def build_unit(unit: str, jobs: int | None = None) -> Path:
+def build_unit(unit: str, jobs: int | None = None, coverage: bool = False) -> Path:
     """Unit testbench model described by dv/unit/<unit>/sim.f."""
     file_list = DV / "unit" / unit / "sim.f"
     files = read_file_list(file_list)
     if not files.toplevel:
         raise ValueError(f"{file_list} has no --top-module line")
-    return build(files.toplevel, file_list, jobs=jobs)
+    return build(files.toplevel, file_list, jobs=jobs, coverage=coverage)
 
 
 # ----------------------------------------------------------------------------
@@ -248,20 +256,29 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
     label = "-".join([module, *cases, f"s{seed}"])
     run_dir = build_root() / "run" / toplevel / label
     run_dir.mkdir(parents=True, exist_ok=True)
+
+    # Verilator takes a seed of 0 as a request for a random one
+    verilator_seed = seed % 0x7FFF_FFFF or 1
+    run_plusargs = [*RUN_PLUSARGS, f"+verilator+seed+{verilator_seed}", *plusargs]
+    run_env = dict(extra_env or {})
+
+    # coverage files are named per run, so a repeated label keeps both
+    stamp = uuid.uuid4().hex[:12]
+    if json.loads((folder / "model.json").read_text()).get("coverage"):
+        run_plusargs.append(f"+verilator+coverage+file+{run_dir / f'coverage-{stamp}.dat'}")
+    if os.environ.get("EPC_FCOV"):
+        run_env["EPC_FCOV_FILE"] = str(Path(os.environ["EPC_FCOV"]) / f"{label}-{stamp}.json")
     results = run_dir / "results.xml"
     results.unlink(missing_ok=True)
     log = run_dir / "sim.log"
 
-    # Verilator takes a seed of 0 as a request for a random one
-    verilator_seed = seed % 0x7FFF_FFFF or 1
     simulator = cocotb_runner.get_runner("verilator")
     exit_note = ""
     try:
         simulator.test(test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
                        build_dir=folder,
                        test_dir=run_dir, testcase=cases or None, seed=seed,
-                       plusargs=[*RUN_PLUSARGS, f"+verilator+seed+{verilator_seed}", *plusargs],
-                       extra_env=dict(extra_env or {}), results_xml=str(results),
+                       plusargs=run_plusargs, extra_env=run_env, results_xml=str(results),
                        log_file=log)
     except SystemExit as error:
         exit_note = f", simulator exit {error.code}"
@@ -302,18 +319,19 @@ def known_issue(reason: str):
 # ----------------------------------------------------------------------------
 # Command line
 # ----------------------------------------------------------------------------
-def _build_one(name: str, jobs: int) -> Path:
+def _build_one(name: str, jobs: int, coverage: bool = False) -> Path:
     if name == "top":
-        return build_top(jobs)
+        return build_top(jobs, coverage)
     if name == "chain":
-        return build_chain(jobs)
-    return build_unit(name, jobs)
+        return build_chain(jobs, coverage)
+    return build_unit(name, jobs, coverage)
 
 
 def main() -> int:
     parser = argparse.ArgumentParser(description="Build Verilator models for the tests.")
     parser.add_argument("--build", help="build folder, default build/ in the repository")
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="C++ compile jobs")
+    parser.add_argument("--coverage", action="store_true", help="build with line coverage")
     parser.add_argument("models", nargs="+", help="top, chain, or the name of a folder in dv/unit")
     arguments = parser.parse_args()
     if arguments.build:
@@ -323,7 +341,8 @@ def main() -> int:
     # Verilator passes before its C++ compile can use the other cores.
     failed = []
     with ProcessPoolExecutor(max_workers=len(arguments.models)) as pool:
-        builds = {name: pool.submit(_build_one, name, arguments.jobs) for name in arguments.models}
+        builds = {name: pool.submit(_build_one, name, arguments.jobs, arguments.coverage)
+                  for name in arguments.models}
         for name, future in builds.items():
             try:
                 future.result()
