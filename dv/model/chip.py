@@ -12,6 +12,8 @@ follows from the commits.
 from dataclasses import dataclass, field, replace
 from typing import Dict, List, Optional, Sequence
 
+from tb import fcov
+
 from . import cluster, selector
 from .config import BankConfig, SetupConfig
 from .lanepath import (CHECK_OFFSET, FT_CAND, FT_HALO_COL, FT_HALO_ROW, FT_IDLE, FT_MAXIMA,
@@ -127,10 +129,16 @@ class ChipModel:
                 if armed is not None and armed.disarm_cycle is not None \
                         and armed.disarm_cycle < t:
                     armed = None
+                    fcov.hit("commit/disarmed")
                 if armed is not None and timeline.left_bx[t] == armed.commit_bx:
                     epoch += 1
                     armed = None
                     fired.append(t)
+                    fcov.hit("commit/fired")
+                    if timeline.left_bx[t] == 0:
+                        fcov.hit("commit/first_bx")
+                    elif timeline.left_bx[t] == timeline.rx_orbit[t] - 1:
+                        fcov.hit("commit/last_bx")
                 ring[timeline.left_seq[t]] = epoch
                 by_point["main"][t] = ring[timeline.main_seq[t]]
             if offset == CHECK_OFFSET["left"]:
@@ -223,6 +231,7 @@ class ChipModel:
                         words = build_frame(frame.bx, lane_id, frame.frame_type,
                                             frame.words[1:1 + PAYLOAD_WORDS], 1, frame.epoch)
                         lane_frames[index] = replace(frame, words=words, degraded=True)
+                        fcov.hit("degraded/restart")
 
     def _frames(self, result: ChipResult, rel: Release) -> None:
         bank = rel.bank

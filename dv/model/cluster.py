@@ -12,6 +12,7 @@ from dataclasses import dataclass, field
 from typing import List, Optional
 
 import numpy as np
+from tb import fcov
 
 from . import hcal
 from .config import BankConfig
@@ -312,8 +313,30 @@ def crossing_result(released: List[List[int]], bank: BankConfig) -> Optional[Clu
                      for outcome, (_, address) in zip(combined, maxima)]
         unerased_words = list(max_words)
 
-    return ClusterResult(max_words=max_words,
-                         unerased_words=unerased_words,
-                         parity_error=bool(parity_addresses) or any(o.parity for o in combined),
-                         parity_addresses=parity_addresses,
-                         combined=combined)
+    result = ClusterResult(max_words=max_words,
+                           unerased_words=unerased_words,
+                           parity_error=bool(parity_addresses) or any(o.parity for o in combined),
+                           parity_addresses=parity_addresses,
+                           combined=combined)
+    if fcov.enabled():
+        _cover(bank, result, join_right, join_up)
+    return result
+
+
+def _cover(bank: BankConfig, result: ClusterResult, join_right: np.ndarray,
+           join_up: np.ndarray) -> None:
+    mode = "ecal" if bank.chip_mode == MODE_ECAL else "hcal"
+    fcov.hit(f"mode/{mode}/{'3x3' if bank.cluster3 else '2x2'}")
+    if not join_right[:, COLS - 1].all():
+        fcov.hit("mask/halo_right")
+    if not join_up[ROWS - 1, :].all():
+        fcov.hit("mask/halo_up")
+    if not (join_right[:, :COLS - 1].all() and join_up[:ROWS - 1, :].all()):
+        fcov.hit("mask/cell_size")
+    if result.parity_addresses:
+        fcov.hit("parity/pid")
+        fcov.hit("degraded/pid_parity")
+    for outcome in result.combined:
+        for read in outcome.parity:
+            fcov.hit(f"parity/hcal{read.slot}")
+            fcov.hit("degraded/hcal_parity")

@@ -12,6 +12,8 @@ and the release rules of the interface specification, sections 5 to 7.
 from dataclasses import dataclass, field
 from typing import Dict, List, Optional, Sequence
 
+from tb import fcov
+
 from .config import BankConfig, SetupConfig
 
 # ----------------------------------------------------------------------------
@@ -619,6 +621,44 @@ def _passes(sample: Optional[Sample], bx: int, lane: int, frame_type: int) -> bo
             and sample.tag.frame_type == frame_type)
 
 
+CAUSE_BINS = ("degraded/crc", "degraded/bx_id", "degraded/lane_id", "degraded/realignment",
+              "degraded/sender", "degraded/failover", "degraded/setup_write")
+
+
+def _frames_by_bx(trace: ReceiverTrace) -> Dict[int, List[Frame]]:
+    index = getattr(trace, "frames_by_bx", None)
+    if index is None:
+        index = {}
+        for frame in trace.frames:
+            index.setdefault(frame.bx, []).append(frame)
+        trace.frames_by_bx = index
+    return index
+
+
+def _cover_failure(sample: Optional[Sample], trace: ReceiverTrace, check_cycle: int, bx: int,
+                   lane: int, enabled: bool) -> None:
+    """Bin the reason why a consumed lane failed its release checks."""
+    if enabled:
+        fcov.hit("degraded/failover")
+    if sample is not None and sample.valid and sample.tag is not None:
+        if sample.tag.lane != lane:
+            fcov.hit("degraded/lane_id")
+        if sample.tag.bx != bx:
+            fcov.hit("degraded/bx_id")
+        return
+
+    # an empty slot: find what became of the frame meant for it
+    earlier = [frame for frame in _frames_by_bx(trace).get(bx, ())
+               if frame.header_cycle < check_cycle]
+    if earlier and earlier[-1].crc_good is False:
+        fcov.hit("degraded/crc")
+    elif earlier and not earlier[-1].latency_ok:
+        fcov.hit("degraded/bx_id")
+    elif any(state != LOCKED for state in trace.state[max(0, check_cycle - SLOTS * PHASES):
+                                                       check_cycle]):
+        fcov.hit("degraded/realignment")
+
+
 def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
             traces: Sequence[ReceiverTrace], disturbed: bool,
             failover: Optional[Failover] = None) -> Release:
@@ -663,10 +703,21 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
         if lane in consumed and (not ok or sample.tag.degraded):
             degraded = True
 
+        # coverage of the degraded causes
+        if lane in consumed and fcov.missing(*CAUSE_BINS):
+            if not ok:
+                source = bank.spare_lane if spare_used[lane] else bank.remap[lane]
+                _cover_failure(sample, traces[source], check_cycle, bx, lane, enabled)
+            elif sample.tag.degraded:
+                fcov.hit("degraded/sender")
+
     if failover is not None:
         if new_lane is not None:
             latched[new_lane] = True
+            fcov.hit(f"failover/{point}")
         failover.end(point, new_lane)
+    if disturbed:
+        fcov.hit("degraded/setup_write")
 
     return Release(point=point, check_cycle=check_cycle, bx=bx, epoch=epoch, bank=bank,
                    lanes=lanes, passed=passed, degraded=degraded, spare_used=spare_used)

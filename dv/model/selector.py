@@ -10,6 +10,8 @@ shares nothing with the bit-by-bit threshold search of the hardware.
 from dataclasses import dataclass
 from typing import List, Optional, Sequence, Tuple
 
+from tb import fcov
+
 from .config import BankConfig
 
 # ----------------------------------------------------------------------------
@@ -106,7 +108,20 @@ def select_slot(inputs: Sequence[Entry], slot: Slot) -> Tuple[List[Entry], int]:
     if not 0 <= slot.count <= COUNT_MAX:
         raise ValueError(f"COUNT {slot.count} is refused by the register")
     ranked = sorted(eligible, key=lambda entry: (-entry.et, entry.order))
+    if fcov.enabled():
+        _cover(inputs, slot, ranked)
     return ranked[:slot.count], len(eligible)
+
+
+def _cover(inputs: Sequence[Entry], slot: Slot, ranked: Sequence[Entry]) -> None:
+    if len(ranked) >= max(slot.count, 1):
+        fcov.hit(f"selector/count{slot.count}")
+    if len(ranked) > slot.count:
+        fcov.hit("selector/overflow")
+        if slot.count and ranked[slot.count - 1].et == ranked[slot.count].et:
+            fcov.hit("selector/tie_at_cut")
+    if any(entry.ptype == slot.ptype and entry.et == slot.min_et and entry.et for entry in inputs):
+        fcov.hit("selector/et_at_min")
 
 
 def slot_words(selected: Sequence[Entry], bx: int) -> List[int]:
@@ -139,6 +154,7 @@ def bank_slots(bank: BankConfig) -> List[Slot]:
 
 def crossing_result(lanes: Sequence[Sequence[int]], bank: BankConfig, bx: int) -> SelectorResult:
     """Selector outcome for the released logical lanes of one crossing."""
+    fcov.hit("mode/selector")
     return select(lanes[:NUM_SOURCES], bank.source_kind, bank_slots(bank), bx)
 
 

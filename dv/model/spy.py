@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from typing import Callable, Dict, List, Optional, Sequence
 
 import numpy as np
+from tb import fcov
 
 from . import frames
 from .lanepath import MARKER, frame_crc
@@ -79,14 +80,20 @@ def capture(start_write: int, bx_of: Callable[[int], int], trigger_bx: int, post
         if stop_at is not None and cycle == stop_at:
             window.triggered = True
             window.running = False
+            fcov.hit("spy/capture_triggered")
             break
         if stop_write is not None and cycle == stop_write:
             window.running = False
+            fcov.hit("spy/capture_stopped")
             break
         if until is not None and cycle == until:
             break
         cycle += 1
 
+    if window.wrapped:
+        fcov.hit("spy/capture_wrapped")
+    if writes:
+        fcov.hit("spy/capture_reprogrammed")
     window.start = (window.end + 1) % ROWS if window.wrapped else 0
     return window
 
@@ -126,6 +133,7 @@ def play_lane(stored: Sequence[int], first: int, cycles: int, bx_of: Callable[[i
         if position == 0:
             marked = (word >> 25) == MARKER
             frame = []
+            fcov.hit("inject/header" if marked else "inject/unmarked")
             if marked:
                 bx = played_bx(bx_of(cycle), phase_of(cycle), crossings, residue, orbit)
                 word = (word & ~(0xFFF << 13)) | bx << 13
@@ -141,6 +149,7 @@ def pattern_bx(first: int, frame: int, bx_of: Callable[[int], int], phase_of, la
     """BX ID carried by pattern frame ``frame`` in loop ``loop`` of the playback."""
     cycle = first + loop * PLAY_ROWS + frame * frames.FRAME_WORDS
     crossings, residue = divmod(latency, frames.PHASES)
+    fcov.hit("inject/header")
     return played_bx(bx_of(cycle), phase_of(cycle), crossings, residue, orbit)
 
 

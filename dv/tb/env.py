@@ -23,7 +23,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 
 from model import frames
 from model.frames import OutLane
-from tb import regs
+from tb import fcov, regs
 from tb.monitor import LaneMonitor
 from tb.serializer import Serializer
 
@@ -142,6 +142,8 @@ class Env:
         self._paused_at = None
         self._samplers = []
         self._waiters = []
+        self._spy_ctrl = 0
+        self._spy_inject = 0
 
     # ------------------------------------------------------------------------
     # Start, clock and per-cycle work
@@ -204,6 +206,8 @@ class Env:
                                (data >> (32 * monitor.lane)) & frames.WORD_MASK)
             for sampler in self._samplers:
                 sampler(cycle)
+            if fcov.enabled():
+                self._cover_apb()
 
     def pause(self):
         """Stop the per-cycle work, for long runs that need no stimulus or sampling."""
@@ -239,6 +243,8 @@ class Env:
     async def reset(self, cycles: int = 4):
         """Hold rst_n low for ``cycles`` edges, then wait until the block leaves reset."""
         self.dut.rst_n.value = 0
+        self._spy_ctrl = 0
+        self._spy_inject = 0
         for monitor in self.monitors:
             monitor.reset()
         await self.cycles(cycles)
@@ -308,6 +314,49 @@ class Env:
         finally:
             self.apb.pslverr_present = True
         return data, error
+
+    # ------------------------------------------------------------------------
+    # Functional coverage of register writes
+    # ------------------------------------------------------------------------
+    def _cover_apb(self):
+        """Bins of a write accepted at the APB pins in this cycle, whatever drives it."""
+        dut = self.dut
+        if not (int(dut.apb_pready.value) and int(dut.apb_psel.value)
+                and int(dut.apb_pwrite.value)) or int(dut.apb_pslverr.value):
+            return
+        if dut.apb_pstrb.value.to_unsigned() != 0xF:
+            return
+        names = self.regs
+        address = dut.apb_paddr.value.to_unsigned() & ~3
+        value = dut.apb_pwdata.value.to_unsigned()
+
+        if address == names.REG_CONTROL:
+            # the write takes effect at the end of this cycle, so ARMED is still the old one
+            if value & names.CONTROL_DISARM_MASK and int(dut.u_cfg.cfg_armed.value):
+                fcov.hit("commit/disarmed")
+            if value & names.CONTROL_FAILOVER_CLEAR_MASK:
+                fcov.hit("failover/clear")
+            if value & names.CONTROL_PARITY_INJECT_MASK:
+                fcov.hit("parity/inject")
+        elif address == names.REG_MON_CTRL:
+            if value & names.MON_CTRL_SNAPSHOT_MASK:
+                fcov.hit("monitor/snapshot")
+            if value & names.MON_CTRL_CLEAR_MASK:
+                fcov.hit("monitor/clear")
+        elif address == names.REG_SPY_ADDR:
+            ram = (value & names.SPY_ADDR_RAM_MASK) >> names.SPY_ADDR_RAM_SHIFT
+            fcov.hit(f"spy/ram{ram}" if ram < 3 else "spy/ram_out")
+        elif address in (names.REG_SPY_CTRL, names.REG_SPY_INJECT):
+            playing = self._spy_ctrl & names.SPY_CTRL_PLAYBACK_MASK
+            if address == names.REG_SPY_CTRL:
+                if playing and not value & names.SPY_CTRL_PLAYBACK_MASK:
+                    fcov.hit("inject/playback_stop")
+                self._spy_ctrl = value
+            else:
+                self._spy_inject = value & names.SPY_INJECT_MASK
+            if self._spy_ctrl & names.SPY_CTRL_PLAYBACK_MASK and self._spy_inject:
+                full = self._spy_inject == names.SPY_INJECT_MASK
+                fcov.hit("inject/all_lanes" if full else "inject/some_lanes")
 
     # ------------------------------------------------------------------------
     # Timing setup
