@@ -72,6 +72,27 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# The whole test run on models built with line coverage, in a build folder of
+# their own. Old run folders are removed so that only this run is merged.
+COV_BUILD   := $(BUILD)/cov
+COV_MODELS  := $(PYTHON) dv/sim.py --build $(COV_BUILD) --jobs $(JOBS) --coverage top chain $(UNITS)
+COV_PYTEST  := cd dv && EPC_BUILD=$(abspath $(COV_BUILD)) EPC_FCOV=$(abspath $(COV_BUILD))/fcov \
+               $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
+
+.PHONY: coverage
+
+coverage:
+	rm -rf $(COV_BUILD)/run $(COV_BUILD)/fcov $(COV_BUILD)/annotate
+	mkdir -p $(COV_BUILD)/fcov
+	status=0; \
+	$(COV_MODELS) || status=1; \
+	( $(COV_PYTEST) ) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build $(COV_BUILD) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Synthesis and timing, outside CI
 # ----------------------------------------------------------------------------
 SYN_DIR     := $(BUILD)/syn

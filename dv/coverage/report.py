@@ -1,0 +1,256 @@
+# ============================================================================
+# report.py : line, branch and functional coverage report
+# ============================================================================
+"""Merge the Verilator coverage files of a run and report every RTL unit.
+
+    python dv/coverage/report.py --build DIR [--fcov DIR]
+
+Every coverage file under DIR/run is merged with verilator_coverage into
+DIR/coverage.dat, with annotated sources in DIR/annotate. Points are summed over the instances of a module and
+reported per source file of rtl/epc_top.f. A line counts as covered when a
+line or branch point that spans it was hit. The branches are the if and
+else arms and the case items. Points of the bound checkers and testbench
+files are left out. Exclusions and unhit bins are read from
+dv/coverage/exclusions.tsv, where each has its reason.
+
+The report fails when there is no coverage file, a line of the merged file
+cannot be parsed, a unit has no data, an exclusion is stale or has no
+reason, a unit is below the target, or a bin is unhit and not listed.
+"""
+
+from __future__ import annotations
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+DV = Path(__file__).resolve().parent.parent
+ROOT = DV.parent
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
+
+import sim  # noqa: E402
+from tb import fcov  # noqa: E402
+
+EXCLUSIONS    = DV / "coverage" / "exclusions.tsv"
+LINE_TARGET   = 90.0
+BRANCH_TARGET = 90.0
+
+# one point of the merged file: C '<key>\x02<value>\x01...' <count>
+POINT = re.compile(r"^C '(?P<fields>[^']*)' (?P<count>\d+)$")
+
+
+# ----------------------------------------------------------------------------
+# Merge and parse
+# ----------------------------------------------------------------------------
+def merge(build: Path) -> Path:
+    sources = sorted((build / "run").rglob("coverage-*.dat"))
+    if not sources:
+        raise SystemExit(f"error: no coverage files under {build / 'run'}")
+    merged = build / "coverage.dat"
+    merged.unlink(missing_ok=True)
+    list_file = build / "coverage-files.txt"
+    list_file.write_text("\n".join(str(path) for path in sources) + "\n")
+
+    # the merge runs in batches to keep each command line short
+    batch = 200
+    partials = []
+    for start in range(0, len(sources), batch):
+        partial = build / f"coverage-part{start // batch}.dat"
+        subprocess.run(["verilator_coverage", "--write", str(partial),
+                        *map(str, sources[start:start + batch])], check=True)
+        partials.append(partial)
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, partials)],
+                   check=True)
+    for partial in partials:
+        partial.unlink()
+    print(f"merged {len(sources)} coverage files into {merged}")
+
+    # annotated sources, for finding the lines not covered
+    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotate"),
+                    "--annotate-min", "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
+    return merged
+
+
+def span_lines(span: str) -> list:
+    lines = []
+    for item in filter(None, span.split(",")):
+        first, _, last = item.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def parse(merged: Path) -> dict:
+    """Points per source file: {(line, column, type, comment): [count, lines]}."""
+    points = defaultdict(dict)
+    for number, text in enumerate(merged.read_text().splitlines(), 1):
+        if number == 1 and text.startswith("# SystemC::Coverage"):
+            continue
+        match = POINT.match(text)
+        if not match:
+            raise SystemExit(f"error: {merged}:{number}: cannot parse {text[:80]!r}")
+        fields = {}
+        for item in match["fields"].split("\x01"):
+            key, _, value = item.partition("\x02")
+            if key:
+                fields[key] = value
+        missing = [key for key in ("f", "l", "t") if key not in fields]
+        if missing:
+            raise SystemExit(f"error: {merged}:{number}: no field {', '.join(missing)}")
+        if fields["t"] not in ("line", "branch"):
+            raise SystemExit(f"error: {merged}:{number}: point type {fields['t']} is not measured")
+        path = Path(fields["f"])
+        name = str(path.resolve().relative_to(ROOT)) if path.is_absolute() else str(path)
+        key = (int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+        # an else arm without code has no span, and only counts as a branch
+        entry = points[name].setdefault(key, [0, span_lines(fields.get("S", ""))])
+        entry[0] += int(match["count"])
+    return points
+
+
+# ----------------------------------------------------------------------------
+# Exclusions
+# ----------------------------------------------------------------------------
+def read_exclusions() -> tuple:
+    """({file: {(line, arm): reason}}, {bin: reason}) from the exclusion file.
+
+    A point is named by its file, its first line and optionally its arm
+    (if, else, case, cond_then and so on), as in the merged coverage file.
+    """
+    lines, bins = defaultdict(dict), {}
+    if not EXCLUSIONS.is_file():
+        raise SystemExit(f"error: exclusion file {EXCLUSIONS} does not exist")
+    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        parts = text.split("\t")
+        if len(parts) != 3 or not parts[2].strip():
+            raise SystemExit(f"error: {EXCLUSIONS}:{number}: expected kind, place and reason")
+        kind, place, reason = parts
+        if kind == "point":
+            name, line, arm = (place.split(":") + [""])[:3]
+            lines[name][(int(line), arm)] = reason
+        elif kind == "unit":
+            lines[place][(0, "")] = reason
+        elif kind == "bin":
+            if place not in fcov.BINS:
+                raise SystemExit(f"error: {EXCLUSIONS}:{number}: unknown bin {place}")
+            bins[place] = reason
+        else:
+            raise SystemExit(f"error: {EXCLUSIONS}:{number}: unknown kind {kind}")
+    return lines, bins
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+def percent(hit: int, total: int) -> float:
+    return 100.0 * hit / total if total else 100.0
+
+
+def code_report(points: dict, excluded: dict) -> list:
+    units = [str(path.relative_to(ROOT)) for path in sim.read_file_list(sim.TOP_LIST).sources]
+    problems = []
+    rows = []
+    for unit in units:
+        unit_points = points.get(unit)
+        skipped = excluded.get(unit, {})
+        if (0, "") in skipped:
+            if unit_points:
+                problems.append(f"{unit}: listed as having no points, but has {len(unit_points)}")
+            rows.append((unit, 0, 0, 0, 0, 1))
+            continue
+        if not unit_points:
+            problems.append(f"{unit}: no coverage data")
+            continue
+        line_counts = defaultdict(int)
+        branches = []
+        for (line, _, kind, comment), (count, lines) in unit_points.items():
+            if (line, "") in skipped or (line, comment) in skipped:
+                continue
+            for covered in lines:
+                line_counts[covered] = max(line_counts[covered], count)
+            if kind == "branch" or comment == "case":
+                branches.append(count)
+        for line, arm in skipped:
+            counts = [value[0] for key, value in unit_points.items()
+                      if key[0] == line and arm in ("", key[3])]
+            if not counts or any(counts):
+                problems.append(f"{unit}:{line}:{arm}: excluded point is missing or hit")
+        line_hit = sum(1 for count in line_counts.values() if count)
+        branch_hit = sum(1 for count in branches if count)
+        rows.append((unit, line_hit, len(line_counts), branch_hit, len(branches), len(skipped)))
+
+    print()
+    print(f"{'Unit':34} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6} {'Excl':>5}")
+    for unit, line_hit, lines, branch_hit, branches, skipped in rows:
+        if not lines:
+            print(f"{unit:34} {'no points':>13} {'':6} {'':13} {'':6} {skipped:5}")
+            continue
+        line_share, branch_share = percent(line_hit, lines), percent(branch_hit, branches)
+        mark = "" if line_share >= LINE_TARGET and branch_share >= BRANCH_TARGET else "  below"
+        print(f"{unit:34} {line_hit:6}/{lines:<6} {line_share:6.1f} "
+              f"{branch_hit:6}/{branches:<6} {branch_share:6.1f} {skipped:5}{mark}")
+        if mark:
+            problems.append(f"{unit}: lines {line_share:.1f} %, branches {branch_share:.1f} %, "
+                            f"target {LINE_TARGET:.0f} % of each")
+    total_lines = sum(row[2] for row in rows)
+    total_branches = sum(row[4] for row in rows)
+    print(f"{'Total':34} {sum(row[1] for row in rows):6}/{total_lines:<6} "
+          f"{percent(sum(row[1] for row in rows), total_lines):6.1f} "
+          f"{sum(row[3] for row in rows):6}/{total_branches:<6} "
+          f"{percent(sum(row[3] for row in rows), total_branches):6.1f} "
+          f"{sum(row[5] for row in rows):5}")
+    others = sorted(name for name in points if name not in units)
+    print(f"not counted (checkers and testbench): {len(others)} files")
+
+    stale = [f"{name}: exclusions for a file that is not a unit" for name in excluded
+             if name not in units]
+    return problems + stale
+
+
+def bin_report(folder: Path, waived: dict) -> list:
+    files = list(folder.glob("*.json"))
+    if not files:
+        return [f"no functional coverage files in {folder}"]
+    counts = fcov.load(folder)
+    problems = []
+    print()
+    print(f"functional coverage from {len(files)} simulations")
+    print(f"{'Bin':28} {'Simulations':>11}  Reason if unhit")
+    for name in fcov.BINS:
+        count = counts[name]
+        reason = waived.get(name, "")
+        print(f"{name:28} {count:11}  {reason}")
+        if not count and not reason:
+            problems.append(f"bin {name} is unhit and has no reason")
+        if count and reason:
+            problems.append(f"bin {name} is hit but listed as unhit")
+    hit = sum(1 for count in counts.values() if count)
+    print(f"bins hit: {hit} of {len(fcov.BINS)}, unhit with a reason: {len(waived)}")
+    return problems
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description="Report line, branch and bin coverage.")
+    parser.add_argument("--build", required=True, help="coverage build folder")
+    parser.add_argument("--fcov", help="folder of functional coverage files")
+    arguments = parser.parse_args()
+    build = Path(arguments.build).resolve()
+
+    excluded, waived = read_exclusions()
+    points = parse(merge(build))
+    print(f"exclusions: {sum(len(points) for points in excluded.values())} points, "
+          f"{len(waived)} bins")
+    problems = code_report(points, excluded)
+    problems += bin_report(Path(arguments.fcov or build / "fcov"), waived)
+    for problem in problems:
+        print(f"error: {problem}", file=sys.stderr)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
