@@ -14,8 +14,15 @@ None at present.
 2. Targets not yet measured or missed
 =====================================
 
-* Coverage and formal runs and ``make pnr`` are not set up yet. Every unit now runs at the top
-  level, so they are the next targets to join.
+* Formal runs and ``make pnr`` are not set up yet. ``make coverage`` is set up but is not run by
+  ``.ci/run``, because it adds a second set of model builds and a second run of the whole test suite
+  (test plan, section 4.5).
+* A functional coverage bin is recorded when the model computes that case for a simulation, not
+  when a test compares the output it affects, and the degraded causes are told apart by the model's
+  record of the frame meant for each failing lane. A test that computes a case without checking its
+  output still hits the bin.
+* Only line and branch coverage are measured. Toggle and expression coverage are not built, and
+  ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
 * The mutant table holds the 10 rows of the units that passed their own tests in earlier landings
   (9 after row m03 left it when its aligner line was rewritten), with both waivers taken by reset
   values that reach no port (rows m04 and m10). The 20 rows of the top-n selector, HCAL combiner,

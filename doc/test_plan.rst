@@ -134,6 +134,15 @@ them.
        CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
        with CLEAR at all ten phases without a crossing counted twice, a threshold change while
        counting, and threshold 0 in selector, HCAL and ECAL mode
+   * - ``dv/tests/test_monitor_saturation.py``
+     - Live counts preloaded through the simulator just below 0xFFFFFFFF, which stop there, beside
+       counts that keep adding whole crossings, and a clear after saturation
+   * - ``dv/tests/test_hcal_parity_slots.py``
+     - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with the
+       other slots still matching and slot 0 in PARITY_STATUS
+   * - ``dv/tests/test_spy_unmarked.py``
+     - A lane replaced by spy rows never written, which plays zero words without a marker, so the
+       lane loses lock once and its crossings are degraded, and locks again when PLAYBACK is cleared
 
 2. Targets
 ==========
@@ -346,3 +355,306 @@ RELEASE_PHASE 9, so that a halo frame leaves in the last cycle of its window.
      - Constant by one
      - None
      - Waived. The reset value of ``cfg_wr_bits_o`` is never read.
+
+4. Coverage
+===========
+
+4.1 Measurement
+---------------
+
+``make coverage`` builds every model of ``make test`` again with Verilator line coverage
+(``dv/sim.py --coverage``) in ``build/cov``, runs the whole test suite on those models and merges
+the coverage file of every simulation with ``verilator_coverage`` into ``build/cov/coverage.dat``,
+with annotated sources in ``build/cov/annotate``. The coverage models keep the bound checkers and
+random initial state. Toggle and expression coverage are not built. ``dv/coverage/report.py`` then
+reports each source file of ``rtl/epc_top.f`` as one unit, with the points of all instances of its
+module added up. A line is covered when a point that spans it was hit. The branches are the if and
+else arms, the case items and both arms of every conditional operator. The points of the bound
+checkers, the unit testbenches and the chain wrapper are not counted.
+
+The target is 90 percent of the lines and 90 percent of the branches of every unit. The report fails
+when there is no coverage file, a line of the merged file cannot be parsed, a unit has no point and
+is not listed as such, an exclusion names a point that is missing or hit, a unit is below the
+target, or a bin of section 4.4 is unhit and not listed with a reason.
+
+4.2 Results
+-----------
+
+The figures of the following table were measured by the steps of ``make coverage``, after the
+exclusions of section 4.3. The steps were run one at a time rather than as one target, because the
+models were built while the first tests ran: the coverage models, the unit and top-level tests, the
+chain tests, the three tests added for the last gaps, and then ``dv/coverage/report.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Unit
+     - Lines
+     - Branches
+     - Line share
+     - Branch share
+   * - ``common/epc_reset_sync.v``
+     - 7 of 7
+     - 2 of 2
+     - 100.0 %
+     - 100.0 %
+   * - ``common/epc_crc16_d32.v``
+     - 5 of 5
+     - none
+     - 100.0 %
+     - n/a
+   * - ``common/epc_ram_1r1w.v``
+     - 6 of 6
+     - 4 of 4
+     - 100.0 %
+     - 100.0 %
+   * - ``common/epc_ram_1rw.v``
+     - 8 of 8
+     - 4 of 4
+     - 100.0 %
+     - 100.0 %
+   * - ``cfg/epc_cfg_apb.v``
+     - 117 of 117
+     - 55 of 55
+     - 100.0 %
+     - 100.0 %
+   * - ``cfg/epc_cfg_setup.v``
+     - 125 of 125
+     - 42 of 42
+     - 100.0 %
+     - 100.0 %
+   * - ``cfg/epc_cfg_bank.v``
+     - 99 of 99
+     - 52 of 52
+     - 100.0 %
+     - 100.0 %
+   * - ``cfg/epc_cfg_commit.v``
+     - 29 of 29
+     - 12 of 12
+     - 100.0 %
+     - 100.0 %
+   * - ``cfg/epc_cfg.v``
+     - 4 of 4
+     - 6 of 6
+     - 100.0 %
+     - 100.0 %
+   * - ``rx/epc_rx_counter.v``
+     - 7 of 7
+     - 2 of 2
+     - 100.0 %
+     - 100.0 %
+   * - ``rx/epc_lane_rx.v``
+     - 154 of 154
+     - 57 of 57
+     - 100.0 %
+     - 100.0 %
+   * - ``align/epc_bx_timer.v``
+     - 73 of 73
+     - 36 of 36
+     - 100.0 %
+     - 100.0 %
+   * - ``align/epc_align_xbar.v``
+     - 5 of 5
+     - none
+     - 100.0 %
+     - n/a
+   * - ``align/epc_align_failover.v``
+     - 22 of 22
+     - 8 of 8
+     - 100.0 %
+     - 100.0 %
+   * - ``align/epc_align.v``
+     - 126 of 126
+     - 92 of 92
+     - 100.0 %
+     - 100.0 %
+   * - ``align/epc_halo_tx.v``
+     - 53 of 53
+     - 26 of 26
+     - 100.0 %
+     - 100.0 %
+   * - ``cluster/epc_tower.v``
+     - 63 of 63
+     - 32 of 32
+     - 100.0 %
+     - 100.0 %
+   * - ``cluster/epc_cluster.v``
+     - 87 of 87
+     - 20 of 20
+     - 100.0 %
+     - 100.0 %
+   * - ``pid/epc_maxfind.v``
+     - 89 of 89
+     - 18 of 18
+     - 100.0 %
+     - 100.0 %
+   * - ``pid/epc_pid.v``
+     - 120 of 120
+     - 34 of 34
+     - 100.0 %
+     - 100.0 %
+   * - ``topn/epc_topn_count.v``
+     - 15 of 15
+     - none
+     - 100.0 %
+     - n/a
+   * - ``topn/epc_topn_prefix.v``
+     - 15 of 15
+     - none
+     - 100.0 %
+     - n/a
+   * - ``topn/epc_topn_stage.v``
+     - 14 of 14
+     - 7 of 7
+     - 100.0 %
+     - 100.0 %
+   * - ``topn/epc_topn_slot.v``
+     - 54 of 54
+     - 7 of 7
+     - 100.0 %
+     - 100.0 %
+   * - ``topn/epc_topn.v``
+     - 85 of 85
+     - 24 of 24
+     - 100.0 %
+     - 100.0 %
+   * - ``hcal/epc_hcal_lut.v``
+     - 56 of 56
+     - 29 of 29
+     - 100.0 %
+     - 100.0 %
+   * - ``hcal/epc_hcal_comb.v``
+     - 185 of 185
+     - 70 of 70
+     - 100.0 %
+     - 100.0 %
+   * - ``out/epc_out_framer.v``
+     - 108 of 108
+     - 23 of 23
+     - 100.0 %
+     - 100.0 %
+   * - ``spy/epc_spy_play.v``
+     - 22 of 22
+     - 12 of 12
+     - 100.0 %
+     - 100.0 %
+   * - ``spy/epc_spy.v``
+     - 166 of 166
+     - 86 of 86
+     - 100.0 %
+     - 100.0 %
+   * - ``spy/epc_monitor_popcount.v``
+     - no point
+     - no point
+     - excluded
+     - excluded
+   * - ``spy/epc_monitor.v``
+     - 57 of 57
+     - 24 of 24
+     - 100.0 %
+     - 100.0 %
+   * - ``epc_top.v``
+     - 2 of 2
+     - 4 of 4
+     - 100.0 %
+     - 100.0 %
+   * - Total
+     - 1978 of 1978
+     - 788 of 788
+     - 100.0 %
+     - 100.0 %
+
+Every unit is at 100 percent of its lines and branches, so no unit is below the target. Note that
+Verilator places line points in always blocks only, so a continuous assignment counts through the
+conditional operators it holds and not as a line. The run merged 162 simulations of the unit,
+top-level and chain models. The three added tests (``test_monitor_saturation.py``,
+``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``) cover the saturation of the live
+monitor counts and two functional bins. Without them the monitor's saturation arm was the only
+point missed.
+
+4.3 Exclusions
+--------------
+
+The points of the following table cannot be reached and are excluded, each with its reason, in
+``dv/coverage/exclusions.tsv``, which the report reads and counts. A point is named by its first
+line and, where the line holds several points, by its arm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Reason
+   * - ``epc_monitor_popcount.v``, whole unit
+     - Continuous assignments only, where Verilator places no point. The adder tree is checked
+       through the monitor counts of ``test_monitor.py``.
+   * - ``epc_topn_count.v`` lines 12 and 17
+     - Body and loop of the constant function ``levels_for``, evaluated at elaboration only
+   * - ``epc_topn_slot.v`` lines 162, 168 and 169
+     - Body and loops of the constant function ``index_planes``, evaluated at elaboration only
+   * - ``epc_out_framer.v`` line 122, else arm
+     - Chip mode 3 is refused by every MODE write and both banks reset to mode 0, so a crossing
+       outside selector mode is always in ECAL or HCAL mode.
+   * - ``epc_hcal_lut.v`` line 125, else arm
+     - The configuration unit drops its window request on the edge that enters ``WIN_DONE``, and
+       the next window access needs a new APB setup phase, so the request is never high there.
+
+4.4 Functional coverage
+-----------------------
+
+The bins of the following table are defined in ``dv/tb/fcov.py``. They are recorded by the model
+while it computes the expected output of a simulation, and by the environment from the register
+writes accepted at the APB pins, so every test that uses the model or the environment records
+them. Bins are recorded only in simulations run by ``make coverage``, where each simulation writes
+the bins it hit to ``build/cov/fcov``. A degraded cause is binned when a lane that the crossing
+consumes fails for that reason, found from the receiver's record of the frame meant for the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Group
+     - Bins
+     - Recorded by
+   * - Mode and cluster size
+     - ECAL and HCAL mode each with 2x2 and 3x3 clusters, selector mode
+     - Cluster and selector model
+   * - Commit
+     - A commit taking effect, one at the last BX ID of the orbit, one at BX ID 0, an armed commit
+       withdrawn by DISARM
+     - Chip model, environment
+   * - Degraded cause
+     - CRC error, BX ID mismatch, lane ID mismatch, lane in realignment, lane failing with
+       failover enabled, sender's degraded bit, PID LUT parity, HCAL match LUT parity, setup write
+       under traffic, BCR that moves the timeline
+     - Lane path and chip model
+   * - Failover
+     - Latch set at the main, left halo and down halo read points, FAILOVER_CLEAR
+     - Lane path model, environment
+   * - Parity
+     - PID LUT read and HCAL match LUT lookups of slots 0 to 3 with a parity error, PARITY_INJECT
+     - Cluster model, environment
+   * - Selector
+     - COUNT 0 to 4 with the slot filled, more eligible inputs than COUNT, equal ET on both sides
+       of the COUNT cut, an input with ET equal to MIN_ET
+     - Selector model
+   * - Masks
+     - Join-right of column 15 cut (halo column split), join-up of row 31 cut (halo row split), a
+       join cut inside the chip (cell size)
+     - Cluster model
+   * - Spy
+     - Capture stopped by its trigger, by a write and after a wrap, SPY_TRIGGER_BX or SPY_POST
+       written during a capture, readout or load of each of the four RAMs
+     - Spy model, environment
+   * - Inject
+     - Played frame with a marker and regenerated BX ID and CRC, played frame without a marker,
+       some lanes and all 24 lanes replaced, PLAYBACK cleared
+     - Spy model, environment
+   * - Monitor
+     - MON_CTRL snapshot and clear
+     - Environment
+
+Every one of the 55 bins was hit by ``make coverage``. The bins of HCAL parity in slots 0 and 3 and
+of a played frame without a marker were first hit by the tests added for them
+(``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``).
