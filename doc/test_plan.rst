@@ -658,3 +658,56 @@ consumes fails for that reason, found from the receiver's record of the frame me
 Every one of the 55 bins was hit by ``make coverage``. The bins of HCAL parity in slots 0 and 3 and
 of a played frame without a marker were first hit by the tests added for them
 (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``).
+
+4.5 Run time
+------------
+
+The steps of section 4.2 were timed on the eight-core machine while other builds, simulations and a
+layout kept its load between 17 and 33. They are given in the following table, as wall time and as
+the processor time of the step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Step
+     - Parallel jobs
+     - Wall time
+     - Processor time
+   * - ``epc_top`` coverage model
+     - 2 compile jobs
+     - 24 min 24 s
+     - 17 min 0 s
+   * - Chain coverage model
+     - 2 compile jobs
+     - 37 min 10 s
+     - 16 min 57 s
+   * - Four unit coverage models, side by side
+     - 1 compile job each
+     - 16 min 40 s
+     - 8 min 9 s
+   * - Unit and top-level tests, 585 items
+     - 3 pytest workers
+     - 36 min 6 s
+     - 24 min 39 s
+   * - Chain tests
+     - 3 pytest workers
+     - 2 min 6 s
+     - 2 min 3 s
+   * - Merge, annotation and report
+     - 1
+     - 8 s
+     - 3 s
+
+That is about 53 minutes of processor time. The ``epc_top`` model of ``make test``, built afterwards
+under the same load, took 10 min 16 s of wall time and 10 min 24 s of processor time, so a coverage
+model costs about 1.6 times the processor time of a plain one. The simulations run at the speed of
+the plain models, because the Python testbench takes most of their time
+(``test_spy.py::inject_showers`` took 17.4 s on the coverage model and 16.4 s on the plain one, one
+after the other).
+
+On eight idle cores ``make coverage`` is estimated at 12 to 13 minutes: about 8 minutes for the
+model builds, scaled from the five minutes that the plain builds take in CI, and 4 to 5 minutes for
+the tests, as in ``make test``. This is an estimate, because no run was made on an idle machine. Added to the
+present CI run of about 11 minutes it would not fit in 20 minutes. Run in place of ``make test``,
+with which it shares every test and checker, it would add about 3 minutes of build time.
