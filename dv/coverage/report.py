@@ -39,6 +39,8 @@ EXCLUSIONS    = DV / "coverage" / "exclusions.tsv"
 LINE_TARGET   = 90.0
 BRANCH_TARGET = 90.0
 
+HEADER        = "# SystemC::Coverage"
+
 # one point of the merged file: C '<key>\x02<value>\x01...' <count>
 POINT = re.compile(r"^C '(?P<fields>[^']*)' (?P<count>\d+)$")
 
@@ -50,6 +52,10 @@ def merge(build: Path) -> Path:
     sources = sorted((build / "run").rglob("coverage-*.dat"))
     if not sources:
         raise SystemExit(f"error: no coverage files under {build / 'run'}")
+    for path in sources:
+        with path.open(errors="replace") as handle:
+            if not handle.readline().startswith(HEADER):
+                raise SystemExit(f"error: {path} is not a Verilator coverage file")
     merged = build / "coverage.dat"
     merged.unlink(missing_ok=True)
     list_file = build / "coverage-files.txt"
@@ -87,7 +93,7 @@ def parse(merged: Path) -> dict:
     """Points per source file: {(line, column, type, comment): [count, lines]}."""
     points = defaultdict(dict)
     for number, text in enumerate(merged.read_text().splitlines(), 1):
-        if number == 1 and text.startswith("# SystemC::Coverage"):
+        if number == 1 and text.startswith(HEADER):
             continue
         match = POINT.match(text)
         if not match:
