@@ -75,6 +75,7 @@ with `read_slang` on the path. Single targets:
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+| `make coverage` | Runs the whole test suite on models built with line coverage in `build/cov`, and reports line and branch coverage per unit and the functional coverage bins. Not run by CI yet |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
 corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
@@ -98,6 +99,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
 | CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
+| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines and branches in every unit, 55 of 55 functional bins hit | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | -69.9 ps in `u_align` (5 endpoints, on a cross-unit net that synthesis leaves unbuffered), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 379,530 cells, 53,028 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
