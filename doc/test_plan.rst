@@ -373,9 +373,10 @@ else arms, the case items and both arms of every conditional operator. The point
 checkers, the unit testbenches and the chain wrapper are not counted.
 
 The target is 90 percent of the lines and 90 percent of the branches of every unit. The report fails
-when there is no coverage file, a line of the merged file cannot be parsed, a unit has no point and
-is not listed as such, an exclusion names a point that is missing or hit, a unit is below the
-target, or a bin of section 4.4 is unhit and not listed with a reason.
+when there is no coverage file, a coverage file has no Verilator header, a line of the merged file
+cannot be parsed, a unit has no point and is not listed as such, an exclusion names a point that is
+missing or hit, a unit is below the target, or a bin of section 4.4 is unhit and not listed with a
+reason.
 
 4.2 Results
 -----------
@@ -570,7 +571,7 @@ Verilator places line points in always blocks only, so a continuous assignment c
 conditional operators it holds and not as a line. The run merged 162 simulations of the unit,
 top-level and chain models. The three added tests (``test_monitor_saturation.py``,
 ``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``) cover the saturation of the live
-monitor counts and two functional bins. Without them the monitor's saturation arm was the only
+monitor counts and three functional bins. Without them the monitor's saturation arm was the only
 point missed.
 
 4.3 Exclusions
