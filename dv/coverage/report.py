@@ -1,21 +1,12 @@
 # ============================================================================
 # report.py : line, branch and functional coverage report
 # ============================================================================
-"""Merge the Verilator coverage files of a run and report every RTL unit.
+"""Line, branch and bin coverage of a make coverage run, per RTL unit.
 
     python dv/coverage/report.py --build DIR [--fcov DIR]
 
-Every coverage file under DIR/run is merged with verilator_coverage into
-DIR/coverage.dat, with annotated sources in DIR/annotate. Points are summed over the instances of a module and
-reported per source file of rtl/epc_top.f. A line counts as covered when a
-line or branch point that spans it was hit. The branches are the if and
-else arms and the case items. Points of the bound checkers and testbench
-files are left out. Exclusions and unhit bins are read from
-dv/coverage/exclusions.tsv, where each has its reason.
-
-The report fails when there is no coverage file, a line of the merged file
-cannot be parsed, a unit has no data, an exclusion is stale or has no
-reason, a unit is below the target, or a bin is unhit and not listed.
+The points of all instances of a module add up, and the points of the bound
+checkers and testbench files are left out.
 """
 
 from __future__ import annotations
