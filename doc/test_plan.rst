@@ -381,10 +381,9 @@ reason.
 4.2 Results
 -----------
 
-The figures of the following table were measured by the steps of ``make coverage``, after the
-exclusions of section 4.3. The steps were run one at a time rather than as one target, because the
-models were built while the first tests ran: the coverage models, the unit and top-level tests, the
-chain tests, the three tests added for the last gaps, and then ``dv/coverage/report.py``.
+The figures of the following table were measured by ``make coverage``, after the exclusions of
+section 4.3. The coverage models had been built before by the same target's build step, which then
+found them up to date.
 
 .. list-table::
    :header-rows: 1
@@ -568,8 +567,8 @@ chain tests, the three tests added for the last gaps, and then ``dv/coverage/rep
 
 Every unit is at 100 percent of its lines and branches, so no unit is below the target. Note that
 Verilator places line points in always blocks only, so a continuous assignment counts through the
-conditional operators it holds and not as a line. The run merged 162 simulations of the unit,
-top-level and chain models. The three added tests (``test_monitor_saturation.py``,
+conditional operators it holds and not as a line. The run passed 593 tests and merged 160
+simulations of the unit, top-level and chain models. The three added tests (``test_monitor_saturation.py``,
 ``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``) cover the saturation of the live
 monitor counts and three functional bins. Without them the monitor's saturation arm was the only
 point missed.
@@ -663,9 +662,10 @@ of a played frame without a marker were first hit by the tests added for them
 4.5 Run time
 ------------
 
-The steps of section 4.2 were timed on the eight-core machine while other builds, simulations and a
-layout kept its load between 17 and 33. They are given in the following table, as wall time and as
-the processor time of the step.
+The steps of ``make coverage`` were timed on the eight-core machine while other builds,
+simulations and a layout kept its load between 17 and 33. The models were built and the tests first
+run as separate steps, and then the whole target was run with the models up to date. The figures
+are given in the following table, as wall time and as the processor time of the step.
 
 .. list-table::
    :header-rows: 1
@@ -699,16 +699,21 @@ the processor time of the step.
      - 1
      - 8 s
      - 3 s
+   * - ``make coverage`` with the models up to date, 593 tests
+     - 3 pytest workers
+     - 16 min 34 s
+     - 25 min 14 s
 
-That is about 53 minutes of processor time. The ``epc_top`` model of ``make test``, built afterwards
-under the same load, took 10 min 16 s of wall time and 10 min 24 s of processor time, so a coverage
-model costs about 1.6 times the processor time of a plain one. The simulations run at the speed of
-the plain models, because the Python testbench takes most of their time
+The separate steps took about 53 minutes of processor time. The ``epc_top`` model of ``make test``,
+built afterwards under the same load, took 10 min 16 s of wall time and 10 min 24 s of processor
+time, so a coverage model costs about 1.6 times the processor time of a plain one. The simulations
+run at the speed of the plain models, because the Python testbench takes most of their time
 (``test_spy.py::inject_showers`` took 17.4 s on the coverage model and 16.4 s on the plain one, one
 after the other).
 
 On eight idle cores ``make coverage`` is estimated at 12 to 13 minutes: about 8 minutes for the
 model builds, scaled from the five minutes that the plain builds take in CI, and 4 to 5 minutes for
-the tests, as in ``make test``. This is an estimate, because no run was made on an idle machine. Added to the
-present CI run of about 11 minutes it would not fit in 20 minutes. Run in place of ``make test``,
-with which it shares every test and checker, it would add about 3 minutes of build time.
+the tests, as in ``make test``. This is an estimate, because no run was made on an idle machine.
+Added to the present CI run of about 11 minutes it would not fit in 20 minutes. Run in place of
+``make test``, with which it shares every test and checker, it would add about 3 minutes of build
+time.
