@@ -72,6 +72,10 @@ foreach lib [lrange $libs [llength $cell_libs] end] {
 read_slang -DEPC_ASAP7 --keep-hierarchy -f rtl/epc_top.f --top $top
 hierarchy -check -top $top
 
+# slang puts a keep attribute on the register's wire only, so it is copied to
+# the flop that drives the wire. Copied registers would otherwise be merged.
+setattr -set keep 1 a:keep {%ci1:+[Q]} c:* %i
+
 # Units below epc_top keep their own module, so area and paths can be
 # reported per unit. Everything inside a unit is flattened into it.
 setattr -mod -set keep_hierarchy 1 $top/t:* %M

@@ -2,36 +2,50 @@
 // epc_bx_timer.v : crossing phase, local BX and read points
 // ============================================================================
 
-module epc_bx_timer (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        bcr_i,
+module epc_bx_timer #(
+    parameter integer RX_COPIES = 24
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    bcr_i,
     // setup
-    input  wire [11:0] cfg_orbit_len_i,
-    input  wire [11:0] cfg_bcr_offset_i,
-    input  wire [ 4:0] cfg_h_left_i,
-    input  wire [ 4:0] cfg_h_down_i,
-    input  wire [ 4:0] cfg_align_i,
-    input  wire [ 3:0] cfg_release_phase_i,
-    input  wire        cfg_setup_moved_i,
-    // local time
-    output wire [ 3:0] bxt_phase_o,
-    output wire [11:0] bxt_bx_o,
-    output wire [ 3:0] bxt_offset_o,
-    output wire [ 2:0] bxt_select_o,
-    // read points
-    output wire [11:0] bxt_left_bx_o,
-    output wire [ 4:0] bxt_left_seq_o,
-    output wire [11:0] bxt_down_bx_o,
-    output wire [ 4:0] bxt_down_seq_o,
-    output wire [11:0] bxt_main_bx_o,
-    output wire [ 4:0] bxt_main_seq_o,
-    output wire [ 4:0] bxt_main_seq_next_o,
+    input  wire [            11:0] cfg_orbit_len_i,
+    input  wire [            11:0] cfg_bcr_offset_i,
+    input  wire [             4:0] cfg_h_left_i,
+    input  wire [             4:0] cfg_h_down_i,
+    input  wire [             4:0] cfg_align_i,
+    input  wire [             3:0] cfg_release_phase_i,
+    input  wire                    cfg_setup_moved_i,
+    // local time, spy copy
+    output wire [             3:0] bxt_phase_o,
+    output wire [            11:0] bxt_bx_o,
+    // schedule and read points, aligner copy
+    output wire [             3:0] bxt_offset_o,
+    output wire [             2:0] bxt_select_o,
+    output wire [            11:0] bxt_left_bx_o,
+    output wire [             4:0] bxt_left_seq_o,
+    output wire [            11:0] bxt_down_bx_o,
+    output wire [             4:0] bxt_down_seq_o,
+    output wire [            11:0] bxt_main_bx_o,
+    output wire [             4:0] bxt_main_seq_o,
+    output wire [             4:0] bxt_main_seq_next_o,
+    // schedule and read points, configuration copy
+    output wire [             3:0] bxt_cfg_offset_o,
+    output wire [            11:0] bxt_cfg_left_bx_o,
+    output wire [             4:0] bxt_cfg_left_seq_o,
+    output wire [             4:0] bxt_cfg_down_seq_o,
+    output wire [             4:0] bxt_cfg_main_seq_o,
+    // receiver copies, one per lane
+    output wire [ RX_COPIES*4-1:0] bxt_rx_phase_o,
+    output wire [RX_COPIES*12-1:0] bxt_rx_bx_o,
+    output wire [ RX_COPIES*4-1:0] bxt_rx_offset_o,
+    output wire [RX_COPIES*12-1:0] bxt_rx_main_bx_o,
+    output wire [ RX_COPIES*5-1:0] bxt_rx_main_seq_o,
     // status
-    output wire        bxt_disturbed_o,
-    output wire        bxt_restart_o,
-    output wire        bxt_bcr_error_o,
-    output wire        bxt_synced_o
+    output wire                    bxt_disturbed_o,
+    output wire                    bxt_restart_o,
+    output wire                    bxt_bcr_error_o,
+    output wire                    bxt_synced_o
 );
 
   `include "epc_defs.vh"
@@ -50,9 +64,9 @@ module epc_bx_timer (
   // even, like the offset-0 cycle it replaces, and no unit acts on it.
   localparam [EPC_PHASE_W-1:0] OFFSET_WAIT = PHASE_COUNT;
 
-  reg [EPC_PHASE_W-1:0] bxt_phase_q;
-  reg [EPC_PHASE_W-1:0] bxt_offset_q;
-  reg [EPC_BX_W-1:0] bxt_bx_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_phase_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_offset_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_bx_q;
   reg [EPC_BX_W-1:0] bxt_bx_succ_q;
   reg [EPC_SEQ_W-1:0] bxt_seq_q;
   reg [EPC_PHASE_W-1:0] bxt_release_q;
@@ -62,12 +76,12 @@ module epc_bx_timer (
   reg bxt_restart_q;
   reg bxt_disturbed_q;
   reg [DISTURB_W-1:0] bxt_disturb_count_q;
-  reg [EPC_BX_W-1:0] bxt_left_bx_q;
-  reg [EPC_BX_W-1:0] bxt_down_bx_q;
-  reg [EPC_BX_W-1:0] bxt_main_bx_q;
-  reg [EPC_SEQ_W-1:0] bxt_left_seq_q;
-  reg [EPC_SEQ_W-1:0] bxt_down_seq_q;
-  reg [EPC_SEQ_W-1:0] bxt_main_seq_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_left_bx_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_down_bx_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_main_bx_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_left_seq_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_down_seq_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_main_seq_q;
 
   // --------------------------------------------------------------------------
   // Next phase, BX and sequence
@@ -201,9 +215,12 @@ module epc_bx_timer (
     end
   endfunction
 
-  wire [EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_d, cfg_h_left_i, cfg_orbit_len_i);
-  wire [EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_d, cfg_h_down_i, cfg_orbit_len_i);
-  wire [EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_d, cfg_align_i, cfg_orbit_len_i);
+  wire [ EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_d, cfg_h_left_i, cfg_orbit_len_i);
+  wire [ EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_d, cfg_h_down_i, cfg_orbit_len_i);
+  wire [ EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_d, cfg_align_i, cfg_orbit_len_i);
+  wire [EPC_SEQ_W-1:0] bxt_left_seq_d = bxt_seq_d - cfg_h_left_i;
+  wire [EPC_SEQ_W-1:0] bxt_down_seq_d = bxt_seq_d - cfg_h_down_i;
+  wire [EPC_SEQ_W-1:0] bxt_main_seq_d = bxt_seq_d - cfg_align_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,25 +234,115 @@ module epc_bx_timer (
       bxt_left_bx_q  <= bxt_left_bx_d;
       bxt_down_bx_q  <= bxt_down_bx_d;
       bxt_main_bx_q  <= bxt_main_bx_d;
-      bxt_left_seq_q <= bxt_seq_d - cfg_h_left_i;
-      bxt_down_seq_q <= bxt_seq_d - cfg_h_down_i;
-      bxt_main_seq_q <= bxt_seq_d - cfg_align_i;
+      bxt_left_seq_q <= bxt_left_seq_d;
+      bxt_down_seq_q <= bxt_down_seq_d;
+      bxt_main_seq_q <= bxt_main_seq_d;
     end
   end
 
   // --------------------------------------------------------------------------
+  // Consumer copies
+  // --------------------------------------------------------------------------
+  // Each unit that reads the timeline gets flops of its own, loaded in the same
+  // cycle as the timer's, so no net that leaves the timer drives more than one
+  // unit. The keep attribute stops synthesis from merging the copies, and
+  // syn/synth.tcl moves it from these registers to their flops.
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_spy_phase_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_spy_bx_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_offset_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_cfg_offset_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_cfg_left_bx_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_cfg_left_seq_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_cfg_down_seq_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_cfg_main_seq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_spy_phase_q  <= PHASE_ZERO;
+      bxt_spy_bx_q     <= {EPC_BX_W{1'b0}};
+      bxt_aln_offset_q <= PHASE_ZERO;
+      bxt_cfg_offset_q <= PHASE_ZERO;
+    end else begin
+      bxt_spy_phase_q  <= bxt_phase_d;
+      bxt_spy_bx_q     <= bxt_bx_d;
+      bxt_aln_offset_q <= bxt_offset_d;
+      bxt_cfg_offset_q <= bxt_offset_d;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_cfg_left_bx_q  <= {EPC_BX_W{1'b0}};
+      bxt_cfg_left_seq_q <= {EPC_SEQ_W{1'b0}};
+      bxt_cfg_down_seq_q <= {EPC_SEQ_W{1'b0}};
+      bxt_cfg_main_seq_q <= {EPC_SEQ_W{1'b0}};
+    end else if (bxt_offset_enter) begin
+      bxt_cfg_left_bx_q  <= bxt_left_bx_d;
+      bxt_cfg_left_seq_q <= bxt_left_seq_d;
+      bxt_cfg_down_seq_q <= bxt_down_seq_d;
+      bxt_cfg_main_seq_q <= bxt_main_seq_d;
+    end
+  end
+
+  // receiver copies
+  genvar lane;
+  generate
+    for (lane = 0; lane < RX_COPIES; lane = lane + 1) begin : g_rx_copy
+      (* keep *) reg [EPC_PHASE_W-1:0] phase_q;
+      (* keep *) reg [EPC_BX_W-1:0] bx_q;
+      (* keep *) reg [EPC_PHASE_W-1:0] offset_q;
+      (* keep *) reg [EPC_BX_W-1:0] main_bx_q;
+      (* keep *) reg [EPC_SEQ_W-1:0] main_seq_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          phase_q  <= PHASE_ZERO;
+          bx_q     <= {EPC_BX_W{1'b0}};
+          offset_q <= PHASE_ZERO;
+        end else begin
+          phase_q  <= bxt_phase_d;
+          bx_q     <= bxt_bx_d;
+          offset_q <= bxt_offset_d;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          main_bx_q  <= {EPC_BX_W{1'b0}};
+          main_seq_q <= {EPC_SEQ_W{1'b0}};
+        end else if (bxt_offset_enter) begin
+          main_bx_q  <= bxt_main_bx_d;
+          main_seq_q <= bxt_main_seq_d;
+        end
+      end
+
+      assign bxt_rx_phase_o[lane*EPC_PHASE_W+:EPC_PHASE_W]  = phase_q;
+      assign bxt_rx_bx_o[lane*EPC_BX_W+:EPC_BX_W]           = bx_q;
+      assign bxt_rx_offset_o[lane*EPC_PHASE_W+:EPC_PHASE_W] = offset_q;
+      assign bxt_rx_main_bx_o[lane*EPC_BX_W+:EPC_BX_W]      = main_bx_q;
+      assign bxt_rx_main_seq_o[lane*EPC_SEQ_W+:EPC_SEQ_W]   = main_seq_q;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign bxt_phase_o    = bxt_phase_q;
-  assign bxt_bx_o       = bxt_bx_q;
-  assign bxt_offset_o   = bxt_offset_q;
-  assign bxt_select_o   = bxt_select_q;
-  assign bxt_left_bx_o  = bxt_left_bx_q;
-  assign bxt_left_seq_o = bxt_left_seq_q;
-  assign bxt_down_bx_o  = bxt_down_bx_q;
-  assign bxt_down_seq_o = bxt_down_seq_q;
-  assign bxt_main_bx_o  = bxt_main_bx_q;
-  assign bxt_main_seq_o = bxt_main_seq_q;
+  assign bxt_phase_o        = bxt_spy_phase_q;
+  assign bxt_bx_o           = bxt_spy_bx_q;
+  assign bxt_offset_o       = bxt_aln_offset_q;
+  assign bxt_select_o       = bxt_select_q;
+  assign bxt_left_bx_o      = bxt_left_bx_q;
+  assign bxt_left_seq_o     = bxt_left_seq_q;
+  assign bxt_down_bx_o      = bxt_down_bx_q;
+  assign bxt_down_seq_o     = bxt_down_seq_q;
+  assign bxt_main_bx_o      = bxt_main_bx_q;
+  assign bxt_main_seq_o     = bxt_main_seq_q;
+
+  assign bxt_cfg_offset_o   = bxt_cfg_offset_q;
+  assign bxt_cfg_left_bx_o  = bxt_cfg_left_bx_q;
+  assign bxt_cfg_left_seq_o = bxt_cfg_left_seq_q;
+  assign bxt_cfg_down_seq_o = bxt_cfg_down_seq_q;
+  assign bxt_cfg_main_seq_o = bxt_cfg_main_seq_q;
 
   // Sequence number the main point takes if the next cycle is offset 0. The
   // aligner reads the main tag with it at offset 9 and in a release-phase
