@@ -8,6 +8,10 @@ module epc_lane_rx (
     // link PHY word
     input  wire [31:0] phy_data_i,
     input  wire        phy_valid_i,
+    // spy playback, one cycle behind the pins
+    input  wire        spy_play_sel_i,
+    input  wire        spy_play_valid_i,
+    input  wire [31:0] spy_play_data_i,
     // crossing timeline
     input  wire [11:0] bxt_bx_i,
     input  wire [ 3:0] bxt_phase_i,
@@ -65,24 +69,29 @@ module epc_lane_rx (
   // --------------------------------------------------------------------------
   // Input registers
   // --------------------------------------------------------------------------
-  reg [ EPC_WORD_W-1:0] rx_data_s1;
-  reg                   rx_valid_s1;
+  reg [ EPC_WORD_W-1:0] rx_pin_data_s1;
+  reg                   rx_pin_valid_s1;
   reg [   EPC_BX_W-1:0] rx_bx_s1;
   reg [EPC_PHASE_W-1:0] rx_phase_s1;
 
   always @(posedge clk) begin
-    rx_data_s1  <= phy_data_i;
-    rx_bx_s1    <= bxt_bx_i;
-    rx_phase_s1 <= bxt_phase_i;
+    rx_pin_data_s1 <= phy_data_i;
+    rx_bx_s1       <= bxt_bx_i;
+    rx_phase_s1    <= bxt_phase_i;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_valid_s1 <= 1'b0;
+      rx_pin_valid_s1 <= 1'b0;
     end else begin
-      rx_valid_s1 <= phy_valid_i;
+      rx_pin_valid_s1 <= phy_valid_i;
     end
   end
+
+  // The playback select sits behind the pin registers, so the PHY pins see
+  // no logic. The spy delays its words by the same cycle.
+  wire [      EPC_WORD_W-1:0] rx_data_s1 = spy_play_sel_i ? spy_play_data_i : rx_pin_data_s1;
+  wire                        rx_valid_s1 = spy_play_sel_i ? spy_play_valid_i : rx_pin_valid_s1;
 
   wire [EPC_HDR_MARKER_W-1:0] rx_marker_s1 = rx_data_s1[EPC_HDR_MARKER_LSB+:EPC_HDR_MARKER_W];
   wire [        EPC_BX_W-1:0] rx_hdr_bx_s1 = rx_data_s1[EPC_HDR_BX_LSB+:EPC_BX_W];

@@ -124,7 +124,7 @@ class Bench:
         dut = self.dut
         for name in ("phy_data_i", "phy_valid_i", "bxt_bx_i", "bxt_phase_i", "bxt_offset_i",
                      "bxt_main_bx_i", "bxt_main_seq_i", "cfg_force_hunt_i", "cfg_flush_i",
-                     "cfg_cnt_clear_i"):
+                     "cfg_cnt_clear_i", "spy_play_sel_i", "spy_play_valid_i", "spy_play_data_i"):
             getattr(dut, name).value = 0
         dut.cfg_orbit_len_i.value = self.setup.orbit_len
         dut.cfg_latency_i.value = latency_register(self.setup.lane_latency[0])
