@@ -99,8 +99,20 @@ module epc_top (
   wire                    bxt_restart;
   wire                    bxt_bcr_error;
   wire                    bxt_synced;
+  wire [             3:0] bxt_cfg_offset;
+  wire [            11:0] bxt_cfg_left_bx;
+  wire [             4:0] bxt_cfg_left_seq;
+  wire [             4:0] bxt_cfg_down_seq;
+  wire [             4:0] bxt_cfg_main_seq;
+  wire [        NL*4-1:0] bxt_rx_phase;
+  wire [       NL*12-1:0] bxt_rx_bx;
+  wire [        NL*4-1:0] bxt_rx_offset;
+  wire [       NL*12-1:0] bxt_rx_main_bx;
+  wire [        NL*5-1:0] bxt_rx_main_seq;
 
-  epc_bx_timer u_bx_timer (
+  epc_bx_timer #(
+      .RX_COPIES(NL)
+  ) u_bx_timer (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .bcr_i              (bcr),
@@ -122,6 +134,16 @@ module epc_top (
       .bxt_main_bx_o      (bxt_main_bx),
       .bxt_main_seq_o     (bxt_main_seq),
       .bxt_main_seq_next_o(bxt_main_seq_next),
+      .bxt_cfg_offset_o   (bxt_cfg_offset),
+      .bxt_cfg_left_bx_o  (bxt_cfg_left_bx),
+      .bxt_cfg_left_seq_o (bxt_cfg_left_seq),
+      .bxt_cfg_down_seq_o (bxt_cfg_down_seq),
+      .bxt_cfg_main_seq_o (bxt_cfg_main_seq),
+      .bxt_rx_phase_o     (bxt_rx_phase),
+      .bxt_rx_bx_o        (bxt_rx_bx),
+      .bxt_rx_offset_o    (bxt_rx_offset),
+      .bxt_rx_main_bx_o   (bxt_rx_main_bx),
+      .bxt_rx_main_seq_o  (bxt_rx_main_seq),
       .bxt_disturbed_o    (bxt_disturbed),
       .bxt_restart_o      (bxt_restart),
       .bxt_bcr_error_o    (bxt_bcr_error),
@@ -145,8 +167,9 @@ module epc_top (
   wire [     NL*EPC_CNT_W-1:0] rx_cnt_lock;
   wire [               NL-1:0] rx_lock_loss;
   wire [     NL*EPC_CNT_W-1:0] aln_cnt_failover;
-  wire [    NL*EPC_WORD_W-1:0] spy_phy_data;
-  wire [               NL-1:0] spy_phy_valid;
+  wire [               NL-1:0] spy_play_sel;
+  wire [               NL-1:0] spy_play_valid;
+  wire [    NL*EPC_WORD_W-1:0] spy_play_data;
 
   genvar lane;
   generate
@@ -154,13 +177,16 @@ module epc_top (
       epc_lane_rx u_lane_rx (
           .clk              (clk),
           .rst_n            (rst_sync_n),
-          .phy_data_i       (spy_phy_data[lane*EPC_WORD_W+:EPC_WORD_W]),
-          .phy_valid_i      (spy_phy_valid[lane]),
-          .bxt_bx_i         (bxt_bx),
-          .bxt_phase_i      (bxt_phase),
-          .bxt_offset_i     (bxt_offset),
-          .bxt_main_bx_i    (bxt_main_bx),
-          .bxt_main_seq_i   (bxt_main_seq),
+          .phy_data_i       (phy_data[lane*EPC_WORD_W+:EPC_WORD_W]),
+          .phy_valid_i      (phy_valid[lane]),
+          .spy_play_sel_i   (spy_play_sel[lane]),
+          .spy_play_valid_i (spy_play_valid[lane]),
+          .spy_play_data_i  (spy_play_data[lane*EPC_WORD_W+:EPC_WORD_W]),
+          .bxt_bx_i         (bxt_rx_bx[lane*12+:12]),
+          .bxt_phase_i      (bxt_rx_phase[lane*4+:4]),
+          .bxt_offset_i     (bxt_rx_offset[lane*4+:4]),
+          .bxt_main_bx_i    (bxt_rx_main_bx[lane*12+:12]),
+          .bxt_main_seq_i   (bxt_rx_main_seq[lane*5+:5]),
           .cfg_orbit_len_i  (cfg_orbit_len),
           .cfg_latency_i    (cfg_lane_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
           .cfg_force_hunt_i (cfg_force_hunt[lane]),
@@ -634,11 +660,11 @@ module epc_top (
       .cfg_join_right_o       (cfg_join_right),
       .cfg_join_up_o          (cfg_join_up),
       .cfg_pid_lut_o          (cfg_pid_lut),
-      .bxt_offset_i           (bxt_offset),
-      .bxt_left_bx_i          (bxt_left_bx),
-      .bxt_left_seq_i         (bxt_left_seq),
-      .bxt_down_seq_i         (bxt_down_seq),
-      .bxt_main_seq_i         (bxt_main_seq),
+      .bxt_offset_i           (bxt_cfg_offset),
+      .bxt_left_bx_i          (bxt_cfg_left_bx),
+      .bxt_left_seq_i         (bxt_cfg_left_seq),
+      .bxt_down_seq_i         (bxt_cfg_down_seq),
+      .bxt_main_seq_i         (bxt_cfg_main_seq),
       .bxt_bcr_error_i        (bxt_bcr_error),
       .bxt_synced_i           (bxt_synced),
       .cfg_left_epoch_o       (cfg_left_epoch),
@@ -695,7 +721,6 @@ module epc_top (
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .phy_data_i        (phy_data),
-      .phy_valid_i       (phy_valid),
       .out_data_i        (out_data),
       .bxt_bx_i          (bxt_bx),
       .bxt_phase_i       (bxt_phase),
@@ -713,8 +738,9 @@ module epc_top (
       .mon_snapshot_o    (mon_snapshot),
       .mon_clear_o       (mon_clear),
       .mon_count_i       (mon_count),
-      .spy_phy_data_o    (spy_phy_data),
-      .spy_phy_valid_o   (spy_phy_valid)
+      .spy_play_sel_o    (spy_play_sel),
+      .spy_play_valid_o  (spy_play_valid),
+      .spy_play_data_o   (spy_play_data)
   );
 
   epc_monitor u_monitor (

@@ -34,6 +34,8 @@
 #define EPC_REG_SPY_INJECT                  0x004Cu
 #define EPC_REG_SPY_ADDR                    0x0050u
 #define EPC_REG_SPY_STATUS                  0x0054u
+#define EPC_REG_SPY_CRC_KEEP                0x0058u
+#define EPC_REG_SPY_GAP                     0x005Cu
 #define EPC_REG_SPY_DATA0                   0x0060u
 #define EPC_SPY_DATA_WORDS                  8
 #define EPC_REG_MON_CTRL                    0x0080u
@@ -62,6 +64,8 @@
 #define EPC_SPY_INJECT_RESET                0x00000000u
 #define EPC_SPY_ADDR_RESET                  0x00000000u
 #define EPC_SPY_STATUS_RESET                0x00000000u
+#define EPC_SPY_CRC_KEEP_RESET              0x00000000u
+#define EPC_SPY_GAP_RESET                   0x00000000u
 #define EPC_SPY_DATA_RESET                  0x00000000u
 #define EPC_MON_CTRL_RESET                  0x00000000u
 #define EPC_MON_THRESHOLD_RESET             0x00000000u
@@ -163,6 +167,15 @@
 #define EPC_SPY_STATUS_START_MASK           0x0000FF00u
 #define EPC_SPY_STATUS_END_SHIFT            16
 #define EPC_SPY_STATUS_END_MASK             0x00FF0000u
+#define EPC_SPY_CRC_KEEP_MASK               0x00FFFFFFu
+#define EPC_SPY_GAP_FIRST_SHIFT             0
+#define EPC_SPY_GAP_FIRST_MASK              0x000000FFu
+#define EPC_SPY_GAP_LAST_SHIFT              8
+#define EPC_SPY_GAP_LAST_MASK               0x0000FF00u
+#define EPC_SPY_GAP_LANE_SHIFT              16
+#define EPC_SPY_GAP_LANE_MASK               0x001F0000u
+#define EPC_SPY_GAP_ENABLE_SHIFT            31
+#define EPC_SPY_GAP_ENABLE_MASK             0x80000000u
 #define EPC_SPY_ROWS                        256
 #define EPC_SPY_PLAY_ROWS                   250
 #define EPC_MON_CTRL_SNAPSHOT_SHIFT         0

@@ -76,7 +76,7 @@ module epc_apb_checker (
   localparam logic [15:0] MON_COUNT0 = 16'h00A0;
   wire [15:0] word_addr = {paddr[15:2], 2'b00};
   wire spy_writable = word_addr inside {16'h0040, 16'h0044, 16'h0048, 16'h004C, 16'h0050,
-                                        16'h0080, 16'h0084} ||
+                                        16'h0058, 16'h005C, 16'h0080, 16'h0084} ||
                       (word_addr >= SPY_DATA0 && word_addr < SPY_DATA0 + 16'h0020);
   wire spy_read_only = word_addr == 16'h0054 ||
                        (word_addr >= MON_COUNT0 && word_addr < MON_COUNT0 + 16'h0020);

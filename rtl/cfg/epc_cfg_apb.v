@@ -262,7 +262,8 @@ module epc_cfg_apb (
       apb_mapped = 1'b0;
       case (apb_addr)
         EPC_REG_SPY_CTRL, EPC_REG_SPY_TRIGGER_BX, EPC_REG_SPY_POST, EPC_REG_SPY_INJECT,
-            EPC_REG_SPY_ADDR, EPC_REG_MON_CTRL, EPC_REG_MON_THRESHOLD:
+            EPC_REG_SPY_ADDR, EPC_REG_SPY_CRC_KEEP, EPC_REG_SPY_GAP, EPC_REG_MON_CTRL,
+            EPC_REG_MON_THRESHOLD:
         apb_mapped = 1'b1;
         EPC_REG_SPY_STATUS: begin
           apb_mapped    = 1'b1;

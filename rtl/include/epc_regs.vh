@@ -27,6 +27,8 @@ localparam [15:0] EPC_REG_SPY_POST       = 16'h0048;
 localparam [15:0] EPC_REG_SPY_INJECT     = 16'h004C;
 localparam [15:0] EPC_REG_SPY_ADDR       = 16'h0050;
 localparam [15:0] EPC_REG_SPY_STATUS     = 16'h0054;
+localparam [15:0] EPC_REG_SPY_CRC_KEEP   = 16'h0058;
+localparam [15:0] EPC_REG_SPY_GAP        = 16'h005C;
 localparam [15:0] EPC_REG_SPY_DATA0      = 16'h0060;
 localparam integer EPC_SPY_DATA_WORDS    = 8;
 localparam [15:0] EPC_REG_MON_CTRL       = 16'h0080;
@@ -137,7 +139,7 @@ localparam integer EPC_SLOT_TYPE_LSB     = 16;
 localparam integer EPC_SLOT_COUNT_LSB    = 20;
 localparam integer EPC_SLOT_COUNT_MAX    = 4;
 
-// SPY_CTRL, SPY_ADDR and SPY_STATUS
+// SPY_CTRL, SPY_ADDR, SPY_STATUS and SPY_GAP
 localparam integer EPC_SPY_CTRL_CAPTURE_SHIFT     = 0;
 localparam integer EPC_SPY_CTRL_PLAYBACK_SHIFT    = 1;
 localparam integer EPC_SPY_ADDR_ROW_SHIFT         = 0;
@@ -149,6 +151,10 @@ localparam integer EPC_SPY_STATUS_WRAPPED_SHIFT   = 2;
 localparam integer EPC_SPY_STATUS_PLAYING_SHIFT   = 3;
 localparam integer EPC_SPY_STATUS_START_SHIFT     = 8;
 localparam integer EPC_SPY_STATUS_END_SHIFT       = 16;
+localparam integer EPC_SPY_GAP_FIRST_SHIFT        = 0;
+localparam integer EPC_SPY_GAP_LAST_SHIFT         = 8;
+localparam integer EPC_SPY_GAP_LANE_SHIFT         = 16;
+localparam integer EPC_SPY_GAP_ENABLE_SHIFT       = 31;
 localparam integer EPC_SPY_ROWS                   = 256;
 localparam integer EPC_SPY_PLAY_ROWS              = 250;
 

@@ -7,7 +7,6 @@ module epc_spy (
     input  wire         rst_n,
     // pins
     input  wire [767:0] phy_data_i,
-    input  wire [ 23:0] phy_valid_i,
     input  wire [127:0] out_data_i,
     // local timeline
     input  wire [ 11:0] bxt_bx_i,
@@ -28,9 +27,10 @@ module epc_spy (
     output wire         mon_snapshot_o,
     output wire         mon_clear_o,
     input  wire [255:0] mon_count_i,
-    // receiver inputs
-    output wire [767:0] spy_phy_data_o,
-    output wire [ 23:0] spy_phy_valid_o
+    // played words, one cycle behind the pins
+    output wire [ 23:0] spy_play_sel_o,
+    output wire [ 23:0] spy_play_valid_o,
+    output wire [767:0] spy_play_data_o
 );
 
   `include "epc_defs.vh"
@@ -52,6 +52,8 @@ module epc_spy (
   localparam [WORD_ADR_W-1:0] W_INJECT     = EPC_REG_SPY_INJECT[15:2];
   localparam [WORD_ADR_W-1:0] W_ADDR       = EPC_REG_SPY_ADDR[15:2];
   localparam [WORD_ADR_W-1:0] W_STATUS     = EPC_REG_SPY_STATUS[15:2];
+  localparam [WORD_ADR_W-1:0] W_CRC_KEEP   = EPC_REG_SPY_CRC_KEEP[15:2];
+  localparam [WORD_ADR_W-1:0] W_GAP        = EPC_REG_SPY_GAP[15:2];
   localparam [WORD_ADR_W-1:0] W_DATA0      = EPC_REG_SPY_DATA0[15:2];
   localparam [WORD_ADR_W-1:0] W_MON_CTRL   = EPC_REG_MON_CTRL[15:2];
   localparam [WORD_ADR_W-1:0] W_THRESHOLD  = EPC_REG_MON_THRESHOLD[15:2];
@@ -61,8 +63,8 @@ module epc_spy (
   localparam [ROW_W-1:0]      PLAY_LAST      = PLAY_LAST_INT[ROW_W-1:0];
   localparam integer          FRAME_LAST_INT = EPC_FRAME_WORDS - 1;
   localparam [EPC_PHASE_W-1:0] WORD_LAST     = FRAME_LAST_INT[EPC_PHASE_W-1:0];
-  // Row 0 is read two cycles before it reaches the receivers at phase 0.
-  localparam [EPC_PHASE_W-1:0] PLAY_START_PHASE = 4'd8;
+  // Row 0 is read in the cycle before the phase-0 cycle it replaces.
+  localparam [EPC_PHASE_W-1:0] PLAY_START_PHASE = 4'd9;
   localparam [1:0]            RAM_OUT        = EPC_SPY_RAM_OUTPUT[1:0];
   // verilog_format: on
 
@@ -76,6 +78,11 @@ module epc_spy (
   reg [11:0] spy_trigger_bx_q;
   reg [7:0] spy_post_q;
   reg [NL-1:0] spy_inject_q;
+  reg [NL-1:0] spy_crc_keep_q;
+  reg [ROW_W-1:0] spy_gap_first_q;
+  reg [ROW_W-1:0] spy_gap_last_q;
+  reg [EPC_LANE_IDX_W-1:0] spy_gap_lane_q;
+  reg spy_gap_enable_q;
   reg [ROW_W-1:0] spy_addr_row_q;
   reg [1:0] spy_addr_ram_q;
   reg [ROW_W-1:0] spy_end_q;
@@ -171,6 +178,11 @@ module epc_spy (
       spy_trigger_bx_q <= 12'd0;
       spy_post_q       <= 8'd0;
       spy_inject_q     <= {NL{1'b0}};
+      spy_crc_keep_q   <= {NL{1'b0}};
+      spy_gap_first_q  <= {ROW_W{1'b0}};
+      spy_gap_last_q   <= {ROW_W{1'b0}};
+      spy_gap_lane_q   <= {EPC_LANE_IDX_W{1'b0}};
+      spy_gap_enable_q <= 1'b0;
       spy_addr_row_q   <= {ROW_W{1'b0}};
       spy_addr_ram_q   <= 2'd0;
       spy_end_q        <= {ROW_W{1'b0}};
@@ -193,6 +205,15 @@ module epc_spy (
       end
       if (spy_wr && spy_addr_i == W_INJECT) begin
         spy_inject_q <= spy_merged[NL-1:0];
+      end
+      if (spy_wr && spy_addr_i == W_CRC_KEEP) begin
+        spy_crc_keep_q <= spy_merged[NL-1:0];
+      end
+      if (spy_wr && spy_addr_i == W_GAP) begin
+        spy_gap_first_q  <= spy_merged[EPC_SPY_GAP_FIRST_SHIFT+:ROW_W];
+        spy_gap_last_q   <= spy_merged[EPC_SPY_GAP_LAST_SHIFT+:ROW_W];
+        spy_gap_lane_q   <= spy_merged[EPC_SPY_GAP_LANE_SHIFT+:EPC_LANE_IDX_W];
+        spy_gap_enable_q <= spy_merged[EPC_SPY_GAP_ENABLE_SHIFT];
       end
       if (spy_load_row) begin
         spy_addr_row_q <= spy_merged[EPC_SPY_ADDR_ROW_SHIFT+:ROW_W];
@@ -268,13 +289,25 @@ module epc_spy (
   // Playback rows
   // --------------------------------------------------------------------------
   reg spy_play_run_q;
+  reg spy_play_armed_q;
   reg [ROW_W-1:0] spy_play_row_q;
   reg [EPC_PHASE_W-1:0] spy_play_word_q;
 
-  wire spy_play_begin = spy_playing_q & ~spy_play_run_q & (bxt_phase_i == PLAY_START_PHASE);
+  // The first read waits a cycle after PLAYBACK is set, so row 0 still
+  // replaces the pins no sooner than three cycles after the write.
+  wire spy_play_begin = spy_playing_q & spy_play_armed_q & ~spy_play_run_q &
+                        (bxt_phase_i == PLAY_START_PHASE);
   wire spy_play_read = spy_playing_q & (spy_play_run_q | spy_play_begin);
   wire [ROW_W-1:0] spy_play_addr = spy_play_run_q ? spy_play_row_q : {ROW_W{1'b0}};
   wire [EPC_PHASE_W-1:0] spy_play_word = spy_play_run_q ? spy_play_word_q : {EPC_PHASE_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spy_play_armed_q <= 1'b0;
+    end else begin
+      spy_play_armed_q <= spy_playing_q;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,18 +325,16 @@ module epc_spy (
     end
   end
 
-  // timeline two cycles ahead, for the cycle the row reaches the receivers
-  wire [EPC_PHASE_W-1:0] spy_phase_ahead = (bxt_phase_i >= 4'd8) ? bxt_phase_i - 4'd8 :
-                                           bxt_phase_i + 4'd2;
-  wire [11:0] spy_bx_inc = (bxt_bx_i + 12'd1 >= cfg_orbit_len_i) ? 12'd0 : bxt_bx_i + 12'd1;
-  wire [11:0] spy_bx_ahead = (bxt_phase_i >= 4'd8) ? spy_bx_inc : bxt_bx_i;
+  // gap rows of the chosen lane
+  wire spy_gap_row = spy_gap_enable_q & (spy_play_addr >= spy_gap_first_q) &
+                     (spy_play_addr <= spy_gap_last_q);
+  wire [NL-1:0] spy_gap_lanes = {{(NL - 1) {1'b0}}, spy_gap_row} << spy_gap_lane_q;
 
   reg spy_play_s1;
   reg spy_play_header_s1;
   reg spy_play_crc_s1;
   reg [2:0] spy_play_valid_s1;
-  reg [11:0] spy_bx_s1;
-  reg [EPC_PHASE_W-1:0] spy_phase_s1;
+  reg [NL-1:0] spy_play_gap_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,8 +342,7 @@ module epc_spy (
       spy_play_header_s1 <= 1'b0;
       spy_play_crc_s1    <= 1'b0;
       spy_play_valid_s1  <= 3'd0;
-      spy_bx_s1          <= 12'd0;
-      spy_phase_s1       <= {EPC_PHASE_W{1'b0}};
+      spy_play_gap_s1    <= {NL{1'b0}};
     end else begin
       spy_play_s1 <= spy_play_read;
       spy_play_header_s1 <= spy_play_word == {EPC_PHASE_W{1'b0}};
@@ -322,8 +352,7 @@ module epc_spy (
         spy_row_written[1][spy_play_addr],
         spy_row_written[0][spy_play_addr]
       };
-      spy_bx_s1 <= spy_bx_ahead;
-      spy_phase_s1 <= spy_phase_ahead;
+      spy_play_gap_s1 <= spy_gap_lanes;
     end
   end
 
@@ -333,9 +362,6 @@ module epc_spy (
     spy_ram_rdata[0] & {IN_W{spy_play_valid_s1[0]}}
   };
 
-  wire spy_play_valid;
-  wire [NL*WW-1:0] spy_play_data;
-
   epc_spy_play u_play (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -343,26 +369,17 @@ module epc_spy (
       .spy_row_header_i  (spy_play_header_s1),
       .spy_row_crc_i     (spy_play_crc_s1),
       .spy_row_data_i    (spy_play_rows),
-      .spy_next_bx_i     (spy_bx_s1),
-      .spy_next_phase_i  (spy_phase_s1),
+      .spy_row_gap_i     (spy_play_gap_s1),
+      .spy_inject_i      (spy_inject_q),
+      .spy_crc_keep_i    (spy_crc_keep_q),
+      .bxt_bx_i          (bxt_bx_i),
+      .bxt_phase_i       (bxt_phase_i),
       .cfg_orbit_len_i   (cfg_orbit_len_i),
       .cfg_lane_latency_i(cfg_lane_latency_i),
-      .spy_play_valid_o  (spy_play_valid),
-      .spy_play_data_o   (spy_play_data)
+      .spy_play_sel_o    (spy_play_sel_o),
+      .spy_play_valid_o  (spy_play_valid_o),
+      .spy_play_data_o   (spy_play_data_o)
   );
-
-  // receiver inputs
-  wire [NL-1:0] spy_replace = spy_inject_q & {NL{spy_play_valid & spy_playing_q}};
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < NL; lane = lane + 1) begin : g_mux
-      assign spy_phy_data_o[lane*WW+:WW] = spy_replace[lane] ? spy_play_data[lane*WW+:WW] :
-                                                                phy_data_i[lane*WW+:WW];
-    end
-  endgenerate
-
-  assign spy_phy_valid_o = phy_valid_i | spy_replace;
 
   // --------------------------------------------------------------------------
   // RAM ports
@@ -476,6 +493,13 @@ module epc_spy (
       W_TRIGGER_BX: spy_rdata_o = {20'd0, spy_trigger_bx_q};
       W_POST:       spy_rdata_o = {24'd0, spy_post_q};
       W_INJECT:     spy_rdata_o = {8'd0, spy_inject_q};
+      W_CRC_KEEP:   spy_rdata_o = {8'd0, spy_crc_keep_q};
+      W_GAP: begin
+        spy_rdata_o[EPC_SPY_GAP_FIRST_SHIFT+:ROW_W]         = spy_gap_first_q;
+        spy_rdata_o[EPC_SPY_GAP_LAST_SHIFT+:ROW_W]          = spy_gap_last_q;
+        spy_rdata_o[EPC_SPY_GAP_LANE_SHIFT+:EPC_LANE_IDX_W] = spy_gap_lane_q;
+        spy_rdata_o[EPC_SPY_GAP_ENABLE_SHIFT]               = spy_gap_enable_q;
+      end
       W_ADDR:       spy_rdata_o = {22'd0, spy_addr_ram_q, spy_addr_row_q};
       W_STATUS: begin
         spy_rdata_o[EPC_SPY_STATUS_CAPTURING_SHIFT]    = spy_capture_q;
