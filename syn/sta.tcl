@@ -80,3 +80,40 @@ foreach unit $units {
     puts "---- $unit"
     sta::report_path_end $worst($unit)
 }
+
+# ----------------------------------------------------------------------------
+# Nets between units
+# ----------------------------------------------------------------------------
+# Every net read by three or more unit instances is listed with the worst
+# slack through it, so a wide net left to the layout flow's buffering shows.
+proc instance_of {pin_name} {
+    return [lindex [split $pin_name /] 0]
+}
+
+set shared {}
+foreach net [get_nets *] {
+    set readers {}
+    foreach pin [get_pins -quiet -of_objects $net] {
+        if {[get_property $pin direction] ne "input"} {
+            continue
+        }
+        set instance [instance_of [get_full_name $pin]]
+        if {[lsearch -exact $readers $instance] < 0} {
+            lappend readers $instance
+        }
+    }
+    if {[llength $readers] >= 3} {
+        set paths [find_timing_paths -through [get_pins -of_objects $net] -path_delay max]
+        set slack none
+        if {[llength $paths] > 0} {
+            set slack [format "%.1f" [get_property [lindex $paths 0] slack]]
+        }
+        lappend shared [list [get_full_name $net] [llength $readers] $slack]
+    }
+}
+
+puts ""
+puts [format "%-5s %-32s %8s %12s" kind net readers "slack (ps)"]
+foreach item [lsort -index 1 -integer -decreasing $shared] {
+    puts [format "%-5s %-32s %8d %12s" net {*}$item]
+}
