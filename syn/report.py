@@ -43,6 +43,25 @@ for unit, entry in sorted(units.items(), key=lambda item: -item[1]["area"]):
 lines.append(f"{'total':16} {'':6} {sum(e['cells'] for e in units.values()):8d} "
              f"{sum(e['area'] for e in units.values()):10.1f} "
              f"{sum(e['seq'] for e in units.values()):9.1f}")
+
+# ----------------------------------------------------------------------------
+# Nets read by three or more units
+# ----------------------------------------------------------------------------
+# The clock and the synchronized reset are not timed before placement, so
+# they are the only shared nets allowed without a slack.
+if not any(line.startswith("kind ") for line in timing):
+    sys.exit(f"error: no table of shared nets in {folder / 'timing.rpt'}")
+shared = [line.split() for line in timing if line.startswith("net ")]
+untimed = [fields[1] for fields in shared if fields[3] == "none"]
+timed = sorted((float(fields[3]), fields[1], int(fields[2]))
+               for fields in shared if fields[3] != "none")
+lines.append("")
+lines.append(f"nets read by three or more units: {len(shared)}, not timed: {', '.join(untimed)}")
+if timed:
+    worst, net, readers = timed[0]
+    lines.append(f"worst slack through a shared net: {worst:.1f} ps on {net} ({readers} readers)")
 text = "\n".join(lines) + "\n"
 (folder / "summary.txt").write_text(text)
 print(text, end="")
+if set(untimed) - {"clk", "rst_sync_n"}:
+    sys.exit("error: shared nets without a timed path: " + ", ".join(untimed))
