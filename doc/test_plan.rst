@@ -129,6 +129,13 @@ them.
        played into eight selector lanes against the selector model. A reset in mid-capture and in
        mid-playback with a read waiting as rst_n rises, after which every spy row reads zero and the
        live monitor counts start again
+   * - ``dv/tests/test_spy_errors.py``
+     - Playback of receiver errors on 16 tower lanes in ECAL mode. Stored CRC words kept by
+       SPY_CRC_KEEP, two wrong in bits 15:0 on one lane and one wrong in bits 31:16 on another,
+       with CNT_CRC, CNT_BX and the degraded bit of every maxima frame checked over two loops, and
+       nothing counted after SPY_CRC_KEEP is cleared. A SPY_GAP over one payload word, which counts
+       CNT_CRC once per loop, then over four headers, which counts a loss of lock per loop and
+       degrades the six crossings up to the relock
    * - ``dv/tests/test_monitor.py``
      - Snapshots with and without a clear at shifting phases over random shower crossings with two
        CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT

@@ -108,15 +108,19 @@ def played_bx(local_bx: int, phase: int, crossings: int, cycles: int, orbit: int
 
 
 def play_lane(stored: Sequence[int], first: int, cycles: int, bx_of: Callable[[int], int],
-              phase_of: Callable[[int], int], latency: int, orbit: int) -> Dict[int, int]:
+              phase_of: Callable[[int], int], latency: int, orbit: int,
+              crc_keep: bool = False) -> Dict[int, int]:
     """Words of one lane presented from ``first`` for ``cycles`` cycles.
 
     ``stored`` holds the 250 played rows of the lane. Headers with a marker get
-    the local BX ID and the CRC word nine cycles later is recomputed.
+    the local BX ID and the CRC word nine cycles later is recomputed. With
+    ``crc_keep`` the stored CRC word is played instead, with bits 15:0 changed
+    by the difference the new BX ID makes to the frame's CRC.
     """
     crossings, residue = divmod(latency, frames.PHASES)
     out = {}
     frame = []
+    stored_frame = []
     marked = False
     for index in range(cycles):
         cycle = first + index
@@ -126,14 +130,27 @@ def play_lane(stored: Sequence[int], first: int, cycles: int, bx_of: Callable[[i
         if position == 0:
             marked = (word >> 25) == MARKER
             frame = []
+            stored_frame = []
             if marked:
+                stored_frame.append(word)
                 bx = played_bx(bx_of(cycle), phase_of(cycle), crossings, residue, orbit)
                 word = (word & ~(0xFFF << 13)) | bx << 13
         elif position == frames.FRAME_WORDS - 1 and marked:
-            word = frame_crc(frame)
+            if crc_keep:
+                word ^= frame_crc(frame) ^ frame_crc(stored_frame)
+            else:
+                word = frame_crc(frame)
+        else:
+            stored_frame.append(word)
         frame.append(word)
         out[cycle] = word
     return out
+
+
+def gap_cycles(first: int, cycles: int, first_row: int, last_row: int) -> List[int]:
+    """Cycles from ``first`` in which SPY_GAP plays its lane not valid."""
+    return [first + index for index in range(cycles)
+            if first_row <= index % PLAY_ROWS <= last_row]
 
 
 def pattern_bx(first: int, frame: int, bx_of: Callable[[int], int], phase_of, latency: int,

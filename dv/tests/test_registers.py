@@ -120,6 +120,7 @@ class RegisterMap:
                ("SPY_TRIGGER_BX", regs.REG_SPY_TRIGGER_BX, "RW"),
                ("SPY_POST", regs.REG_SPY_POST, "RW"), ("SPY_INJECT", regs.REG_SPY_INJECT, "RW"),
                ("SPY_ADDR", regs.REG_SPY_ADDR, "RW"), ("SPY_STATUS", regs.REG_SPY_STATUS, "RO"),
+               ("SPY_CRC_KEEP", regs.REG_SPY_CRC_KEEP, "RW"), ("SPY_GAP", regs.REG_SPY_GAP, "RW"),
                ("MON_CTRL", regs.REG_MON_CTRL, "W1P"),
                ("MON_THRESHOLD", regs.REG_MON_THRESHOLD, "RW")]
         spy += [(f"SPY_DATA{index}", regs.REG_SPY_DATA0 + 4 * index, "RW") for index in range(8)]
