@@ -63,6 +63,10 @@ Port             Direction  Width  Function
 ``irq``          out        1      Interrupt, active high, level
 ===============  =========  =====  =====================================================================
 
+Every bit of ``phy_data`` and ``phy_valid`` is registered at the pins, with no logic in front of the
+register. The PHY therefore needs to meet only the setup and hold time of a flop at 400 MHz, and spy
+playback (section 15.3) replaces a lane's words behind that register.
+
 1.3 APB timing
 --------------
 
@@ -849,6 +853,8 @@ Offset   Name              Access  Reset        Fields
 0x050    SPY_ADDR          RW      0            7:0 ROW, 9:8 RAM (0 to 2 input, 3 output)
 0x054    SPY_STATUS        RO      0            0 CAPTURING, 1 TRIGGERED, 2 WRAPPED, 3 PLAYING, 15:8 START,
                                                 23:16 END
+0x058    SPY_CRC_KEEP      RW      0            23:0 played lanes that keep the stored CRC word (section 15.3)
+0x05C    SPY_GAP           RW      0            7:0 FIRST, 15:8 LAST, 20:16 LANE, 31 ENABLE (section 15.3)
 0x060    SPY_DATA0-7       RW      0            Staging register, word ``i`` holds row bits ``32i+31:32i``
 0x080    MON_CTRL          W1P     0            0 SNAPSHOT, 1 CLEAR
 0x084    MON_THRESHOLD     RW      0            7:0 lowest tower ET counted as occupied
@@ -1150,9 +1156,10 @@ in the first cycle at phase 0 that is at least three cycles after cycle ``w`` of
 the timeline is not moved.
 
 The words of every physical lane in SPY_INJECT are presented to its receiver in place of
-``phy_data``, with ``phy_valid`` high. Lanes outside SPY_INJECT keep their PHY input, and SPY_INJECT
-applies from the cycle after the write that changes it. The played words are changed in two places,
-so the frames pass the receivers with the latency programmed in LANE_LATENCY.
+``phy_data``, with ``phy_valid`` high except in the gap of SPY_GAP. Lanes outside SPY_INJECT keep
+their PHY input, and SPY_INJECT applies from the cycle after the write that changes it. The played
+words are changed in two places, so the frames pass the receivers with the latency programmed in
+LANE_LATENCY.
 
 * The first word of each frame of the pattern (rows 0, 10, 20 and so on) is a header if its bits
   31:25 carry the marker. Its BX ID is replaced by
@@ -1160,14 +1167,31 @@ so the frames pass the receivers with the latency programmed in LANE_LATENCY.
   in which the word reaches the receiver and ``q`` and ``r`` from LANE_LATENCY of the lane
   (section 6.2). All other bits are played as stored.
 * The word nine cycles after such a header is replaced by a CRC word computed over the played header
-  and the eight played payload words (section 2.1). The CRC word of a frame whose header has no
-  marker is played as stored.
+  and the eight played payload words (section 2.1), on lanes outside SPY_CRC_KEEP. The CRC word of
+  a frame whose header has no marker is played as stored.
 
-The replaced BX ID uses the local timeline as predicted two cycles ahead. A BCR that moves the
-timeline, or an ORBIT_LEN write, within two cycles of a header can make that header fail its
-latency check. Playback follows the crossing rhythm from its start and does not realign to a moved
-timeline, so after such a move the headers reach the receivers at another phase, still with a BX ID
-that passes the latency check. A row that has not been written since reset plays as a zero word.
+A lane in SPY_CRC_KEEP plays the stored CRC word of each frame with a marker instead. Its bits 15:0
+are XORed with ``c_p XOR c_s``, where ``c_p`` is the CRC over the played header and payload and
+``c_s`` the CRC over the stored ones, and bits 31:16 are played as stored. A frame stored with its
+correct CRC word therefore passes with its new BX ID, and a frame stored with a wrong one plays with
+the same wrong bits, so a pattern chooses per frame which CRC words fail. SPY_CRC_KEEP applies to
+CRC words presented from the cycle after the write.
+
+SPY_GAP plays one lane not valid in chosen cycles. While ENABLE is set and lane LANE is in
+SPY_INJECT, that lane is presented with ``phy_valid`` low in every cycle that presents a row from
+FIRST to LAST, both included, in every loop of the pattern. Its words are played as usual. FIRST
+above LAST gives no gap. A write to SPY_GAP applies to rows presented from the second cycle after
+the write.
+
+The receivers take played words as PHY words. A wrong CRC word or a gap within a frame of a locked
+lane therefore increments CNT_CRC and degrades the frame's crossing (sections 6.3 and 7.2), and a gap
+over four consecutive headers is a loss of lock (section 6.1).
+
+The replaced BX ID uses the local BX ID and phase of the cycle that the word replaces, which are
+the values the receiver checks it against. Playback follows the crossing rhythm from
+its start and does not realign to a moved timeline, so after a BCR that moves it the headers reach
+the receivers at another phase, still with a BX ID that passes the latency check. A row that has not
+been written since reset plays as a zero word.
 
 A write that clears PLAYBACK returns every lane to its PHY input from the next cycle, and the frame
 then in progress is cut. A receiver that was locked to the PHY frames sees the pattern headers at
@@ -1204,6 +1228,6 @@ a measurement with it.
 
 A reset during a capture stops it. CAPTURE, PLAYBACK and SPY_STATUS are cleared, and every row of
 every spy RAM reads as zero until it is written again, so data captured before the reset are lost. A
-reset during a playback returns every lane to its PHY input. A reset clears the live counts and
+reset during a playback returns every lane to its PHY input, and clears SPY_CRC_KEEP and SPY_GAP. A reset clears the live counts and
 MON_COUNT0-7. The first APB access after reset (section 1.1) finds every spy and monitor register at
 its reset value, and a write to SPY_ADDR then loads zero into the staging register.

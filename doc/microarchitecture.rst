@@ -168,8 +168,28 @@ it does at offset 9, and the left row load is limited to offsets 2 to 8. Both ma
 ``bxt_main_seq_next``, the main sequence number that the schedule takes if the next cycle is offset
 0, because a wait that passes the end of a crossing skips one. A BCR that moves the timeline takes
 RELEASE_PHASE at once. ``bxt_select`` carries the aligner's evaluation cycles (offsets 1, 2 and 9)
-decoded from the next offset and registered, so that the failover and keep logic starts from flops
-rather than from the offset net, which every receiver and the configuration unit also load.
+decoded from the next offset and registered, so that the failover and keep logic starts from flops.
+
+Every unit that reads the timeline gets its own registered copy, loaded from the same next-state
+values as the timer's own registers, so the copies hold the same values in the same cycles and no
+net that leaves the timer reaches more than one unit. The copies are listed in the following table.
+They carry a keep attribute, which ``syn/synth.tcl`` moves to their flops so that synthesis does
+not merge them.
+
+=========================  ==================================================================  ======
+Consumer                   Signals                                                             Copies
+=========================  ==================================================================  ======
+Lane receiver              ``bxt_bx``, ``bxt_phase``, ``bxt_offset``, ``bxt_main_bx``,          24
+                           ``bxt_main_seq`` (ports ``bxt_rx_*``)
+Aligner                    ``bxt_offset``, ``bxt_select`` and the bx and seq of the three      1
+                           read points
+Configuration unit         ``bxt_offset``, ``bxt_left_bx`` and the seq of the three read       1
+                           points (ports ``bxt_cfg_*``)
+Spy                        ``bxt_bx``, ``bxt_phase``                                           1
+=========================  ==================================================================  ======
+
+``bxt_main_seq_next``, ``bxt_disturbed``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have
+one reader each and are not copied.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -177,6 +197,11 @@ rather than from the offset net, which every receiver and the configuration unit
 One receiver per physical lane does frame sync, the 32-bit parallel CRC-16, the header checks and
 the counters, and writes its own delay buffer and tag RAM. The slot valid and pending bits are
 flops in the receiver, 32 of each.
+
+``phy_data`` and ``phy_valid`` go straight into the receiver's input register. The spy's played
+word, valid bit and select come from spy flops one cycle behind the pins, and a 2:1 multiplexer
+behind the input register picks them when the select is set, so the stage 1 logic sees a played
+word in the same cycle as it would see the PHY word it replaces.
 
 * On header acceptance (cycle ``t + 2``) the tag RAM row of the slot is written with the header
   fields, the slot's valid bit is cleared and its pending bit is set.
@@ -446,14 +471,19 @@ start while the other runs, so the users never meet. A flop per RAM row records 
 been written since reset. Staging loads and playback use it to return zero for an unwritten row,
 because the macros power up with unknown contents.
 
-Playback reads row 0 at phase 8 so that it reaches the receivers at phase 0. The row read in cycle
-``a`` is in the RAM output in cycle ``a + 1``, where ``epc_spy_play`` replaces the header BX ID and
-the CRC word, and its register presents the word in cycle ``a + 2``. The local BX ID and phase of
-that cycle are predicted from ``bxt_bx`` and ``bxt_phase`` two cycles ahead and registered, so the
-per-lane subtraction of LANE_LATENCY and the orbit wrap are the only arithmetic in the RAM output
-cycle. The CRC of each lane runs over the words as they are presented and replaces the tenth word of
-every frame whose header carried the marker. The presented words pass a 2:1 multiplexer per lane in
-front of the receiver input register, selected by SPY_INJECT while the played rows are valid.
+Playback reads row 0 at phase 9, and the row read in cycle ``a`` replaces the pins of cycle
+``a + 1``. The row is in the RAM output in cycle ``a + 1``, where ``epc_spy_play`` replaces the
+header BX ID from ``bxt_bx`` and ``bxt_phase`` of that same cycle, so no prediction is needed, and
+replaces the CRC word. Its registers present the word, a valid bit and a select per lane in cycle
+``a + 2``, beside the receiver input register that holds the pins of cycle ``a + 1`` (section 3.4).
+The first read waits one cycle after PLAYING is set, so row 0 still replaces the pins no sooner than
+three cycles after the PLAYBACK write.
+
+Each lane runs two CRCs, one over the words as they are presented and one over the words as stored.
+The tenth word of a frame whose header carried the marker is the first CRC, or, for a lane in
+SPY_CRC_KEEP, the stored word with the XOR of the two CRCs applied to bits 15:0. The select of a
+lane is SPY_INJECT while the played row is valid. The SPY_GAP row range is compared with the row
+address in the read cycle and travels with the row as a lane mask that clears the valid bit.
 
 3.15 Occupancy monitor (``epc_monitor``)
 ----------------------------------------
