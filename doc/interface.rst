@@ -1180,18 +1180,18 @@ CRC words presented from the cycle after the write.
 SPY_GAP plays one lane not valid in chosen cycles. While ENABLE is set and lane LANE is in
 SPY_INJECT, that lane is presented with ``phy_valid`` low in every cycle that presents a row from
 FIRST to LAST, both included, in every loop of the pattern. Its words are played as usual. FIRST
-above LAST gives no gap. A write to SPY_GAP applies to rows presented from the second cycle after
-the write.
+above LAST, or LANE above 23, gives no gap. A write to SPY_GAP applies to rows presented from the
+second cycle after the write.
 
 The receivers take played words as PHY words. A wrong CRC word or a gap within a frame of a locked
 lane therefore increments CNT_CRC and degrades the frame's crossing (sections 6.3 and 7.2), and a gap
 over four consecutive headers is a loss of lock (section 6.1).
 
-The replaced BX ID uses the local BX ID and phase of the cycle that the word replaces, which are
-the values the receiver checks it against. Playback follows the crossing rhythm from
-its start and does not realign to a moved timeline, so after a BCR that moves it the headers reach
-the receivers at another phase, still with a BX ID that passes the latency check. A row that has not
-been written since reset plays as a zero word.
+The replaced BX ID uses the local BX ID and phase of the cycle that the word replaces, which are the
+values the receiver checks it against. Playback follows the crossing rhythm from its start and does
+not realign to a moved timeline, so after a BCR that moves it the headers reach the receivers at
+another phase, still with a BX ID that passes the latency check. A row that has not been written
+since reset plays as a zero word.
 
 A write that clears PLAYBACK returns every lane to its PHY input from the next cycle, and the frame
 then in progress is cut. A receiver that was locked to the PHY frames sees the pattern headers at

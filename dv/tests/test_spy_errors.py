@@ -106,27 +106,29 @@ async def read_counter(env, lane: int, counter: int) -> int:
     return await env.read(env.lane_address(lane, counter))
 
 
-def check_degraded(env, first: int, loops: range, bad: Set[tuple], errors: list) -> int:
+def check_degraded(env, first: int, loops: range, bad: Set[tuple], errors: list) -> tuple:
     """Compare the degraded bit of every maxima frame of the pattern frames in ``loops``.
 
     ``bad`` holds the (loop, frame) pairs the specification flags. Returns the
-    number of frames compared.
+    number of frames compared and how many of them were expected degraded.
     """
     expected = {}
     for loop in loops:
         for index in range(FRAMES):
             expected[frame_bx(env, first, loop, index)] = (loop, index)
     compared = 0
+    flagged_count = 0
     for item in env.monitors[OutLane.MAXIMA].frames:
         if item.cycle < row_cycle(first, loops.start, 0) or item.frame.bx not in expected:
             continue
         place = expected[item.frame.bx]
         flagged = place in bad
         compared += 1
+        flagged_count += flagged
         if bool(item.frame.degraded) != flagged and len(errors) < 8:
             errors.append(f"loop {place[0]} frame {place[1]} (BX {item.frame.bx}): degraded "
                           f"{item.frame.degraded}, expected {int(flagged)}")
-    return compared
+    return compared, flagged_count
 
 
 # ----------------------------------------------------------------------------
@@ -158,7 +160,6 @@ async def kept_crc_errors(dut):
     await env.until(row_cycle(first, loop + 2, QUIET_ROW))
     await env.write(regs.REG_SPY_CRC_KEEP, 0)
     switched = pins.last_write(regs.REG_SPY_CRC_KEEP)
-    keep_loops = range(loop + 1, loop + 3)
     await env.until(row_cycle(first, loop + 4, QUIET_ROW))
 
     # regenerated CRC words from the switch on add nothing
@@ -173,10 +174,10 @@ async def kept_crc_errors(dut):
            for (_, index) in spoiled
            if row_cycle(first, loop_number, index * frames.FRAME_WORDS + 9) < switched}
     errors = []
-    compared = check_degraded(env, first, range(2, loop + 4), bad, errors)
+    compared, flagged = check_degraded(env, first, range(2, loop + 4), bad, errors)
     assert not errors, "\n".join(errors)
     assert compared >= 3 * FRAMES, f"{compared} maxima frames compared"
-    assert any(place[0] in keep_loops for place in bad), "no spoiled frame compared"
+    assert flagged >= 2 * len(spoiled), f"{flagged} spoiled crossings compared"
 
 
 # ----------------------------------------------------------------------------
@@ -229,9 +230,10 @@ async def valid_gaps(dut):
         elif row_cycle(first, loop_number, 100) > switched:
             bad |= {(loop_number, index) for index in range(10, 16)}
     errors = []
-    compared = check_degraded(env, first, range(2, loop + 4), bad, errors)
+    compared, flagged = check_degraded(env, first, range(2, loop + 4), bad, errors)
     assert not errors, "\n".join(errors)
     assert compared >= 3 * FRAMES, f"{compared} maxima frames compared"
+    assert flagged >= 8, f"{flagged} crossings with a gap compared"
 
 
 # ----------------------------------------------------------------------------
