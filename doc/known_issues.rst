@@ -26,13 +26,6 @@ None at present.
   does not accept. And the whole table took 976 s of ``make mutants`` with 8 processes on a machine
   shared with other runs, because every top-level row builds its own ``epc_top``, which does not fit
   the CI budget.
-* ``make synth`` misses 400 MHz in the aligner by 69.9 ps on 5 endpoints at the slow corner before
-  placement (an earlier run of this landing missed by 53.1 ps on 288 endpoints, and decoding the
-  aligner's evaluation strobes in the BX timer a cycle ahead moved the miss to these 5). The path
-  starts at a schedule flop of ``epc_bx_timer``, whose output net crosses into the aligner, the
-  configuration unit and the 24 receivers on one unbuffered inverter (945 ps), and ends through an
-  AO21 with 794 ps of load delay. Per-unit synthesis does not buffer nets between units, so the
-  figure is expected to change in layout, but no layout has been run to show it.
 * ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
   ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are
@@ -50,9 +43,17 @@ None at present.
   after the product registers were removed. They cannot be shared, because every candidate of a
   row group can be a local maximum when the masks clear its links.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
-  only, so a net that leaves a unit is driven by a single gate. The worst paths of the aligner, the
-  receivers and the configuration unit start at such a net in ``epc_bx_timer`` (about 900 ps on one
-  inverter), and their slack figures assume the layout flow buffers it.
+  only, so a net that leaves a unit is driven by one gate sized for a small load. Every timeline net
+  now reaches one unit, but the aligner's own copy of ``bxt_offset`` still takes 807 ps on one
+  inverter into the aligner's decodes, which leaves the aligner 128.6 ps of slack. ``cfg_orbit_len``
+  is read by 26 units (629 ps on one inverter, 302.0 ps of slack in the spy) and
+  ``cfg_setup_moved`` by 25. A copy of ORBIT_LEN per reader, written in the same cycle, would need
+  the configuration unit's register file changed and is not done.
+* The synchronized reset ``rst_sync_n`` is one flop that drives the asynchronous reset of every flop
+  in every unit. ``make synth`` does not time it, and the layout flow must build its tree. A copy of
+  the last synchronizer stage per unit would keep the release cycle of section 1.1, and is not done.
+* The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
+  the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
   with ``-fno-tree-vectorize`` to avoid it.
@@ -115,12 +116,9 @@ None at present.
   Along the chain the bi-pad match path is checked only by the per-chip model runs.
 * The BCR restart window is checked along the chain only after the first BCR, with every chip in
   epoch 0.
-* Playback always regenerates the CRC word of a frame whose header carries the marker, so a pattern
-  cannot replay a deliberate CRC error. ``phy_valid`` is not captured, and played lanes are valid in
-  every cycle.
-* The playback header BX ID uses the timeline predicted two cycles ahead. A BCR that moves the
-  timeline within those two cycles gives that one header a wrong BX ID, and playback does not
-  realign its frames to a moved timeline.
+* ``phy_valid`` is not captured, so a capture played back loses the valid gaps it saw. SPY_GAP plays
+  gaps on one lane and one row range at a time.
+* Playback does not realign its frames to a timeline moved by a BCR.
 * The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
   that an unwritten row reads and plays as zero.
 * The monitor counts saturate after about 67 million crossings at threshold 0, and no register
@@ -136,9 +134,6 @@ None at present.
   and ``test_spy_smoke.py`` checks that the ECAL lanes lock on their PHY input again.
 * The selector playback test uses eight source lanes, to keep the pattern load short, and its
   candidates do not move when every MIN_ET is raised by 5.
-* The 2:1 multiplexer in front of every receiver input register, which selects the spy's playback,
-  lies on the path from the PHY pins. ``make synth`` times it only against the 500 ps input budget
-  of its constraints, because the PHY interface timing is not specified.
 * The monitor skips every crossing degraded at the main release, but counts a crossing degraded later
   by a PID or HCAL parity error.
 * The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
