@@ -46,7 +46,7 @@ None at present.
   only, so a net that leaves a unit is driven by one gate sized for a small load. Every timeline net
   now reaches one unit, but the aligner's own copy of ``bxt_offset`` still takes 807 ps on one
   inverter into the aligner's decodes, which leaves the aligner 128.6 ps of slack. ``cfg_orbit_len``
-  is read by 26 units (629 ps on one inverter, 302.0 ps of slack in the spy) and
+  is read by 26 units (661 ps on one inverter, 310.1 ps of slack in the spy) and
   ``cfg_setup_moved`` by 25. A copy of ORBIT_LEN per reader, written in the same cycle, would need
   the configuration unit's register file changed and is not done.
 * The synchronized reset ``rst_sync_n`` is one flop that drives the asynchronous reset of every flop

@@ -15,8 +15,8 @@ the block through `sw/epc_regs.h`.
 
 ```
                  +-------------------------------------------------------------------+
- phy_data[24] -->| epc_spy playback --> epc_lane_rx x24 --> epc_align                |
- phy_valid[24]   |   (inject mask)        sync, CRC,         delay RAMs, remap,       |
+ phy_data[24] -->| input regs + mux --> epc_lane_rx x24 --> epc_align                |
+ phy_valid[24]   | (spy playback)         sync, CRC,         delay RAMs, remap,       |
                  |                        BX checks          failover, release        |
  bcr ----------->| epc_bx_timer             main release |          | left/down halo  |
                  |   read points                         v          v                 |
@@ -50,8 +50,9 @@ the block through `sw/epc_regs.h`.
 * APB4 register file with two banks of every banked register, commit at a programmed BX ID, the
   4-bit epoch carried with every crossing, and the C register header.
 * Spy capture of all 24 input lanes and the four output lanes, 256 cycles around a trigger BX ID,
-  frame-aligned playback in place of chosen lanes with the header BX ID and CRC regenerated, and
-  per-block occupancy counts with an atomic snapshot.
+  frame-aligned playback in place of chosen lanes with the header BX ID and CRC regenerated or
+  the stored CRC word kept, valid gaps on a chosen lane, and per-block occupancy counts with an
+  atomic snapshot.
 
 Every unit of the first release is built and runs at the top level. Targets not yet met and the
 known weaknesses are listed in `doc/known_issues.rst`.
@@ -99,31 +100,35 @@ The figures below were measured by the make target named with each. Layout has n
 | Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
 | CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
-| Worst setup slack at 400 MHz, slow corner, before placement | -69.9 ps in `u_align` (5 endpoints, on a cross-unit net that synthesis leaves unbuffered), every other unit meets | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` | 379,530 cells, 53,028 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | +128.6 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` | 388,740 cells, 54,424 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Peak memory and run time of `make synth`, full-size `epc_top` | 1.8 GB resident, 36 min 19 s on a shared machine | none | `/usr/bin/time -v make synth` |
 | Mutants killed | 7 of the 9 rows in the table, the other 2 waived, in 156 s on 8 cores | every mutant killed or waived, at most 2 waived | `make mutants` |
 | Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
-receivers are counted together. Macro area is not included, and the slack assumes that the layout
-flow buffers the nets between units.
+receivers are counted together, and macro area is not included. No net between units is buffered
+before placement, so every path that crosses a unit boundary is timed with the single gate that
+drives it. The timing report also lists every net read by three or more units with the worst
+slack through it.
 
 | Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 |------|------:|-----------:|----------------------:|-----------------:|
-| Top-n selector (`u_topn`) | 118,551 | 16,182.0 | 5,514.3 | +1,513 |
-| Cluster former (`u_cluster`) | 58,862 | 8,223.8 | 2,436.3 | +1,203 |
-| Lane receivers (`u_lane_rx`, 24) | 41,337 | 6,291.3 | 2,856.4 | +197 |
-| Configuration (`u_cfg`) | 36,589 | 4,952.6 | 2,362.8 | +585 |
-| Aligner and failover (`u_align`) | 34,035 | 4,583.6 | 1,160.8 | -70 |
-| Spy (`u_spy`) | 22,074 | 3,261.1 | 1,300.1 | +663 |
-| HCAL combiner (`u_hcal_comb`) | 19,841 | 2,719.1 | 1,190.7 | +1,558 |
-| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,876 |
-| Particle ID (`u_pid`) | 13,523 | 1,498.3 | 244.0 | +1,558 |
-| Output framer (`u_out_framer`) | 4,868 | 877.1 | 506.7 | +1,635 |
-| Monitor (`u_monitor`) | 4,029 | 598.8 | 251.7 | +1,262 |
-| Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,060 |
-| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,976 |
-| BX timer (`u_bx_timer`) | 870 | 120.0 | 40.2 | +338 |
+| Top-n selector (`u_topn`) | 118,745 | 16,188.5 | 5,514.3 | +1,492.3 |
+| Cluster former (`u_cluster`) | 58,785 | 8,214.4 | 2,436.3 | +1,199.5 |
+| Lane receivers (`u_lane_rx`, 24) | 43,367 | 6,437.1 | 2,856.4 | +819.3 |
+| Configuration (`u_cfg`) | 36,650 | 4,971.4 | 2,362.8 | +710.0 |
+| Aligner and failover (`u_align`) | 34,006 | 4,581.5 | 1,160.8 | +128.6 |
+| Spy (`u_spy`) | 26,710 | 4,033.4 | 1,484.4 | +310.1 |
+| HCAL combiner (`u_hcal_comb`) | 19,847 | 2,729.2 | 1,190.7 | +1,562.0 |
+| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,876.1 |
+| Particle ID (`u_pid`) | 13,447 | 1,494.3 | 244.0 | +1,589.8 |
+| Output framer (`u_out_framer`) | 4,869 | 877.1 | 506.7 | +1,643.2 |
+| Monitor (`u_monitor`) | 4,038 | 599.3 | 251.7 | +1,260.4 |
+| BX timer (`u_bx_timer`) | 3,325 | 578.2 | 396.1 | +917.1 |
+| Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,059.5 |
+| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,975.5 |
+| Reset synchronizer (`u_reset_sync`) | 5 | 0.9 | 0.8 | +2,370.8 |
 
 ## Known issues
 
