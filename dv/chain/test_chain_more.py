@@ -20,6 +20,7 @@ from model.chip import Commit
 from model.config import BankConfig
 from model.frames import FRAME_WORDS, Frame, FrameType, Mode, OutLane, input_type
 from model.lanepath import SetupWrite
+from tb.cases import seed_of
 from tb.env import Delay
 from test_chain import (ECAL_FLAGS, background, chain_banks, check_frame, deposit, ecal_block,
                         finish, hcal_showers, random_preshower, run_chain)
@@ -149,7 +150,7 @@ def ecal_word(ecal, route, item, slot: int) -> int:
 @cocotb.test()
 async def hadron_straddles_ecal_chips(dut):
     """Hadron showers across A|B, A|C, B|D and C|D, the HCAL maximum routed to both ECAL maxima."""
-    rng = np.random.default_rng(311)
+    rng = np.random.default_rng(seed_of("test_chain_more", "hadron_straddles_ecal_chips"))
     scenes = []
     for index in range(16):
         scene = Scene.empty()
@@ -236,7 +237,7 @@ FRACTIONS = {"a": 0, "b": 16, "c": 24, "d": 32, "hcal": 20}
 @cocotb.test()
 async def cluster3_along_chain(dut):
     """3x3 mode on every ECAL chip and the HCAL chip, with showers on every chip boundary."""
-    rng = np.random.default_rng(312)
+    rng = np.random.default_rng(seed_of("test_chain_more", "cluster3_along_chain"))
     scenes = []
     edges = []
     for _ in range(24):
@@ -333,7 +334,7 @@ def frame_epoch(parsed):
 @cocotb.test()
 async def commits_along_chain(dut):
     """52 commits under traffic, every chip at the same BX ID, each with a bank of its own."""
-    rng = np.random.default_rng(313)
+    rng = np.random.default_rng(seed_of("test_chain_more", "commits_along_chain"))
     pool = []
     for _ in range(POOL):
         scene = Scene.empty()
@@ -461,7 +462,7 @@ BCR_AHEAD       = 2
 @cocotb.test()
 async def failover_and_bcr_error(dut):
     """B loses lane 0 onto a standby spare, C takes a BCR error, both flagged at the selector."""
-    rng = np.random.default_rng(314)
+    rng = np.random.default_rng(seed_of("test_chain_more", "failover_and_bcr_error"))
     scenes = []
     for _ in range(BCR_ERROR_SCENE + BCR_RESYNC_GAP + 56):
         scene = Scene.empty()
@@ -591,7 +592,7 @@ SPREAD_LINK_DELAYS = (3, 25, 6, 28, 8, 30, 55, 17, 3, 40, 75, 100, 6)
 async def link_delays_spread(dut):
     """Link delays of 3 to 100 cycles, different on every chip, within every window."""
     links = tuple(replace(link, delay=delay) for link, delay in zip(LINKS, SPREAD_LINK_DELAYS))
-    rng = np.random.default_rng(315)
+    rng = np.random.default_rng(seed_of("test_chain_more", "link_delays_spread"))
     scenes = []
     for _ in range(30):
         scene = Scene.empty()

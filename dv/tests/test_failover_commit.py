@@ -11,6 +11,7 @@ from model import hcal
 from model.config import BankConfig
 from model.frames import Mode
 from model.lanepath import Failover
+from tb.cases import seed_of
 from test_failover import (DEATH, SPARE, FailoverRun, checked_range, failover_plan, finished,
                            used_lanes)
 
@@ -63,7 +64,7 @@ def expect(run: FailoverRun, logical: int, crossings, passed: bool, spare: bool)
 @cocotb.test()
 async def spare_moved_away(dut):
     """SPARE leaves latched lane 0 for a lane that carries lane 9, which latches at the commit."""
-    run = hcal_run(dut, 221)
+    run = hcal_run(dut, seed_of("test_failover_commit", "spare_moved_away"))
     plan = run.plan
     other = plan.remap[HCAL_UNUSED]
     run.kill(0, DEATH)
@@ -96,7 +97,7 @@ async def spare_moved_away(dut):
 @cocotb.test()
 async def spare_brought_to_failed_lane(dut):
     """SPARE moves from latched lane 0, whose primary is back, to a lane carrying failed lane 5."""
-    run = hcal_run(dut, 222)
+    run = hcal_run(dut, seed_of("test_failover_commit", "spare_brought_to_failed_lane"))
     plan = run.plan
     other = plan.remap[HCAL_UNUSED]
     failed = DEATH + 6
@@ -133,7 +134,7 @@ async def spare_brought_to_failed_lane(dut):
 @cocotb.test()
 async def remap_moves_lane_away(dut):
     """REMAP gives latched lane 0 a new primary, and the freed spare takes lane 9 later."""
-    run = hcal_run(dut, 223)
+    run = hcal_run(dut, seed_of("test_failover_commit", "remap_moves_lane_away"))
     plan = run.plan
     spare_for_0 = plan.remap[HCAL_UNUSED]
     later = CHANGE + 4
@@ -165,7 +166,7 @@ async def remap_moves_lane_away(dut):
 @cocotb.test()
 async def remap_brings_spare(dut):
     """ECAL mode: REMAP makes the spare lane the primary of latched lane 0, SPARE its dead link."""
-    plan = failover_plan(224, crossings=CROSSINGS, spare_idle=True)
+    plan = failover_plan(seed_of("test_failover_commit", "remap_brings_spare"), crossings=CROSSINGS, spare_idle=True)
     run = FailoverRun(dut, plan)
     dead = plan.remap[0]
     run.kill(0, DEATH)

@@ -10,6 +10,7 @@ import pytest
 import sim
 from model import hcal, showers
 from model.frames import Mode
+from tb.cases import seed_of
 from test_hcal import (IRQ_PARITY, PARITY_VALID, REG_IRQ_STATUS, REG_PARITY_STATUS, HcalPlan,
                        case_image, case_tables, check_frames, directed_cases, execute,
                        expected_results, finish, hcal_bank, hcal_crossing, random_hcal_lanes)
@@ -28,7 +29,7 @@ async def parity_errors_in_slots_0_and_3(dut):
     Slots 1 and 2 still match, slot 0 is the one PARITY_STATUS records, and the
     crossing is degraded.
     """
-    rng = np.random.default_rng(318)
+    rng = np.random.default_rng(seed_of("test_hcal_parity_slots", "parity_errors_in_slots_0_and_3"))
     crossings = directed_cases()
     route, lut = case_tables(crossings)
     case = next(item for item in crossings[0] if item.name == FOUR_SLOTS)

@@ -10,6 +10,7 @@ import pytest
 import sim
 from model import frames, spy
 from model.frames import OutLane
+from tb.cases import seed_of
 from tb.env import MAIN_TO_HEADER
 from tb.serializer import Fault
 from tb.spy import CLEAR, SNAPSHOT, Pins
@@ -48,7 +49,7 @@ async def measured(env, threshold: int):
 @cocotb.test()
 async def degraded_at_release_counted(dut):
     """CRC faults degrade three crossings, which count with the failed columns as zero."""
-    rng = np.random.default_rng(41)
+    rng = np.random.default_rng(seed_of("test_monitor_degraded", "degraded_at_release_counted"))
     images = {}
     env = await started(dut, 41, rng, images)
     threshold = 1
@@ -87,7 +88,7 @@ async def degraded_at_release_counted(dut):
 @cocotb.test()
 async def parity_degraded_counted(dut):
     """A PID LUT parity error degrades every crossing, which all count as released."""
-    rng = np.random.default_rng(42)
+    rng = np.random.default_rng(seed_of("test_monitor_degraded", "parity_degraded_counted"))
     images = {}
     env = await started(dut, 42, rng, images)
     regs = env.regs

@@ -9,6 +9,7 @@ from model import frames
 from tb import spy as access
 from tb.env import Env
 from tb.spy import CLEAR, SNAPSHOT
+from tb.cases import seed_of
 
 COUNT_MAX        = 0xFFFF_FFFF
 TOWERS_PER_BLOCK = 64
@@ -28,7 +29,7 @@ async def live_counts_saturate(dut):
     live counts cannot be reached over APB, so they are preloaded through the
     simulator, because counting up to the top would take 2^26 crossings.
     """
-    env = Env(dut, seed=23)
+    env = Env(dut, seed=seed_of("test_monitor_saturation", "live_counts_saturate"))
     await env.start()
     await env.reset()
     await env.bcr()

@@ -13,6 +13,7 @@ from model.frames import Mode, OutLane
 from tb import spy as access
 from tb.env import Env
 from tb.spy import PLAYBACK, Pins
+from tb.cases import seed_of
 
 # ----------------------------------------------------------------------------
 # Setup
@@ -139,7 +140,7 @@ async def kept_crc_errors(dut):
     """Stored CRC errors replay under SPY_CRC_KEEP, and correct stored CRCs still pass."""
     env = await started(dut, 41)
     regs = env.regs
-    rng = np.random.default_rng(41)
+    rng = np.random.default_rng(seed_of("test_spy_errors", "kept_crc_errors"))
     pins = Pins(keep=False).attach(env)
     stored = pattern(rng)
 
@@ -188,7 +189,7 @@ async def valid_gaps(dut):
     """A gap in a payload counts a CRC error, and a gap over four headers a loss of lock."""
     env = await started(dut, 43)
     regs = env.regs
-    rng = np.random.default_rng(43)
+    rng = np.random.default_rng(seed_of("test_spy_errors", "valid_gaps"))
     pins = Pins(keep=False).attach(env)
     stored = pattern(rng)
     lane = 7

@@ -10,6 +10,7 @@ from model import frames, spy
 from model.frames import OutLane
 from model.lanepath import MARKER
 from test_monitor import started
+from tb.cases import seed_of
 
 LANE           = 5
 SYNC_HUNT      = 0
@@ -30,8 +31,9 @@ async def unwritten_rows_drop_lock(dut):
     crossings that use the lane are degraded. Clearing PLAYBACK gives the
     lane back its PHY frames, and it locks again.
     """
-    rng = np.random.default_rng(53)
-    env = await started(dut, seed=53, rng=rng, images={})
+    seed = seed_of("test_spy_unmarked", "unwritten_rows_drop_lock")
+    rng = np.random.default_rng(seed)
+    env = await started(dut, seed=seed, rng=rng, images={})
     regs = env.regs
     status_address = env.lane_address(LANE, regs.LANE_STATUS)
     loss_address = env.lane_address(LANE, regs.LANE_CNT_LOCK_LOSS)
