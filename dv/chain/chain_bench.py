@@ -5,12 +5,14 @@ from __future__ import annotations
 
 import heapq
 import logging
+import struct
 from dataclasses import dataclass, field, replace
 from typing import Dict, List, Optional
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
@@ -384,7 +386,9 @@ class Chain:
         await Timer(CLOCK_PERIOD_PS // 2, unit="ps")
         dut.rst_n.value = 0
         await Timer(CLOCK_PERIOD_PS // 2, unit="ps")
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        # The clock edge is set at once, because a deposited edge lands only
+        # after an extra evaluation of all six chips that changes nothing.
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi", set_action=Immediate).start()
         cocotb.start_soon(self._tick())
         await self.cycles(4)
         dut.rst_n.value = 1
@@ -392,6 +396,7 @@ class Chain:
 
     async def _tick(self):
         dut = self.dut
+        pins = self.pins
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
@@ -418,8 +423,9 @@ class Chain:
             # sample
             await ReadOnly()
             self.controls[cycle] = (int(dut.rst_n.value), int(dut.bcr.value))
-            for chip, handles in self._handles.items():
-                self.pins[chip][cycle] = tuple(handle.value.to_unsigned() for handle in handles)
+            for chip, (phy_data, phy_valid, out_data, out_valid) in self._handles.items():
+                pins[chip][cycle] = (phy_data.value.to_unsigned(), phy_valid.value.to_unsigned(),
+                                     out_data.value.to_unsigned(), out_valid.value.to_unsigned())
 
     async def cycles(self, count: int = 1):
         await self.until(self.cycle + count)
@@ -528,12 +534,15 @@ class Chain:
 
     def payload(self, chip: str, lane: int, crossing: int) -> List[int]:
         """Payload of a logical lane in a crossing, zero outside the scenes."""
-        scene = crossing - self.plan.first
-        if not 0 <= scene < len(self.plan.scenes):
+        index = crossing - self.plan.first
+        if not 0 <= index < len(self.plan.scenes):
             return [0] * frames.PAYLOAD_WORDS
-        key = (chip, scene)
+
+        # a scene sent in many crossings is packed once
+        scene = self.plan.scenes[index]
+        key = (chip, id(scene))
         if key not in self._payloads:
-            self._payloads[key] = self.plan.scenes[scene].payloads(chip)
+            self._payloads[key] = scene.payloads(chip)
         return self._payloads[key][lane]
 
     async def run(self):
@@ -635,13 +644,17 @@ class Chain:
         origin = self.origin()
         last = max(self.controls)
         bcr = [cycle - origin for cycle in range(origin, last + 1) if self.controls[cycle][1]]
+        unpack = struct.Struct(f"<{frames.NUM_LANES}I").unpack
+        valid_rows = {}
         for chip in CHIPS:
             words, valid = [], []
             for cycle in range(origin, last + 1):
                 data, lanes = self.pins[chip][cycle][:2]
-                words.append([(data >> (32 * lane)) & frames.WORD_MASK
-                              for lane in range(frames.NUM_LANES)])
-                valid.append([(lanes >> lane) & 1 for lane in range(frames.NUM_LANES)])
+                words.append(unpack(data.to_bytes(4 * frames.NUM_LANES, "little")))
+                if lanes not in valid_rows:
+                    valid_rows[lanes] = tuple((lanes >> lane) & 1
+                                              for lane in range(frames.NUM_LANES))
+                valid.append(valid_rows[lanes])
             commits = self.model_commits.get(chip) or [
                 Commit(arm_cycle=self.arm_cycles[chip], commit_bx=self.commit_bx)]
             commits = [replace(commit, arm_cycle=commit.arm_cycle - origin) for commit in commits]
