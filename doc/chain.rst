@@ -233,17 +233,23 @@ run, all end-to-end checks pass, and LANE_STATUS of every linked lane equals the
 =================================  =========  ===============  ======  =========  =======
 Test                               Crossings  Frames per chip  Cycles  Wall time  Outcome
 =================================  =========  ===============  ======  =========  =======
-``boundary_showers``               20         237              1468    14.5 s     pass
-``halo_disabled_at_split``         16         221              1428    30.0 s     pass
-``crc_error_two_chips_away``       14         213              1408    34.7 s     pass
-``random_showers``                 40         317              1668    38.8 s     pass
-``erase_keeps_hcal_input``         10         197              1487    34.1 s     pass
-``hadron_straddles_ecal_chips``    16         221              1632    37.8 s     pass
-``cluster3_along_chain``           24         253              1540    40.5 s     pass
-``commits_along_chain``            1549       6353             16758   383.1 s    pass
-``failover_and_bcr_error``         92         545              2252    60.0 s     pass
-``link_delays_spread``             30         313              1658    37.4 s     pass
+``boundary_showers``               20         237              1468    15.9 s     pass
+``halo_disabled_at_split``         16         221              1428    20.6 s     pass
+``crc_error_two_chips_away``       14         213              1408    14.6 s     pass
+``random_showers``                 40         317              1668    19.7 s     pass
+``erase_keeps_hcal_input``         10         197              1487    13.7 s     pass
+``hadron_straddles_ecal_chips``    16         221              1632    16.9 s     pass
+``cluster3_along_chain``           24         253              1540    14.1 s     pass
+``commits_along_chain``            1549       6353             16758   191.1 s    pass
+``failover_and_bcr_error``         92         545              2252    21.1 s     pass
+``link_delays_spread``             30         313              1658    19.4 s     pass
 =================================  =========  ===============  ======  =========  =======
+
+Most of the wall time is spent in the chain model. Every cycle takes three evaluations of it (the
+rising edge, the inputs written after it and the falling edge), and through the hierarchy-block
+interface each evaluation runs the input logic of every chip more than once. The commit test spends
+136 s in the simulation loop, the testbench's work in every cycle included, and 35 s in the chip
+model runs.
 
 The crossings column counts the crossings that carry showers. The frames column gives the frames of
 each ECAL chip. The boundary test checks 140 showers, each reported once. The random test sends 480

@@ -37,9 +37,10 @@ None at present.
   ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are
   evaluated in every cycle of every mode. The five tests of ``test_chain_more.py`` were added after
-  that run and have not been through ``.ci/run``. They took 9 min 19 s of worker time with two
-  workers on a loaded machine, 6 min 23 s of it in ``commits_along_chain``, which
-  ``dv/conftest.py`` lists among the long tests that start first.
+  that run and have not been through ``.ci/run``. They took 4 min 23 s of worker time with two
+  workers on a loaded machine, 3 min 11 s of it in ``commits_along_chain``, which
+  ``dv/conftest.py`` lists among the long tests that start first. All ten chain tests took 5 min
+  47 s of worker time in that run.
 
 3. Known test failures
 ======================
