@@ -23,41 +23,87 @@ SEED  = "epicenter-l0calo-mutants"
 # ----------------------------------------------------------------------------
 # Units of the first release
 # ----------------------------------------------------------------------------
-# Built units are sized from their files. Units not yet built carry the line
-# count estimated from the architecture, so that their later draws keep the
-# same share of the 30.
-BUILT = {
-    "lane_rx":  ["rtl/rx/epc_lane_rx.v", "rtl/rx/epc_rx_counter.v", "rtl/common/epc_crc16_d32.v"],
-    "bx_timer": ["rtl/align/epc_bx_timer.v"],
-    "align":    ["rtl/align/epc_align.v", "rtl/align/epc_align_xbar.v", "rtl/align/epc_halo_tx.v"],
-    "tower":    ["rtl/cluster/epc_tower.v"],
-    "cluster":  ["rtl/cluster/epc_cluster.v"],
-    "maxfind":  ["rtl/pid/epc_maxfind.v"],
-    "pid":      ["rtl/pid/epc_pid.v"],
-    "framer":   ["rtl/out/epc_out_framer.v"],
-    "cfg":      ["rtl/cfg/epc_cfg.v", "rtl/cfg/epc_cfg_apb.v", "rtl/cfg/epc_cfg_bank.v",
-                 "rtl/cfg/epc_cfg_commit.v", "rtl/cfg/epc_cfg_setup.v"],
+# The shares were set at the first draw, from the line counts of the units
+# built then and the estimates of the units still to come. They stay frozen,
+# so that every later draw keeps its unit's share of the 30.
+SIZES = {
+    "lane_rx":     519,
+    "bx_timer":    190,
+    "align":       709,
+    "tower":       266,
+    "cluster":     404,
+    "maxfind":     214,
+    "pid":         365,
+    "framer":      229,
+    "cfg":        1375,
+    "topn":       3200,
+    "hcal":       1400,
+    "spy":        2000,
+    "monitor":     600,
+    "failover":    800,
+    "cfg_growth": 1200,
 }
-PLANNED = {
-    "topn":          3200,
-    "hcal":          1400,
-    "spy":           2000,
-    "monitor":        600,
-    "failover":       800,
-    "cfg_growth":    1200,
+
+CFG_FILES = ["rtl/cfg/epc_cfg.v", "rtl/cfg/epc_cfg_apb.v", "rtl/cfg/epc_cfg_bank.v",
+             "rtl/cfg/epc_cfg_commit.v", "rtl/cfg/epc_cfg_setup.v"]
+FILES = {
+    "lane_rx":    ["rtl/rx/epc_lane_rx.v", "rtl/rx/epc_rx_counter.v", "rtl/common/epc_crc16_d32.v"],
+    "bx_timer":   ["rtl/align/epc_bx_timer.v"],
+    "align":      ["rtl/align/epc_align.v", "rtl/align/epc_align_xbar.v", "rtl/align/epc_halo_tx.v"],
+    "tower":      ["rtl/cluster/epc_tower.v"],
+    "cluster":    ["rtl/cluster/epc_cluster.v"],
+    "maxfind":    ["rtl/pid/epc_maxfind.v"],
+    "pid":        ["rtl/pid/epc_pid.v"],
+    "framer":     ["rtl/out/epc_out_framer.v"],
+    "cfg":        CFG_FILES,
+    "topn":       ["rtl/topn/epc_topn.v", "rtl/topn/epc_topn_count.v", "rtl/topn/epc_topn_prefix.v",
+                   "rtl/topn/epc_topn_slot.v", "rtl/topn/epc_topn_stage.v"],
+    "hcal":       ["rtl/hcal/epc_hcal_comb.v", "rtl/hcal/epc_hcal_lut.v"],
+    "spy":        ["rtl/spy/epc_spy.v", "rtl/spy/epc_spy_play.v"],
+    "monitor":    ["rtl/spy/epc_monitor.v", "rtl/spy/epc_monitor_popcount.v"],
+    "failover":   ["rtl/align/epc_align_failover.v"],
+    "cfg_growth": CFG_FILES,
+}
+
+# Every unit of the requirements holds at least MIN_ROWS rows. A unit below
+# that after its share gets top-up rows, one control and one data line first.
+MIN_ROWS = 2
+GROUPS = {
+    "lane_rx":  FILES["lane_rx"],
+    "bx_timer": FILES["bx_timer"],
+    "align":    ["rtl/align/epc_align.v", "rtl/align/epc_align_xbar.v",
+                 "rtl/align/epc_align_failover.v"],
+    "halo_tx":  ["rtl/align/epc_halo_tx.v"],
+    "tower":    FILES["tower"],
+    "cluster":  FILES["cluster"],
+    "maxfind":  FILES["maxfind"],
+    "pid":      FILES["pid"],
+    "hcal":     FILES["hcal"],
+    "topn":     FILES["topn"],
+    "framer":   FILES["framer"],
+    "cfg":      CFG_FILES,
+    "spy":      FILES["spy"],
+    "monitor":  FILES["monitor"],
 }
 
 # first catching test of each unit, changed per row only when a run needs it
 TESTS = {
-    "lane_rx":  "dv/unit/lane_rx/test_lane_rx_unit.py::test_lane_rx_unit[tags_and_rows]",
-    "bx_timer": "dv/tests/test_lane_path.py::test_lane_path[short_orbit]",
-    "align":    "dv/tests/test_lane_path.py::test_lane_path[lane_errors]",
-    "tower":    "dv/tests/test_cluster_path.py::test_cluster_path[random_crossings_2x2]",
-    "cluster":  "dv/unit/cluster/test_cluster_unit.py::test_cluster_unit[random_masks_3x3]",
-    "maxfind":  "dv/unit/cluster/test_cluster_unit.py::test_cluster_unit[random_showers_both_modes]",
-    "pid":      "dv/tests/test_cluster_path.py::test_cluster_path[pid_lut_and_erase]",
-    "framer":   "dv/tests/test_cluster_path.py::test_cluster_path[random_crossings_2x2]",
-    "cfg":      "dv/tests/test_registers.py::test_registers[bank_views]",
+    "lane_rx":    "dv/unit/lane_rx/test_lane_rx_unit.py::test_lane_rx_unit[tags_and_rows]",
+    "bx_timer":   "dv/tests/test_lane_path.py::test_lane_path[short_orbit]",
+    "align":      "dv/tests/test_lane_path.py::test_lane_path[lane_errors]",
+    "halo_tx":    "dv/tests/test_lane_path.py::test_lane_path[lane_errors]",
+    "tower":      "dv/tests/test_cluster_path.py::test_cluster_path[random_crossings_2x2]",
+    "cluster":    "dv/unit/cluster/test_cluster_unit.py::test_cluster_unit[random_masks_3x3]",
+    "maxfind":    "dv/unit/cluster/test_cluster_unit.py::test_cluster_unit[random_showers_both_modes]",
+    "pid":        "dv/tests/test_cluster_path.py::test_cluster_path[pid_lut_and_erase]",
+    "framer":     "dv/tests/test_cluster_path.py::test_cluster_path[random_crossings_2x2]",
+    "cfg":        "dv/tests/test_registers.py::test_registers[bank_views]",
+    "topn":       "dv/unit/topn/test_topn_unit.py::test_topn_unit[random_crossings]",
+    "hcal":       "dv/tests/test_hcal.py::test_hcal[random_crossings]",
+    "spy":        "dv/tests/test_spy.py::test_spy[inject_showers]",
+    "monitor":    "dv/tests/test_monitor.py::test_monitor[counts_over_random_crossings]",
+    "failover":   "dv/tests/test_failover.py::test_failover[link_dies_mid_run]",
+    "cfg_growth": "dv/tests/test_registers.py::test_registers[bank_views]",
 }
 
 # ----------------------------------------------------------------------------
@@ -80,10 +126,6 @@ def logic_lines(path: Path) -> list:
             continue
         lines.append((number, code))
     return lines
-
-
-def unit_size(files: list) -> int:
-    return sum(len((ROOT / name).read_text().splitlines()) for name in files)
 
 
 # ----------------------------------------------------------------------------
@@ -169,11 +211,9 @@ def faults(code: str) -> list:
 # Draw
 # ----------------------------------------------------------------------------
 def shares() -> dict:
-    """Share of the 30 per unit, largest remainder over built and planned sizes."""
-    sizes = {unit: unit_size(files) for unit, files in BUILT.items()}
-    sizes.update(PLANNED)
-    total = sum(sizes.values())
-    exact = {unit: TOTAL * size / total for unit, size in sizes.items()}
+    """Share of the 30 per unit, largest remainder over the frozen sizes."""
+    total = sum(SIZES.values())
+    exact = {unit: TOTAL * size / total for unit, size in SIZES.items()}
     counts = {unit: int(value) for unit, value in exact.items()}
     spare = TOTAL - sum(counts.values())
     for unit in sorted(exact, key=lambda unit: exact[unit] - counts[unit], reverse=True)[:spare]:
@@ -195,20 +235,20 @@ def shuf(items: list, count: int, label: str) -> list:
     return result.stdout.splitlines()
 
 
-def draw(unit: str, count: int, control_first: bool) -> list:
-    pools = {"control": [], "data": []}
-    for name in BUILT[unit]:
+def pools(files: list, taken: set) -> dict:
+    """Control and data lines of ``files`` that hold a fault and are not in the table."""
+    lines = {"control": [], "data": []}
+    for name in files:
         for number, code in logic_lines(ROOT / name):
-            if faults(code):
+            if faults(code) and (name, code.strip()) not in taken:
                 kind = "control" if CONTROL.search(code) else "data"
-                pools[kind].append(f"{name}:{number}")
+                lines[kind].append(f"{name}:{number}")
+    return lines
 
-    control = (count + (1 if control_first else 0)) // 2
-    picks = shuf(pools["control"], control, f"{unit}/control")
-    picks += shuf(pools["data"], count - len(picks), f"{unit}/data")
 
+def make_rows(unit: str, picks: list, label: str) -> list:
     rows = []
-    chooser = random.Random(f"{SEED}/{unit}")
+    chooser = random.Random(label)
     for pick in picks:
         name, number = pick.rsplit(":", 1)
         code = (ROOT / name).read_text().splitlines()[int(number) - 1].split("//")[0].rstrip()
@@ -218,9 +258,49 @@ def draw(unit: str, count: int, control_first: bool) -> list:
     return rows
 
 
+def draw(unit: str, count: int, control_first: bool, taken: set) -> list:
+    lines = pools(FILES[unit], taken)
+    control = (count + (1 if control_first else 0)) // 2
+    picks = shuf(lines["control"], control, f"{unit}/control")
+    picks += shuf(lines["data"], count - len(picks), f"{unit}/data")
+    return make_rows(unit, picks, f"{SEED}/{unit}")
+
+
+def top_up(group: str, existing: list, taken: set) -> list:
+    """Rows that bring ``group`` to MIN_ROWS, the kinds it lacks first.
+
+    A group already at MIN_ROWS gets none, so a repeated top-up adds rows only
+    where a row has left the table.
+    """
+    held = [row for row in existing if row[2] in GROUPS[group]]
+    missing = MIN_ROWS - len(held)
+    if missing <= 0:
+        return []
+    kinds = {row[4] for row in held}
+    order = [kind for kind in ("control", "data") if kind not in kinds]
+    order += [kind for kind in ("control", "data") if kind in kinds]
+    wanted = {"control": 0, "data": 0}
+    for position in range(missing):
+        wanted[order[position % len(order)]] += 1
+
+    # a kind whose pool is short hands its rows to the other
+    lines = pools(GROUPS[group], taken)
+    for kind, other in (("control", "data"), ("data", "control")):
+        short = max(0, wanted[kind] - len(lines[kind]))
+        wanted[kind] -= short
+        wanted[other] += short
+
+    picks = []
+    for kind in ("control", "data"):
+        picks += shuf(lines[kind], wanted[kind], f"{group}/top-up/{kind}")
+    return make_rows(group, picks, f"{SEED}/{group}/top-up")
+
+
 def main() -> int:
     parser = argparse.ArgumentParser(description="Append the mutant rows of units to the table.")
-    parser.add_argument("units", nargs="+", choices=sorted(BUILT))
+    parser.add_argument("units", nargs="*", help=f"units whose share is drawn: {' '.join(FILES)}")
+    parser.add_argument("--top-up", action="store_true",
+                        help=f"bring every unit of the requirements to {MIN_ROWS} rows")
     arguments = parser.parse_args()
 
     existing = []
@@ -229,19 +309,32 @@ def main() -> int:
                     if line and not line.startswith("#")]
     drawn = {row[1] for row in existing}
     for unit in arguments.units:
+        if unit not in FILES:
+            print(f"error: {unit} is not a unit", file=sys.stderr)
+            return 1
         if unit in drawn:
             print(f"error: {unit} already has rows, a unit is drawn once", file=sys.stderr)
             return 1
 
+    # Row numbers follow the last id, so that a row that left keeps its gap.
+    taken = {(row[2], row[6]) for row in existing}
     counts = shares()
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     control_first = sum(1 for row in existing if row[4] == "control") <= len(existing) / 2
-    lines = []
+    new_rows = []
     for unit in arguments.units:
-        for row in draw(unit, counts[unit], control_first):
-            lines.append("\t".join([f"m{next_id:02d}", *row]))
+        for row in draw(unit, counts[unit], control_first, taken):
+            new_rows.append([f"m{next_id:02d}", *row])
+            taken.add((row[1], row[5]))
             next_id += 1
-            control_first = not control_first if counts[unit] % 2 else control_first
+        control_first = not control_first if counts[unit] % 2 else control_first
+
+    if arguments.top_up:
+        for group in GROUPS:
+            for row in top_up(group, existing + new_rows, taken):
+                new_rows.append([f"m{next_id:02d}", *row])
+                taken.add((row[1], row[5]))
+                next_id += 1
 
     header = ("# Deliberate test bugs. Each row is one fault that the runner applies to a copy of\n"
               "# rtl/, never to the design itself.\n"
@@ -249,9 +342,9 @@ def main() -> int:
     with TABLE.open("a") as table:
         if not existing:
             table.write(header)
-        table.write("".join(line + "\n" for line in lines))
-    for unit in arguments.units:
-        print(f"{unit}: {counts[unit]} rows")
+        table.write("".join("\t".join(row) + "\n" for row in new_rows))
+    for row in new_rows:
+        print("\t".join(row[:6]))
     return 0
 
 
