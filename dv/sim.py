@@ -226,6 +226,8 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
 
     ``test_module`` is a module name or the path of its file (pass
     ``__file__``). ``testcase`` selects one or more cocotb tests by name.
+    Plusargs in EPC_PLUSARGS are added to every run, which is how the mutant
+    runner selects its fault.
     Fails unless the results file lists at least one test and no failure.
     Returns the results file.
     """
@@ -260,7 +262,8 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
         simulator.test(test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
                        build_dir=folder,
                        test_dir=run_dir, testcase=cases or None, seed=seed,
-                       plusargs=[*RUN_PLUSARGS, f"+verilator+seed+{verilator_seed}", *plusargs],
+                       plusargs=[*RUN_PLUSARGS, f"+verilator+seed+{verilator_seed}", *plusargs,
+                                 *os.environ.get("EPC_PLUSARGS", "").split()],
                        extra_env=dict(extra_env or {}), results_xml=str(results),
                        log_file=log)
     except SystemExit as error:
