@@ -16,16 +16,10 @@ None at present.
 
 * Coverage and formal runs and ``make pnr`` are not set up yet. Every unit now runs at the top
   level, so they are the next targets to join.
-* The mutant table holds the 10 rows of the units that passed their own tests in earlier landings
-  (9 after row m03 left it when its aligner line was rewritten), with both waivers taken by reset
-  values that reach no port (rows m04 and m10). The 20 rows of the top-n selector, HCAL combiner,
-  spy, monitor and spare failover, whose own tests pass in this landing, were drawn and run outside
-  the table but not added to it, for two reasons. Three of them (reset values of ``sel_idx_s1``,
-  ``hcb_block_h3`` and ``hcb_parity_slot_o``, read only after their first load) survive every test
-  and were shown equivalent only with Yosys's equiv passes, not with eqy or mcy, which the runner
-  does not accept. And the whole table took 976 s of ``make mutants`` with 8 processes on a machine
-  shared with other runs, because every top-level row builds its own ``epc_top``, which does not fit
-  the CI budget.
+* ``make mutants`` took 1,571 s with ``JOBS=3`` on a machine shared with other builds, and has not
+  been timed on an idle eight-core machine, so the time of ``bash .ci/run`` with the 40 rows and
+  their eight proofs is not known. The ``epc_top`` schemata build, which is as large as the
+  regular ``epc_top`` build, and the proofs of m04 and m17 are the longest steps.
 * ``make synth`` misses 400 MHz in the aligner by 69.9 ps on 5 endpoints at the slow corner before
   placement (an earlier run of this landing missed by 53.1 ps on 288 endpoints, and decoding the
   aligner's evaluation strobes in the BX timer a cycle ahead moved the miss to these 5). The path
@@ -41,7 +35,14 @@ None at present.
 3. Known test failures
 ======================
 
-None at present.
+* ``make mutants`` fails, because eight of the 40 rows in the table are equivalent and the
+  requirements allow two waived rows. Every other row is killed. The eight (m04, m10, m17, m18, m20,
+  m25, m28 and m38) change nothing seen at a port or by a bound checker, and each carries an eqy
+  proof that the target runs. Six of them give a register that is read only under a valid or a
+  write strobe a different reset value, m20 turns a greater-than into greater-or-equal in a
+  maximum, and m28 widens a write decode onto a read-only register. No test can kill them, and a
+  row does not leave the table for being equivalent, so the target stays failing until the
+  requirements' limit or the lines change.
 
 4. Weaknesses
 =============

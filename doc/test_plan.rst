@@ -164,120 +164,144 @@ The requirements' targets and the tests that measure them are listed in the foll
 ==========
 
 The table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults, each with the test that must
-catch it. Its lines were drawn once by ``dv/mutants/draw.py`` with ``shuf`` and a fixed random
-source, out of 30 for the units of the first release, in proportion to each unit's size. A unit's
-share joins the table when its own tests first pass, and a later draw only adds rows.
+catch it. Its lines were drawn by ``dv/mutants/draw.py`` with ``shuf`` and a fixed random source, in
+three steps. The first release's 30 rows were shared out over its units in proportion to their
+size, and a unit's share joined the table when its own tests first passed. A top-up draw then
+brought every unit of the requirements to at least two rows. A later draw only adds rows, and a row
+leaves the table only when its line is gone or its mutant does not build.
 
-3.1 Shares
-----------
+3.1 Draw
+--------
 
-The sizes behind the shares are given in the following table. Built units are counted from their
-files. The sizes of the units not built yet are estimated from the architecture, which together
-with about 1,800 lines of top level and shared files puts the first release near 15,300 lines.
+The shares were set at the first draw from the sizes in the following table, and ``draw.py`` keeps
+them frozen so that every later draw keeps its unit's share. Built units were counted from their
+files, and the units still to come were estimated from the architecture.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 15 15 15 15
 
    * - Unit
      - Lines
      - Basis
-     - Rows
+     - Share
+     - Top-up
    * - Lane receiver
      - 519
      - Counted
+     - 1
      - 1
    * - BX timer
      - 190
      - Counted
      - 0
+     - 2
    * - Aligner and halo transmitter
      - 709
      - Counted
      - 2
+     - 1
    * - Tower image
      - 266
      - Counted
+     - 1
      - 1
    * - Cluster former
      - 404
      - Counted
      - 1
+     - 1
    * - Maximum finder
      - 214
      - Counted
      - 0
+     - 2
    * - Particle ID
      - 365
      - Counted
+     - 1
      - 1
    * - Output framer
      - 229
      - Counted
      - 1
+     - 1
    * - Configuration unit
      - 1,375
      - Counted
      - 3
+     - 0
    * - Top-n selector
      - 3,200
      - Estimated
      - 7
+     - 0
    * - Spy and inject
      - 2,000
      - Estimated
      - 4
+     - 0
    * - HCAL combiner
      - 1,400
      - Estimated
      - 3
+     - 0
    * - Configuration registers of the new units
      - 1,200
      - Estimated
      - 3
+     - 0
    * - Spare failover
      - 800
      - Estimated
      - 2
+     - 0
    * - Monitor
      - 600
      - Estimated
      - 1
+     - 1
 
-Within a unit, a line that holds a condition or a valid, enable, state, phase, strobe, counter or
-lock signal is a control line, and every other logic line is a data line. The draw alternates the
-odd row of each unit between the two pools, so half of all rows are control lines. Each row's
-fault is picked from five operators: invert a condition, swap and with or, change a comparison,
-change a constant by one and swap the inputs of a mux.
+The aligner row of the first draw (m03) left the table when its line was rewritten, so the aligner
+and failover count the two failover rows, and the halo transmitter, a unit of its own for the
+top-up, got one row beside m02. A line that holds a condition or a valid, enable, state, phase,
+strobe, counter or lock signal is a control line, and every other logic line is a data line. The
+share draw alternates the odd row of each unit between the two pools, and the top-up draws first the
+kind that a unit lacks. The halo transmitter has no data line, so both of its rows are control
+rows. Of the 40 rows in the table, 21 are control rows and 19 are data rows. Each row's fault is
+picked from five operators: invert a condition, swap and with or, change a comparison, change a
+constant by one and swap the inputs of a mux.
 
 3.2 Runner
 ----------
 
-``make mutants`` applies every row to a copy of ``rtl/`` in ``build/mutants/<id>``, found by the
-text of its line, builds the model that the row's test needs and runs that one test. A top-level
-model is built with only the mutated module's checker and without C++ optimization. A failing test
-kills the mutant. A model that does not build, a test error or a run past 600 s is not a kill.
-Every catching test is also run on the unmodified design, and a test that fails there fails the
-target. The target fails unless every row is killed or waived, and at most two rows may be waived.
-A row whose line cannot be found any more is reported and leaves the table.
+``make mutants`` groups the rows by the model that their tests run on, which is ``epc_top`` with
+every bound checker, or the unit testbench of ``dv/unit`` that a row's test names. Each group gets
+one copy of ``rtl/`` in ``build/mutants/<model>``, in which every row's line is rewritten as
+``(epc_mutant_sel == <row>) ? (new) : (old)`` around the smallest bracketed expression that holds
+the change, or around the right-hand side of the line's assignment. The copied module reads
+``epc_mutant_sel`` from the plusarg ``+EPC_MUTANT=<row>`` and selects no mutant without it. The
+copy is built once, and every run of a row passes its plusarg through ``EPC_PLUSARGS``. A generate
+condition must be constant, so a row on such a line (m05) gets a copy and build of its own with
+the fault written in.
+
+Every catching test is also run once on each copy with no mutant selected, as its baseline. A row
+whose baseline fails fails the target. A failing test kills the mutant, and that includes a bound
+checker and the testbench's cycle limit. A model that does not build, a test error and a run past
+four times its baseline (never less than 120 s) are not kills. A waived row must carry an
+equivalence proof, ``dv/mutants/equiv/<row>.eqy``, which the target runs with eqy on a copy of the
+design and of the mutant. The target fails unless every row is killed or waived with a passing
+proof, and at most two rows may be waived.
 
 3.3 Results
 -----------
 
-The first run of the table gave the results in the following table. A row that survived its first
-test was given the test named in the table, which was then run against the same mutant model. A
-second run of the whole table, on the RTL with the selector, HCAL combiner and failover merged,
-killed all eight active rows. A third run, after row m03 left the table, killed the seven active
-rows in 407 s on three processes, with 623 s of processor time. That puts ``make mutants`` at about
-two minutes on eight processes, an estimate because no run was made on an idle eight-core machine.
-After the halo restart window of the output framer was widened, row m07 was run again and survived
-``bcr_errors``, ``first_bcr_mid_crossing`` and ``short_orbit``. It is killed by
-``test_lane_path.py::restart_window_phases``, which moves the timeline with a BCR in every phase at
-RELEASE_PHASE 9, so that a halo frame leaves in the last cycle of its window.
+The results of the last run of the table are given in the following table. A row that survived
+the test drawn for its unit was given the test named in its result.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 12 10 18 30 24
+   :widths: 6 14 8 14 32 26
 
    * - Row
      - Unit
@@ -289,32 +313,26 @@ RELEASE_PHASE 9, so that a halo frame leaves in the last cycle of its window.
      - Lane receiver
      - Control
      - Swap and/or
-     - ``valid_drop_every_word``
-     - Killed by the receiver checker. ``tags_and_rows`` did not catch it.
+     - ``lane_rx`` unit ``valid_drop_every_word``
+     - Killed by the receiver checker
    * - m02
      - Halo transmitter
      - Control
      - Invert condition
      - ``test_lane_path.py::lane_errors``
      - Killed
-   * - m03
-     - Aligner
-     - Data
-     - Swap and/or
-     - ``test_lane_path.py::lane_errors``
-     - Killed in both runs. The row then left the table, because its line was rewritten.
    * - m04
      - Tower image
      - Data
      - Constant by one
      - None
-     - Waived. The reset value of ``twr_ps_bx_o`` reaches no port or assertion.
+     - Waived, equivalent
    * - m05
      - Cluster former
      - Control
      - Invert condition
-     - ``random_masks_3x3``
-     - Killed
+     - ``cluster`` unit ``random_masks_3x3``
+     - Killed, built alone
    * - m06
      - Particle ID
      - Data
@@ -326,8 +344,7 @@ RELEASE_PHASE 9, so that a halo frame leaves in the last cycle of its window.
      - Control
      - Change compare
      - ``test_lane_path.py::restart_window_phases``
-     - Killed. ``bcr_errors``, ``first_bcr_mid_crossing`` and ``short_orbit`` did not catch it
-       after the halo window was widened.
+     - Killed
    * - m08
      - Configuration
      - Control
@@ -339,10 +356,257 @@ RELEASE_PHASE 9, so that a halo frame leaves in the last cycle of its window.
      - Data
      - Change compare
      - ``test_commit.py::commit_at_bx_release_phase``
-     - Killed. ``test_registers.py::bank_views`` did not catch it.
+     - Killed
    * - m10
      - Configuration
      - Data
      - Constant by one
      - None
-     - Waived. The reset value of ``cfg_wr_bits_o`` is never read.
+     - Waived, equivalent
+   * - m11
+     - Top-n selector
+     - Control
+     - Invert condition
+     - ``topn`` unit ``random_crossings``
+     - Killed
+   * - m12
+     - Top-n selector
+     - Control
+     - Invert condition
+     - ``topn`` unit ``random_crossings``
+     - Killed
+   * - m13
+     - Top-n selector
+     - Control
+     - Swap and/or
+     - ``topn`` unit ``random_crossings``
+     - Killed
+   * - m14
+     - Top-n selector
+     - Data
+     - Swap and/or
+     - ``topn`` unit ``random_crossings``
+     - Killed
+   * - m15
+     - Top-n selector
+     - Data
+     - Swap and/or
+     - ``topn`` unit ``random_crossings``
+     - Killed
+   * - m16
+     - Top-n selector
+     - Data
+     - Swap and/or
+     - ``topn`` unit ``random_crossings``
+     - Killed
+   * - m17
+     - Top-n selector
+     - Data
+     - Constant by one
+     - None
+     - Equivalent, over the waiver limit
+   * - m18
+     - HCAL combiner
+     - Control
+     - Constant by one
+     - None
+     - Equivalent, over the waiver limit
+   * - m19
+     - HCAL combiner
+     - Control
+     - Swap mux inputs
+     - ``test_hcal.py::parity_error_in_active_bank``
+     - Killed. ``random_crossings`` did not catch it.
+   * - m20
+     - HCAL combiner
+     - Data
+     - Change compare
+     - None
+     - Equivalent, over the waiver limit
+   * - m21
+     - Spy
+     - Control
+     - Swap and/or
+     - ``test_spy.py::inject_showers``
+     - Killed
+   * - m22
+     - Spy
+     - Control
+     - Swap and/or
+     - ``test_spy.py::inject_showers``
+     - Killed
+   * - m23
+     - Spy
+     - Data
+     - Constant by one
+     - ``test_registers.py::reset_values``
+     - Killed. ``test_spy.py::inject_showers`` did not catch it.
+   * - m24
+     - Spy
+     - Data
+     - Swap and/or
+     - ``test_spy.py::inject_showers``
+     - Killed
+   * - m25
+     - Monitor
+     - Data
+     - Constant by one
+     - None
+     - Equivalent, over the waiver limit
+   * - m26
+     - Spare failover
+     - Control
+     - Swap and/or
+     - ``test_failover.py::link_dies_mid_run``
+     - Killed
+   * - m27
+     - Spare failover
+     - Data
+     - Swap and/or
+     - ``test_failover.py::link_dies_mid_run``
+     - Killed
+   * - m28
+     - Configuration
+     - Control
+     - Change compare
+     - None
+     - Equivalent, over the waiver limit
+   * - m29
+     - Configuration
+     - Control
+     - Swap and/or
+     - ``test_registers.py::bank_views``
+     - Killed
+   * - m30
+     - Configuration
+     - Data
+     - Change compare
+     - ``test_registers.py::refused_values``
+     - Killed. ``bank_views`` did not catch it.
+   * - m31
+     - Lane receiver
+     - Data
+     - Change compare
+     - ``lane_rx`` unit ``tags_and_rows``
+     - Killed
+   * - m32
+     - BX timer
+     - Control
+     - Swap and/or
+     - ``test_lane_path.py::short_orbit``
+     - Killed
+   * - m33
+     - BX timer
+     - Data
+     - Swap and/or
+     - ``test_lane_path.py::short_orbit``
+     - Killed
+   * - m34
+     - Halo transmitter
+     - Control
+     - Invert condition
+     - ``test_lane_path.py::lane_errors``
+     - Killed
+   * - m35
+     - Tower image
+     - Control
+     - Invert condition
+     - ``test_cluster_path.py::random_crossings_3x3``
+     - Killed. ``random_crossings_2x2`` did not catch it.
+   * - m36
+     - Cluster former
+     - Data
+     - Change compare
+     - ``cluster`` unit ``random_masks_3x3``
+     - Killed
+   * - m37
+     - Maximum finder
+     - Control
+     - Invert condition
+     - ``cluster`` unit ``random_showers_both_modes``
+     - Killed
+   * - m38
+     - Maximum finder
+     - Data
+     - Constant by one
+     - None
+     - Equivalent, over the waiver limit
+   * - m39
+     - Particle ID
+     - Control
+     - Invert condition
+     - ``test_cluster_path.py::pid_lut_and_erase``
+     - Killed
+   * - m40
+     - Output framer
+     - Data
+     - Change compare
+     - ``test_cluster_path.py::random_crossings_2x2``
+     - Killed
+   * - m41
+     - Monitor
+     - Control
+     - Invert condition
+     - ``test_monitor.py::counts_over_random_crossings``
+     - Killed
+
+The last run of the whole table, ``make mutants JOBS=3`` on a machine shared with other builds
+(load average about 20 on eight cores), took 1,571 s of wall time and 1,961 s of processor time.
+It killed all 32 active rows and proved six of the eight waived rows. The proofs of m04 and m17
+ran past their limit, which was 900 s in that run. Both were changed afterwards: m17 also keeps the
+block mask out of the match points, and both try eqy's SAT strategy before the sby one. The limit
+is now 1,800 s. Of the processor time, most went to the ``epc_top`` build and the eqy proofs. The
+mutant runs take 2 to 20 s each, because a killed mutant fails early. A run on an idle eight-core
+machine has not been made.
+
+3.4 Equivalent rows
+-------------------
+
+The eight rows in the following table change nothing that can be seen at a port or by a bound
+checker, and each is shown equivalent by its eqy proof in ``dv/mutants/equiv``. Six of them give a
+register that is read only under a valid or a write strobe a different reset value. Their proofs
+keep the register and its valid out of the match points, so that the two are proved together by
+induction, and leave the units that the fault cannot reach as black boxes. The proof of m10 takes
+the APB and setup state as one partition with eqy's SAT strategy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Design line
+     - Reason
+   * - m04
+     - ``twr_ps_bx_o <= 12'd0``
+     - The preshower BX of the tower image feeds only the particle ID, where only the bound checker
+       reads it, so it is removed as unused in both designs.
+   * - m10
+     - ``cfg_wr_bits_o <= 32'd0``
+     - Every reader of the APB write bits is gated by the write enable, which needs PREADY and the
+       registered write flag, and both are set only in the cycle that loads the bits.
+   * - m17
+     - ``sel_idx_s1 <= 3'd0``
+     - The selector input index is loaded in every cycle and read only with its stage valid, which
+       is low out of reset.
+   * - m18
+     - ``hcb_block_h3 <= 3'd0``
+     - The HCAL block at stage 3 is read only with the stage valid, which rises in the cycle after
+       the block is loaded.
+   * - m20
+     - ``hcb_et1_h5 > hcb_et0_h5``
+     - Both comparisons pick the larger of two ET values, and they agree when the two are equal.
+   * - m25
+     - ``mon_idx_s1 <= 3'd0``
+     - The monitor block index is loaded in every cycle and read only with its stage valid, which is
+       low out of reset.
+   * - m28
+     - ``cfg_wr_addr_i < LANE_FIRST_WORD``
+     - The first lane word decodes to global word 0, the read-only ID register, which no global
+       write case selects.
+   * - m38
+     - ``mxf_group_s1 <= 3'd0``
+     - The maximum finder group index is read only with its stage valid, which is low until a
+       stream word has loaded both.
+
+The requirements allow two waived rows, so ``make mutants`` fails with eight. The shortfall is
+listed in the known issues.

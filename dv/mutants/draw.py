@@ -2,7 +2,7 @@
 # ============================================================================
 # draw.py : one-time draw of the mutant lines
 # ============================================================================
-"""Append the mutant rows of newly passing units to the table."""
+"""Append the mutant rows of newly passing units, or the top-up rows, to the table."""
 
 from __future__ import annotations
 

@@ -42,7 +42,7 @@ PLUSARG        = "EPC_MUTANT"
 TIME_FACTOR    = 4
 MIN_LIMIT      = 120
 BASELINE_LIMIT = 1800
-PROOF_LIMIT    = 900
+PROOF_LIMIT    = 1800
 
 # ----------------------------------------------------------------------------
 # Table

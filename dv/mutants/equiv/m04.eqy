@@ -16,6 +16,10 @@ prep -top epc_top
 [collect *]
 join *
 
+[strategy sat]
+use sat
+depth 2
+
 [strategy sby]
 use sby
 depth 2

@@ -1,8 +1,8 @@
 # ============================================================================
 # m17.eqy : reset value of the selector input index
 # ============================================================================
-# The input index is read only with its stage valid, which is low out of
-# reset, so neither is a match point. The threshold slots are the same in
+# The input index and the block mask decoded from it are read only with the
+# stage valid, which is low out of reset, so none of them is a match point. The threshold slots are the same in
 # both designs and are left as black boxes.
 
 [gold]
@@ -14,11 +14,15 @@ read_slang -I gate/rtl/include gate/rtl/topn/epc_topn_count.v gate/rtl/topn/epc_
 prep -top epc_topn
 
 [match epc_topn]
-gold-nomatch sel_idx_s1,sel_valid_s1
-gate-nomatch sel_idx_s1,sel_valid_s1
+gold-nomatch sel_idx_s1,sel_valid_s1,sel_block_mask_s1
+gate-nomatch sel_idx_s1,sel_valid_s1,sel_block_mask_s1
 
 [collect *]
 join *
+
+[strategy sat]
+use sat
+depth 2
 
 [strategy sby]
 use sby

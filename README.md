@@ -67,14 +67,14 @@ make lint test elab mutants
 with the packages of `dv/requirements.txt` installed in the Python that runs it. `bash .ci/run`
 creates that environment in `build/venv` from a clean checkout and runs the same targets, with
 lint and elaboration beside the model builds. The targets need Verilator 5.052, slang and Yosys
-with `read_slang` on the path. Single targets:
+with `read_slang` on the path, and `make mutants` also needs eqy with the Yices solver. Single targets:
 
 | Target      | What it runs                                                                 |
 |-------------|------------------------------------------------------------------------------|
 | `make lint` | Verilator `-Wall` and slang on the design, and Verilator on the design with the bound checkers |
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | Applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+| `make mutants` | Builds one copy of the RTL per model with every deliberate fault of `dv/mutants/mutants.tsv` selectable by plusarg, runs each fault's catching test, and runs the eqy proof of each waived fault |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
 corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
@@ -101,7 +101,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | -69.9 ps in `u_align` (5 endpoints, on a cross-unit net that synthesis leaves unbuffered), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 379,530 cells, 53,028 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
-| Mutants killed | 7 of the 9 rows in the table, the other 2 waived, in 156 s on 8 cores | every mutant killed or waived, at most 2 waived | `make mutants` |
+| Mutants killed | 32 of the 40 rows killed, 8 equivalent rows waived with eqy proofs (over the limit of 2), in 1,571 s with `JOBS=3` on a shared machine | every mutant killed or waived, at most 2 waived | `make mutants` |
 | Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
