@@ -16,7 +16,7 @@ None at present.
 
 * Coverage and formal runs and ``make pnr`` are not set up yet. Every unit now runs at the top
   level, so they are the next targets to join.
-* ``make mutants`` took 1,571 s with ``JOBS=3`` on a machine shared with other builds, and has not
+* ``make mutants`` took 1,133 s with ``JOBS=3`` on a machine shared with other builds, and has not
   been timed on an idle eight-core machine, so the time of ``bash .ci/run`` with the 40 rows and
   their eight proofs is not known. The ``epc_top`` schemata build, which is as large as the
   regular ``epc_top`` build, and the proofs of m04 and m17 are the longest steps.

@@ -290,7 +290,7 @@ whose baseline fails fails the target. A failing test kills the mutant, and that
 checker and the testbench's cycle limit. A model that does not build, a test error and a run past
 four times its baseline (never less than 120 s) are not kills. A waived row must carry an
 equivalence proof, ``dv/mutants/equiv/<row>.eqy``, which the target runs with eqy on a copy of the
-design and of the mutant. The target fails unless every row is killed or waived with a passing
+design and of the mutant, and a proof that has not finished after 1,800 s fails. The target fails unless every row is killed or waived with a passing
 proof, and at most two rows may be waived.
 
 3.3 Results
@@ -326,7 +326,7 @@ the test drawn for its unit was given the test named in its result.
      - Data
      - Constant by one
      - None
-     - Waived, equivalent
+     - Waived, equivalent, proof passed
    * - m05
      - Cluster former
      - Control
@@ -362,7 +362,7 @@ the test drawn for its unit was given the test named in its result.
      - Data
      - Constant by one
      - None
-     - Waived, equivalent
+     - Waived, equivalent, proof passed
    * - m11
      - Top-n selector
      - Control
@@ -404,13 +404,13 @@ the test drawn for its unit was given the test named in its result.
      - Data
      - Constant by one
      - None
-     - Equivalent, over the waiver limit
+     - Waived, equivalent, proof passed
    * - m18
      - HCAL combiner
      - Control
      - Constant by one
      - None
-     - Equivalent, over the waiver limit
+     - Waived, equivalent, proof passed
    * - m19
      - HCAL combiner
      - Control
@@ -422,7 +422,7 @@ the test drawn for its unit was given the test named in its result.
      - Data
      - Change compare
      - None
-     - Equivalent, over the waiver limit
+     - Waived, equivalent, proof passed
    * - m21
      - Spy
      - Control
@@ -452,7 +452,7 @@ the test drawn for its unit was given the test named in its result.
      - Data
      - Constant by one
      - None
-     - Equivalent, over the waiver limit
+     - Waived, equivalent, proof passed
    * - m26
      - Spare failover
      - Control
@@ -470,7 +470,7 @@ the test drawn for its unit was given the test named in its result.
      - Control
      - Change compare
      - None
-     - Equivalent, over the waiver limit
+     - Waived, equivalent, proof passed
    * - m29
      - Configuration
      - Control
@@ -530,7 +530,7 @@ the test drawn for its unit was given the test named in its result.
      - Data
      - Constant by one
      - None
-     - Equivalent, over the waiver limit
+     - Waived, equivalent, proof passed
    * - m39
      - Particle ID
      - Control
@@ -551,13 +551,11 @@ the test drawn for its unit was given the test named in its result.
      - Killed
 
 The last run of the whole table, ``make mutants JOBS=3`` on a machine shared with other builds
-(load average about 20 on eight cores), took 1,571 s of wall time and 1,961 s of processor time.
-It killed all 32 active rows and proved six of the eight waived rows. The proofs of m04 and m17
-ran past their limit, which was 900 s in that run. Both were changed afterwards: m17 also keeps the
-block mask out of the match points, and both try eqy's SAT strategy before the sby one. The limit
-is now 1,800 s. Of the processor time, most went to the ``epc_top`` build and the eqy proofs. The
-mutant runs take 2 to 20 s each, because a killed mutant fails early. A run on an idle eight-core
-machine has not been made.
+(load average about 20 on eight cores), took 1,133 s of wall time and 2,399 s of processor time.
+It killed all 32 active rows, and all eight proofs of the waived rows passed, the longest (m17)
+in 707 s. The target failed only on the number of waived rows. Most of the processor time went to
+the ``epc_top`` build and the eqy proofs, while a mutant run takes 2 to 20 s, because a killed
+mutant fails early. A run on an idle eight-core machine has not been made.
 
 3.4 Equivalent rows
 -------------------

@@ -101,7 +101,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | -69.9 ps in `u_align` (5 endpoints, on a cross-unit net that synthesis leaves unbuffered), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 379,530 cells, 53,028 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
-| Mutants killed | 32 of the 40 rows killed, 8 equivalent rows waived with eqy proofs (over the limit of 2), in 1,571 s with `JOBS=3` on a shared machine | every mutant killed or waived, at most 2 waived | `make mutants` |
+| Mutants killed | 32 of the 40 rows killed, 8 equivalent rows waived with passing eqy proofs (over the limit of 2), in 1,133 s with `JOBS=3` on a shared machine | every mutant killed or waived, at most 2 waived | `make mutants` |
 | Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
