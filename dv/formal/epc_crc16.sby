@@ -1,0 +1,14 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . epc_crc16_d32.v epc_crc16_formal.sv --top epc_crc16_formal
+prep -top epc_crc16_formal
+
+[files]
+../../rtl/common/epc_crc16_d32.v
+../../rtl/include/epc_defs.vh
+epc_crc16_formal.sv
