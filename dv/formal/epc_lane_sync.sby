@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . epc_crc16_d32.v epc_rx_counter.v epc_lane_rx.v epc_lane_sync_formal.sv --top epc_lane_sync_formal
+prep -top epc_lane_sync_formal
+
+[files]
+../../rtl/common/epc_crc16_d32.v
+../../rtl/rx/epc_rx_counter.v
+../../rtl/rx/epc_lane_rx.v
+../../rtl/include/epc_defs.vh
+../../rtl/include/epc_regs.vh
+epc_lane_sync_formal.sv

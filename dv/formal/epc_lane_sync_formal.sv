@@ -1,0 +1,212 @@
+// ============================================================================
+// epc_lane_sync_formal.sv : lane receiver frame sync against its rules
+// ============================================================================
+
+module epc_lane_sync_formal (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [31:0] phy_data_i,
+    input logic        phy_valid_i,
+    input logic [11:0] bxt_bx_i,
+    input logic [ 3:0] bxt_phase_i,
+    input logic [ 3:0] bxt_offset_i,
+    input logic [11:0] bxt_main_bx_i,
+    input logic [ 4:0] bxt_main_seq_i,
+    input logic [11:0] cfg_orbit_len_i,
+    input logic [15:0] cfg_latency_i,
+    input logic        cfg_force_hunt_i,
+    input logic        cfg_flush_i,
+    input logic [ 2:0] cfg_cnt_clear_i
+);
+
+  localparam logic [1:0] HUNT = 2'd0;
+  localparam logic [1:0] CONFIRM = 2'd1;
+  localparam logic [1:0] LOCKED = 2'd2;
+  localparam logic [6:0] MARKER = 7'h59;
+  localparam logic [3:0] POS_CRC = 4'd9;
+  localparam logic [1:0] MISS_LAST = 2'd3;
+  localparam logic [15:0] CRC_INIT = 16'hFFFF;
+
+  // --------------------------------------------------------------------------
+  // Reset at the start only
+  // --------------------------------------------------------------------------
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // Unit
+  // --------------------------------------------------------------------------
+  logic        buf_we;
+  logic [ 6:0] buf_waddr;
+  logic [63:0] buf_wdata;
+  logic        tag_we;
+  logic [ 4:0] tag_waddr;
+  logic [45:0] tag_wdata;
+  logic [31:0] slot_valid;
+  logic [ 1:0] sync_state;
+  logic [15:0] last_latency;
+  logic [15:0] cnt_crc;
+  logic [15:0] cnt_bx;
+  logic [15:0] cnt_lock;
+  logic        lock_loss;
+
+  epc_lane_rx u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .phy_data_i       (phy_data_i),
+      .phy_valid_i      (phy_valid_i),
+      .bxt_bx_i         (bxt_bx_i),
+      .bxt_phase_i      (bxt_phase_i),
+      .bxt_offset_i     (bxt_offset_i),
+      .bxt_main_bx_i    (bxt_main_bx_i),
+      .bxt_main_seq_i   (bxt_main_seq_i),
+      .cfg_orbit_len_i  (cfg_orbit_len_i),
+      .cfg_latency_i    (cfg_latency_i),
+      .cfg_force_hunt_i (cfg_force_hunt_i),
+      .cfg_flush_i      (cfg_flush_i),
+      .cfg_cnt_clear_i  (cfg_cnt_clear_i),
+      .rx_buf_we_o      (buf_we),
+      .rx_buf_waddr_o   (buf_waddr),
+      .rx_buf_wdata_o   (buf_wdata),
+      .rx_tag_we_o      (tag_we),
+      .rx_tag_waddr_o   (tag_waddr),
+      .rx_tag_wdata_o   (tag_wdata),
+      .rx_slot_valid_o  (slot_valid),
+      .rx_sync_state_o  (sync_state),
+      .rx_last_latency_o(last_latency),
+      .rx_cnt_crc_o     (cnt_crc),
+      .rx_cnt_bx_o      (cnt_bx),
+      .rx_cnt_lock_o    (cnt_lock),
+      .rx_lock_loss_o   (lock_loss)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reference frame sync
+  // --------------------------------------------------------------------------
+  // The reference sees each PHY word through its own input register, as the
+  // specification's receiver does. The CRC step is the unit proven on its own.
+  logic [31:0] word_q;
+  logic        valid_q;
+  logic [ 1:0] state_q;
+  logic [ 3:0] pos_q;
+  logic [15:0] crc_q;
+  logic        second_q;
+  logic [ 1:0] miss_q;
+  logic        loss_q;
+
+  always_ff @(posedge clk) word_q <= phy_data_i;
+
+  wire        marker_hit = valid_q && word_q[31:25] == MARKER;
+  wire [15:0] crc_seed = (state_q == HUNT || pos_q == 4'd0) ? CRC_INIT : crc_q;
+  wire [15:0] crc_next;
+
+  epc_crc16_d32 u_reference_crc (
+      .crc_i (crc_seed),
+      .data_i(word_q),
+      .crc_o (crc_next)
+  );
+
+  logic [1:0] state_d;
+  logic [3:0] pos_d;
+  logic       second_d;
+  logic [1:0] miss_d;
+  logic       loss_d;
+
+  always_comb begin
+    state_d  = state_q;
+    pos_d    = (pos_q == POS_CRC) ? 4'd0 : pos_q + 4'd1;
+    second_d = second_q;
+    miss_d   = miss_q;
+    loss_d   = 1'b0;
+
+    case (state_q)
+      HUNT: begin
+        if (marker_hit) begin
+          state_d  = CONFIRM;
+          pos_d    = 4'd1;
+          second_d = 1'b0;
+        end
+      end
+
+      CONFIRM: begin
+        if (!valid_q || (pos_q == 4'd0 && !marker_hit) ||
+            (pos_q == POS_CRC && word_q != {16'h0000, crc_q})) begin
+          state_d = HUNT;
+        end else if (pos_q == POS_CRC) begin
+          second_d = 1'b1;
+          if (second_q) begin
+            state_d = LOCKED;
+            miss_d  = 2'd0;
+          end
+        end
+      end
+
+      default: begin
+        if (pos_q == 4'd0) begin
+          if (marker_hit) begin
+            miss_d = 2'd0;
+          end else if (miss_q == MISS_LAST) begin
+            state_d = HUNT;
+            loss_d  = 1'b1;
+          end else begin
+            miss_d = miss_q + 2'd1;
+          end
+        end
+      end
+    endcase
+
+    if (cfg_force_hunt_i) begin
+      state_d = HUNT;
+      loss_d  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= 1'b0;
+      state_q  <= HUNT;
+      pos_q    <= 4'd0;
+      crc_q    <= CRC_INIT;
+      second_q <= 1'b0;
+      miss_q   <= 2'd0;
+      loss_q   <= 1'b0;
+    end else begin
+      valid_q  <= phy_valid_i;
+      state_q  <= state_d;
+      pos_q    <= pos_d;
+      crc_q    <= crc_next;
+      second_q <= second_d;
+      miss_q   <= miss_d;
+      loss_q   <= loss_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  // The reference and the unit hold the same word position, running CRC and
+  // miss count. k-induction needs these as lemmas, because a position that
+  // differs while locked is seen only after four missed markers.
+  always_comb begin
+    if (rst_n) begin
+      l_pos : assert (state_q == HUNT || u_dut.rx_pos_q == pos_q);
+      l_crc : assert (state_q != CONFIRM || pos_q == 4'd0 || u_dut.rx_crc_q == crc_q);
+      l_second : assert (state_q != CONFIRM || u_dut.rx_second_q == second_q);
+      l_miss : assert (state_q != LOCKED || u_dut.rx_miss_q == miss_q);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_sync_state : assert (sync_state == state_q);
+      a_lock_loss : assert (lock_loss == loss_q);
+      a_writes_locked : assert (!(buf_we || tag_we) || state_q == LOCKED);
+    end
+  end
+
+endmodule
