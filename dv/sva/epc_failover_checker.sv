@@ -1,0 +1,122 @@
+// ============================================================================
+// epc_failover_checker.sv : spare latches, clear rules and counts
+// ============================================================================
+
+module epc_failover_checker #(
+    parameter int LANES = 24
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                aln_main_eval_i,
+    input logic                aln_left_eval_i,
+    input logic                aln_down_eval_i,
+    input logic                aln_enable_i,
+    input logic [   LANES-1:0] aln_live_i,
+    input logic [   LANES-1:0] aln_primary_pass_i,
+    input logic [   LANES-1:0] aln_spare_pass_i,
+    input logic [ LANES*5-1:0] aln_primary_lane_i,
+    input logic                cfg_failover_clear_i,
+    input logic [   LANES-1:0] cfg_cnt_clear_i,
+    input logic [   LANES-1:0] aln_use_spare_o,
+    input logic [LANES*16-1:0] aln_cnt_failover_o
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int POINTS = 3;
+  localparam logic [15:0] COUNT_MAX = 16'hFFFF;
+
+  wire  [POINTS-1:0] eval = {aln_down_eval_i, aln_left_eval_i, aln_main_eval_i};
+
+  // --------------------------------------------------------------------------
+  // Reference latches per point
+  // --------------------------------------------------------------------------
+  logic [ LANES-1:0] latched_q                                                  [POINTS];
+  logic [ LANES-1:0] latched;
+  logic [ LANES-1:0] newly;
+  logic [       4:0] newly_lane;
+
+  always_comb begin
+    latched = '0;
+    for (int point = 0; point < POINTS; point++) begin
+      if (eval[point]) latched = latched_q[point];
+    end
+    newly = (latched == '0 && aln_enable_i) ? aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i :
+        '0;
+    newly_lane = 5'd0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (newly[lane]) newly_lane = aln_primary_lane_i[lane*5+:5];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int point = 0; point < POINTS; point++) latched_q[point] <= '0;
+    end else begin
+      for (int point = 0; point < POINTS; point++) begin
+        if (eval[point]) begin
+          latched_q[point] <= cfg_failover_clear_i ? newly : latched_q[point] | newly;
+        end else if (cfg_failover_clear_i) begin
+          latched_q[point] <= '0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  // the environment that the proof assumes
+  a_one_eval :
+  assert property ($onehot0(eval));
+
+  a_spare_one_lane :
+  assert property ($onehot0(aln_spare_pass_i));
+
+  a_one_on_spare :
+  assert property (eval != '0 |-> $onehot0(aln_use_spare_o));
+
+  a_spare_choice :
+  assert property (eval != '0 |-> aln_use_spare_o == (aln_enable_i ? latched | newly : '0));
+
+  // a main-point latch counts on its primary lane two cycles later
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_count
+    wire [15:0] count = aln_cnt_failover_o[lane*16+:16];
+
+    a_count_step :
+    assert property (##2 count == ($past(
+        cfg_cnt_clear_i[lane]
+    ) ? 16'd0 : ($past(
+        aln_main_eval_i && newly != '0 && newly_lane == 5'(lane), 2
+    ) && $past(
+        count
+    ) != COUNT_MAX) ? $past(
+        count
+    ) + 16'd1 : $past(
+        count
+    )));
+  end
+
+endmodule
+
+bind epc_align_failover epc_failover_checker #(
+    .LANES(LANES)
+) u_failover_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .aln_main_eval_i     (aln_main_eval_i),
+    .aln_left_eval_i     (aln_left_eval_i),
+    .aln_down_eval_i     (aln_down_eval_i),
+    .aln_enable_i        (aln_enable_i),
+    .aln_live_i          (aln_live_i),
+    .aln_primary_pass_i  (aln_primary_pass_i),
+    .aln_spare_pass_i    (aln_spare_pass_i),
+    .aln_primary_lane_i  (aln_primary_lane_i),
+    .cfg_failover_clear_i(cfg_failover_clear_i),
+    .cfg_cnt_clear_i     (cfg_cnt_clear_i),
+    .aln_use_spare_o     (aln_use_spare_o),
+    .aln_cnt_failover_o  (aln_cnt_failover_o)
+);
