@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . epc_cfg_apb.v epc_cfg_apb_formal.sv --top epc_cfg_apb_formal
+prep -top epc_cfg_apb_formal
+
+[files]
+../../rtl/cfg/epc_cfg_apb.v
+../../rtl/include/epc_defs.vh
+../../rtl/include/epc_regs.vh
+epc_cfg_apb_formal.sv
