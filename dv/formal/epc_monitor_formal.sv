@@ -1,0 +1,101 @@
+// ============================================================================
+// epc_monitor_formal.sv : monitor counts saturate and hold
+// ============================================================================
+
+module epc_monitor_formal #(
+    parameter integer COUNT_W = 8
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         twr_valid_i,
+    input logic [  2:0] twr_idx_i,
+    input logic [815:0] twr_rows_i,
+    input logic [  3:0] twr_epoch_i,
+    input logic         twr_degraded_i,
+    input logic [  3:0] cfg_chip_mode_i,
+    input logic [  7:0] mon_threshold_i,
+    input logic         mon_snapshot_i,
+    input logic         mon_clear_i
+);
+
+  localparam integer BLOCKS = 8;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // Unit
+  // --------------------------------------------------------------------------
+  logic [BLOCKS*COUNT_W-1:0] count;
+
+  epc_monitor #(
+      .COUNT_W(COUNT_W)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .twr_valid_i    (twr_valid_i),
+      .twr_idx_i      (twr_idx_i),
+      .twr_rows_i     (twr_rows_i),
+      .twr_epoch_i    (twr_epoch_i),
+      .twr_degraded_i (twr_degraded_i),
+      .cfg_chip_mode_i(cfg_chip_mode_i),
+      .mon_threshold_i(mon_threshold_i),
+      .mon_snapshot_i (mon_snapshot_i),
+      .mon_clear_i    (mon_clear_i),
+      .mon_count_o    (count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Snapshot history
+  // --------------------------------------------------------------------------
+  // A clear meeting a snapshot acts after it, so it counts as a clear since.
+  logic                      past_valid_q;
+  logic                      cleared_q;
+  logic                      past_snapshot_q;
+  logic                      past_cleared_q;
+  logic [BLOCKS*COUNT_W-1:0] past_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q <= 1'b0;
+      cleared_q    <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+      if (mon_clear_i) cleared_q <= 1'b1;
+      else if (mon_snapshot_i) cleared_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_snapshot_q <= mon_snapshot_i;
+    past_cleared_q  <= cleared_q;
+    past_count_q    <= count;
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n && past_valid_q) begin
+      for (int block = 0; block < BLOCKS; block++) begin
+        if (!past_snapshot_q) begin
+          assert (count[block*COUNT_W+:COUNT_W] == past_count_q[block*COUNT_W+:COUNT_W]);
+        end else if (!past_cleared_q) begin
+          assert (count[block*COUNT_W+:COUNT_W] >= past_count_q[block*COUNT_W+:COUNT_W]);
+        end
+      end
+    end
+  end
+
+  // saturation is reached
+  always_comb begin
+    if (rst_n) c_saturated : cover (count[COUNT_W-1:0] == COUNT_MAX);
+  end
+
+endmodule

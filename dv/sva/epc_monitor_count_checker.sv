@@ -1,0 +1,50 @@
+// ============================================================================
+// epc_monitor_count_checker.sv : monitor counts saturate and hold
+// ============================================================================
+
+module epc_monitor_count_checker #(
+    parameter int COUNT_W = 32
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 mon_snapshot_i,
+    input logic                 mon_clear_i,
+    input logic [8*COUNT_W-1:0] mon_count_o
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // A clear that meets a snapshot acts after it, so it counts as a clear since.
+  logic cleared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cleared_q <= 1'b0;
+    else if (mon_clear_i) cleared_q <= 1'b1;
+    else if (mon_snapshot_i) cleared_q <= 1'b0;
+  end
+
+  for (genvar block = 0; block < 8; block++) begin : g_block
+    wire [COUNT_W-1:0] count = mon_count_o[block*COUNT_W+:COUNT_W];
+
+    a_snapshot_hold :
+    assert property (!mon_snapshot_i |=> count == $past(count));
+
+    // without a clear the counts never fall, so they saturate instead of wrapping
+    a_no_wrap :
+    assert property (mon_snapshot_i && !cleared_q |=> count >= $past(count));
+  end
+
+endmodule
+
+bind epc_monitor epc_monitor_count_checker #(
+    .COUNT_W(COUNT_W)
+) u_monitor_count_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mon_snapshot_i(mon_snapshot_i),
+    .mon_clear_i   (mon_clear_i),
+    .mon_count_o   (mon_count_o)
+);
