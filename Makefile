@@ -72,6 +72,17 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+# Every proof runs in sby. An undecided or failed proof fails the target.
+FORMAL_JOBS ?= 3
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
+
+# ----------------------------------------------------------------------------
 # Synthesis and timing, outside CI
 # ----------------------------------------------------------------------------
 SYN_DIR     := $(BUILD)/syn
