@@ -14,8 +14,9 @@ None at present.
 2. Targets not yet measured or missed
 =====================================
 
-* Coverage and formal runs and ``make pnr`` are not set up yet. Every unit now runs at the top
-  level, so they are the next targets to join.
+* Coverage runs and ``make pnr`` are not set up yet. Every unit now runs at the top level, so they
+  are the next targets to join. ``make formal`` runs (``doc/formal.rst``) but is not yet part of
+  ``.ci/run``.
 * The mutant table holds the 10 rows of the units that passed their own tests in earlier landings
   (9 after row m03 left it when its aligner line was rewritten), with both waivers taken by reset
   values that reach no port (rows m04 and m10). The 20 rows of the top-n selector, HCAL combiner,
@@ -124,7 +125,9 @@ None at present.
 * The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
   that an unwritten row reads and plays as zero.
 * The monitor counts saturate after about 67 million crossings at threshold 0, and no register
-  presets them, so no test reaches the saturation of MON_COUNT0-7.
+  presets them, so no simulation reaches the saturation of MON_COUNT0-7. ``make formal`` proves
+  that the counts saturate and hold at a count width of 8 (``monitor_saturation``), and the same
+  checker runs on the 32-bit counts in every simulation without reaching the limit.
 * No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR, a header
   without the marker, or an unwritten row.
 * The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
@@ -158,3 +161,10 @@ None at present.
   ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
 * The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
+* The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
+  failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
+  within 300 s and 400 s, so they are not part of ``make formal``.
+* The commit proof drives the epoch ring with one delay setting (H_LEFT 0, H_DOWN 0, ALIGN 1) and
+  no BCR. No proof covers which bank ``epc_cfg_bank`` writes, which only simulation checks.
+* The frame-sync proof names four internal registers of ``epc_lane_rx`` as lemmas, so renaming
+  them breaks it.

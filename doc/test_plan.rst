@@ -9,6 +9,9 @@ output frame and compare it with the model. Every simulation starts from random 
 (``+verilator+rand+reset+2``) with the bound checkers of ``dv/sva`` and assertions on. Stimulus comes
 from NumPy generators on fixed seeds.
 
+The formal proofs of ``make formal`` and the checkers that run the same properties in simulation
+are described in ``doc/formal.rst``.
+
 1. Test Areas
 =============
 

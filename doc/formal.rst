@@ -1,0 +1,194 @@
+=====================================
+Epicenter-L0CALO Formal Verification
+=====================================
+
+SymbiYosys proves the rules of eight units that simulation reaches least easily: the CRC step for
+every word, frame sync and its loss rule, the BX timeline, commit and bank drain, spare failover,
+the top-n population counts for every input, the APB handshake and the monitor saturation. Each
+proof has one harness module in ``dv/formal`` that instantiates the unit unchanged, leaves its
+inputs free except for the assumptions of section 3, and holds reset low in the first cycle only.
+A harness states its properties from the interface specification and reads the unit's ports. Only
+the frame-sync harness also reads internal registers, as lemmas for k-induction (section 4).
+
+Every property is also written as concurrent SVA in a checker of ``dv/sva``, bound to the unit in
+the same way as the other checkers, so it runs in every Verilator simulation with assertions on.
+
+1. Running
+==========
+
+``make formal`` runs every proof with ``sby`` through ``dv/formal/run.py``, at most ``FORMAL_JOBS``
+(default 3) at once, and prints one line per proof with its engine, kind, result and time. The
+target fails if any proof fails, is undecided, crashes or runs past 600 s. A proof is complete when
+PDR (``abc pdr``) or k-induction (``smtbmc``, basecase and induction both passing) finishes. A
+cover run shows that a state is reachable and proves nothing by itself. No bounded check is part
+of the target.
+
+2. Results
+==========
+
+The proofs and their results from ``make formal`` with three jobs are listed in the following
+table. The times are wall-clock seconds on the shared eight-core machine while other builds ran,
+so they are upper figures. The whole target took 91 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 12 18 8 8 22
+
+   * - Property
+     - Unit
+     - Engine
+     - Kind
+     - Result
+     - Time
+     - SVA in Verilator
+   * - CRC step equals bit-serial division by x^16+x^12+x^5+1 for every word and register, and
+       gives 0x84C0 over one zero word
+     - ``epc_crc16_d32``
+     - abc pdr
+     - proof
+     - pass
+     - 6.8 s
+     - ``epc_crc16_checker``
+   * - Sync state and lock loss equal the reference hunt, confirm and lock machine of the
+       specification, and only a locked lane writes
+     - ``epc_lane_rx``
+     - smtbmc yices
+     - proof (k-induction, 12)
+     - pass
+     - 10.3 s
+     - ``epc_lane_sync_checker``
+   * - Phase 0 to 9, BX below ORBIT_LEN, orbit wrap, BCR restart and BCR error, offset steps and
+       release-phase wait, evaluation strobes at offsets 1, 2 and 9, read-point BX and sequence
+     - ``epc_bx_timer``
+     - smtbmc yices
+     - proof (k-induction, 14)
+     - pass
+     - 26.3 s
+     - ``epc_bx_timer_checker``, ``epc_bx_timer_rules_checker``
+   * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
+       epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, and no crossing at a
+       read point or in flight uses the shadow bank while it is free
+     - ``epc_cfg_commit``
+     - smtbmc yices
+     - proof (k-induction, 80)
+     - pass
+     - 35.9 s
+     - ``epc_cfg_commit_checker``
+   * - At most one lane per read point on the spare, latch set and clear rules including a clear
+       in the evaluation cycle, failover count two cycles after the latch
+     - ``epc_align_failover`` (LANES=4)
+     - abc pdr
+     - proof
+     - pass
+     - 58.0 s
+     - ``epc_failover_checker``
+   * - Count and prefix equal the saturating population counts for every input
+     - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=8)
+     - abc pdr
+     - proof
+     - pass
+     - 3.4 s
+     - ``epc_topn_count_checker``, ``epc_topn_prefix_checker``
+   * - The same at a width that is not a power of two
+     - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=13)
+     - abc pdr
+     - proof
+     - pass
+     - 4.9 s
+     - as above
+   * - PSLVERR only with PREADY, PREADY only in the access phase, exactly one wait state outside
+       the window, window request held until answered and completed the cycle after, refused
+       reads return zero, read-only writes refused, shadow bank and match LUT written only while
+       not armed and free
+     - ``epc_cfg_apb``
+     - abc pdr
+     - proof
+     - pass
+     - 21.6 s
+     - ``epc_apb_checker``, ``epc_cfg_apb_checker``
+   * - Snapshots hold between snapshot writes and never fall without a clear, so the counts
+       saturate and hold instead of wrapping
+     - ``epc_monitor`` (COUNT_W=8)
+     - abc pdr
+     - proof
+     - pass
+     - 48.3 s
+     - ``epc_monitor_count_checker``
+   * - A snapshot reaches 0xFF
+     - ``epc_monitor`` (COUNT_W=8)
+     - smtbmc yices
+     - cover (48)
+     - pass
+     - 6.1 s
+     - none
+
+Every harness was checked against one-line faults in a copy of the RTL, one or two per proof (the
+CRC feedback tap, the miss count of the loss rule, the orbit wrap compare, DISARM, the SHADOW_FREE
+epoch, the failover clear, one term of the count and of the prefix, PSLVERR without PREADY, the
+window answer, the shadow-free refusal and the monitor saturation). Each fault failed its proof.
+The miss-count fault gave an undecided result, because the basecase of depth 12 is shorter than
+four missed markers, and the target fails on it as on any other undecided proof.
+
+3. Assumptions
+==============
+
+The harnesses assume only what the specification or a neighbouring unit guarantees. The
+assumptions are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Harness
+     - Assumptions
+   * - CRC, frame sync, top-n, monitor
+     - None beyond reset in the first cycle
+   * - BX timer
+     - ORBIT_LEN (64 to 4095), BCR_OFFSET (below ORBIT_LEN) and the delays
+       (H_LEFT <= H_DOWN < ALIGN) are constant at any legal value. RELEASE_PHASE (0 to 9) and BCR
+       are free in every cycle
+   * - Commit
+     - The timeline steps offsets 0 to 9 without BCR, with H_LEFT 0, H_DOWN 0 and ALIGN 1, and each
+       crossing leaves the framer three crossings after its main release. The left-halo BX is free.
+       ARM comes only while SHADOW_FREE is set and no commit fires, COMMIT_BX is stable while armed,
+       and a DELAY write comes only while not armed and free, as the register file enforces
+   * - Failover
+     - At most one point evaluates in a cycle, and the spare's frame passes the checks for at most
+       one logical lane, because it carries one lane ID
+   * - APB
+     - The requester follows APB4: a setup cycle before every access phase, address, control and
+       data held until PREADY, and PENABLE low after it. The state inputs of the refusal rules are free
+
+4. Sizes and Limits
+===================
+
+The failover proof runs at four logical lanes, because every lane has the same latch logic and
+PDR gave no result for 24 lanes within 400 s. The top-n count and prefix are proven at widths 8 and
+13 through the same code. At the full width of 128 neither PDR nor smtbmc with bitwuzla finished
+within 300 s, so the full width is checked only in simulation, by the SVA checkers bound to every
+stage and slot. The monitor is proven with a count width of 8 (COUNT_W), at which saturation takes
+four crossings. The 32-bit counts of the block saturate after about 67 million crossings, which no
+simulation reaches, and the same checker runs on them there.
+
+The commit harness drives the commit controller with one delay setting and a fixed number of
+crossings in flight, without BCR. The commit and drain rules do not depend on the BX values, which
+are free, but the epoch ring is proven for that delay setting only. No proof covers the choice of
+the bank written by ``epc_cfg_bank``. The rule that a bank in use is never written therefore rests
+on three parts: the APB proof (shadow writes complete only while not armed and free), the commit
+proof (while free, no crossing at a read point or in flight uses the shadow bank) and the bank
+unit writing the bank that is not active, which only simulation checks.
+
+The frame-sync harness asserts that the receiver's word position, running CRC, confirm count and
+miss count equal those of the reference machine. k-induction needs them, because a position that
+differs while locked shows only after four missed markers. They name internal registers of
+``epc_lane_rx``, so renaming them breaks the harness. The reference machine uses
+``epc_crc16_d32``, which the CRC proof covers on its own.
+
+The APB proof does not show that a window access completes, because that depends on the unit
+behind the window. The specification's bound on its wait states is checked in simulation.
+
+The BX timer, failover and monitor harnesses read only the ports of their units and the rules of
+the specification. A change that keeps the ports and the rules keeps them valid. A new input port
+is left undriven by the harness and must be added to it. The failover harness also encodes the
+present clear rules, so banked latches or a clear at a commit need the reference latches of the
+harness and of ``epc_failover_checker`` to change with the specification.

@@ -67,7 +67,7 @@ make lint test elab mutants
 with the packages of `dv/requirements.txt` installed in the Python that runs it. `bash .ci/run`
 creates that environment in `build/venv` from a clean checkout and runs the same targets, with
 lint and elaboration beside the model builds. The targets need Verilator 5.052, slang and Yosys
-with `read_slang` on the path. Single targets:
+with `read_slang` on the path, and `make formal` also needs SymbiYosys (`sby`) with yices. Single targets:
 
 | Target      | What it runs                                                                 |
 |-------------|------------------------------------------------------------------------------|
@@ -75,6 +75,7 @@ with `read_slang` on the path. Single targets:
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+| `make formal` | Runs the SymbiYosys proofs of `dv/formal` and prints one line per proof (`doc/formal.rst`) |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
 corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
