@@ -21,7 +21,8 @@ the same way as the other checkers, so it runs in every Verilator simulation wit
 target fails if any proof fails, is undecided, crashes or runs past 600 s. A proof is complete when
 PDR (``abc pdr``) or k-induction (``smtbmc``, basecase and induction both passing) finishes. A
 cover run shows that a state is reachable and proves nothing by itself. No bounded check is part
-of the target.
+of the target. ``python dv/formal/run.py --long`` adds the proofs that take longer than the target
+allows (section 4).
 
 2. Results
 ==========
@@ -68,7 +69,7 @@ so they are upper figures. The whole target took 91 s.
    * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
        epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, and no crossing at a
        read point or in flight uses the shadow bank while it is free
-     - ``epc_cfg_commit``
+     - ``epc_cfg_commit`` (H_LEFT 0, H_DOWN 0, ALIGN 1)
      - smtbmc yices
      - proof (k-induction, 80)
      - pass
@@ -170,9 +171,11 @@ stage and slot. The monitor is proven with a count width of 8 (COUNT_W), at whic
 four crossings. The 32-bit counts of the block saturate after about 67 million crossings, which no
 simulation reaches, and the same checker runs on them there.
 
-The commit harness drives the commit controller with one delay setting and a fixed number of
-crossings in flight, without BCR. The commit and drain rules do not depend on the BX values, which
-are free, but the epoch ring is proven for that delay setting only. No proof covers the choice of
+The commit harness drives the commit controller with a fixed number of crossings in flight and
+without BCR. The commit and drain rules do not depend on the BX values, which are free, but the
+epoch ring is proven for the delay settings run only. ``make formal`` runs H_LEFT 0, H_DOWN 0 and
+ALIGN 1. The longer proof ``commit_epoch_drain_124`` runs H_LEFT 1, H_DOWN 2 and ALIGN 4 with
+k-induction of depth 120. No proof covers the choice of
 the bank written by ``epc_cfg_bank``. The rule that a bank in use is never written therefore rests
 on three parts: the APB proof (shadow writes complete only while not armed and free), the commit
 proof (while free, no crossing at a read point or in flight uses the shadow bank) and the bank

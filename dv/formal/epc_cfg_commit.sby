@@ -1,12 +1,18 @@
+[tasks]
+delays011
+delays124
+
 [options]
 mode prove
-depth 80
+delays011: depth 80
+delays124: depth 120
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I . epc_cfg_commit.v epc_cfg_commit_formal.sv --top epc_cfg_commit_formal
+delays011: read_slang -I . -G H_LEFT=0 -G H_DOWN=0 -G ALIGN=1 epc_cfg_commit.v epc_cfg_commit_formal.sv --top epc_cfg_commit_formal
+delays124: read_slang -I . -G H_LEFT=1 -G H_DOWN=2 -G ALIGN=4 epc_cfg_commit.v epc_cfg_commit_formal.sv --top epc_cfg_commit_formal
 prep -top epc_cfg_commit_formal
 
 [files]
