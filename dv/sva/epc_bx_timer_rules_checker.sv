@@ -22,21 +22,29 @@ module epc_bx_timer_rules_checker (
   default disable iff (!rst_n);
 
   localparam logic [3:0] OFFSET_WAIT = 4'd10;
-  localparam int ORBIT_SETTLE = 11;
+  localparam int ORBIT_SETTLE = 24;
 
   // cycles since ORBIT_LEN last changed, up to the settling time
+  logic [11:0] orbit_q;
   int unsigned orbit_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) orbit_age <= 0;
-    else if (cfg_orbit_len_i != $past(cfg_orbit_len_i)) orbit_age <= 0;
-    else if (orbit_age < ORBIT_SETTLE) orbit_age <= orbit_age + 1;
+    if (!rst_n) begin
+      orbit_age <= 0;
+    end else if (cfg_orbit_len_i != orbit_q) begin
+      orbit_age <= 0;
+    end else if (orbit_age < ORBIT_SETTLE) begin
+      orbit_age <= orbit_age + 1;
+    end
   end
+
+  always_ff @(posedge clk) orbit_q <= cfg_orbit_len_i;
 
   wire [11:0] bx_next = (13'(bx) + 13'd1 >= 13'(cfg_orbit_len_i)) ? 12'd0 : bx + 12'd1;
   wire jump = bcr_i && !(phase == 4'd9 && bx_next == cfg_bcr_offset_i);
 
-  // A BX ID that a shorter orbit left behind wraps at its next step.
+  // A BX ID that a shorter orbit left behind wraps at the first step that
+  // sees the new length, up to two crossings after the write.
   a_bx_range :
   assert property (orbit_age >= ORBIT_SETTLE |-> bx < cfg_orbit_len_i);
 

@@ -82,22 +82,40 @@ module epc_failover_checker #(
   a_spare_choice :
   assert property (eval != '0 |-> aln_use_spare_o == (aln_enable_i ? latched | newly : '0));
 
-  // a main-point latch counts on its primary lane two cycles later
+  // A main-point latch counts on its primary lane two cycles later. The
+  // history is kept in flops, because Verilator samples $past of a per-lane
+  // slice inside a generate loop wrongly.
+  logic                running_q;
+  logic [         1:0] count_q;
+  logic [         4:0] count_lane_q [2];
+  logic [   LANES-1:0] past_clear_q;
+  logic [LANES*16-1:0] past_cnt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      count_q   <= 2'b00;
+    end else begin
+      running_q <= 1'b1;
+      count_q   <= {count_q[0], aln_main_eval_i && newly != '0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_lane_q[0] <= newly_lane;
+    count_lane_q[1] <= count_lane_q[0];
+    past_clear_q    <= cfg_cnt_clear_i;
+    past_cnt_q      <= aln_cnt_failover_o;
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_count
     wire [15:0] count = aln_cnt_failover_o[lane*16+:16];
+    wire [15:0] past_count = past_cnt_q[lane*16+:16];
+    wire        step = count_q[1] && count_lane_q[1] == 5'(lane) && past_count != COUNT_MAX;
 
     a_count_step :
-    assert property (##2 count == ($past(
-        cfg_cnt_clear_i[lane]
-    ) ? 16'd0 : ($past(
-        aln_main_eval_i && newly != '0 && newly_lane == 5'(lane), 2
-    ) && $past(
-        count
-    ) != COUNT_MAX) ? $past(
-        count
-    ) + 16'd1 : $past(
-        count
-    )));
+    assert property (running_q |-> count == (past_clear_q[lane] ? 16'd0 :
+                                             step ? past_count + 16'd1 : past_count));
   end
 
 endmodule
