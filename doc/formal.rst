@@ -175,7 +175,8 @@ The commit harness drives the commit controller with a fixed number of crossings
 without BCR. The commit and drain rules do not depend on the BX values, which are free, but the
 epoch ring is proven for the delay settings run only. ``make formal`` runs H_LEFT 0, H_DOWN 0 and
 ALIGN 1. The longer proof ``commit_epoch_drain_124`` runs H_LEFT 1, H_DOWN 2 and ALIGN 4 with
-k-induction of depth 120. No proof covers the choice of
+k-induction of depth 120. It passed in 194 s with ``python dv/formal/run.py --long
+commit_epoch_drain_124`` on one job, which is too long for the target. No proof covers the choice of
 the bank written by ``epc_cfg_bank``. The rule that a bank in use is never written therefore rests
 on three parts: the APB proof (shadow writes complete only while not armed and free), the commit
 proof (while free, no crossing at a read point or in flight uses the shadow bank) and the bank

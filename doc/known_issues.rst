@@ -168,3 +168,6 @@ None at present.
   no BCR. No proof covers which bank ``epc_cfg_bank`` writes, which only simulation checks.
 * The frame-sync proof names four internal registers of ``epc_lane_rx`` as lemmas, so renaming
   them breaks it.
+* Verilator 5.052 samples ``$past`` of a wire declared inside a generate loop from the loop's first
+  iteration. The failover and monitor checkers therefore keep their per-lane and per-block history
+  in flops. A ``$past`` of a slice of a signal declared outside the loop is sampled correctly.

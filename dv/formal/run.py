@@ -131,9 +131,9 @@ def main() -> int:
 
     # summary
     print()
-    print(f"{'Proof':<21} {'Unit':<36} {'Engine':<15} {'Kind':<32} {'Result':<8} {'Time':>7}")
+    print(f"{'Proof':<23} {'Unit':<36} {'Engine':<15} {'Kind':<32} {'Result':<8} {'Time':>7}")
     for result in results:
-        print(f"{result['name']:<21} {result['unit']:<36} {result['engine']:<15} "
+        print(f"{result['name']:<23} {result['unit']:<36} {result['engine']:<15} "
               f"{result['kind']:<32} {result['result']:<8} {result['time']:6.1f}s")
     failed = [result for result in results if result["result"] != "PASS"]
     print(f"{total:.1f} s wall time with {arguments.jobs} jobs")

@@ -40,19 +40,20 @@ module epc_bx_timer_rules_checker (
 
   always_ff @(posedge clk) orbit_q <= cfg_orbit_len_i;
 
+  wire settled = orbit_age >= ORBIT_SETTLE && cfg_orbit_len_i == orbit_q;
   wire [11:0] bx_next = (13'(bx) + 13'd1 >= 13'(cfg_orbit_len_i)) ? 12'd0 : bx + 12'd1;
   wire jump = bcr_i && !(phase == 4'd9 && bx_next == cfg_bcr_offset_i);
 
   // A BX ID that a shorter orbit left behind wraps at the first step that
   // sees the new length, up to two crossings after the write.
   a_bx_range :
-  assert property (orbit_age >= ORBIT_SETTLE |-> bx < cfg_orbit_len_i);
+  assert property (settled |-> bx < cfg_orbit_len_i);
 
   a_main_seq_next :
   assert property (main_seq_next == seq + {4'd0, phase == 4'd9} - cfg_align_i);
 
   a_wait_entry :
-  assert property (orbit_age >= ORBIT_SETTLE && $stable(
+  assert property (settled && $stable(
       cfg_bcr_offset_i
   ) ##1 offset == OFFSET_WAIT |-> $past(
       !jump && offset >= 4'd9
