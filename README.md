@@ -102,6 +102,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | -69.9 ps in `u_align` (5 endpoints, on a cross-unit net that synthesis leaves unbuffered), every other unit meets | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 379,530 cells, 53,028 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 96 s on 3 jobs of a shared 8-core machine | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 7 of the 9 rows in the table, the other 2 waived, in 156 s on 8 cores | every mutant killed or waived, at most 2 waived | `make mutants` |
 | Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
 
