@@ -29,7 +29,8 @@ allows (section 4).
 
 The proofs and their results from ``make formal`` with three jobs are listed in the following
 table. The times are wall-clock seconds on the shared eight-core machine while other builds ran,
-so they are upper figures. The whole target took 91 s.
+so they are upper figures. The whole target took 91 s in that run and between 96 s and 109 s in
+two later ones, with 71 s of processor time.
 
 .. list-table::
    :header-rows: 1
