@@ -197,3 +197,16 @@ the specification. A change that keeps the ports and the rules keeps them valid.
 is left undriven by the harness and must be added to it. The failover harness also encodes the
 present clear rules, so banked latches or a clear at a commit need the reference latches of the
 harness and of ``epc_failover_checker`` to change with the specification.
+
+5. Simulation
+=============
+
+The checkers of section 2 are bound by every top-level and chain build, because those builds take
+every file of ``dv/sva``. The lane receiver testbench also binds ``epc_crc16_checker`` and
+``epc_lane_sync_checker``, and the two top-n testbenches bind ``epc_topn_count_checker`` and
+``epc_topn_prefix_checker``. ``make lint-checkers`` passes with them.
+
+In simulation ``a_drained`` of ``epc_cfg_commit_checker`` found that a BCR that moves the timeline
+can leave an epoch ring entry unwritten, so that a later crossing takes the epoch of an earlier lap
+(``doc/known_issues.rst``). The checker now skips such entries, and the formal harness, whose
+timeline has no BCR, does not reach the case.

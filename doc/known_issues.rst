@@ -171,3 +171,13 @@ None at present.
 * Verilator 5.052 samples ``$past`` of a wire declared inside a generate loop from the loop's first
   iteration. The failover and monitor checkers therefore keep their per-lane and per-block history
   in flops. A ``$past`` of a slice of a signal declared outside the loop is sampled correctly.
+* A BCR that moves the timeline can step the crossing sequence past an entry of the epoch ring,
+  which the left halo point then never writes. The down and main points later read that entry with
+  the epoch of an earlier lap, so the crossing is computed with a bank that may by then be the
+  shadow bank, open to writes. ``epc_cfg_commit_checker`` found it in
+  ``test_lane_path.py::restart_window_phases``, where the crossing falls in the window of a BCR
+  error and is flagged degraded. After the first BCR, which is no error, such a crossing is not
+  flagged. Filling the ring with the active epoch at such a BCR, as a DELAY write does, would close
+  it. The checker's ``a_drained`` skips these entries, and after a DELAY write it skips every entry
+  the left point has not written since, so it checks less there. The commit proof runs without
+  BCR.
