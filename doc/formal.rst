@@ -204,7 +204,10 @@ harness and of ``epc_failover_checker`` to change with the specification.
 The checkers of section 2 are bound by every top-level and chain build, because those builds take
 every file of ``dv/sva``. The lane receiver testbench also binds ``epc_crc16_checker`` and
 ``epc_lane_sync_checker``, and the two top-n testbenches bind ``epc_topn_count_checker`` and
-``epc_topn_prefix_checker``. ``make lint-checkers`` passes with them.
+``epc_topn_prefix_checker``. ``make lint-checkers`` passes with them. With every checker bound, the
+548 tests of ``dv/tests`` passed on the ``epc_top`` model with pytest on two workers in 636 s, as
+did the 14 tests of the lane receiver testbench and the 5 of the small top-n testbench. The chain
+model and the full-size top-n testbench were not rebuilt with the new checkers.
 
 In simulation ``a_drained`` of ``epc_cfg_commit_checker`` found that a BCR that moves the timeline
 can leave an epoch ring entry unwritten, so that a later crossing takes the epoch of an earlier lap
