@@ -14,8 +14,7 @@ None at present.
 2. Targets not yet measured or missed
 =====================================
 
-* Formal runs and ``make pnr`` are not set up yet. ``make coverage`` is set up but is not run by
-  ``.ci/run``, because it adds a second set of model builds and a second run of the whole test suite
+* ``make coverage`` is set up but is not run by ``.ci/run``, because it adds a second set of model builds and a second run of the whole test suite
   (test plan, section 4.5).
 * A functional coverage bin is recorded when the model computes that case for a simulation, not
   when a test compares the output it affects, and the degraded causes are told apart by the model's
@@ -143,7 +142,9 @@ None at present.
 * The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
   that an unwritten row reads and plays as zero.
 * The monitor counts saturate after about 67 million crossings at threshold 0, and no register
-  presets them, so no test reaches the saturation of MON_COUNT0-7.
+  presets them, so no simulation reaches the saturation of MON_COUNT0-7. ``make formal`` proves
+  that the counts saturate and hold at a count width of 8 (``monitor_saturation``), and the same
+  checker runs on the 32-bit counts in every simulation without reaching the limit.
 * No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR, a header
   without the marker, or an unwritten row.
 * The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
@@ -172,3 +173,23 @@ None at present.
   ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
 * The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
+* The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
+  failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
+  within 300 s and 400 s, so they are not part of ``make formal``.
+* The commit proof drives the epoch ring with one delay setting (H_LEFT 0, H_DOWN 0, ALIGN 1) and
+  no BCR. No proof covers which bank ``epc_cfg_bank`` writes, which only simulation checks.
+* The frame-sync proof names four internal registers of ``epc_lane_rx`` as lemmas, so renaming
+  them breaks it.
+* Verilator 5.052 samples ``$past`` of a wire declared inside a generate loop from the loop's first
+  iteration. The failover and monitor checkers therefore keep their per-lane and per-block history
+  in flops. A ``$past`` of a slice of a signal declared outside the loop is sampled correctly.
+* A BCR that moves the timeline can step the crossing sequence past an entry of the epoch ring,
+  which the left halo point then never writes. The down and main points later read that entry with
+  the epoch of an earlier lap, so the crossing is computed with a bank that may by then be the
+  shadow bank, open to writes. ``epc_cfg_commit_checker`` found it in
+  ``test_lane_path.py::restart_window_phases``, where the crossing falls in the window of a BCR
+  error and is flagged degraded. After the first BCR, which is no error, such a crossing is not
+  flagged. Filling the ring with the active epoch at such a BCR, as a DELAY write does, would close
+  it. The checker's ``a_drained`` skips these entries, and after a DELAY write it skips every entry
+  the left point has not written since, so it checks less there. The commit proof runs without
+  BCR.

@@ -16,6 +16,9 @@ every file there except the seed list, which is not generated. Nothing is taken 
 so there is no ``dv/tests/fixtures`` folder. The cocotb run seed of every simulation is the
 ``SEED`` of ``dv/sim.py``.
 
+The formal proofs of ``make formal`` and the checkers that run the same properties in simulation
+are described in ``doc/formal.rst``.
+
 1. Test Areas
 =============
 

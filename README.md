@@ -70,7 +70,7 @@ that the project writes itself, seeds among them, are kept in `tests/cases` (see
 and nothing is taken from elsewhere. `bash .ci/run`
 creates that environment in `build/venv` from a clean checkout and runs the same targets, with
 lint and elaboration beside the model builds. The targets need Verilator 5.052, slang and Yosys
-with `read_slang` on the path, and `make mutants` also needs eqy with the Yices solver. Single targets:
+with `read_slang` on the path. `make mutants` also needs eqy with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Single targets:
 
 | Target      | What it runs                                                                 |
 |-------------|------------------------------------------------------------------------------|
@@ -79,6 +79,7 @@ with `read_slang` on the path, and `make mutants` also needs eqy with the Yices 
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Builds one copy of the RTL per model with every deliberate fault of `dv/mutants/mutants.tsv` selectable by plusarg, runs each fault's catching test, and runs the eqy proof of each waived fault |
 | `make coverage` | Runs the whole test suite on models built with line coverage in `build/cov`, and reports line and branch coverage per unit and the functional coverage bins. Not run by CI yet |
+| `make formal` | Runs the SymbiYosys proofs of `dv/formal` and prints one line per proof (`doc/formal.rst`) |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
 corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
@@ -108,6 +109,7 @@ The figures below were measured by the make target named with each. Layout has n
 | Worst setup slack at 400 MHz, slow corner, before placement | +128.6 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 388,740 cells, 54,424 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
 | Peak memory and run time of `make synth`, full-size `epc_top` | 1.8 GB resident, 36 min 19 s on a shared machine | none | `/usr/bin/time -v make synth` |
+| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 96 s on 3 jobs of a shared 8-core machine | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 32 of the 40 rows killed, 8 equivalent rows waived with passing eqy proofs (over the limit of 2), in 1,133 s with `JOBS=3` on a shared machine | every mutant killed or waived, at most 2 waived | `make mutants` |
 | Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
 
