@@ -93,8 +93,6 @@ None at present.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case, in ECAL mode. A FAILOVER_CLEAR in the evaluation that drops a latch, a
   drop in selector mode and a commit while a spare is still in hunt are not run.
-* ``epc_monitor`` keeps its ``twr_degraded_i`` input, unused since degraded crossings are counted,
-  because the top level still connects it.
 * The top-n selector is 118,551 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   has a source-count parameter for a reduced-size layout, which has not been run.

@@ -750,7 +750,6 @@ module epc_top (
       .twr_idx_i      (twr_idx),
       .twr_rows_i     (twr_rows),
       .twr_epoch_i    (twr_epoch),
-      .twr_degraded_i (twr_degraded),
       .cfg_chip_mode_i(cfg_chip_mode),
       .mon_threshold_i(mon_threshold),
       .mon_snapshot_i (mon_snapshot),

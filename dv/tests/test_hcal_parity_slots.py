@@ -10,9 +10,9 @@ import pytest
 import sim
 from model import hcal, showers
 from model.frames import Mode
-from tb.cases import seed_of
+from tb.cases import hcal_case_tables, seed_of
 from test_hcal import (IRQ_PARITY, PARITY_VALID, REG_IRQ_STATUS, REG_PARITY_STATUS, HcalPlan,
-                       case_image, case_tables, check_frames, directed_cases, execute,
+                       case_image, check_frames, directed_cases, execute,
                        expected_results, finish, hcal_bank, hcal_crossing, random_hcal_lanes)
 
 HIT_CROSSING = 18
@@ -31,7 +31,7 @@ async def parity_errors_in_slots_0_and_3(dut):
     """
     rng = np.random.default_rng(seed_of("test_hcal_parity_slots", "parity_errors_in_slots_0_and_3"))
     crossings = directed_cases()
-    route, lut = case_tables(crossings)
+    route, lut = hcal_case_tables("directed")
     case = next(item for item in crossings[0] if item.name == FOUR_SLOTS)
     rows = {(slot, hcal.lut_row(case.address, case.ecal[case.routes[slot]][1])) for slot in (3, 0)}
 

@@ -18,10 +18,6 @@ module epc_monitor #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          3:0] twr_epoch_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // degraded crossings are counted like any other
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                 twr_degraded_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          3:0] cfg_chip_mode_i,
     // registers
     input  wire [          7:0] mon_threshold_i,
