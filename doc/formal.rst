@@ -77,7 +77,8 @@ two later ones, with 71 s of processor time.
      - 35.9 s
      - ``epc_cfg_commit_checker``
    * - At most one lane per read point on the spare, latch set and clear rules including a clear
-       in the evaluation cycle, failover count two cycles after the latch
+       in the evaluation cycle, a latch dropped at the first evaluation of a point in the other
+       bank when its lane moves between the banks, failover count two cycles after the latch
      - ``epc_align_failover`` (LANES=4)
      - abc pdr
      - proof
@@ -194,9 +195,12 @@ behind the window. The specification's bound on its wait states is checked in si
 
 The BX timer, failover and monitor harnesses read only the ports of their units and the rules of
 the specification. A change that keeps the ports and the rules keeps them valid. A new input port
-is left undriven by the harness and must be added to it. The failover harness also encodes the
-present clear rules, so banked latches or a clear at a commit need the reference latches of the
-harness and of ``epc_failover_checker`` to change with the specification.
+is left undriven by the harness and must be added to it. The failover harness and
+``epc_failover_checker`` also encode the clear rules and the drop of a moved lane's latch at a
+commit, with the bank and the moved lanes as free inputs.
+
+The frame-sync harness ties the receiver's spy playback inputs low, so the proof covers frames
+from the PHY pins. A played lane goes through the same input register and state machine.
 
 5. Simulation
 =============

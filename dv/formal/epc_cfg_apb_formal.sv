@@ -129,7 +129,8 @@ module epc_cfg_apb_formal (
   wire in_hlut_shadow = word_addr >= 16'h4000 && word_addr < 16'h4800;
   wire in_hlut_active = word_addr >= 16'h6000 && word_addr < 16'h6800;
   wire spy_writable = word_addr == 16'h0040 || word_addr == 16'h0044 || word_addr == 16'h0048 ||
-                      word_addr == 16'h004C || word_addr == 16'h0050 || word_addr == 16'h0080 ||
+                      word_addr == 16'h004C || word_addr == 16'h0050 || word_addr == 16'h0058 ||
+                      word_addr == 16'h005C || word_addr == 16'h0080 ||
                       word_addr == 16'h0084 || (word_addr >= 16'h0060 && word_addr < 16'h0080);
   wire spy_read_only = word_addr == 16'h0054 || (word_addr >= 16'h00A0 && word_addr < 16'h00C0);
   wire window_wait = in_hlut_shadow || (in_hlut_active && !apb_pwrite_i) || spy_writable ||

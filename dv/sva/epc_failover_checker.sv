@@ -11,6 +11,8 @@ module epc_failover_checker #(
     input logic                aln_left_eval_i,
     input logic                aln_down_eval_i,
     input logic                aln_enable_i,
+    input logic                aln_bank_i,
+    input logic [   LANES-1:0] aln_moved_i,
     input logic [   LANES-1:0] aln_live_i,
     input logic [   LANES-1:0] aln_primary_pass_i,
     input logic [   LANES-1:0] aln_spare_pass_i,
@@ -36,14 +38,23 @@ module epc_failover_checker #(
   // --------------------------------------------------------------------------
   logic [ LANES-1:0] latched_q                                                  [POINTS];
   logic [ LANES-1:0] latched;
+  logic [POINTS-1:0] bank_q;
+  logic              last_bank;
   logic [ LANES-1:0] newly;
   logic [       4:0] newly_lane;
 
   always_comb begin
-    latched = '0;
+    latched   = '0;
+    last_bank = 1'b0;
     for (int point = 0; point < POINTS; point++) begin
-      if (eval[point]) latched = latched_q[point];
+      if (eval[point]) begin
+        latched   = latched_q[point];
+        last_bank = bank_q[point];
+      end
     end
+
+    // the first evaluation in the other bank drops the latches of moved lanes
+    if (aln_bank_i != last_bank) latched = latched & ~aln_moved_i;
     newly = (latched == '0 && aln_enable_i) ? aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i :
         '0;
     newly_lane = 5'd0;
@@ -55,10 +66,12 @@ module epc_failover_checker #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int point = 0; point < POINTS; point++) latched_q[point] <= '0;
+      bank_q <= '0;
     end else begin
       for (int point = 0; point < POINTS; point++) begin
         if (eval[point]) begin
-          latched_q[point] <= cfg_failover_clear_i ? newly : latched_q[point] | newly;
+          latched_q[point] <= cfg_failover_clear_i ? newly : latched | newly;
+          bank_q[point]    <= aln_bank_i;
         end else if (cfg_failover_clear_i) begin
           latched_q[point] <= '0;
         end
@@ -129,6 +142,8 @@ bind epc_align_failover epc_failover_checker #(
     .aln_left_eval_i     (aln_left_eval_i),
     .aln_down_eval_i     (aln_down_eval_i),
     .aln_enable_i        (aln_enable_i),
+    .aln_bank_i          (aln_bank_i),
+    .aln_moved_i         (aln_moved_i),
     .aln_live_i          (aln_live_i),
     .aln_primary_pass_i  (aln_primary_pass_i),
     .aln_spare_pass_i    (aln_spare_pass_i),
