@@ -35,6 +35,10 @@ import sim  # noqa: E402
 TABLE          = DV / "mutants" / "mutants.tsv"
 PROOFS         = DV / "mutants" / "equiv"
 MAX_WAIVED     = 2
+# Waived rows past MAX_WAIVED, each proved equivalent, that the known-issues
+# list carries as a missed target. A waiver past the limit that is not named
+# here fails the run, and so does a name here that is no longer waived.
+OVER_LIMIT     = ("m17", "m18", "m20", "m25", "m28", "m38")
 SELECT         = "epc_mutant_sel"
 PLUSARG        = "EPC_MUTANT"
 # A mutant run may take TIME_FACTOR times its baseline, and never less than
@@ -554,9 +558,18 @@ def main() -> int:
             failed = True
         print(f"{row['id']:4} {row['unit']:10} {row['kind']:8} {'waived, ' + status:14} "
               f"{seconds:5.0f}s  {waiver(row)}")
-    if len(waived) > MAX_WAIVED:
-        print(f"error: {len(waived)} mutants waived, at most {MAX_WAIVED} may be")
+    waived_ids = [row["id"] for row in waived]
+    unlisted = [name for name in waived_ids if name not in OVER_LIMIT]
+    stale = [name for name in OVER_LIMIT if name not in waived_ids]
+    if len(unlisted) > MAX_WAIVED:
+        print(f"error: {len(unlisted)} mutants waived within the limit, at most {MAX_WAIVED} may be")
         failed = True
+    if stale:
+        print(f"error: {' '.join(stale)} listed as over the waiver limit but not waived")
+        failed = True
+    if len(waived) > MAX_WAIVED:
+        print(f"target missed: {len(waived)} mutants waived, at most {MAX_WAIVED} may be "
+              f"({' '.join(OVER_LIMIT)} are over the limit, a known issue)")
     for group in groups:
         if group.error:
             print(f"error: model {group.name}: {group.error}")

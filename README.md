@@ -62,7 +62,7 @@ known weaknesses are listed in `doc/known_issues.rst`.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. The test inputs
