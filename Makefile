@@ -89,5 +89,37 @@ synth:
 	SYN_DIR=$(SYN_DIR) $(STA) -no_init -exit syn/sta.tcl > $(SYN_DIR)/timing.rpt
 	$(PYTHON) syn/report.py $(SYN_DIR)
 
+# ----------------------------------------------------------------------------
+# Layout of one partition, outside CI
+# ----------------------------------------------------------------------------
+# make pnr UNIT=<partition> runs the OpenROAD flow on syn/pnr/units/<partition>.mk
+# into build/pnr/<partition>, times it per corner and prints its summary.
+PNR_DIR     := $(BUILD)/pnr
+NUM_CORES   ?= $(shell nproc)
+PNR_WORK     = $(abspath $(PNR_DIR)/$(UNIT))
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$(UNIT) \
+               WORK_HOME=$(PNR_WORK) NUM_CORES=$(NUM_CORES)
+
+.PHONY: pnr pnr-report pnr-boundary
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@test -f syn/pnr/units/$(UNIT).mk || { echo "error: no partition syn/pnr/units/$(UNIT).mk" >&2; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) > $(PNR_WORK)/flow.log 2>&1 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=6_corners > $(PNR_WORK)/corners.log 2>&1 \
+	    || { tail -n 20 $(PNR_WORK)/corners.log; exit 1; }
+	$(PYTHON) syn/pnr/report.py $(PNR_WORK)
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(sort $(wildcard $(PNR_DIR)/*/))
+
+# Unit outputs that are not driven by a flop, for the boundary budget
+pnr-boundary:
+	@mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp BOUNDARY_JSON=$(PNR_DIR)/boundary.json $(YOSYS) -q -l $(PNR_DIR)/boundary.log -c syn/pnr/boundary.tcl
+	$(PYTHON) syn/pnr/boundary.py $(PNR_DIR)/boundary.json
+
 clean:
 	rm -rf $(BUILD)

@@ -465,3 +465,53 @@ rows ``4k`` to ``4k+3`` with MON_THRESHOLD (stage 1), counts the hits of the lef
 live counts with saturation, unless a row group of the crossing was degraded or its epoch's mode
 is the selector. A snapshot copies the live counts into the MON_COUNT registers on the edge that
 ends the write, before that edge's add, and a clear on the same edge wins over the add.
+
+4. Unit boundary budget
+=======================
+
+4.1 Registered boundaries
+-------------------------
+
+Every unit of ``epc_top`` is laid out as a partition of its own, so each unit boundary gets a fixed
+share of the 2,500 ps clock period. An output driven straight from a flop (or from a RAM macro's
+output) is a registered boundary. Its launch, clock-to-Q and the route to the neighbouring unit
+are given 500 ps, which leaves the consumer 2,000 ps. A partition therefore sees every registered
+input arrive 500 ps after the clock edge and must deliver every registered output by 500 ps. The
+early arrival for hold is 40 ps on every input. The reset is synchronized in ``epc_top`` and is
+not timed inside a partition.
+
+4.2 Unregistered boundaries
+---------------------------
+
+The outputs that pass through logic after their flops, or through logic from an input of the same
+unit, were found by elaborating ``epc_top`` with its units kept as separate modules and checking
+the driver of every output bit. These boundaries and the arrival time at the boundary that each one
+is given are listed in the following table. The driver must deliver the signal by that time and
+the consumer is given the rest of the period. Where a path crosses several units in one cycle
+(configuration to receiver to delay-buffer write, particle ID to HCAL combiner to output framer),
+the arrival times add up along the path. The three register-bus signals decoded in ``epc_top``
+(``hcb_ext_req``, the spy request and ``main_first_word``) arrive at 600 ps.
+
+========================================================  ===========  ==================  ============
+Signals                                                   Driver       Consumer            Arrival (ps)
+========================================================  ===========  ==================  ============
+``bxt_main_seq_next``                                     BX timer     Aligner             1,000
+``cfg_setup_moved``, ``cfg_force_hunt``,                  Config       BX timer,           1,250
+``cfg_cnt_clear``, ``cfg_failover_clear``                              receivers, aligner
+``apb_pslverr``                                           Config       Block pin           1,250
+``cfg_ext_wr_allow``                                      Config       HCAL combiner       1,000
+``pid_max_payload``                                       Particle ID  HCAL combiner       1,000
+``hcb_max_payload``, ``hcb_degraded``                     HCAL comb.   Output framer       1,500
+``hcb_ext_ready``, ``hcb_ext_rdata``                      HCAL comb.   Config (bus mux)    1,400
+``spy_ext_ready``, ``spy_ext_rdata``, ``spy_ext_err``     Spy          Config (bus mux)    1,400
+Register-bus multiplexer in ``epc_top``                   Top          Config              1,500
+``mon_snapshot``, ``mon_clear``                           Spy          Monitor             1,250
+``spy_phy_data``, ``spy_phy_valid``                       Spy          Receivers           1,000
+``rx_buf_waddr``, ``rx_tag_waddr``                        Receivers    Aligner             1,000
+``rx_buf_we``, ``rx_tag_we``                              Receivers    Aligner (RAMs)      1,750
+========================================================  ===========  ==================  ============
+
+Each partition's file in ``syn/pnr/units`` names its own unregistered ports with these times
+(``PNR_UNREGISTERED_IN`` as input delay, ``PNR_UNREGISTERED_OUT`` as the period minus the arrival),
+and ``syn/pnr/constraint.sdc`` applies them. The search is repeated by ``make pnr-boundary`` after
+a change to a unit's outputs.

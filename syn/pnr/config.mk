@@ -34,9 +34,20 @@ export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and macros
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION      ?= 45
 export CORE_ASPECT_RATIO     ?= 1
 export CORE_MARGIN           ?= 2
+
+# A partition with more pins than a die sized by utilization can hold sets
+# a square die side in um (PNR_DIE_SIDE). The IO placer needs about 0.1 um
+# of perimeter per pin.
+ifneq ($(strip $(PNR_DIE_SIDE)),)
+PNR_CORE_END                 := $(shell expr $(PNR_DIE_SIDE) - $(CORE_MARGIN))
+export DIE_AREA               = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)
+export CORE_AREA              = $(CORE_MARGIN) $(CORE_MARGIN) $(PNR_CORE_END) $(PNR_CORE_END)
+export CORE_UTILIZATION       =
+else
+export CORE_UTILIZATION      ?= 45
+endif
 export PLACE_DENSITY         ?= 0.60
 export MACRO_PLACE_HALO       = 2 2
 export GDS_ALLOW_EMPTY        = fake.*

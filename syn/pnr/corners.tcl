@@ -1,0 +1,36 @@
+# ============================================================================
+# corners.tcl : setup and hold slack of the final layout per corner
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file readable $spef]} {
+    error "missing parasitics $spef"
+}
+read_spef $spef
+
+# ----------------------------------------------------------------------------
+# Slack per corner
+# ----------------------------------------------------------------------------
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+foreach corner $::env(CORNERS) {
+    set scene [sta::find_scene $corner]
+    foreach {check min_max} {setup max hold min} {
+        set worst [sta::format_time [sta::worst_slack_scene $scene $min_max] 2]
+        set total [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 2]
+        puts $report [format "%-4s %-6s worst_slack %10s total_negative_slack %12s" \
+            $corner $check $worst $total]
+    }
+}
+close $report
+
+# ----------------------------------------------------------------------------
+# Worst paths
+# ----------------------------------------------------------------------------
+report_checks -path_delay max -scenes WC -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/6_corners_setup_wc.rpt
+report_checks -path_delay min -scenes BC -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/6_corners_hold_bc.rpt

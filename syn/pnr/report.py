@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : summary of finished partition layouts
+# ============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+VARIANT = "base"
+
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+                     r"Peak memory: (\d+)KB")
+CORNER = re.compile(r"^(\w+)\s+(setup|hold)\s+worst_slack\s+(\S+)\s+"
+                    r"total_negative_slack\s+(\S+)\s*$")
+USAGE = re.compile(r"^\s+([A-Za-z][A-Za-z -]*?)\s{2,}(\d+)\s+(\d+(?:\.\d+)?)\s*$")
+PHYSICAL_ONLY = ("Fill cell", "Tap cell", "Macro", "Total")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text()
+
+
+def read_metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    return float(metrics[key])
+
+
+# ----------------------------------------------------------------------------
+# Sections
+# ----------------------------------------------------------------------------
+def corner_slack(reports):
+    path = reports / "6_corners.rpt"
+    slack = {}
+    for line in read_text(path).splitlines():
+        if not line.strip():
+            continue
+        match = CORNER.match(line)
+        if not match:
+            raise ReportError(f"cannot parse '{line}' in {path}")
+        corner, check, worst, total = match.groups()
+        slack[(corner, check)] = (float(worst), float(total))
+    for needed in (("WC", "setup"), ("BC", "hold")):
+        if needed not in slack:
+            raise ReportError(f"no {needed[0]} {needed[1]} line in {path}")
+    return slack
+
+
+def cell_usage(logs):
+    # report_cell_usage counts fill and tap cells too, so they are left out
+    path = logs / "6_report.log"
+    text = read_text(path)
+    start = text.find("Cell type report:")
+    if start < 0:
+        raise ReportError(f"no cell type report in {path}")
+    rows = {}
+    for line in text[start:].splitlines()[1:]:
+        match = USAGE.match(line)
+        if not match:
+            break
+        rows[match.group(1).strip()] = (int(match.group(2)), float(match.group(3)))
+    if "Total" not in rows:
+        raise ReportError(f"cannot parse the cell type report in {path}")
+    cells = sum(count for name, (count, _) in rows.items() if name not in PHYSICAL_ONLY)
+    area = sum(area for name, (_, area) in rows.items() if name not in PHYSICAL_ONLY)
+    return cells, area
+
+
+def routing_drc(logs, reports):
+    path = logs / "5_2_route.json"
+    metrics = json.loads(read_text(path))
+    read_text(reports / "5_route_drc.rpt")
+    return int(read_metric(metrics, "detailedroute__route__drc_errors", path))
+
+
+def run_cost(logs):
+    seconds = 0.0
+    peak_kb = 0
+    steps = 0
+    for path in sorted(logs.glob("*.log")):
+        for line in path.read_text(errors="replace").splitlines():
+            match = ELAPSED.search(line)
+            if match:
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(memory))
+                steps += 1
+    if steps == 0:
+        raise ReportError(f"no step times in {logs}")
+    return seconds, peak_kb
+
+
+# ----------------------------------------------------------------------------
+# One partition
+# ----------------------------------------------------------------------------
+def partition(work):
+    work = Path(work)
+    unit = work.name
+    logs = work / "logs" / PLATFORM / unit / VARIANT
+    reports = work / "reports" / PLATFORM / unit / VARIANT
+
+    final_path = logs / "6_report.json"
+    final = json.loads(read_text(final_path))
+    core_area = read_metric(final, "finish__design__core__area", final_path)
+    macros = int(read_metric(final, "finish__design__instance__count__macros", final_path))
+    macro_area = read_metric(final, "finish__design__instance__area__macros", final_path)
+
+    slack = corner_slack(reports)
+    cells, cell_area = cell_usage(logs)
+    drc = routing_drc(logs, reports)
+    seconds, peak_kb = run_cost(logs)
+
+    return {
+        "unit": unit,
+        "cells": cells,
+        "core_area": core_area,
+        "utilization": (cell_area + macro_area) / core_area * 100.0,
+        "macros": macros,
+        "setup_wns": slack[("WC", "setup")][0],
+        "setup_tns": slack[("WC", "setup")][1],
+        "hold_wns": slack[("BC", "hold")][0],
+        "drc": drc,
+        "minutes": seconds / 60.0,
+        "peak_gb": peak_kb / 1024.0 / 1024.0,
+    }
+
+
+def main(paths):
+    if not paths:
+        print("usage: report.py <partition build folder>...", file=sys.stderr)
+        return 1
+    header = ("Partition", "Cells", "Core um2", "Util %", "Macros", "Setup WNS WC",
+              "Setup TNS WC", "Hold WNS BC", "DRC", "Minutes", "Peak GB", "Targets")
+    print("{:<12} {:>7} {:>9} {:>6} {:>6} {:>12} {:>12} {:>11} {:>5} {:>7} {:>7}  {}".format(
+        *header))
+    status = 0
+    for path in paths:
+        try:
+            row = partition(path)
+        except (ReportError, json.JSONDecodeError) as error:
+            print(f"error: {Path(path).name}: {error}", file=sys.stderr)
+            status = 1
+            continue
+        met = row["setup_wns"] >= 0 and row["hold_wns"] >= 0 and row["drc"] == 0
+        print("{unit:<12} {cells:>7} {core_area:>9.0f} {utilization:>6.1f} {macros:>6} "
+              "{setup_wns:>12.1f} {setup_tns:>12.1f} {hold_wns:>11.1f} {drc:>5} "
+              "{minutes:>7.1f} {peak_gb:>7.2f}  ".format(**row) + ("met" if met else "missed"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

@@ -1,0 +1,19 @@
+# ============================================================================
+# align.mk : delay buffer, remap and release with its 48 register files
+# ============================================================================
+export DESIGN_NAME   = epc_align
+export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
+                       $(REPO_HOME)/rtl/align/epc_align_xbar.v \
+                       $(REPO_HOME)/rtl/align/epc_align_failover.v \
+                       $(REPO_HOME)/rtl/rx/epc_rx_counter.v \
+                       $(REPO_HOME)/rtl/common/epc_ram_1r1w.v
+PNR_MACROS           = fakeregfile_128x64 fakeregfile_32x46
+PNR_DIE_SIDE         = 165
+
+PNR_UNREGISTERED_IN  = bxt_main_seq_next_i*  1000 \
+                       cfg_cnt_clear_i*      1250 \
+                       cfg_failover_clear_i  1250 \
+                       rx_buf_we_i*          1750 \
+                       rx_tag_we_i*          1750 \
+                       rx_buf_waddr_i*       1000 \
+                       rx_tag_waddr_i*       1000

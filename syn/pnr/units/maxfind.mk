@@ -1,0 +1,6 @@
+# ============================================================================
+# maxfind.mk : maximum finder partition
+# ============================================================================
+export DESIGN_NAME   = epc_maxfind
+export VERILOG_FILES = $(REPO_HOME)/rtl/pid/epc_maxfind.v
+PNR_MACROS           =

@@ -1,0 +1,19 @@
+# ============================================================================
+# spy.mk : spy and injection partition with its SRAMs
+# ============================================================================
+export DESIGN_NAME   = epc_spy
+export VERILOG_FILES = $(REPO_HOME)/rtl/spy/epc_spy.v \
+                       $(REPO_HOME)/rtl/spy/epc_spy_play.v \
+                       $(REPO_HOME)/rtl/common/epc_crc16_d32.v \
+                       $(REPO_HOME)/rtl/common/epc_ram_1rw.v
+PNR_MACROS           = fakeram7_256x256 fakeram_256x128
+PNR_DIE_SIDE         = 145
+
+PNR_UNREGISTERED_IN  = spy_req_i          600
+PNR_UNREGISTERED_OUT = spy_ready_o        1100 \
+                       spy_rdata_o*       1100 \
+                       spy_err_o          1100 \
+                       mon_snapshot_o     1250 \
+                       mon_clear_o        1250 \
+                       spy_phy_data_o*    1500 \
+                       spy_phy_valid_o*   1500

@@ -1,0 +1,13 @@
+# ============================================================================
+# topn.mk : top-n selector partition at reduced size
+# ============================================================================
+# The full selector (16 sources, about 119,000 cells) does not fit the
+# layout machine, so the partition is laid out with fewer sources.
+export DESIGN_NAME        = epc_topn
+export VERILOG_FILES      = $(REPO_HOME)/rtl/topn/epc_topn.v \
+                            $(REPO_HOME)/rtl/topn/epc_topn_slot.v \
+                            $(REPO_HOME)/rtl/topn/epc_topn_stage.v \
+                            $(REPO_HOME)/rtl/topn/epc_topn_count.v \
+                            $(REPO_HOME)/rtl/topn/epc_topn_prefix.v
+export VERILOG_TOP_PARAMS = NUM_SOURCES 4
+PNR_MACROS                =

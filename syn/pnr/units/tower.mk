@@ -1,0 +1,7 @@
+# ============================================================================
+# tower.mk : tower image partition
+# ============================================================================
+export DESIGN_NAME   = epc_tower
+export VERILOG_FILES = $(REPO_HOME)/rtl/cluster/epc_tower.v
+PNR_MACROS           =
+PNR_DIE_SIDE         = 135
