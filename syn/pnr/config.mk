@@ -38,8 +38,9 @@ export CORE_ASPECT_RATIO     ?= 1
 export CORE_MARGIN           ?= 2
 
 # A partition with more pins than a die sized by utilization can hold sets
-# a square die side in um (PNR_DIE_SIDE). The IO placer needs about 0.1 um
-# of perimeter per pin.
+# a square die side in um (PNR_DIE_SIDE). The IO placer needs at least 0.1 um
+# of perimeter per pin, and the small partitions get about 0.25 um so that
+# the pins do not crowd the routing at the edge.
 ifneq ($(strip $(PNR_DIE_SIDE)),)
 PNR_CORE_END                 := $(shell expr $(PNR_DIE_SIDE) - $(CORE_MARGIN))
 export DIE_AREA               = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)

@@ -4,4 +4,4 @@
 export DESIGN_NAME   = epc_halo_tx
 export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_halo_tx.v
 PNR_MACROS           =
-PNR_DIE_SIDE         = 40
+PNR_DIE_SIDE         = 75
