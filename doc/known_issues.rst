@@ -33,6 +33,12 @@ None at present.
   configuration unit and the 24 receivers on one unbuffered inverter (945 ps), and ends through an
   AO21 with 794 ps of load delay. Per-unit synthesis does not buffer nets between units, so the
   figure is expected to change in layout, but no layout has been run to show it.
+* ``make pnr`` has taken only the occupancy monitor through its layout targets. The particle ID
+  partition was stopped in detailed routing after its first pass (6,349 DRC violations after
+  39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose
+  hold repair reached the flow's buffer limit with -46.5 ps left. The other partitions were not
+  run, and the cluster former has no partition, because it has no parameter to reduce it below
+  the machine's memory. ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
   ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are
@@ -56,6 +62,12 @@ None at present.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
   with ``-fno-tree-vectorize`` to avoid it.
+* The registered-boundary budget gives every partition input an early arrival of 40 ps against the
+  ideal clock at the pin, while the partition's own clock tree is propagated. Every input-to-flop
+  path then needs the tree's insertion delay in hold buffers (816 in the monitor partition, more
+  than the flow allows in the halo transmitter). The neighbour's launch flop sits on a tree of its
+  own, so the early arrival should include its insertion delay, for example by timing the input
+  delays against a clock pin of the partition (``set_input_delay -reference_pin``).
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
