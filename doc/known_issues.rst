@@ -33,12 +33,12 @@ None at present.
   configuration unit and the 24 receivers on one unbuffered inverter (945 ps), and ends through an
   AO21 with 794 ps of load delay. Per-unit synthesis does not buffer nets between units, so the
   figure is expected to change in layout, but no layout has been run to show it.
-* ``make pnr`` has taken only the occupancy monitor through its layout targets. The particle ID
-  partition was stopped in detailed routing after its first pass (6,349 DRC violations after
-  39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose
-  hold repair reached the flow's buffer limit with -46.5 ps left. The other partitions were not
-  run, and the cluster former has no partition, because it has no parameter to reduce it below
-  the machine's memory. ``syn/pnr/README.rst`` gives the figures.
+* ``make pnr`` has taken only the occupancy monitor and the BX timer through their layout
+  targets. The particle ID partition was stopped in detailed routing after its first pass (6,349
+  DRC violations after 39 min on a shared machine), and the halo transmitter stopped in clock tree
+  synthesis, whose hold repair reached the flow's buffer limit with -46.5 ps left. The other
+  partitions were not run, and the cluster former has no partition, because it has no parameter
+  to reduce it below the machine's memory. ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
   ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are
