@@ -34,7 +34,9 @@ None at present.
   AO21 with 794 ps of load delay. Per-unit synthesis does not buffer nets between units, so the
   figure is expected to change in layout, but no layout has been run to show it.
 * ``make pnr`` has taken only the occupancy monitor and the BX timer through their layout
-  targets. The particle ID partition was stopped in detailed routing after its first pass (6,349
+  targets. One lane receiver misses setup at the slow corner by 53.9 ps on its unregistered tag
+  write address, whose budget of section 4.2 of the microarchitecture specification leaves it
+  500 ps. The particle ID partition was stopped in detailed routing after its first pass (6,349
   DRC violations after 39 min on a shared machine), and the halo transmitter stopped in clock tree
   synthesis, whose hold repair reached the flow's buffer limit with -46.5 ps left. The other
   partitions were not run, and the cluster former has no partition, because it has no parameter
