@@ -26,6 +26,14 @@ None at present.
   been timed on an idle eight-core machine, so the time of ``bash .ci/run`` with the 40 rows and
   their eight proofs is not known. The ``epc_top`` schemata build, which is as large as the
   regular ``epc_top`` build, and the proofs of m04 and m17 are the longest steps.
+* ``make pnr`` has taken only the occupancy monitor and the BX timer through their layout
+  targets. One lane receiver misses setup at the slow corner by 53.9 ps on its unregistered tag
+  write address, whose budget of section 4.2 of the microarchitecture specification leaves it
+  500 ps. The particle ID partition was stopped in detailed routing after its first pass (6,349
+  DRC violations after 39 min on a shared machine), and the halo transmitter stopped in clock tree
+  synthesis, whose hold repair reached the flow's buffer limit with -46.5 ps left. The other
+  partitions were not run, and the cluster former has no partition, because it has no parameter
+  to reduce it below the machine's memory. ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
   ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are
@@ -71,6 +79,12 @@ None at present.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
   with ``-fno-tree-vectorize`` to avoid it.
+* The registered-boundary budget gives every partition input an early arrival of 40 ps against the
+  ideal clock at the pin, while the partition's own clock tree is propagated. Every input-to-flop
+  path then needs the tree's insertion delay in hold buffers (816 in the monitor partition, more
+  than the flow allows in the halo transmitter). The neighbour's launch flop sits on a tree of its
+  own, so the early arrival should include its insertion delay, for example by timing the input
+  delays against a clock pin of the partition (``set_input_delay -reference_pin``).
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
