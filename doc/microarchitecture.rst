@@ -547,8 +547,7 @@ Signals                                                   Driver       Consumer 
 ``spy_ext_ready``, ``spy_ext_rdata``, ``spy_ext_err``     Spy          Config (bus mux)    1,400
 Register-bus multiplexer in ``epc_top``                   Top          Config              1,500
 ``mon_snapshot``, ``mon_clear``                           Spy          Monitor             1,250
-``spy_phy_data``, ``spy_phy_valid``                       Spy          Receivers           1,000
-``rx_buf_waddr``, ``rx_tag_waddr``                        Receivers    Aligner             1,000
+``rx_buf_waddr``, ``rx_tag_waddr``, ``rx_buf_wdata``      Receivers    Aligner             1,000
 ``rx_buf_we``, ``rx_tag_we``                              Receivers    Aligner (RAMs)      1,750
 ========================================================  ===========  ==================  ============
 

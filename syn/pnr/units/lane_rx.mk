@@ -7,12 +7,11 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/rx/epc_lane_rx.v \
                        $(REPO_HOME)/rtl/common/epc_crc16_d32.v
 PNR_MACROS           =
 
-PNR_UNREGISTERED_IN  = phy_data_i*       1000 \
-                       phy_valid_i       1000 \
-                       cfg_force_hunt_i  1250 \
+PNR_UNREGISTERED_IN  = cfg_force_hunt_i  1250 \
                        cfg_flush_i       1250 \
                        cfg_cnt_clear_i*  1250
 PNR_UNREGISTERED_OUT = rx_buf_we_o       750  \
                        rx_tag_we_o       750  \
                        rx_buf_waddr_o*   1500 \
+                       rx_buf_wdata_o*   1500 \
                        rx_tag_waddr_o*   1500

@@ -14,6 +14,4 @@ PNR_UNREGISTERED_OUT = spy_ready_o        1100 \
                        spy_rdata_o*       1100 \
                        spy_err_o          1100 \
                        mon_snapshot_o     1250 \
-                       mon_clear_o        1250 \
-                       spy_phy_data_o*    1500 \
-                       spy_phy_valid_o*   1500
+                       mon_clear_o        1250
