@@ -88,7 +88,8 @@ writes the netlist, the timing report and a per-unit summary to `build/syn/`.
 
 ## Measured results
 
-The figures below were measured by the make target named with each. Layout has not been run yet.
+The figures below were measured by the make target named with each. The layout results of each
+partition are given after them.
 
 | Figure | Result | Requirement | Measured by |
 |--------|--------|-------------|-------------|
@@ -107,9 +108,9 @@ The figures below were measured by the make target named with each. Layout has n
 | Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines and branches in every unit, 55 of 55 functional bins hit | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | +128.6 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` | 388,740 cells, 54,424 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
-| Peak memory and run time of `make synth`, full-size `epc_top` | 1.8 GB resident, 36 min 19 s on a shared machine | none | `/usr/bin/time -v make synth` |
-| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 96 s on 3 jobs of a shared 8-core machine | every proof complete, no bounded check called a proof | `make formal` |
+| Standard cells, full-size `epc_top` | 388,921 cells, 54,457 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 31 min 22 s on a shared machine | none | `/usr/bin/time -v make synth` |
+| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 20 s with 4 jobs | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 32 of the 40 rows killed, 8 equivalent rows waived with passing eqy proofs (over the limit of 2), in 1,133 s with `JOBS=3` on a shared machine | every mutant killed or waived, at most 2 waived | `make mutants` |
 | Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
 
@@ -123,16 +124,16 @@ slack through it.
 |------|------:|-----------:|----------------------:|-----------------:|
 | Top-n selector (`u_topn`) | 118,745 | 16,188.5 | 5,514.3 | +1,492.3 |
 | Cluster former (`u_cluster`) | 58,785 | 8,214.4 | 2,436.3 | +1,199.5 |
-| Lane receivers (`u_lane_rx`, 24) | 43,367 | 6,437.1 | 2,856.4 | +819.3 |
+| Lane receivers (`u_lane_rx`, 24) | 43,375 | 6,436.7 | 2,856.4 | +870.0 |
 | Configuration (`u_cfg`) | 36,650 | 4,971.4 | 2,362.8 | +710.0 |
-| Aligner and failover (`u_align`) | 34,006 | 4,581.5 | 1,160.8 | +128.6 |
-| Spy (`u_spy`) | 26,710 | 4,033.4 | 1,484.4 | +310.1 |
+| Aligner and failover (`u_align`) | 34,180 | 4,615.3 | 1,161.9 | +128.6 |
+| Spy (`u_spy`) | 26,710 | 4,033.4 | 1,484.4 | +313.5 |
 | HCAL combiner (`u_hcal_comb`) | 19,847 | 2,729.2 | 1,190.7 | +1,562.0 |
 | Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,876.1 |
 | Particle ID (`u_pid`) | 13,447 | 1,494.3 | 244.0 | +1,589.8 |
 | Output framer (`u_out_framer`) | 4,869 | 877.1 | 506.7 | +1,643.2 |
-| Monitor (`u_monitor`) | 4,038 | 599.3 | 251.7 | +1,260.4 |
-| BX timer (`u_bx_timer`) | 3,325 | 578.2 | 396.1 | +917.1 |
+| Monitor (`u_monitor`) | 4,037 | 599.0 | 251.7 | +1,260.4 |
+| BX timer (`u_bx_timer`) | 3,325 | 578.2 | 396.1 | +924.8 |
 | Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,059.5 |
 | Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,975.5 |
 | Reset synchronizer (`u_reset_sync`) | 5 | 0.9 | 0.8 | +2,370.8 |
