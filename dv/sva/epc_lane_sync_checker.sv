@@ -7,6 +7,9 @@ module epc_lane_sync_checker (
     input logic        rst_n,
     input logic [31:0] phy_data_i,
     input logic        phy_valid_i,
+    input logic        spy_play_sel_i,
+    input logic        spy_play_valid_i,
+    input logic [31:0] spy_play_data_i,
     input logic        cfg_force_hunt_i,
     input logic        rx_buf_we_o,
     input logic        rx_tag_we_o,
@@ -46,7 +49,11 @@ module epc_lane_sync_checker (
 
   always_ff @(posedge clk) word_q <= phy_data_i;
 
-  wire         marker_hit = valid_q && word_q[31:25] == MARKER;
+  // spy playback enters behind the pin register
+  wire  [31:0] word = spy_play_sel_i ? spy_play_data_i : word_q;
+  wire         valid = spy_play_sel_i ? spy_play_valid_i : valid_q;
+
+  wire         marker_hit = valid && word[31:25] == MARKER;
 
   logic [ 1:0] state_d;
   logic [ 3:0] pos_d;
@@ -61,7 +68,7 @@ module epc_lane_sync_checker (
     second_d = second_q;
     miss_d   = miss_q;
     loss_d   = 1'b0;
-    crc_d    = crc_step((state_q == HUNT || pos_q == 4'd0) ? CRC_INIT : crc_q, word_q);
+    crc_d    = crc_step((state_q == HUNT || pos_q == 4'd0) ? CRC_INIT : crc_q, word);
 
     case (state_q)
       HUNT: begin
@@ -73,8 +80,8 @@ module epc_lane_sync_checker (
       end
 
       CONFIRM: begin
-        if (!valid_q || (pos_q == 4'd0 && !marker_hit) ||
-            (pos_q == POS_CRC && word_q != {16'h0000, crc_q})) begin
+        if (!valid || (pos_q == 4'd0 && !marker_hit) ||
+            (pos_q == POS_CRC && word != {16'h0000, crc_q})) begin
           state_d = HUNT;
         end else if (pos_q == POS_CRC) begin
           second_d = 1'b1;
@@ -145,6 +152,9 @@ bind epc_lane_rx epc_lane_sync_checker u_lane_sync_checker (
     .rst_n           (rst_n),
     .phy_data_i      (phy_data_i),
     .phy_valid_i     (phy_valid_i),
+    .spy_play_sel_i  (spy_play_sel_i),
+    .spy_play_valid_i(spy_play_valid_i),
+    .spy_play_data_i (spy_play_data_i),
     .cfg_force_hunt_i(cfg_force_hunt_i),
     .rx_buf_we_o     (rx_buf_we_o),
     .rx_tag_we_o     (rx_tag_we_o),
