@@ -26,14 +26,18 @@ None at present.
   been timed on an idle eight-core machine, so the time of ``bash .ci/run`` with the 40 rows and
   their eight proofs is not known. The ``epc_top`` schemata build, which is as large as the
   regular ``epc_top`` build, and the proofs of m04 and m17 are the longest steps.
-* ``make pnr`` has taken only the occupancy monitor and the BX timer through their layout
-  targets. One lane receiver misses setup at the slow corner by 53.9 ps on its unregistered tag
-  write address, whose budget of section 4.2 of the microarchitecture specification leaves it
-  500 ps. The particle ID partition was stopped in detailed routing after its first pass (6,349
-  DRC violations after 39 min on a shared machine), and the halo transmitter stopped in clock tree
-  synthesis, whose hold repair reached the flow's buffer limit with -46.5 ps left. The other
-  partitions were not run, and the cluster former has no partition, because it has no parameter
-  to reduce it below the machine's memory. ``syn/pnr/README.rst`` gives the figures.
+* ``make pnr`` has taken two partitions through every layout target, the occupancy monitor and
+  the BX timer, but both from the RTL before their last changes (the BX timer's per-reader
+  schedule registers and the monitor's rule for degraded crossings). Neither has been laid out
+  from the present RTL. One lane receiver misses setup at the slow corner by 50.6 ps after two
+  attempts (53.9 ps in the first) on its unregistered tag write address from ``bxt_main_bx_i``,
+  which section 4.2 of the microarchitecture specification gives 500 ps. The particle ID
+  partition was stopped in detailed routing after its first pass (6,349 DRC violations after
+  39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose
+  hold repair reached the flow's buffer limit with -46.5 ps left. The maximum finder, output
+  framer, tower image, HCAL combiner, top-n selector, configuration, aligner and spy partitions
+  have not been run. The cluster former has no partition, because it has no parameter to reduce
+  it below the machine's memory. ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
   ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
   simulations run several times slower than before the selector, because its logic and checker are

@@ -138,6 +138,31 @@ slack through it.
 | Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,975.5 |
 | Reset synchronizer (`u_reset_sync`) | 5 | 0.9 | 0.8 | +2,370.8 |
 
+## Layout
+
+Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
+ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
+budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 389,000 cells with
+56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it has
+not been laid out as one block. The top-n selector is laid out at 4 of its 16 sources
+(`NUM_SOURCES`) and the lane receiver as one of the 24. The cluster former has no partition yet.
+
+The partitions run so far are listed below, each measured by `make pnr UNIT=<partition>` with
+four threads on a shared machine. The targets are no negative setup slack at the slow corner (WC),
+no negative hold slack at the fast corner (BC) and no routing DRC violation.
+
+| Partition | RTL | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Routing DRC | Outcome |
+|-----------|-----|---------------------------:|--------------------:|------------:|---------|
+| `monitor` | before the monitor counted degraded crossings | +186.1 / 0 | +7.8 | 0 | met, not yet repeated on the present RTL |
+| `bx_timer` | before the per-reader schedule registers | +104.3 / 0 | +11.3 | 0 | met, not yet repeated on the present RTL |
+| `lane_rx` | present | -50.6 / -125.0 | +6.4 | 0 | missed after two attempts |
+| `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
+| `halo_tx` | present | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
+
+The maximum finder, output framer, tower image, HCAL combiner, top-n selector, configuration,
+aligner and spy partitions have their settings but have not been run. `syn/pnr/README.rst` gives
+cells, areas, utilization, macros, run times and memory.
+
 ## Known issues
 
 See `doc/known_issues.rst`.
