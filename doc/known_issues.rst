@@ -14,18 +14,14 @@ None at present.
 2. Targets not yet measured or missed
 =====================================
 
-* ``make coverage`` is set up but is not run by ``.ci/run``, because it adds a second set of model builds and a second run of the whole test suite
-  (test plan, section 4.5).
+* ``make coverage`` is set up but is not run by ``.ci/run``, because it adds a second set of model
+  builds and a second run of the whole test suite (test plan, section 4.5).
 * A functional coverage bin is recorded when the model computes that case for a simulation, not
   when a test compares the output it affects, and the degraded causes are told apart by the model's
   record of the frame meant for each failing lane. A test that computes a case without checking its
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make mutants`` took 1,133 s with ``JOBS=3`` on a machine shared with other builds, and has not
-  been timed on an idle eight-core machine, so the time of ``bash .ci/run`` with the 40 rows and
-  their eight proofs is not known. The ``epc_top`` schemata build, which is as large as the
-  regular ``epc_top`` build, and the proofs of m04 and m17 are the longest steps.
 * ``make pnr`` has taken two partitions through every layout target, the occupancy monitor and
   the BX timer, but both from the RTL before their last changes (the BX timer's per-reader
   schedule registers and the monitor's rule for degraded crossings). Neither has been laid out
@@ -38,16 +34,13 @@ None at present.
   framer, tower image, HCAL combiner, top-n selector, configuration, aligner and spy partitions
   have not been run. The cluster former has no partition, because it has no parameter to reduce
   it below the machine's memory. ``syn/pnr/README.rst`` gives the figures.
-* ``bash .ci/run`` takes 10 min 52 s on 8 cores from a clean checkout, just over the aim of about
-  ten minutes. The ``epc_top`` and chain model builds take about five minutes of it, and the top-level
-  simulations run several times slower than before the selector, because its logic and checker are
-  evaluated in every cycle of every mode. The five tests of ``test_chain_more.py`` were added after
-  that run and have not been through ``.ci/run``. They took 4 min 23 s of worker time with two
-  workers on a loaded machine, 3 min 11 s of it in ``commits_along_chain``, which
-  ``dv/conftest.py`` lists among the long tests that start first. All ten chain tests took 5 min
-  47 s of worker time in that run.
+* ``bash .ci/run`` took 17 min 1 s on an idle eight-core machine from a clean checkout, within
+  the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
+  mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
+  of the waived rows (m17 alone took 654 s). ``make coverage`` would add a second set of model
+  builds and a second run of the suite, so it is not part of the run.
 
-* Eight of the 40 mutant rows are equivalent, and the requirements allow two waived rows. Every
+* Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at
   a port or by a bound checker, and each carries an eqy proof that ``make mutants`` runs. Six of
   them give a register that is read only under a valid or a write strobe a different reset value,

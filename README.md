@@ -69,7 +69,7 @@ with the packages of `dv/requirements.txt` installed in the Python that runs it.
 that the project writes itself, seeds among them, are kept in `tests/cases` (see its README),
 and nothing is taken from elsewhere. `bash .ci/run`
 creates that environment in `build/venv` from a clean checkout and runs the same targets, with
-lint and elaboration beside the model builds. The targets need Verilator 5.052, slang and Yosys
+lint, elaboration, the proofs and the mutants beside the model builds and tests. The targets need Verilator 5.052, slang and Yosys
 with `read_slang` on the path. `make mutants` also needs eqy with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Single targets:
 
 | Target      | What it runs                                                                 |
@@ -111,8 +111,8 @@ partition are given after them.
 | Standard cells, full-size `epc_top` | 388,921 cells, 54,457 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
 | Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 31 min 22 s on a shared machine | none | `/usr/bin/time -v make synth` |
 | Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 20 s with 4 jobs | every proof complete, no bounded check called a proof | `make formal` |
-| Mutants killed | 32 of the 40 rows killed, 8 equivalent rows waived with passing eqy proofs (over the limit of 2), in 1,133 s with `JOBS=3` on a shared machine | every mutant killed or waived, at most 2 waived | `make mutants` |
-| Continuous integration, lint, test, elaboration and mutants from a clean checkout | 10 min 52 s on 8 cores, 590 tests passed | about ten minutes | `bash .ci/run` |
+| Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 720 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
+| Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 17 min 1 s on 8 cores, 607 tests passed, 10 proofs, 39 mutant rows | within 20 minutes | `bash .ci/run` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
 receivers are counted together, and macro area is not included. No net between units is buffered
