@@ -676,9 +676,9 @@ reason.
 4.2 Results
 -----------
 
-The figures of the following table were measured by ``make coverage``, after the exclusions of
-section 4.3. The coverage models had been built before by the same target's build step, which then
-found them up to date.
+The figures of the following table were measured by ``make coverage`` from a clean build folder on
+the present RTL, after the exclusions of section 4.3. Every unit reaches 100 % of its lines and
+branches, and all 55 functional bins are hit.
 
 .. list-table::
    :header-rows: 1
@@ -740,13 +740,13 @@ found them up to date.
      - 100.0 %
      - 100.0 %
    * - ``rx/epc_lane_rx.v``
-     - 154 of 154
-     - 57 of 57
+     - 156 of 156
+     - 61 of 61
      - 100.0 %
      - 100.0 %
    * - ``align/epc_bx_timer.v``
-     - 73 of 73
-     - 36 of 36
+     - 111 of 111
+     - 44 of 44
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align_xbar.v``
@@ -755,8 +755,8 @@ found them up to date.
      - 100.0 %
      - n/a
    * - ``align/epc_align_failover.v``
-     - 22 of 22
-     - 8 of 8
+     - 33 of 33
+     - 18 of 18
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align.v``
@@ -830,20 +830,20 @@ found them up to date.
      - 100.0 %
      - 100.0 %
    * - ``spy/epc_spy_play.v``
-     - 22 of 22
-     - 12 of 12
+     - 26 of 26
+     - 14 of 14
      - 100.0 %
      - 100.0 %
    * - ``spy/epc_spy.v``
-     - 166 of 166
+     - 181 of 181
      - 86 of 86
      - 100.0 %
      - 100.0 %
    * - ``spy/epc_monitor_popcount.v``
-     - no point
-     - no point
-     - excluded
-     - excluded
+     - no points
+     - no points
+     - n/a
+     - n/a
    * - ``spy/epc_monitor.v``
      - 57 of 57
      - 24 of 24
@@ -855,15 +855,15 @@ found them up to date.
      - 100.0 %
      - 100.0 %
    * - Total
-     - 1978 of 1978
-     - 788 of 788
+     - 2,048 of 2,048
+     - 812 of 812
      - 100.0 %
      - 100.0 %
 
 Every unit is at 100 percent of its lines and branches, so no unit is below the target. Note that
 Verilator places line points in always blocks only, so a continuous assignment counts through the
-conditional operators it holds and not as a line. The run passed 593 tests and merged 160
-simulations of the unit, top-level and chain models. The three added tests (``test_monitor_saturation.py``,
+conditional operators it holds and not as a line. The run passed 607 tests and merged 173 coverage
+files of the unit, top-level and chain models. The three added tests (``test_monitor_saturation.py``,
 ``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``) cover the saturation of the live
 monitor counts and three functional bins. Without them the monitor's saturation arm was the only
 point missed.
@@ -994,6 +994,10 @@ are given in the following table, as wall time and as the processor time of the 
      - 1
      - 8 s
      - 3 s
+   * - Whole target from a clean build folder, on the present RTL, beside a four-thread layout
+     - 8 compile jobs, 8 pytest workers
+     - 14 min 49 s
+     - 77 min 45 s
    * - ``make coverage`` with the models up to date, 593 tests
      - 3 pytest workers
      - 16 min 34 s
@@ -1006,9 +1010,7 @@ run at the speed of the plain models, because the Python testbench takes most of
 (``test_spy.py::inject_showers`` took 17.4 s on the coverage model and 16.4 s on the plain one, one
 after the other).
 
-On eight idle cores ``make coverage`` is estimated at 12 to 13 minutes: about 8 minutes for the
-model builds, scaled from the five minutes that the plain builds take in CI, and 4 to 5 minutes for
-the tests, as in ``make test``. This is an estimate, because no run was made on an idle machine.
-Added to the present CI run of about 11 minutes it would not fit in 20 minutes. Run in place of
-``make test``, with which it shares every test and checker, it would add about 3 minutes of build
-time.
+A whole run from a clean build folder took 14 min 49 s with eight jobs while a four-thread layout
+ran beside it. Added to the CI run of 17 minutes it would not fit in 20 minutes, so ``.ci/run``
+does not run it. Run in place of ``make test``, with which it shares every test and checker, it
+would add the longer coverage builds to the critical path.

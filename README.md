@@ -105,7 +105,7 @@ partition are given after them.
 | Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
 | Commits under shower traffic along the chain, every chip armed for the same BX ID | 52 commits, 0 mixed crossings in 1,549, every frame of a crossing on all six chips with its epoch | no mixed crossing | `make test` (`test_chain_more.py::commits_along_chain`) |
 | CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
-| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines and branches in every unit, 55 of 55 functional bins hit | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
+| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines (2,048) and branches (812) in every unit, 55 of 55 functional bins hit | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | +128.6 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 388,921 cells, 54,457 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
