@@ -22,11 +22,9 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken two partitions through every layout target, the occupancy monitor and
-  the BX timer, but both from the RTL before their last changes (the BX timer's per-reader
-  schedule registers and the monitor's rule for degraded crossings). Neither has been laid out
-  from the present RTL. One lane receiver misses setup at the slow corner by 50.6 ps after two
-  attempts (53.9 ps in the first) on its unregistered tag write address from ``bxt_main_bx_i``,
+* ``make pnr`` has taken two partitions through every layout target, the BX timer from the
+  present RTL and the occupancy monitor from the RTL before its rule for degraded crossings. One
+  lane receiver misses setup at the slow corner by 50.6 ps after two attempts (53.9 ps in the first) on its unregistered tag write address from ``bxt_main_bx_i``,
   which section 4.2 of the microarchitecture specification gives 500 ps. The particle ID
   partition was stopped in detailed routing after its first pass (6,349 DRC violations after
   39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose

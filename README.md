@@ -154,7 +154,7 @@ no negative hold slack at the fast corner (BC) and no routing DRC violation.
 | Partition | RTL | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Routing DRC | Outcome |
 |-----------|-----|---------------------------:|--------------------:|------------:|---------|
 | `monitor` | before the monitor counted degraded crossings | +186.1 / 0 | +7.8 | 0 | met, not yet repeated on the present RTL |
-| `bx_timer` | before the per-reader schedule registers | +104.3 / 0 | +11.3 | 0 | met, not yet repeated on the present RTL |
+| `bx_timer` | present | +39.5 / 0 | +10.0 | 0 | met |
 | `lane_rx` | present | -50.6 / -125.0 | +6.4 | 0 | missed after two attempts |
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
 | `halo_tx` | present | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
