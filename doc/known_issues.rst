@@ -155,11 +155,11 @@ None at present.
 * The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
   that an unwritten row reads and plays as zero.
 * The monitor counts saturate after about 67 million crossings at threshold 0, and no register
-  presets them, so no simulation reaches the saturation of MON_COUNT0-7. ``make formal`` proves
-  that the counts saturate and hold at a count width of 8 (``monitor_saturation``), and the same
-  checker runs on the 32-bit counts in every simulation without reaching the limit.
-* No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR, a header
-  without the marker, or an unwritten row.
+  presets them. ``test_monitor_saturation.py`` reaches the saturation of the 32-bit counts only by
+  writing the live counts through the simulator, and ``make formal`` proves that the counts
+  saturate and hold at a count width of 8 (``monitor_saturation``).
+* No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR. Headers
+  without the marker are played only from unwritten rows (``test_spy_unmarked.py``).
 * The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
 * The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
   or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added
