@@ -22,16 +22,16 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken two partitions through every layout target, the BX timer from the
-  present RTL and the occupancy monitor from the RTL before its rule for degraded crossings. One
-  lane receiver misses setup at the slow corner by 50.6 ps after two attempts (53.9 ps in the first) on its unregistered tag write address from ``bxt_main_bx_i``,
-  which section 4.2 of the microarchitecture specification gives 500 ps. The particle ID
-  partition was stopped in detailed routing after its first pass (6,349 DRC violations after
-  39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose
-  hold repair reached the flow's buffer limit with -46.5 ps left. The maximum finder, output
-  framer, tower image, HCAL combiner, top-n selector, configuration, aligner and spy partitions
-  have not been run. The cluster former has no partition, because it has no parameter to reduce
-  it below the machine's memory. ``syn/pnr/README.rst`` gives the figures.
+* ``make pnr`` has taken two partitions through every layout target, the BX timer and the occupancy
+  monitor, both from the present RTL. One lane receiver misses setup at the slow corner by 50.6 ps
+  after two attempts (53.9 ps in the first) on its unregistered tag write address from
+  ``bxt_main_bx_i``, which section 4.2 of the microarchitecture specification gives 500 ps. The
+  particle ID partition was stopped in detailed routing after its first pass (6,349 DRC violations
+  after 39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose
+  hold repair reached the flow's buffer limit with -46.5 ps left. The maximum finder, output framer,
+  tower image, HCAL combiner, top-n selector, configuration, aligner and spy partitions have not
+  been run. The cluster former has no partition, because it has no parameter to reduce it below the
+  machine's memory. ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` took 17 min 1 s on an idle eight-core machine from a clean checkout, within
   the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
   mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs

@@ -148,12 +148,12 @@ not been laid out as one block. The top-n selector is laid out at 4 of its 16 so
 (`NUM_SOURCES`) and the lane receiver as one of the 24. The cluster former has no partition yet.
 
 The partitions run so far are listed below, each measured by `make pnr UNIT=<partition>` with
-four threads on a shared machine. The targets are no negative setup slack at the slow corner (WC),
+four or eight threads, mostly on a shared machine. The targets are no negative setup slack at the slow corner (WC),
 no negative hold slack at the fast corner (BC) and no routing DRC violation.
 
 | Partition | RTL | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Routing DRC | Outcome |
 |-----------|-----|---------------------------:|--------------------:|------------:|---------|
-| `monitor` | before the monitor counted degraded crossings | +186.1 / 0 | +7.8 | 0 | met, not yet repeated on the present RTL |
+| `monitor` | present | +195.8 / 0 | +11.1 | 0 | met |
 | `bx_timer` | present | +39.5 / 0 | +10.0 | 0 | met |
 | `lane_rx` | present | -50.6 / -125.0 | +6.4 | 0 | missed after two attempts |
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
