@@ -32,7 +32,7 @@ None at present.
   tower image, HCAL combiner, top-n selector, configuration, aligner and spy partitions have not
   been run. The cluster former has no partition, because it has no parameter to reduce it below the
   machine's memory. ``syn/pnr/README.rst`` gives the figures.
-* ``bash .ci/run`` took 17 min 1 s on an idle eight-core machine from a clean checkout, within
+* ``bash .ci/run`` took 17 min 1 s and 18 min 50 s on an idle eight-core machine from a clean checkout, within
   the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
   mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
   of the waived rows (m17 alone took 654 s). ``make coverage`` would add a second set of model

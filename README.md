@@ -112,7 +112,7 @@ partition are given after them.
 | Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 31 min 22 s on a shared machine | none | `/usr/bin/time -v make synth` |
 | Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 20 s with 4 jobs | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 720 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
-| Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 17 min 1 s on 8 cores, 607 tests passed, 10 proofs, 39 mutant rows | within 20 minutes | `bash .ci/run` |
+| Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 17 min 1 s and 18 min 50 s in two runs on 8 cores, 607 tests passed, 10 proofs, 39 mutant rows | within 20 minutes | `bash .ci/run` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
 receivers are counted together, and macro area is not included. No net between units is buffered
