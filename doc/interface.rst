@@ -298,12 +298,12 @@ following.
   delay grows by ``k`` reads its last ``k`` crossings again, and a point whose delay shrinks by ``k``
   skips ``k`` crossings, which then have no frame from that point.
 * A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
-  crossing starts at the first later cycle whose phase equals the new value, which is
-  ``(new - old) mod 10`` cycles after offset 9, 1 to 9 cycles. No offset is repeated or skipped, and
-  in those cycles nothing is read. Each output lane sends zero words with ``out_valid`` high for the
-  same number of cycles, once, between two frames. When the wait passes the end of a crossing (a lower
-  RELEASE_PHASE), the BX ID that names the next schedule crossing is two above the last one, so each
-  point skips one crossing.
+  crossing starts at the first later cycle whose phase equals the new value, so
+  ``(new - old) mod 10`` cycles, 1 to 9, pass between offset 9 and the next offset 0. No offset is
+  repeated or skipped, and in those cycles nothing is read. Each output lane sends zero words with
+  ``out_valid`` high for the same number of cycles, once, between two frames. When the wait passes
+  the end of a crossing (a lower RELEASE_PHASE), the BX ID that names the next schedule crossing is
+  two above the last one, so each point skips one crossing.
 
 A write to ORBIT_LEN or DELAY whose value differs from the register in at least one field moves the
 timeline. It discards every frame held in the delay buffers, because a shortened delay would leave
@@ -340,8 +340,9 @@ cycle ``t`` is shown by LANE_STATUS from cycle ``t + 1``.
   goes to confirm.
 * Confirm. The candidate frame must have ``phy_valid`` high on all ten words and a good CRC. The word
   ten cycles after the candidate header must be valid with the marker, and that second frame must
-  also have a good CRC. The receiver is then locked from the next cycle. Any failure returns it to
-  hunt in the next cycle, and no other candidate is considered while confirming.
+  also have ``phy_valid`` high on all ten words and a good CRC. The receiver is then locked from the
+  next cycle. Any failure returns it to hunt in the next cycle, and no other candidate is considered
+  while confirming.
 * Locked. Frames follow every ten cycles. A header position whose word is not valid or does not carry
   the marker is a missed marker, and its frame is dropped. Four consecutive missed markers return the
   receiver to hunt, increment CNT_LOCK_LOSS and set IRQ_STATUS.LOCK_LOSS. A good marker clears the
