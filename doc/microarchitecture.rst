@@ -71,13 +71,16 @@ Output frames leave at fixed offsets from the schedule crossing that read their 
 following table. Each producer presents a complete payload with a one-cycle valid strobe two cycles
 before the header, and the framer starts the frame exactly two cycles after the strobe.
 
-===============================  ==============  ==================
-Frame                            Payload strobe  Header at the pins
-===============================  ==============  ==================
-Maxima and candidates            30              32 (``EPC_K_MAIN``)
-Halo left                        12              14 (``EPC_K_LEFT``)
-Halo down                        12              14 (``EPC_K_DOWN``)
-===============================  ==============  ==================
+===============================  =====================  ===================
+Frame                            Payload strobe         Header at the pins
+===============================  =====================  ===================
+Maxima and candidates            30 (``EPC_RES_OFS``)   32 (``EPC_K_MAIN``)
+Halo left                        12                     14
+Halo down                        12                     14
+===============================  =====================  ===================
+
+The halo offsets follow from the stream offsets of section 2.1 and the stages of ``epc_halo_tx``.
+No constant of the include files holds them.
 
 The main result strobe is generated in ``epc_pid`` by delaying the first word of the main stream
 (offset 3) by 27 cycles, so the result leaves at the same offset in every mode however deep the
@@ -86,6 +89,67 @@ checker asserts.
 
 3. Units
 ========
+
+Every unit is one instance in ``epc_top`` and may contain modules of its own. The modules and the
+parameters that change their size are listed in the following table, with the value used in
+``epc_top``. The RAM wrappers take their depth and width as parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Unit
+     - Modules
+     - Parameters
+   * - Reset synchronizer
+     - ``epc_reset_sync``
+     -
+   * - Configuration and commit
+     - ``epc_cfg`` with ``epc_cfg_apb`` (slave, address map, refused writes), ``epc_cfg_setup``
+       (setup, control, status and lane registers), ``epc_cfg_bank`` (both banks and the PID LUT)
+       and ``epc_cfg_commit``
+     -
+   * - BX timer
+     - ``epc_bx_timer``
+     - ``RX_COPIES`` = 24
+   * - Lane receiver (24)
+     - ``epc_lane_rx`` with ``epc_crc16_d32`` and three ``epc_rx_counter``
+     -
+   * - Delay buffers, remap and release
+     - ``epc_align`` with ``epc_align_xbar``, ``epc_align_failover`` (latches and one
+       ``epc_rx_counter`` per lane) and 48 ``epc_ram_1r1w``
+     - ``LANES`` = 24
+   * - Halo transmitter
+     - ``epc_halo_tx``
+     -
+   * - Tower image
+     - ``epc_tower``
+     -
+   * - Cluster former
+     - ``epc_cluster``
+     -
+   * - Maximum finder
+     - ``epc_maxfind``
+     -
+   * - Particle ID
+     - ``epc_pid``
+     -
+   * - HCAL combiner
+     - ``epc_hcal_comb`` with ``epc_hcal_lut`` and four ``epc_ram_1rw``
+     -
+   * - Top-n selector
+     - ``epc_topn`` with three ``epc_topn_slot``, each holding ten ``epc_topn_stage`` (one
+       ``epc_topn_count`` each), one ``epc_topn_count`` and two ``epc_topn_prefix``
+     - ``NUM_SOURCES`` = 16
+   * - Output framer
+     - ``epc_out_framer`` with four ``epc_crc16_d32``
+     -
+   * - Spy and inject
+     - ``epc_spy`` with ``epc_spy_play`` (two ``epc_crc16_d32`` per lane) and four ``epc_ram_1rw``
+     -
+   * - Occupancy monitor
+     - ``epc_monitor`` with two ``epc_monitor_popcount``
+     - ``COUNT_W`` = 32
 
 3.1 Reset synchronizer (``epc_reset_sync``)
 -------------------------------------------
@@ -275,7 +339,8 @@ The tower unit delays the main stream by one word and presents, for row group ``
 row ``4k-1+j``, tower ``(c, 4k-1+j)`` at ``[(j*17 + c)*8 +: 8]``). Row -1 reads as zero. Row 32 and
 its corner come from logical lane 16 (words 1 to 4 hold row 32, columns 0 to 15, word 5 bits 7:0
 hold the corner) and are held from the halo lane's early words. Column 16 comes from logical lane
-17. The masks of rows ``4k-1`` to ``4k+3`` are presented the same way, with row -1 cleared.
+17. The masks of rows ``4k-1`` to ``4k+3`` are presented in ``twr_join_right`` and ``twr_join_up``
+for columns 0 to 15 only, the bit of tower ``(c, 4k-1+j)`` at ``j*16 + c``, with row -1 cleared.
 
 The preshower image covers columns -1 to 17 and rows 0 to 32. Cell ``(c, r)`` has index
 ``n = r*19 + c + 1``, its preshower bit is bit ``2n`` and its bi-pad bit is bit ``2n+1`` of the
