@@ -82,8 +82,9 @@ The findings of both readings are listed in the following table.
      - High
      - The fraction test uses the unsaturated 12-bit sum and a saturated center always passes.
        Saturation applies only to the reported ET.
-     - ``test_cluster_path.py::saturated_centers``, ``saturated_center_fractions_0_32``,
-       ``saturated_center_fractions_1_63``, ``equal_maxima_and_saturation``
+     - ``test_cluster_path.py::saturated_center_fractions_0_32``,
+       ``saturated_center_fractions_1_63``, ``equal_maxima_and_saturation``,
+       ``dv/unit/cluster::saturated_towers``
    * - 8
      - A crossing with a hadron, a photon and an electron above threshold cannot be sent with two
        selector type slots.
@@ -98,8 +99,9 @@ The findings of both readings are listed in the following table.
      - High
      - A release-phase register rotates the read schedule, and the budget books the CRC word, the
        receiver and the release spread.
-     - ``test_latency.py`` at every arrival phase 0 to 9 (38 cycles), ``test_cluster_path.py::latency_ecal``,
-       ``latency_hcal``
+     - ``test_latency.py::latency_at_phase``, ``hcal_latency_at_phase`` and
+       ``latency_in_selector_mode`` at every arrival phase 0 to 9 (38 cycles),
+       ``test_cluster_path.py::latency_ecal``, ``latency_hcal``
    * - 10
      - With H_DOWN equal to ALIGN the main release invalidates a slot before the down halo reads it,
        and reads the epoch ring before the left point writes it.
@@ -168,7 +170,8 @@ against the specification. Each is kept with its fix and the test that covers it
        crossing before still read it.
      - High
      - Two sets are kept, each tagged with its BX ID, and every block pair picks its own.
-     - Assertion ``a_ecal_same_crossing`` in every HCAL test
+     - Assertion ``a_ecal_same_crossing`` of ``epc_hcal_comb_checker``, bound in every HCAL-mode
+       test, such as ``test_hcal.py::random_crossings`` and ``test_commit_traffic.py::commits_hcal``
    * - 17
      - An APB access to the HCAL match LUT takes a cycle that a lookup needs.
      - High
@@ -208,14 +211,16 @@ against the specification. Each is kept with its fix and the test that covers it
      - Spy RAM rows hold random data after reset, and a staging read would release them.
      - Medium
      - A written flag per row, so an unwritten row reads and plays as zero.
-     - ``test_spy.py::reset_in_capture_and_playback``, ``test_spy_smoke.py``
+     - ``test_spy.py::reset_in_capture_and_playback``, ``test_spy_smoke.py::reset_in_capture``,
+       ``test_spy_unmarked.py::unwritten_rows_drop_lock``
    * - 24
      - The particle ID unit reads the tower unit's preshower image without a copy, so a maximum
        delayed by two cycles would read the next crossing's image.
      - Medium
      - Two checker assertions bound to ``epc_pid`` (lookup BX equals image BX, no image load while
        a crossing's pairs are read).
-     - Every ECAL test through ``epc_pid_checker``
+     - Checker ``epc_pid_checker``, bound in every ECAL-mode test, such as
+       ``test_cluster_path.py::random_crossings_2x2`` and ``random_crossings_3x3``
    * - 25
      - Halo frames of crossings cut by a BCR that moves the timeline were flagged only for their
        first strobes, so halo headers 7 to 14 cycles after the BCR went out unflagged.
