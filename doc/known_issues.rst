@@ -81,6 +81,9 @@ None at present.
   own, so the early arrival should include its insertion delay, for example by timing the input
   delays against a clock pin of the partition (``set_input_delay -reference_pin``).
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
+* ``EPC_K_LEFT`` (6) and ``EPC_K_DOWN`` (12) in ``rtl/include/epc_defs.vh`` are not used and do not
+  give the halo header offset, which is 14 cycles after offset 0 for both halo lanes. A unit or
+  test that takes them for that offset would be wrong.
 * The frame-sync, failover and monitor proofs each keep a reference machine that is repeated, line
   for line, in the matching checker of ``dv/sva``, because sby takes immediate assertions and the
   simulation checkers use concurrent ones. A change to a rule has to be made in both copies.
