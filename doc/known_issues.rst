@@ -81,9 +81,6 @@ None at present.
   own, so the early arrival should include its insertion delay, for example by timing the input
   delays against a clock pin of the partition (``set_input_delay -reference_pin``).
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
-* ``EPC_K_LEFT`` (6) and ``EPC_K_DOWN`` (12) in ``rtl/include/epc_defs.vh`` are not used and do not
-  give the halo header offset, which is 14 cycles after offset 0 for both halo lanes. A unit or
-  test that takes them for that offset would be wrong.
 * The frame-sync, failover and monitor proofs each keep a reference machine that is repeated, line
   for line, in the matching checker of ``dv/sva``, because sby takes immediate assertions and the
   simulation checkers use concurrent ones. A change to a rule has to be made in both copies.
@@ -111,7 +108,7 @@ None at present.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case, in ECAL mode. A FAILOVER_CLEAR in the evaluation that drops a latch, a
   drop in selector mode and a commit while a spare is still in hunt are not run.
-* The top-n selector is 118,551 cells in ``make synth``, about three times the 40,000 that the
+* The top-n selector is 118,745 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   has a source-count parameter for a reduced-size layout, which has not been run.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next

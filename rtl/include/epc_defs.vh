@@ -205,8 +205,6 @@ localparam integer EPC_LEFT_W1_OFS    = 4;
 localparam integer EPC_DOWN_W1_OFS    = 10;
 localparam integer EPC_RES_OFS        = 30;
 localparam integer EPC_K_MAIN         = 32;
-localparam integer EPC_K_LEFT         = 6;
-localparam integer EPC_K_DOWN         = 12;
 
 // ---------------------------------------------------------------------------
 // Counters

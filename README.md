@@ -93,7 +93,7 @@ partition are given after them.
 
 | Figure | Result | Requirement | Measured by |
 |--------|--------|-------------|-------------|
-| Latency, last payload word to maxima header, ECAL and HCAL mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py`) |
+| Latency, last payload word to maxima header, ECAL and HCAL mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`) |
 | Latency with shower traffic at the minimum alignment, ECAL and HCAL mode | 38 cycles | at most 40 | `make test` (`test_cluster_path.py::latency_ecal`, `latency_hcal`) |
 | Latency in selector mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_in_selector_mode`) |
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
