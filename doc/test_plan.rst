@@ -127,6 +127,23 @@ them.
        a latched lane a new primary and freeing the spare for a later failure, and REMAP making
        the spare lane the primary with the dead link named as SPARE, each with the expected source,
        degraded bit and CNT_FAILOVER at every read point
+   * - ``dv/tests/test_failover_more.py``
+     - Failover cases against the chip model and the data as sent, with the latch events and
+       CNT_FAILOVER expected at every read point: FAILOVER_CLEAR in the first evaluation of a new
+       epoch at the main and left points after SPARE moved to a lane carrying the latched lane, and
+       at the down point after REMAP moved the latched lane and the freed spare took another, a
+       REMAP drop in selector mode, commits while the spare is still in hunt (one moving no lane,
+       one moving SPARE to a standby lane), and BCR errors between the left and main latches and
+       while the spare confirms its second frame
+   * - ``dv/tests/test_hcal_lut_bcr.py``
+     - HCAL match LUT accesses around 18 BCR errors that keep the BX ID and cut a crossing in timer
+       phases 0 to 8, with every slot looked up in every block: wait states measured at the pins
+       (at most 11 away from a BCR, at most 19 near one), reads and writes against the last value
+       stored, and every frame against the model except the first crossing after each BCR
+   * - ``dv/tests/test_bcr_phase_move.py``
+     - The first crossing read after a BCR error that keeps the BX ID, in timer phases 0 to 8,
+       compared with the model on the maxima and unerased maxima lanes (expected failure,
+       ``doc/known_issues.rst`` section 3)
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
