@@ -51,14 +51,14 @@ None at present.
 3. Known test failures
 ======================
 
-* ``test_bcr_phase_move.py::first_crossing_after_move`` is marked as an expected failure. After a
-  BCR error that moves only the phase (BCR_OFFSET equal to the BX ID that follows, timer phase 0 to
-  8, release phase 0) in ECAL mode, every lane of the next crossing passes its checks and its
-  header leaves at t + 33, after the restart window of section 5.1. Apart from the BCR in phase 7,
-  the first crossing read after a timeline move leaves with a zero payload
-  on the maxima and unerased maxima lanes, where section 7.2 keeps the data of passing lanes. The
-  frame is flagged degraded by the BCR error window, so no data are silently wrong. HCAL mode sends
-  the same crossing with zero maxima.
+* ``test_bcr_phase_move.py::first_crossing_after_move`` is marked as an expected failure. A BCR
+  error in cycle ``t`` moves only the phase (BCR_OFFSET equal to the BX ID that follows, timer phase
+  0 to 8, release phase 0, ECAL mode). Every lane of the crossing checked in cycle ``t + 1`` passes,
+  and its headers leave at ``t + 33``, after the restart window of section 5.1. For a BCR in any
+  phase but 7, the first crossing read after a timeline move leaves with a zero payload on the
+  maxima and unerased maxima lanes, where section 7.2 keeps the data of passing lanes. The frames
+  are flagged degraded by the BCR error window, so no data are silently wrong. In HCAL mode the
+  maxima of that crossing are zero as well (seen for BCRs in phases 0 to 3).
 
 4. Weaknesses
 =============
