@@ -51,14 +51,17 @@ None at present.
 3. Known test failures
 ======================
 
-* ``test_bcr_phase_move.py::first_crossing_after_move`` is marked as an expected failure. A BCR
-  error in cycle ``t`` moves only the phase (BCR_OFFSET equal to the BX ID that follows, timer phase
-  0 to 8, release phase 0, ECAL mode). Every lane of the crossing checked in cycle ``t + 1`` passes,
-  and its headers leave at ``t + 33``, after the restart window of section 5.1. For a BCR in any
-  phase but 7, the first crossing read after a timeline move leaves with a zero payload on the
-  maxima and unerased maxima lanes, where section 7.2 keeps the data of passing lanes. The frames
-  are flagged degraded by the BCR error window, so no data are silently wrong. In HCAL mode the
-  maxima of that crossing are zero as well (seen for BCRs in phases 0 to 3).
+* ``test_bcr_phase_move.py::first_crossing_after_move`` and ``first_bcr_keeps_bx`` are marked as
+  expected failures. A BCR in cycle ``t`` moves only the phase (BCR_OFFSET equal to the BX ID that
+  follows, timer phase 0 to 8, release phase 0). Every lane of the crossing checked in cycle
+  ``t + 1`` passes, and its headers leave at ``t + 33``, after the restart window of section 5.1.
+  For a BCR in most phases (all but 7 for a BCR error, all but 0 and 7 for the first BCR),
+  the first crossing read after a timeline move leaves with a zero payload
+  on the maxima and unerased maxima lanes, where section 7.2 keeps the data of passing lanes. The
+  frames carry the degraded bit, so no data are silently wrong. After a BCR error the bit is due to
+  the BCR error window, but after the first BCR, which is no error, section 5.1 leaves these
+  frames clean. In HCAL mode the maxima of that crossing are zero as well (seen for BCR errors in
+  phases 0 to 3).
 
 4. Weaknesses
 =============

@@ -141,9 +141,10 @@ them.
        (at most 11 away from a BCR, at most 19 near one), reads and writes against the last value
        stored, and every frame against the model except the first crossing after each BCR
    * - ``dv/tests/test_bcr_phase_move.py``
-     - The first crossing read after a BCR error that keeps the BX ID, in timer phases 0 to 8,
-       compared with the model on the maxima and unerased maxima lanes (expected failure,
-       ``doc/known_issues.rst`` section 3)
+     - The first crossing read after a BCR that keeps the BX ID, compared with the model on the
+       maxima and unerased maxima lanes, for BCR errors in timer phases 0 to 8 and for a first BCR
+       in phase 3 with the senders running from reset (expected failures, ``doc/known_issues.rst``
+       section 3)
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits

@@ -11,9 +11,10 @@ from model.lanepath import PHASES, consumed_lanes
 from tb.cases import seed_of
 from test_failover import failover_plan
 from test_hcal_lut_bcr import SPACING, PhaseMoveRun
-from test_lane_path import MAIN_TO_HEADER, at_cycle, delays_for
+from test_lane_path import CRC_POSITION, MAIN_TO_HEADER, RESET_SYNC, at_cycle, delays_for
 
-ZERO_PAYLOAD = "the first crossing read after a timeline move leaves with a zero payload"
+ZERO_PAYLOAD    = "the first crossing read after a timeline move leaves with a zero payload"
+FIRST_BCR_PHASE = 3
 
 
 @cocotb.test()
@@ -58,11 +59,56 @@ async def first_crossing_after_move(dut):
     assert not errors, "\n".join(errors)
 
 
+@cocotb.test()
+async def first_bcr_keeps_bx(dut):
+    """Senders follow the timer from reset, and the first BCR moves only its phase."""
+    seed = seed_of("test_bcr_phase_move", "first_bcr_keeps_bx")
+    plan = failover_plan(seed, mode=Mode.ECAL, crossings=60, failover_en=0)
+    plan.delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
+    run = PhaseMoveRun(dut, plan)
+    await run.start()
+    env, regs = run.env, run.regs
+
+    # The bench timeline starts at the first BCR, so the timer from reset (phase 0 and BX ID 0
+    # after the reset synchronizer) is given to it as its first segment.
+    origin = run.last_reset() + 1 + RESET_SYNC
+    env.timeline.segments = [(0, origin, 0)]
+    now, _ = env.timeline.locate(env.cycle)
+    env.serializer.start(now + 2)
+    run.commit_bx = now + 8
+    await env.write(regs.REG_COMMIT_BX, run.commit_bx)
+    await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+    run.arm_cycle = env.cycle
+
+    cycle = origin + PHASES * (now + 30) + FIRST_BCR_PHASE
+    await at_cycle(env, cycle - 20)
+    await run.set_offset_for(cycle)
+    await run.bcr(cycle)
+    await env.until(cycle + PHASES * 20)
+    await run.finish()
+    run.run_model()
+    assert not run.result.timeline.bcr_errors
+
+    # the crossings before the BCR and from the second one after it match the model
+    first_header = run.model_cycle(cycle) + 1 + MAIN_TO_HEADER
+    run.skip_windows.append((run.model_cycle(cycle) - CRC_POSITION, first_header + 1))
+    errors = run.compare()
+    assert not errors, "\n".join(errors)
+    check = run.model_cycle(cycle) + 1
+    rel = next(rel for rel in run.result.releases["main"] if rel.check_cycle == check)
+    assert all(rel.passed[lane] for lane in consumed_lanes("main", Mode.ECAL))
+    for lane in (OUT_MAXIMA, OUT_CAND):
+        frame = run.result.frame_at(lane, check + MAIN_TO_HEADER)
+        seen, present = run.out_words(lane, frame.header_cycle)
+        assert not frame.degraded and all(present), lane
+        assert seen == frame.words, f"output lane {lane}: {[hex(word) for word in seen[:9]]}"
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
-TESTS = ["first_crossing_after_move"]
-KNOWN = {"first_crossing_after_move": pytest.mark.xfail(reason=ZERO_PAYLOAD, strict=True)}
+TESTS = ["first_crossing_after_move", "first_bcr_keeps_bx"]
+KNOWN = {name: pytest.mark.xfail(reason=ZERO_PAYLOAD, strict=True) for name in TESTS}
 
 
 @pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN

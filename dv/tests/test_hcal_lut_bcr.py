@@ -63,6 +63,7 @@ class PhaseMoveRun(FailoverRun):
     def __init__(self, dut, plan):
         super().__init__(dut, plan)
         self.offset_writes: List[Tuple[int, int]] = []
+        self.commit_bx = None
 
     def run_model(self):
         self.origin = self.find_origin()
@@ -75,8 +76,10 @@ class PhaseMoveRun(FailoverRun):
             if pulse:
                 bcr.append(cycle - first)
         plan = self.plan
-        commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle),
-                          commit_bx=(plan.bcr_offset + self.commit_crossing) % plan.orbit)]
+        commit_bx = self.commit_bx
+        if commit_bx is None:
+            commit_bx = (plan.bcr_offset + self.commit_crossing) % plan.orbit
+        commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle), commit_bx=commit_bx)]
         model = ChipModel(self.setup_config(), {0: BankConfig(), 1: self.bank()}, commits)
         writes = [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=value)
                   for cycle, value in self.offset_writes]
