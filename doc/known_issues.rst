@@ -55,13 +55,13 @@ None at present.
   expected failures. A BCR in cycle ``t`` moves only the phase (BCR_OFFSET equal to the BX ID that
   follows, timer phase 0 to 8, release phase 0). Every lane of the crossing checked in cycle
   ``t + 1`` passes, and its headers leave at ``t + 33``, after the restart window of section 5.1.
-  For a BCR in most phases (all but 7 for a BCR error, all but 0 and 7 for the first BCR),
+  For a BCR error in any phase but 7, and for a first BCR in phase 3,
   the first crossing read after a timeline move leaves with a zero payload
   on the maxima and unerased maxima lanes, where section 7.2 keeps the data of passing lanes. The
   frames carry the degraded bit, so no data are silently wrong. After a BCR error the bit is due to
   the BCR error window, but after the first BCR, which is no error, section 5.1 leaves these
-  frames clean. In HCAL mode the maxima of that crossing are zero as well (seen for BCR errors in
-  phases 0 to 3).
+  frames clean. The HCAL maxima of that crossing are zero as well, so ``test_hcal_lut_bcr.py``
+  leaves them out of its comparison.
 
 4. Weaknesses
 =============
