@@ -189,31 +189,32 @@ endmodule
 // ----------------------------------------------------------------------------
 // Cluster former
 // ----------------------------------------------------------------------------
-module epc_cluster_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         twr_valid_i,
-    input logic [  2:0] twr_idx_i,
-    input logic [ 11:0] twr_bx_i,
-    input logic [  3:0] twr_epoch_i,
-    input logic         twr_degraded_i,
-    input logic [  1:0] cfg_cluster3_i,
-    input logic         clu_valid_s2,
-    input logic [767:0] clu_raw3_s2,
-    input logic [639:0] clu_et3_s2,
-    input logic         clu_valid_o,
-    input logic [  2:0] clu_idx_o,
-    input logic [639:0] clu_et_o,
-    input logic [ 63:0] clu_qual_o,
-    input logic [127:0] clu_quad_o,
-    input logic [ 11:0] clu_bx_o,
-    input logic [  3:0] clu_epoch_o,
-    input logic         clu_degraded_o
+module epc_cluster_checker #(
+    parameter int NUM_COLS = 16
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     twr_valid_i,
+    input logic [              2:0] twr_idx_i,
+    input logic [             11:0] twr_bx_i,
+    input logic [              3:0] twr_epoch_i,
+    input logic                     twr_degraded_i,
+    input logic [              1:0] cfg_cluster3_i,
+    input logic                     clu_valid_s2,
+    input logic [4*12*NUM_COLS-1:0] clu_raw3_s2,
+    input logic [4*10*NUM_COLS-1:0] clu_et3_s2,
+    input logic                     clu_valid_o,
+    input logic [              2:0] clu_idx_o,
+    input logic [4*10*NUM_COLS-1:0] clu_et_o,
+    input logic [   4*NUM_COLS-1:0] clu_qual_o,
+    input logic [ 4*2*NUM_COLS-1:0] clu_quad_o,
+    input logic [             11:0] clu_bx_o,
+    input logic [              3:0] clu_epoch_o,
+    input logic                     clu_degraded_o
 );
 
   localparam int LATENCY = 4;
-  localparam int CANDS = 64;
-  localparam int COLS = 16;
+  localparam int CANDS = 4 * NUM_COLS;
   localparam logic [2:0] LAST_IDX = 3'd7;
   localparam logic [9:0] SUM_SAT = 10'd1023;
   localparam logic [9:0] SUM2_MAX = 10'd1016;
@@ -303,10 +304,10 @@ module epc_cluster_checker (
   a_sum3_edges :
   assert property (@(posedge clk) disable iff (!active)
       clu_valid_o && mode3_o |-> clu_qual_o[0] == 1'b0
-          && clu_qual_o[COLS] == 1'b0
-          && clu_qual_o[2*COLS] == 1'b0
-          && clu_qual_o[3*COLS] == 1'b0
-          && (clu_idx_o != 3'd0 || clu_qual_o[COLS-1:0] == '0));
+          && clu_qual_o[NUM_COLS] == 1'b0
+          && clu_qual_o[2*NUM_COLS] == 1'b0
+          && clu_qual_o[3*NUM_COLS] == 1'b0
+          && (clu_idx_o != 3'd0 || clu_qual_o[NUM_COLS-1:0] == '0));
 
   // per candidate
   for (genvar cand = 0; cand < CANDS; cand++) begin : g_cand
@@ -314,7 +315,7 @@ module epc_cluster_checker (
     wire [ 1:0] quad = clu_quad_o[cand*2+:2];
     wire [11:0] raw3 = clu_raw3_s2[cand*12+:12];
     wire [ 9:0] et3 = clu_et3_s2[cand*10+:10];
-    wire        edge_cand = (cand % COLS == 0) || (cand < COLS && clu_idx_o == 3'd0);
+    wire        edge_cand = (cand % NUM_COLS == 0) || (cand < NUM_COLS && clu_idx_o == 3'd0);
 
     // a 2x2 sum tops out at 1016 unless saturated
     a_sum2_range :
@@ -352,7 +353,9 @@ bind epc_tower epc_tower_checker u_tower_checker (
     .twr_ps_bx_o     (twr_ps_bx_o)
 );
 
-bind epc_cluster epc_cluster_checker u_cluster_checker (
+bind epc_cluster epc_cluster_checker #(
+    .NUM_COLS(NUM_COLS)
+) u_cluster_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .twr_valid_i   (twr_valid_i),

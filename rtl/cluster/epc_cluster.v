@@ -2,39 +2,41 @@
 // epc_cluster.v : masked 2x2 and 3x3 cluster sums
 // ============================================================================
 
-module epc_cluster (
-    input  wire         clk,
-    input  wire         rst_n,
+module epc_cluster #(
+    parameter integer NUM_COLS = 16
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
     // row groups
-    input  wire         twr_valid_i,
-    input  wire [  2:0] twr_idx_i,
-    input  wire [815:0] twr_rows_i,
-    input  wire [ 79:0] twr_join_right_i,
-    input  wire [ 79:0] twr_join_up_i,
-    input  wire [ 11:0] twr_bx_i,
-    input  wire [  3:0] twr_epoch_i,
-    input  wire         twr_degraded_i,
+    input  wire                        twr_valid_i,
+    input  wire [                 2:0] twr_idx_i,
+    input  wire [6*8*(NUM_COLS+1)-1:0] twr_rows_i,
+    input  wire [      5*NUM_COLS-1:0] twr_join_right_i,
+    input  wire [      5*NUM_COLS-1:0] twr_join_up_i,
+    input  wire [                11:0] twr_bx_i,
+    input  wire [                 3:0] twr_epoch_i,
+    input  wire                        twr_degraded_i,
     // banked configuration
-    input  wire [  1:0] cfg_cluster3_i,
-    input  wire [ 11:0] cfg_fraction_i,
+    input  wire [                 1:0] cfg_cluster3_i,
+    input  wire [                11:0] cfg_fraction_i,
     // candidates
-    output reg          clu_valid_o,
-    output reg  [  2:0] clu_idx_o,
-    output reg  [639:0] clu_et_o,
-    output reg  [ 63:0] clu_qual_o,
-    output reg  [127:0] clu_quad_o,
-    output reg  [ 11:0] clu_bx_o,
-    output reg  [  3:0] clu_epoch_o,
-    output reg          clu_degraded_o
+    output reg                         clu_valid_o,
+    output reg  [                 2:0] clu_idx_o,
+    output reg  [   4*10*NUM_COLS-1:0] clu_et_o,
+    output reg  [      4*NUM_COLS-1:0] clu_qual_o,
+    output reg  [    4*2*NUM_COLS-1:0] clu_quad_o,
+    output reg  [                11:0] clu_bx_o,
+    output reg  [                 3:0] clu_epoch_o,
+    output reg                         clu_degraded_o
 );
 
   `include "epc_defs.vh"
 
   // verilog_format: off
-  localparam integer              ROW_W        = EPC_HALO_COLS * EPC_ET_W;
+  localparam integer              ROW_W        = (NUM_COLS + 1) * EPC_ET_W;
   localparam integer              ANCHOR_ROWS  = 5;
-  localparam integer              ANCHORS      = ANCHOR_ROWS * EPC_COLS;
-  localparam integer              CANDS        = EPC_CANDS_PER_WORD;
+  localparam integer              ANCHORS      = ANCHOR_ROWS * NUM_COLS;
+  localparam integer              CANDS        = EPC_ROWS_PER_WORD * NUM_COLS;
   localparam integer              SIDE_W       = EPC_ET_W + 3;
   localparam integer              PROD_W       = EPC_FRAC_W + EPC_RAW3_W;
   localparam integer              CENTER_SHIFT = 6;
@@ -144,8 +146,8 @@ module epc_cluster (
 
   generate
     for (slot = 0; slot < ANCHOR_ROWS; slot = slot + 1) begin : g_anchor_row
-      for (col = 0; col < EPC_COLS; col = col + 1) begin : g_anchor
-        localparam integer ANCHOR = slot * EPC_COLS + col;
+      for (col = 0; col < NUM_COLS; col = col + 1) begin : g_anchor
+        localparam integer ANCHOR = slot * NUM_COLS + col;
         localparam integer LOW_LSB = slot * ROW_W + col * EPC_ET_W;
         localparam integer HIGH_LSB = LOW_LSB + ROW_W;
 
@@ -190,13 +192,13 @@ module epc_cluster (
 
   generate
     for (slot = 1; slot <= EPC_ROWS_PER_WORD; slot = slot + 1) begin : g_center_row
-      for (col = 0; col < EPC_COLS; col = col + 1) begin : g_center
-        localparam integer CAND = (slot - 1) * EPC_COLS + col;
+      for (col = 0; col < NUM_COLS; col = col + 1) begin : g_center
+        localparam integer CAND = (slot - 1) * NUM_COLS + col;
         localparam integer MID_LSB = slot * ROW_W + col * EPC_ET_W;
         localparam integer LOW_LSB = MID_LSB - ROW_W;
         localparam integer HIGH_LSB = MID_LSB + ROW_W;
-        localparam integer MID_MASK = slot * EPC_COLS + col;
-        localparam integer LOW_MASK = MID_MASK - EPC_COLS;
+        localparam integer MID_MASK = slot * NUM_COLS + col;
+        localparam integer LOW_MASK = MID_MASK - NUM_COLS;
 
         wire [EPC_ET_W-1:0] clu_center = twr_rows_i[MID_LSB+:EPC_ET_W];
         wire [EPC_ET_W-1:0] clu_down = twr_rows_i[LOW_LSB+:EPC_ET_W];
@@ -295,7 +297,7 @@ module epc_cluster (
     end
 
     for (item = 0; item < CANDS; item = item + 1) begin : g_raw3
-      localparam integer ANCHOR = item + EPC_COLS;
+      localparam integer ANCHOR = item + NUM_COLS;
 
       wire [EPC_RAW3_W-1:0] clu_own_x = {2'b00, clu_sum2_s1[ANCHOR*EPC_SUM_W+:EPC_SUM_W]};
       wire [EPC_RAW3_W-1:0] clu_side_x = {1'b0, clu_side_s1[item*SIDE_W+:SIDE_W]};
@@ -334,9 +336,9 @@ module epc_cluster (
 
   generate
     for (slot = 1; slot <= EPC_ROWS_PER_WORD; slot = slot + 1) begin : g_select_row
-      for (col = 0; col < EPC_COLS; col = col + 1) begin : g_select
-        localparam integer CAND = (slot - 1) * EPC_COLS + col;
-        localparam integer OWN = slot * EPC_COLS + col;
+      for (col = 0; col < NUM_COLS; col = col + 1) begin : g_select
+        localparam integer CAND = (slot - 1) * NUM_COLS + col;
+        localparam integer OWN = slot * NUM_COLS + col;
 
         wire [EPC_SUM_W-1:0] clu_own_et2 = clu_et2_s2[OWN*EPC_SUM_W+:EPC_SUM_W];
         wire [EPC_SUM_W-1:0] clu_et3 = clu_et3_s2[CAND*EPC_SUM_W+:EPC_SUM_W];
@@ -359,8 +361,8 @@ module epc_cluster (
           assign clu_quad_c3[CAND*EPC_QUAD_W+:EPC_QUAD_W] = QUAD_OWN;
         end else begin : g_inner
           // highest of the four 2x2 clusters holding the center, ties low
-          wire [EPC_SUM_W-1:0] clu_et_0 = clu_et2_s2[(OWN-EPC_COLS-1)*EPC_SUM_W+:EPC_SUM_W];
-          wire [EPC_SUM_W-1:0] clu_et_1 = clu_et2_s2[(OWN-EPC_COLS)*EPC_SUM_W+:EPC_SUM_W];
+          wire [EPC_SUM_W-1:0] clu_et_0 = clu_et2_s2[(OWN-NUM_COLS-1)*EPC_SUM_W+:EPC_SUM_W];
+          wire [EPC_SUM_W-1:0] clu_et_1 = clu_et2_s2[(OWN-NUM_COLS)*EPC_SUM_W+:EPC_SUM_W];
           wire [EPC_SUM_W-1:0] clu_et_2 = clu_et2_s2[(OWN-1)*EPC_SUM_W+:EPC_SUM_W];
           wire [EPC_SUM_W-1:0] clu_et_3 = clu_own_et2;
           wire clu_pick_1 = clu_et_1 > clu_et_0;
