@@ -94,25 +94,25 @@ def fill_expected(crossing: Crossing, bank: Bank) -> None:
     crossing.pairs = [blocks[2 * p] + blocks[2 * p + 1] for p in range(4)]
 
 
-def rows_word(towers: np.ndarray, group: int) -> int:
+def rows_word(towers: np.ndarray, group: int, cols: int = COLS) -> int:
     word = 0
     for slot in range(ROW_SLOTS):
         row = 4 * group - 1 + slot
         if row < 0:
             continue
-        for column in range(IMAGE_COLS):
-            word |= int(towers[row, column]) << ((slot * IMAGE_COLS + column) * 8)
+        for column in range(cols + 1):
+            word |= int(towers[row, column]) << ((slot * (cols + 1) + column) * 8)
     return word
 
 
-def mask_word(mask: np.ndarray, group: int) -> int:
+def mask_word(mask: np.ndarray, group: int, cols: int = COLS) -> int:
     word = 0
     for slot in range(MASK_SLOTS):
         row = 4 * group - 1 + slot
         if row < 0:
             continue
-        for column in range(COLS):
-            word |= int(mask[row, column]) << (slot * COLS + column)
+        for column in range(cols):
+            word |= int(mask[row, column]) << (slot * cols + column)
     return word
 
 
@@ -127,6 +127,13 @@ class Bench:
     def __init__(self, dut, banks):
         self.dut = dut
         self.banks = banks
+
+        # A narrower cluster former sees columns 0 to cols of the chip image,
+        # column cols taking the place of the halo, and has no maximum finder.
+        self.cols = len(dut.clu_qual_o) // 4
+        self.blocks = self.cols == COLS
+        if not 0 < self.cols <= COLS or len(dut.clu_qual_o) % 4:
+            raise ValueError(f"clu_qual_o has {len(dut.clu_qual_o)} bits")
         self.cycle = 0
         self.starts = []
         self.candidates = []
@@ -170,16 +177,17 @@ class Bench:
                 et = int(dut.clu_et_o.value)
                 qual = int(dut.clu_qual_o.value)
                 quad = int(dut.clu_quad_o.value)
+                count = 4 * self.cols
                 self.candidates.append((
                     self.cycle,
                     int(dut.clu_idx_o.value),
-                    [field_of(et, i, 10) for i in range(64)],
-                    [field_of(qual, i, 1) for i in range(64)],
-                    [field_of(quad, i, 2) for i in range(64)],
+                    [field_of(et, i, 10) for i in range(count)],
+                    [field_of(qual, i, 1) for i in range(count)],
+                    [field_of(quad, i, 2) for i in range(count)],
                     (int(dut.clu_bx_o.value), int(dut.clu_epoch_o.value),
                      int(dut.clu_degraded_o.value)),
                 ))
-            if int(dut.mxf_valid_o.value):
+            if self.blocks and int(dut.mxf_valid_o.value):
                 et = int(dut.mxf_et_o.value)
                 addr = int(dut.mxf_addr_o.value)
                 quad = int(dut.mxf_quad_o.value)
@@ -203,9 +211,9 @@ class Bench:
                 if offset < ROW_GROUPS:
                     dut.twr_valid_i.value = 1
                     dut.twr_idx_i.value = offset
-                    dut.twr_rows_i.value = rows_word(crossing.towers, offset)
-                    dut.twr_join_right_i.value = mask_word(crossing.join_right, offset)
-                    dut.twr_join_up_i.value = mask_word(crossing.join_up, offset)
+                    dut.twr_rows_i.value = rows_word(crossing.towers, offset, self.cols)
+                    dut.twr_join_right_i.value = mask_word(crossing.join_right, offset, self.cols)
+                    dut.twr_join_up_i.value = mask_word(crossing.join_up, offset, self.cols)
                     dut.twr_bx_i.value = crossing.bx
                     dut.twr_epoch_i.value = crossing.epoch
                     dut.twr_degraded_i.value = crossing.degraded
@@ -227,7 +235,7 @@ class Bench:
         # one candidate word per row group and one pair per block row, in order
         if len(self.candidates) != ROW_GROUPS * len(crossings):
             report(f"{len(self.candidates)} candidate words for {len(crossings)} crossings")
-        if len(self.pairs) != 4 * len(crossings):
+        if self.blocks and len(self.pairs) != 4 * len(crossings):
             report(f"{len(self.pairs)} block pairs for {len(crossings)} crossings")
 
         candidate_delays = set()
@@ -246,16 +254,18 @@ class Bench:
                 if index != group or seen_tag != tag:
                     report(f"{name} group {group}: index/tag seen {index} {seen_tag}, "
                            f"expected {group} {tag}")
-                for i in range(64):
-                    where = f"{name} candidate ({i % 16}, {4 * group + i // 16})"
-                    if want_et[i] is not None and et[i] != want_et[i]:
-                        report(f"{where}: ET seen {et[i]}, expected {want_et[i]}")
-                    if qual[i] != want_qual[i]:
-                        report(f"{where}: qualified seen {qual[i]}, expected {want_qual[i]}")
-                    if want_quad[i] is not None and quad[i] != want_quad[i]:
-                        report(f"{where}: quadrant seen {quad[i]}, expected {want_quad[i]}")
+                for seen in range(4 * self.cols):
+                    row, column = divmod(seen, self.cols)
+                    i = row * COLS + column
+                    where = f"{name} candidate ({column}, {4 * group + row})"
+                    if want_et[i] is not None and et[seen] != want_et[i]:
+                        report(f"{where}: ET seen {et[seen]}, expected {want_et[i]}")
+                    if qual[seen] != want_qual[i]:
+                        report(f"{where}: qualified seen {qual[seen]}, expected {want_qual[i]}")
+                    if want_quad[i] is not None and quad[seen] != want_quad[i]:
+                        report(f"{where}: quadrant seen {quad[seen]}, expected {want_quad[i]}")
 
-            for pair in range(4):
+            for pair in range(4 if self.blocks else 0):
                 position = 4 * number + pair
                 if position >= len(self.pairs):
                     break
