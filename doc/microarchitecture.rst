@@ -293,6 +293,28 @@ tower, qualified by the local-maximum and fraction rules, and its quadrant code 
 the highest of the four 2x2 clusters containing the center (0 for ``(c-1, r-1)``, 1 for
 ``(c, r-1)``, 2 for ``(c-1, r)``, 3 for ``(c, r)``, ties to the lower code).
 
+The number of own columns is the parameter ``NUM_COLS``, 16 by default. ``epc_top`` uses the
+default, and the maximum finder is built for 16 columns only. A smaller value gives the cluster former of a chip with
+``NUM_COLS`` columns and 32 rows. Column ``NUM_COLS`` takes the place of the halo column, column 0
+is still never a 3x3 center, and the row group stream and its timing are unchanged. The layout
+partition uses ``NUM_COLS`` = 8. The ports that scale with the parameter are given in the
+following table, with ``n`` for ``NUM_COLS``.
+
+=======================================  ===========  ======================================================
+Port                                     Width        Layout
+=======================================  ===========  ======================================================
+``twr_rows_i``                           48 (n + 1)   Tower ``(c, 4k-1+j)`` at ``[(j*(n+1) + c)*8 +: 8]``
+``twr_join_right_i``, ``twr_join_up_i``  5n           Mask of ``(c, 4k-1+j)`` at bit ``j*n + c``
+``clu_et_o``                             40n          Candidate ``(c, 4k+i)`` at ``[(i*n + c)*10 +: 10]``
+``clu_qual_o``                           4n           Candidate ``(c, 4k+i)`` at bit ``i*n + c``
+``clu_quad_o``                           8n           Candidate ``(c, 4k+i)`` at ``[(i*n + c)*2 +: 2]``
+=======================================  ===========  ======================================================
+
+A candidate depends only on the towers of its own and the two neighbouring columns and on the masks
+of its own and the left column. The expected candidates of a reduced former are therefore those of
+the reference model for columns 0 to ``n - 1`` of a full image whose column ``n`` holds the halo
+values, which is how ``dv/unit/cluster_small`` checks it at ``n`` = 8.
+
 3.9 Maximum finder (``epc_maxfind``)
 ------------------------------------
 

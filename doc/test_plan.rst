@@ -47,6 +47,9 @@ them.
    * - ``dv/unit/cluster``
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes
+   * - ``dv/unit/cluster_small``
+     - The same tests on the cluster former alone at eight columns (``NUM_COLS`` = 8), with column 8
+       of each image as the halo column and the candidates of columns 0 to 7 checked
    * - ``dv/tests/test_selector_model.py``
      - The selector model's sort against a threshold count of the highest eligible inputs, typing,
        the candidate word layout and the SEL_SLOT fields
