@@ -293,8 +293,26 @@ class Bench:
         assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
 
 
+def shifted(crossing: Crossing, first: int) -> Crossing:
+    """The crossing with column ``first`` of its image moved to column 0."""
+    towers = np.zeros_like(crossing.towers)
+    towers[:, :IMAGE_COLS - first] = crossing.towers[:, first:]
+    masks = []
+    for mask in (crossing.join_right, crossing.join_up):
+        moved = np.zeros_like(mask)
+        moved[:, :COLS - first] = mask[:, first:]
+        masks.append(moved)
+    return Crossing(towers, masks[0], masks[1], bx=crossing.bx, epoch=crossing.epoch,
+                    degraded=crossing.degraded, label=f"{crossing.label}, from column {first}")
+
+
 async def run(dut, banks, crossings):
     bench = Bench(dut, banks)
+
+    # a narrow former sees the left columns of every image, then the right ones
+    if bench.cols < COLS:
+        crossings = crossings + [shifted(crossing, COLS - bench.cols) for crossing in crossings]
+
     await bench.start()
     await bench.drive(crossings)
     bench.check(crossings)
