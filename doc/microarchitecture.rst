@@ -312,8 +312,8 @@ Port                                     Width        Layout
 
 A candidate depends only on the towers of its own and the two neighbouring columns and on the masks
 of its own and the left column. The expected candidates of a reduced former are therefore those of
-the reference model for columns 0 to ``n - 1`` of a full image whose column ``n`` holds the halo
-values, which is how ``dv/unit/cluster_small`` checks it at ``n`` = 8.
+the reference model for columns 0 to ``n - 1`` of a full image whose columns 0 to ``n`` hold the
+reduced image with its halo column, which is how ``dv/unit/cluster_small`` checks it at ``n`` = 8.
 
 3.9 Maximum finder (``epc_maxfind``)
 ------------------------------------

@@ -48,8 +48,9 @@ them.
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes
    * - ``dv/unit/cluster_small``
-     - The same tests on the cluster former alone at eight columns (``NUM_COLS`` = 8), with column 8
-       of each image as the halo column and the candidates of columns 0 to 7 checked
+     - The same tests on the cluster former alone at eight columns (``NUM_COLS`` = 8). Every image
+       is sent twice, as columns 0 to 8 and as columns 8 to 16, the last column taking the place of
+       the halo column
    * - ``dv/tests/test_selector_model.py``
      - The selector model's sort against a threshold count of the highest eligible inputs, typing,
        the candidate word layout and the SEL_SLOT fields
