@@ -30,8 +30,8 @@ None at present.
   after 39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose
   hold repair reached the flow's buffer limit with -46.5 ps left. The maximum finder, output framer,
   tower image, HCAL combiner, top-n selector, configuration, aligner and spy partitions have not
-  been run. The cluster former has no partition, because it has no parameter to reduce it below the
-  machine's memory. ``syn/pnr/README.rst`` gives the figures.
+  been run, and neither has the cluster former partition at 8 of its 16 columns.
+  ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` took 17 min 1 s and 18 min 50 s on an idle eight-core machine from a clean checkout, within
   the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
   mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
@@ -59,6 +59,10 @@ None at present.
 * The 64 fraction products are the largest part of the cluster former, about a third of its area
   after the product registers were removed. They cannot be shared, because every candidate of a
   row group can be a local maximum when the masks clear its links.
+* The cluster former is laid out at 8 of its 16 columns. Its column logic is the same at both
+  sizes, but the mode, fraction and row-group registers of its pipeline drive twice as many
+  candidates at full size, so their fan-out at full size is timed only by ``make synth``, before
+  placement.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
   only, so a net that leaves a unit is driven by one gate sized for a small load. Every timeline net
   now reaches one unit, but the aligner's own copy of ``bxt_offset`` still takes 807 ps on one
