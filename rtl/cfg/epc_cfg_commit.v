@@ -68,27 +68,53 @@ module epc_cfg_commit (
   // --------------------------------------------------------------------------
   // Epoch ring
   // --------------------------------------------------------------------------
-  reg [EPC_SLOTS*EPC_EPOCH_W-1:0] cfg_ring_q;
+  reg  [EPC_SLOTS*EPC_EPOCH_W-1:0] cfg_ring_q;
+  reg  [            EPC_SEQ_W-1:0] cfg_left_next_q;
+  wire [            EPC_SEQ_W-1:0] cfg_skip_count = bxt_left_seq_i - cfg_left_next_q;
+  wire [EPC_SLOTS*EPC_EPOCH_W-1:0] cfg_ring_filled;
+
+  // A BCR or a release-phase wait can step the sequence past entries that the
+  // left point then never stamps. They get the epoch from before this cycle's
+  // commit, because their crossings come ahead of the one stamped now. Entries
+  // of crossings already past the left point are left alone.
+  genvar slot;
+  generate
+    for (slot = 0; slot < EPC_SLOTS; slot = slot + 1) begin : g_fill
+      localparam integer SLOT_INT = slot;
+      localparam [EPC_SEQ_W-1:0] SLOT_SEQ = SLOT_INT[EPC_SEQ_W-1:0];
+
+      wire [EPC_SEQ_W-1:0] cfg_skip_distance = SLOT_SEQ - cfg_left_next_q;
+      wire cfg_skipped = (cfg_skip_distance < cfg_skip_count);
+
+      assign cfg_ring_filled[slot*EPC_EPOCH_W+:EPC_EPOCH_W] =
+          cfg_skipped ? cfg_epoch_o : cfg_ring_q[slot*EPC_EPOCH_W+:EPC_EPOCH_W];
+    end
+  endgenerate
 
   // H_LEFT <= H_DOWN < ALIGN, so the main point never reads the entry written
   // in the same cycle, and the down point reads one cycle after the write.
-  // A new delay can make a point read an entry that the left point skipped or
-  // wrote a lap earlier. It is accepted only while no commit is armed or in
-  // flight, so every entry is stamped with the active epoch then.
+  // The main point can meet a skipped entry in the cycle it is filled, so it
+  // reads through the fill. A new delay can make a point read an entry that
+  // the left point wrote a lap earlier. It is accepted only while no commit
+  // is armed or in flight, so every entry is stamped with the active epoch.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_ring_q       <= {EPC_SLOTS * EPC_EPOCH_W{1'b0}};
+      cfg_left_next_q  <= {EPC_SEQ_W{1'b0}};
       cfg_left_epoch_o <= {EPC_EPOCH_W{1'b0}};
       cfg_main_epoch_o <= {EPC_EPOCH_W{1'b0}};
       cfg_down_epoch_o <= {EPC_EPOCH_W{1'b0}};
     end else begin
       if (cfg_delay_moved_i) begin
         cfg_ring_q <= {EPC_SLOTS{cfg_epoch_d}};
+      end else if (cfg_at_entry) begin
+        cfg_ring_q <= cfg_ring_filled;
       end
       if (cfg_at_entry) begin
         cfg_ring_q[bxt_left_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W] <= cfg_epoch_d;
+        cfg_left_next_q <= bxt_left_seq_i + 1'b1;
         cfg_left_epoch_o <= cfg_epoch_d;
-        cfg_main_epoch_o <= cfg_ring_q[bxt_main_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W];
+        cfg_main_epoch_o <= cfg_ring_filled[bxt_main_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W];
       end
       if (bxt_offset_i == OFS_DOWN_READ) begin
         cfg_down_epoch_o <= cfg_ring_q[bxt_down_seq_i*EPC_EPOCH_W+:EPC_EPOCH_W];
