@@ -4,8 +4,8 @@ delays124
 
 [options]
 mode prove
-delays011: depth 80
-delays124: depth 120
+delays011: depth 20
+delays124: depth 20
 
 [engines]
 smtbmc yices

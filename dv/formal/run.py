@@ -4,7 +4,7 @@
 # ============================================================================
 """Run every proof of dv/formal with sby and print one line per proof.
 
-    python dv/formal/run.py [--build DIR] [--jobs N] [--timeout S] [--long] [NAME ...]
+    python dv/formal/run.py [--build DIR] [--jobs N] [--timeout S] [NAME ...]
 
 A proof passes only when sby reports PASS. A failed, undecided, timed-out or
 crashed run fails the whole target.
@@ -32,17 +32,13 @@ PROOFS = [
     ("lane_frame_sync",    "epc_lane_rx",                     "epc_lane_sync.sby",  None),
     ("bx_timeline",        "epc_bx_timer",                    "epc_bx_timer.sby",   None),
     ("commit_epoch_drain", "epc_cfg_commit (delays 0, 0, 1)", "epc_cfg_commit.sby", "delays011"),
+    ("commit_epoch_drain_124", "epc_cfg_commit (delays 1, 2, 4)", "epc_cfg_commit.sby", "delays124"),
     ("failover_latches",   "epc_align_failover (LANES=4)",    "epc_failover.sby",   "lanes4"),
     ("topn_count_8",       "epc_topn_count, _prefix (WIDTH=8)",  "epc_topn_count.sby", "width8"),
     ("topn_count_13",      "epc_topn_count, _prefix (WIDTH=13)", "epc_topn_count.sby", "width13"),
     ("apb_handshake",      "epc_cfg_apb",                     "epc_cfg_apb.sby",    None),
     ("monitor_saturation", "epc_monitor (COUNT_W=8)",         "epc_monitor.sby",    "prove"),
     ("monitor_reaches_max", "epc_monitor (COUNT_W=8)",        "epc_monitor.sby",    "cover"),
-]
-
-# Longer proofs, run with --long only
-LONG_PROOFS = [
-    ("commit_epoch_drain_124", "epc_cfg_commit (delays 1, 2, 4)", "epc_cfg_commit.sby", "delays124"),
 ]
 
 
@@ -111,13 +107,11 @@ def main() -> int:
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"), help="work folder")
     parser.add_argument("--jobs", type=int, default=3, help="proofs run side by side")
     parser.add_argument("--timeout", type=float, default=600, help="seconds per proof")
-    parser.add_argument("--long", action="store_true", help="add the longer proofs")
     parser.add_argument("names", nargs="*", help="proofs to run, default all")
     arguments = parser.parse_args()
 
-    proofs = PROOFS + (LONG_PROOFS if arguments.long else [])
-    selected = [entry for entry in proofs if not arguments.names or entry[0] in arguments.names]
-    unknown = set(arguments.names) - {entry[0] for entry in proofs}
+    selected = [entry for entry in PROOFS if not arguments.names or entry[0] in arguments.names]
+    unknown = set(arguments.names) - {entry[0] for entry in PROOFS}
     if unknown or not selected:
         print(f"error: unknown proof names: {' '.join(sorted(unknown))}", file=sys.stderr)
         return 1
