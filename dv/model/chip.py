@@ -111,6 +111,7 @@ class ChipModel:
         """Commit count of the crossing read by each point, per check cycle."""
         epoch = 0
         ring = [0] * SLOTS
+        left_next = None
         pending = sorted(self.commits, key=lambda c: c.arm_cycle)
         armed: Optional[Commit] = None
         fired: List[int] = []
@@ -123,6 +124,13 @@ class ChipModel:
                 ring = [epoch] * SLOTS
             offset = timeline.offset[t]
             if offset == 0:
+                # crossings that the left point stepped past take the epoch before this commit
+                left = timeline.left_seq[t]
+                if left_next is not None:
+                    for step in range((left - left_next) % SLOTS):
+                        ring[(left_next + step) % SLOTS] = epoch
+                left_next = (left + 1) % SLOTS
+
                 # an ARM completing in this cycle is seen from the next one
                 while pending and pending[0].arm_cycle < t and armed is None:
                     armed = pending.pop(0)
