@@ -7,8 +7,8 @@ every word, frame sync and its loss rule, the BX timeline, commit and bank drain
 the top-n population counts for every input, the APB handshake and the monitor saturation. Each
 proof has one harness module in ``dv/formal`` that instantiates the unit unchanged, leaves its
 inputs free except for the assumptions of section 3, and holds reset low in the first cycle only.
-A harness states its properties from the interface specification and reads the unit's ports. Only
-the frame-sync harness also reads internal registers, as lemmas for k-induction (section 4).
+A harness states its properties from the interface specification and reads the unit's ports. The
+frame-sync and commit harnesses also read internal registers, as lemmas for k-induction (section 4).
 
 Every property is also written as concurrent SVA in a checker of ``dv/sva``, bound to the unit in
 the same way as the other checkers, so it runs in every Verilator simulation with assertions on.
@@ -21,8 +21,7 @@ the same way as the other checkers, so it runs in every Verilator simulation wit
 target fails if any proof fails, is undecided, crashes or runs past 600 s. A proof is complete when
 PDR (``abc pdr``) or k-induction (``smtbmc``, basecase and induction both passing) finishes. A
 cover run shows that a state is reachable and proves nothing by itself. No bounded check is part
-of the target. ``python dv/formal/run.py --long`` adds the proofs that take longer than the target
-allows (section 4).
+of the target.
 
 2. Results
 ==========
@@ -30,7 +29,9 @@ allows (section 4).
 The proofs and their results from ``make formal`` with three jobs are listed in the following
 table. The times are wall-clock seconds on the shared eight-core machine while other builds ran,
 so they are upper figures. The whole target took 91 s in that run and between 96 s and 109 s in
-two later ones, with 71 s of processor time.
+two later ones, with 71 s of processor time. The two commit rows come from a later run with
+``FORMAL_JOBS=2``, after the epoch ring fill and the second commit proof were added, in which every
+proof passed and the target took 135 s on the machine under load from other work.
 
 .. list-table::
    :header-rows: 1
@@ -68,13 +69,22 @@ two later ones, with 71 s of processor time.
      - 26.3 s
      - ``epc_bx_timer_checker``, ``epc_bx_timer_rules_checker``
    * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
-       epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, and no crossing at a
-       read point or in flight uses the shadow bank while it is free
+       epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, no crossing at a
+       read point or in flight uses the shadow bank while it is free, and the epoch of each read
+       point steps by at most one and never back, with BCRs in any cycle stepping the sequence past
+       ring entries
      - ``epc_cfg_commit`` (H_LEFT 0, H_DOWN 0, ALIGN 1)
      - smtbmc yices
-     - proof (k-induction, 80)
+     - proof (k-induction, 20)
      - pass
-     - 35.9 s
+     - 25.2 s
+     - ``epc_cfg_commit_checker``
+   * - The same with the down halo point between the other two
+     - ``epc_cfg_commit`` (H_LEFT 1, H_DOWN 2, ALIGN 4)
+     - smtbmc yices
+     - proof (k-induction, 20)
+     - pass
+     - 94.0 s
      - ``epc_cfg_commit_checker``
    * - At most one lane per read point on the spare, latch set and clear rules including a clear
        in the evaluation cycle, a latch dropped at the first evaluation of a point in the other
@@ -127,10 +137,11 @@ two later ones, with 71 s of processor time.
 
 Every harness was checked against one-line faults in a copy of the RTL, one or two per proof (the
 CRC feedback tap, the miss count of the loss rule, the orbit wrap compare, DISARM, the SHADOW_FREE
-epoch, the failover clear, one term of the count and of the prefix, PSLVERR without PREADY, the
-window answer, the shadow-free refusal and the monitor saturation). Each fault failed its proof.
-The miss-count fault gave an undecided result, because the basecase of depth 12 is shorter than
-four missed markers, and the target fails on it as on any other undecided proof.
+epoch, the skipped-entry fill of the epoch ring, the failover clear, one term of the count and of
+the prefix, PSLVERR without PREADY, the window answer, the shadow-free refusal and the monitor
+saturation). Each fault failed its proof. The miss-count fault gave an undecided result, because the
+basecase of depth 12 is shorter than four missed markers, and the target fails on it as on any other
+undecided proof.
 
 3. Assumptions
 ==============
@@ -151,8 +162,9 @@ assumptions are listed in the following table.
        (H_LEFT <= H_DOWN < ALIGN) are constant at any legal value. RELEASE_PHASE (0 to 9) and BCR
        are free in every cycle
    * - Commit
-     - The timeline steps offsets 0 to 9 without BCR, with H_LEFT 0, H_DOWN 0 and ALIGN 1, and each
-       crossing leaves the framer three crossings after its main release. The left-halo BX is free.
+     - The timeline steps the phase 0 to 9 with the delays of the task, and a free BCR in any cycle
+       starts a crossing with a new release phase (0 to 9). Each crossing leaves the framer three
+       crossings after its main release. The left-halo BX is free.
        ARM comes only while SHADOW_FREE is set and no commit fires, COMMIT_BX is stable while armed,
        and a DELAY write comes only while not armed and free, as the register file enforces
    * - Failover
@@ -173,16 +185,24 @@ stage and slot. The monitor is proven with a count width of 8 (COUNT_W), at whic
 four crossings. The 32-bit counts of the block saturate after about 67 million crossings, which no
 simulation reaches, and the same checker runs on them there.
 
-The commit harness drives the commit controller with a fixed number of crossings in flight and
-without BCR. The commit and drain rules do not depend on the BX values, which are free, but the
-epoch ring is proven for the delay settings run only. ``make formal`` runs H_LEFT 0, H_DOWN 0 and
-ALIGN 1. The longer proof ``commit_epoch_drain_124`` runs H_LEFT 1, H_DOWN 2 and ALIGN 4 with
-k-induction of depth 120. It passed in 194 s with ``python dv/formal/run.py --long
-commit_epoch_drain_124`` on one job, which is too long for the target. No proof covers the choice of
-the bank written by ``epc_cfg_bank``. The rule that a bank in use is never written therefore rests
-on three parts: the APB proof (shadow writes complete only while not armed and free), the commit
-proof (while free, no crossing at a read point or in flight uses the shadow bank) and the bank
-unit writing the bank that is not active, which only simulation checks.
+The commit harness drives the commit controller with a fixed number of crossings in flight. Its
+timeline is a copy of the timer's phase, sequence and offset rules in which a free BCR may come in
+any cycle and bring a new release phase, so the sequence can step past any number of ring entries
+between two offset-0 cycles. A release-phase wait is not modelled, because a BCR already gives every
+step of the sequence that a wait gives. The commit and drain rules do not depend on the BX values,
+which are free, but the epoch ring is proven for the two delay settings run only (H_LEFT, H_DOWN and
+ALIGN of 0, 0, 1 and 1, 2, 4). No proof covers the choice of the bank written by ``epc_cfg_bank``.
+The rule that a bank in use is never written therefore rests on three parts: the APB proof (shadow
+writes complete only while not armed and free), the commit proof (while free, no crossing at a read
+point or in flight uses the shadow bank) and the bank unit writing the bank that is not active,
+which only simulation checks.
+
+The commit harness asserts that the ring entries from the main release point to the left halo
+point, the main and down point epochs and the crossings in flight rise by at most one in crossing
+order up to the epoch counter, and that the unit's next left sequence number follows the last
+offset-0 cycle. k-induction needs them, because a run of BCRs can keep the schedule away from
+offset 0 for longer than any depth. They name ``cfg_ring_q`` and ``cfg_left_next_q`` of
+``epc_cfg_commit``.
 
 The frame-sync harness asserts that the receiver's word position, running CRC, confirm count and
 miss count equal those of the reference machine. k-induction needs them, because a position that
@@ -214,6 +234,10 @@ did the 14 tests of the lane receiver testbench and the 5 of the small top-n tes
 model and the full-size top-n testbench were not rebuilt with the new checkers.
 
 In simulation ``a_drained`` of ``epc_cfg_commit_checker`` found that a BCR that moves the timeline
-can leave an epoch ring entry unwritten, so that a later crossing takes the epoch of an earlier lap
-(``doc/known_issues.rst``). The checker now skips such entries, and the formal harness, whose
-timeline has no BCR, does not reach the case.
+could leave an epoch ring entry unwritten, so that a later crossing took the epoch of an earlier
+lap. The commit controller now fills such entries, and the checker and both commit proofs hold the
+rule without exception. With the changed checker, the 51 tests of ``test_commit.py``,
+``test_commit_traffic.py``, ``test_lane_path.py``, ``test_setup_traffic.py``, ``test_clears.py``,
+``test_failover_commit.py``, ``test_epoch_bcr.py`` and
+``test_failover.py::test_failover[bcr_error_while_latched]`` passed on two workers in 690 s. The
+rest of the suite and the chain model were not run with it.

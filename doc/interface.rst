@@ -1024,6 +1024,28 @@ new epoch has been sent, which means that every crossing of the old epoch has le
 during that time, and writes to the shadow bank are refused. A commit that has not fired stays armed
 and is shown in STATUS. CONTROL.DISARM cancels it.
 
+A BCR that moves the timeline (section 5.1) or a release-phase wait that passes the end of a
+crossing (section 5.4) can step the crossing sequence past crossings that the left halo point then
+never reads. Such a crossing is recorded in the schedule crossing in which the left halo point steps
+past it, with the epoch that was active before that schedule crossing's commit comparison, and its
+down halo and maxima frames report that epoch. A crossing that has already passed the left halo
+point keeps the epoch it recorded there. A commit in flight at the BCR is therefore handled as
+follows.
+
+* A commit that is armed stays armed and fires at the first later schedule crossing whose left halo
+  BX ID, on the new timeline, equals COMMIT_BX. A crossing stepped past in that schedule crossing
+  takes the old epoch.
+* After a commit has fired, the crossings of the old epoch that have still to reach the down halo or
+  main release point keep the old bank, which stays in use (SHADOW_FREE 0) until they have left. A
+  crossing stepped past after the fire takes the new epoch.
+
+No crossing is then computed with a bank other than the one its epoch names, and the rule adds no
+degraded flag to those of section 5.1. It holds unless a run of BCRs keeps the schedule away from
+offset 0 while the sequence steps past 32 or more crossings. A crossing stepped past can then report
+the epoch recorded for an earlier crossing with the same sequence number. That epoch is still the
+old or the active one, its bank stays in use until the crossing has left, and the crossing is
+degraded, because it is read within the 32 schedule crossings that follow the run's BCR errors.
+
 13.2 Requests that meet
 -----------------------
 
@@ -1053,6 +1075,10 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The latch set by that evaluation stays set and is counted, and every other latch is cleared
    * - FAILOVER_CLEAR write while a point reads a crossing from the spare
      - That crossing keeps the spare, and the point reads primaries from its next evaluation
+   * - BCR that moves the timeline, and a commit armed or fired with crossings of the old epoch in
+       flight
+     - The armed commit fires on the new timeline, and every crossing keeps the epoch recorded at
+       the left halo point or where that point stepped past it (section 13.1)
    * - Commit that moves a latched lane, and crossings of the old epoch still waiting for a point
      - Those crossings keep the old bank's spare. The point drops the latch at its first evaluation
        in the new epoch (section 7.4)

@@ -189,20 +189,17 @@ None at present.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
   failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
   within 300 s and 400 s, so they are not part of ``make formal``.
-* The commit proof drives the epoch ring with one delay setting (H_LEFT 0, H_DOWN 0, ALIGN 1) and
-  no BCR. No proof covers which bank ``epc_cfg_bank`` writes, which only simulation checks.
+* The commit proofs drive the epoch ring with two delay settings (H_LEFT, H_DOWN and ALIGN of 0, 0, 1
+  and 1, 2, 4) and a free BCR, which alone changes the release phase there, so a release-phase wait
+  is not modelled. No proof covers which bank ``epc_cfg_bank`` writes, which only simulation checks.
+* The commit proofs name two internal registers of ``epc_cfg_commit`` (``cfg_ring_q`` and
+  ``cfg_left_next_q``) in their lemmas, so renaming them breaks the proofs.
+* ``a_disturbed_after_error`` of ``epc_bx_timer_checker`` expects the disturbed offset 0 within nine
+  cycles of a BCR error. A third BCR within ten cycles postpones that offset 0 further and trips the
+  checker, although the next offset 0 is disturbed. ``test_epoch_bcr.py`` therefore makes at most two
+  BCRs in a row.
 * The frame-sync proof names four internal registers of ``epc_lane_rx`` as lemmas, so renaming
   them breaks it.
 * Verilator 5.052 samples ``$past`` of a wire declared inside a generate loop from the loop's first
   iteration. The failover and monitor checkers therefore keep their per-lane and per-block history
   in flops. A ``$past`` of a slice of a signal declared outside the loop is sampled correctly.
-* A BCR that moves the timeline can step the crossing sequence past an entry of the epoch ring,
-  which the left halo point then never writes. The down and main points later read that entry with
-  the epoch of an earlier lap, so the crossing is computed with a bank that may by then be the
-  shadow bank, open to writes. ``epc_cfg_commit_checker`` found it in
-  ``test_lane_path.py::restart_window_phases``, where the crossing falls in the window of a BCR
-  error and is flagged degraded. After the first BCR, which is no error, such a crossing is not
-  flagged. Filling the ring with the active epoch at such a BCR, as a DELAY write does, would close
-  it. The checker's ``a_drained`` skips these entries, and after a DELAY write it skips every entry
-  the left point has not written since, so it checks less there. The commit proof runs without
-  BCR.

@@ -103,9 +103,17 @@ The epoch rules are the following.
 * In the cycle at offset 0 the commit fires if ARM is set and ``bxt_left_bx`` equals COMMIT_BX. The
   epoch counter then increments and ARM clears, both on the edge that ends offset 0.
 * The ring entry ``bxt_left_seq`` is written on that same edge with the epoch after the commit.
+* The unit keeps the sequence number that the left point should take next (``cfg_left_next_q``).
+  When a BCR or a release-phase wait has stepped the sequence further, every entry from that number
+  up to ``bxt_left_seq - 1`` is written on the same edge with the epoch before the commit, as
+  section 13.1 of the interface specification requires. The count of such entries is
+  ``bxt_left_seq - cfg_left_next_q`` modulo 32. The other entries, those of crossings already past
+  the left point among them, are not touched.
 * ``cfg_left_epoch`` is registered on that edge and holds from offset 1 to offset 0 of the next
-  schedule crossing. ``cfg_main_epoch`` is the ring entry ``bxt_main_seq``, registered on the edge
-  that ends offset 0, and holds over the same cycles. ``cfg_down_epoch`` is the ring entry
+  schedule crossing. ``cfg_main_epoch`` is the ring entry ``bxt_main_seq`` after the fill of that
+  cycle, registered on the edge that ends offset 0, and holds over the same cycles. The main point
+  reads through the fill, because it reads an entry stepped past in the cycle that fills it when
+  ALIGN - H_LEFT is no more than the number stepped past. ``cfg_down_epoch`` is the ring entry
   ``bxt_down_seq``, registered on the edge that ends offset 1, and holds from offset 2 to offset 1.
 * A DELAY write that changes a field sets every ring entry to the epoch after the commit logic of
   that cycle. Such a write is accepted only while nothing is armed and the shadow bank is free, so

@@ -74,6 +74,14 @@ them.
        under the epoch its frames report, ARM and shadow writes refused while the bank is
        in use, the epoch wrapping past 15, BCRs on the orbit wrap. COMMIT_BX on the orbit wrap at
        ALIGN 1 and 31, commits at a timeline move, in a lane's realignment and across chip modes
+   * - ``dv/tests/test_epoch_bcr.py``
+     - BCRs that move the timeline by random BX IDs while a commit is armed, fires in the first
+       schedule crossing after the BCR or has crossings of the old epoch in flight, one in each
+       phase that steps the left halo point past a crossing, two in a row and one in a phase that
+       steps past none, under ECAL traffic with a new bank per commit. Every whole frame must report
+       the epoch of its crossing by section 13.1 of the interface specification and carry that
+       bank's lane ID, no crossing may mix epochs, no shadow write may be refused once STATUS shows
+       the bank free, and every frame outside the BCR cuts must equal the model
    * - ``dv/tests/test_clears.py``
      - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
        recurring event, BCR_ERRORS counting to saturation
