@@ -110,7 +110,7 @@ partition are given after them.
 | Worst setup slack at 400 MHz, slow corner, before placement | +128.6 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 388,921 cells, 54,457 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
 | Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 31 min 22 s on a shared machine | none | `/usr/bin/time -v make synth` |
-| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 20 s with 4 jobs | every proof complete, no bounded check called a proof | `make formal` |
+| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 11 of 11 passed in 135 s with 2 jobs on a loaded machine | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 720 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
 | Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 17 min 1 s and 18 min 50 s in two runs on 8 cores, 607 tests passed, 10 proofs, 39 mutant rows | within 20 minutes | `bash .ci/run` |
 
