@@ -21,9 +21,9 @@ None at present.
   record of the frame meant for each failing lane. A test that computes a case without checking its
   output still hits the bin.
 * ``make synth`` has not been run since the fill of skipped epoch ring entries was added, so the
-  configuration unit's cells and slack in the README predate it. Yosys with a generic gate library
-  on ``epc_cfg_commit`` alone counts 2,052 gates against 1,178 before, and its longest path, from
-  ``bxt_left_seq`` through the fill to ``cfg_main_epoch``, is 23 gates deep against 16.
+  configuration unit's cells and slack in the README predate it. Yosys ``synth`` and ``abc`` to
+  two-input gates on ``epc_cfg_commit`` alone give 2,052 gates against 1,178 before, and a longest
+  path of 23 gates, from ``bxt_left_seq`` through the fill to ``cfg_main_epoch``, against 16 before.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
 * ``make pnr`` has taken two partitions through every layout target, the BX timer and the occupancy
