@@ -239,5 +239,6 @@ lap. The commit controller now fills such entries, and the checker and both comm
 rule without exception. With the changed checker, the 51 tests of ``test_commit.py``,
 ``test_commit_traffic.py``, ``test_lane_path.py``, ``test_setup_traffic.py``, ``test_clears.py``,
 ``test_failover_commit.py``, ``test_epoch_bcr.py`` and
-``test_failover.py::test_failover[bcr_error_while_latched]`` passed on two workers in 690 s. The
-rest of the suite and the chain model were not run with it.
+``test_failover.py::test_failover[bcr_error_while_latched]`` passed on two workers in 690 s, and
+the 44 tests of ``test_registers.py``, ``test_failover.py``, ``test_selector.py`` and
+``test_hcal.py`` in 211 s. The rest of the suite and the chain model were not run with it.
