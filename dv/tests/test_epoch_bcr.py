@@ -55,10 +55,6 @@ class EpochRun(LanePath):
     def crossing_after(self, cycles: int) -> int:
         return self.env.timeline.locate(self.env.cycle + cycles)[0]
 
-    def left_entry(self, crossing: int) -> int:
-        """Offset-0 cycle in which the left point reads ``crossing``."""
-        return self.env.timeline.start(crossing + self.plan.delay.h_left) + RELEASE_PHASE
-
     async def move_offset(self, offset: int):
         """BCR_OFFSET for the next BCR, which the senders follow too."""
         await self.env.set_orbit(offset=offset)
