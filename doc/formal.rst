@@ -241,4 +241,6 @@ rule without exception. With the changed checker, the 51 tests of ``test_commit.
 ``test_failover_commit.py``, ``test_epoch_bcr.py`` and
 ``test_failover.py::test_failover[bcr_error_while_latched]`` passed on two workers in 690 s, and
 the 44 tests of ``test_registers.py``, ``test_failover.py``, ``test_selector.py`` and
-``test_hcal.py`` in 211 s. The rest of the suite and the chain model were not run with it.
+``test_hcal.py`` in 211 s, and the 14 of ``test_spy.py``, ``test_spy_smoke.py``, ``test_smoke.py``,
+``test_latency.py`` and ``test_monitor.py`` in 220 s. The rest of the suite and the chain model
+were not run with it.
