@@ -17,133 +17,39 @@ module epc_lane_sync_checker (
     input logic        rx_lock_loss_o
 );
 
-  localparam logic [1:0] HUNT = 2'd0;
-  localparam logic [1:0] CONFIRM = 2'd1;
   localparam logic [1:0] LOCKED = 2'd2;
-  localparam logic [6:0] MARKER = 7'h59;
-  localparam logic [3:0] POS_CRC = 4'd9;
-  localparam logic [1:0] MISS_LAST = 2'd3;
-  localparam logic [15:0] CRC_INIT = 16'hFFFF;
-  localparam logic [16:0] GENERATOR = 17'h11021;
-
-  function automatic logic [15:0] crc_step(input logic [15:0] crc, input logic [31:0] word);
-    logic [47:0] dividend;
-    dividend = {crc, 32'h0000_0000} ^ {word, 16'h0000};
-    for (int bit_index = 47; bit_index >= 16; bit_index--) begin
-      if (dividend[bit_index]) dividend[bit_index-:17] = dividend[bit_index-:17] ^ GENERATOR;
-    end
-    return dividend[15:0];
-  endfunction
 
   // --------------------------------------------------------------------------
-  // Reference machine behind its own input register
+  // Reference machine
   // --------------------------------------------------------------------------
-  logic [31:0] word_q;
-  logic        valid_q;
-  logic [ 1:0] state_q;
-  logic [ 3:0] pos_q;
-  logic [15:0] crc_q;
-  logic        second_q;
-  logic [ 1:0] miss_q;
-  logic        loss_q;
+  logic [1:0] ref_state;
+  logic       ref_loss;
 
-  always_ff @(posedge clk) word_q <= phy_data_i;
-
-  // spy playback enters behind the pin register
-  wire  [31:0] word = spy_play_sel_i ? spy_play_data_i : word_q;
-  wire         valid = spy_play_sel_i ? spy_play_valid_i : valid_q;
-
-  wire         marker_hit = valid && word[31:25] == MARKER;
-
-  logic [ 1:0] state_d;
-  logic [ 3:0] pos_d;
-  logic        second_d;
-  logic [ 1:0] miss_d;
-  logic        loss_d;
-  logic [15:0] crc_d;
-
-  always_comb begin
-    state_d  = state_q;
-    pos_d    = (pos_q == POS_CRC) ? 4'd0 : pos_q + 4'd1;
-    second_d = second_q;
-    miss_d   = miss_q;
-    loss_d   = 1'b0;
-    crc_d    = crc_step((state_q == HUNT || pos_q == 4'd0) ? CRC_INIT : crc_q, word);
-
-    case (state_q)
-      HUNT: begin
-        if (marker_hit) begin
-          state_d  = CONFIRM;
-          pos_d    = 4'd1;
-          second_d = 1'b0;
-        end
-      end
-
-      CONFIRM: begin
-        if (!valid || (pos_q == 4'd0 && !marker_hit) ||
-            (pos_q == POS_CRC && word != {16'h0000, crc_q})) begin
-          state_d = HUNT;
-        end else if (pos_q == POS_CRC) begin
-          second_d = 1'b1;
-          if (second_q) begin
-            state_d = LOCKED;
-            miss_d  = 2'd0;
-          end
-        end
-      end
-
-      default: begin
-        if (pos_q == 4'd0) begin
-          if (marker_hit) begin
-            miss_d = 2'd0;
-          end else if (miss_q == MISS_LAST) begin
-            state_d = HUNT;
-            loss_d  = 1'b1;
-          end else begin
-            miss_d = miss_q + 2'd1;
-          end
-        end
-      end
-    endcase
-
-    if (cfg_force_hunt_i) begin
-      state_d = HUNT;
-      loss_d  = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q  <= 1'b0;
-      state_q  <= HUNT;
-      pos_q    <= 4'd0;
-      crc_q    <= CRC_INIT;
-      second_q <= 1'b0;
-      miss_q   <= 2'd0;
-      loss_q   <= 1'b0;
-    end else begin
-      valid_q  <= phy_valid_i;
-      state_q  <= state_d;
-      pos_q    <= pos_d;
-      crc_q    <= crc_d;
-      second_q <= second_d;
-      miss_q   <= miss_d;
-      loss_q   <= loss_d;
-    end
-  end
+  epc_ref_lane_sync u_reference (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phy_data_i      (phy_data_i),
+      .phy_valid_i     (phy_valid_i),
+      .spy_play_sel_i  (spy_play_sel_i),
+      .spy_play_valid_i(spy_play_valid_i),
+      .spy_play_data_i (spy_play_data_i),
+      .cfg_force_hunt_i(cfg_force_hunt_i),
+      .ref_state_o     (ref_state),
+      .ref_loss_o      (ref_loss)
+  );
 
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   a_sync_state :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_sync_state_o == state_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_sync_state_o == ref_state);
 
   a_lock_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_lock_loss_o == loss_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_lock_loss_o == ref_loss);
 
   a_writes_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_buf_we_o || rx_tag_we_o |-> state_q == LOCKED);
+      rx_buf_we_o || rx_tag_we_o |-> ref_state == LOCKED);
 
 endmodule
 

@@ -6,5 +6,6 @@
 -f rtl/rx/rx.f
 dv/sva/epc_lane_rx_checker.sv
 dv/sva/epc_crc16_checker.sv
+dv/sva/epc_ref_lane_sync.sv
 dv/sva/epc_lane_sync_checker.sv
 --top-module epc_lane_rx
