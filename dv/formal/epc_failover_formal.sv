@@ -22,7 +22,6 @@ module epc_failover_formal #(
 );
 
   localparam integer POINTS = 3;
-  localparam logic [15:0] COUNT_MAX = 16'hFFFF;
 
   function automatic logic at_most_one(input logic [LANES-1:0] bits);
     return (bits & (bits - 1'b1)) == '0;
@@ -73,84 +72,36 @@ module epc_failover_formal #(
   );
 
   // --------------------------------------------------------------------------
-  // Reference latches per point
+  // Reference latches and counts
   // --------------------------------------------------------------------------
-  logic [LANES-1:0] latched_q[POINTS];
-  logic [LANES-1:0] latched;
-  logic [POINTS-1:0] bank_q;
-  logic last_bank;
-  logic [LANES-1:0] newly;
+  logic [   LANES-1:0] latched;
+  logic [   LANES-1:0] newly;
+  logic                running;
+  logic [LANES*16-1:0] expected_cnt;
 
-  always_comb begin
-    latched   = '0;
-    last_bank = 1'b0;
-    for (int point = 0; point < POINTS; point++) begin
-      if (eval[point]) begin
-        latched   = latched_q[point];
-        last_bank = bank_q[point];
-      end
-    end
-
-    // the first evaluation in the other bank drops the latches of moved lanes
-    if (aln_bank_i != last_bank) latched = latched & ~aln_moved_i;
-    newly = (latched == '0 && aln_enable_i) ? aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i :
-        '0;
-  end
-
-  // A clear that meets an evaluation keeps only the latch that it sets.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int point = 0; point < POINTS; point++) latched_q[point] <= '0;
-      bank_q <= '0;
-    end else begin
-      for (int point = 0; point < POINTS; point++) begin
-        if (eval[point]) begin
-          latched_q[point] <= cfg_failover_clear_i ? newly : latched | newly;
-          bank_q[point]    <= aln_bank_i;
-        end else if (cfg_failover_clear_i) begin
-          latched_q[point] <= '0;
-        end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Reference failover counts
-  // --------------------------------------------------------------------------
-  // A main-point latch counts on the primary lane, readable two cycles later.
-  logic                count_q      [2];
-  logic [         4:0] count_lane_q [2];
-  logic [   LANES-1:0] past_clear_q;
-  logic [LANES*16-1:0] past_cnt_q;
-  logic                past_valid_q;
-
-  logic [         4:0] newly_lane;
-
-  always_comb begin
-    newly_lane = 5'd0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (newly[lane]) newly_lane = aln_primary_lane_i[lane*5+:5];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q[0]   <= 1'b0;
-      count_q[1]   <= 1'b0;
-      past_valid_q <= 1'b0;
-    end else begin
-      count_q[0]   <= aln_main_eval_i && newly != '0;
-      count_q[1]   <= count_q[0];
-      past_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    count_lane_q[0] <= newly_lane;
-    count_lane_q[1] <= count_lane_q[0];
-    past_clear_q    <= cfg_cnt_clear_i;
-    past_cnt_q      <= cnt_failover;
-  end
+  epc_ref_failover #(
+      .LANES(LANES)
+  ) u_reference (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .aln_main_eval_i     (aln_main_eval_i),
+      .aln_left_eval_i     (aln_left_eval_i),
+      .aln_down_eval_i     (aln_down_eval_i),
+      .aln_enable_i        (aln_enable_i),
+      .aln_bank_i          (aln_bank_i),
+      .aln_moved_i         (aln_moved_i),
+      .aln_live_i          (aln_live_i),
+      .aln_primary_pass_i  (aln_primary_pass_i),
+      .aln_spare_pass_i    (aln_spare_pass_i),
+      .aln_primary_lane_i  (aln_primary_lane_i),
+      .cfg_failover_clear_i(cfg_failover_clear_i),
+      .cfg_cnt_clear_i     (cfg_cnt_clear_i),
+      .aln_cnt_failover_o  (cnt_failover),
+      .ref_latched_o       (latched),
+      .ref_newly_o         (newly),
+      .ref_running_o       (running),
+      .ref_cnt_failover_o  (expected_cnt)
+  );
 
   // --------------------------------------------------------------------------
   // Properties
@@ -161,11 +112,9 @@ module epc_failover_formal #(
       a_spare_choice : assert (use_spare == (aln_enable_i ? latched | newly : '0));
     end
 
-    if (rst_n && past_valid_q) begin
+    if (rst_n && running) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        assert (cnt_failover[lane*16+:16] == (past_clear_q[lane] ? 16'd0 :
-            (count_q[1] && count_lane_q[1] == 5'(lane) && past_cnt_q[lane*16+:16] != COUNT_MAX) ?
-            past_cnt_q[lane*16+:16] + 16'd1 : past_cnt_q[lane*16+:16]));
+        assert (cnt_failover[lane*16+:16] == expected_cnt[lane*16+:16]);
       end
     end
   end

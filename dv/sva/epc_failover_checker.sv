@@ -29,55 +29,40 @@ module epc_failover_checker #(
   default disable iff (!rst_n);
 
   localparam int POINTS = 3;
-  localparam logic [15:0] COUNT_MAX = 16'hFFFF;
 
-  wire  [POINTS-1:0] eval = {aln_down_eval_i, aln_left_eval_i, aln_main_eval_i};
+  wire  [  POINTS-1:0] eval = {aln_down_eval_i, aln_left_eval_i, aln_main_eval_i};
 
   // --------------------------------------------------------------------------
-  // Reference latches per point
+  // Reference machine
   // --------------------------------------------------------------------------
-  logic [ LANES-1:0] latched_q                                                  [POINTS];
-  logic [ LANES-1:0] latched;
-  logic [POINTS-1:0] bank_q;
-  logic              last_bank;
-  logic [ LANES-1:0] newly;
-  logic [       4:0] newly_lane;
+  logic [   LANES-1:0] latched;
+  logic [   LANES-1:0] newly;
+  logic                running;
+  logic [LANES*16-1:0] expected_cnt;
 
-  always_comb begin
-    latched   = '0;
-    last_bank = 1'b0;
-    for (int point = 0; point < POINTS; point++) begin
-      if (eval[point]) begin
-        latched   = latched_q[point];
-        last_bank = bank_q[point];
-      end
-    end
-
-    // the first evaluation in the other bank drops the latches of moved lanes
-    if (aln_bank_i != last_bank) latched = latched & ~aln_moved_i;
-    newly = (latched == '0 && aln_enable_i) ? aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i :
-        '0;
-    newly_lane = 5'd0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (newly[lane]) newly_lane = aln_primary_lane_i[lane*5+:5];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int point = 0; point < POINTS; point++) latched_q[point] <= '0;
-      bank_q <= '0;
-    end else begin
-      for (int point = 0; point < POINTS; point++) begin
-        if (eval[point]) begin
-          latched_q[point] <= cfg_failover_clear_i ? newly : latched | newly;
-          bank_q[point]    <= aln_bank_i;
-        end else if (cfg_failover_clear_i) begin
-          latched_q[point] <= '0;
-        end
-      end
-    end
-  end
+  epc_ref_failover #(
+      .LANES(LANES)
+  ) u_reference (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .aln_main_eval_i     (aln_main_eval_i),
+      .aln_left_eval_i     (aln_left_eval_i),
+      .aln_down_eval_i     (aln_down_eval_i),
+      .aln_enable_i        (aln_enable_i),
+      .aln_bank_i          (aln_bank_i),
+      .aln_moved_i         (aln_moved_i),
+      .aln_live_i          (aln_live_i),
+      .aln_primary_pass_i  (aln_primary_pass_i),
+      .aln_spare_pass_i    (aln_spare_pass_i),
+      .aln_primary_lane_i  (aln_primary_lane_i),
+      .cfg_failover_clear_i(cfg_failover_clear_i),
+      .cfg_cnt_clear_i     (cfg_cnt_clear_i),
+      .aln_cnt_failover_o  (aln_cnt_failover_o),
+      .ref_latched_o       (latched),
+      .ref_newly_o         (newly),
+      .ref_running_o       (running),
+      .ref_cnt_failover_o  (expected_cnt)
+  );
 
   // --------------------------------------------------------------------------
   // Properties
@@ -95,40 +80,10 @@ module epc_failover_checker #(
   a_spare_choice :
   assert property (eval != '0 |-> aln_use_spare_o == (aln_enable_i ? latched | newly : '0));
 
-  // A main-point latch counts on its primary lane two cycles later. The
-  // history is kept in flops, because Verilator samples $past of a per-lane
-  // slice inside a generate loop wrongly.
-  logic                running_q;
-  logic [         1:0] count_q;
-  logic [         4:0] count_lane_q [2];
-  logic [   LANES-1:0] past_clear_q;
-  logic [LANES*16-1:0] past_cnt_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-      count_q   <= 2'b00;
-    end else begin
-      running_q <= 1'b1;
-      count_q   <= {count_q[0], aln_main_eval_i && newly != '0};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    count_lane_q[0] <= newly_lane;
-    count_lane_q[1] <= count_lane_q[0];
-    past_clear_q    <= cfg_cnt_clear_i;
-    past_cnt_q      <= aln_cnt_failover_o;
-  end
-
+  // a main-point latch counts on its primary lane two cycles later
   for (genvar lane = 0; lane < LANES; lane++) begin : g_count
-    wire [15:0] count = aln_cnt_failover_o[lane*16+:16];
-    wire [15:0] past_count = past_cnt_q[lane*16+:16];
-    wire        step = count_q[1] && count_lane_q[1] == 5'(lane) && past_count != COUNT_MAX;
-
     a_count_step :
-    assert property (running_q |-> count == (past_clear_q[lane] ? 16'd0 :
-                                             step ? past_count + 16'd1 : past_count));
+    assert property (running |-> aln_cnt_failover_o[lane*16+:16] == expected_cnt[lane*16+:16]);
   end
 
 endmodule
