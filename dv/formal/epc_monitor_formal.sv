@@ -52,40 +52,35 @@ module epc_monitor_formal #(
   // --------------------------------------------------------------------------
   // Snapshot history
   // --------------------------------------------------------------------------
-  // A clear meeting a snapshot acts after it, so it counts as a clear since.
-  logic                      past_valid_q;
-  logic                      cleared_q;
-  logic                      past_snapshot_q;
-  logic                      past_cleared_q;
-  logic [BLOCKS*COUNT_W-1:0] past_count_q;
+  logic                      running;
+  logic                      past_snapshot;
+  logic                      past_cleared;
+  logic [BLOCKS*COUNT_W-1:0] past_count;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      past_valid_q <= 1'b0;
-      cleared_q    <= 1'b0;
-    end else begin
-      past_valid_q <= 1'b1;
-      if (mon_clear_i) cleared_q <= 1'b1;
-      else if (mon_snapshot_i) cleared_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    past_snapshot_q <= mon_snapshot_i;
-    past_cleared_q  <= cleared_q;
-    past_count_q    <= count;
-  end
+  epc_ref_monitor #(
+      .COUNT_W(COUNT_W)
+  ) u_reference (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mon_snapshot_i     (mon_snapshot_i),
+      .mon_clear_i        (mon_clear_i),
+      .mon_count_o        (count),
+      .ref_running_o      (running),
+      .ref_past_snapshot_o(past_snapshot),
+      .ref_past_cleared_o (past_cleared),
+      .ref_past_count_o   (past_count)
+  );
 
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always_comb begin
-    if (rst_n && past_valid_q) begin
+    if (rst_n && running) begin
       for (int block = 0; block < BLOCKS; block++) begin
-        if (!past_snapshot_q) begin
-          assert (count[block*COUNT_W+:COUNT_W] == past_count_q[block*COUNT_W+:COUNT_W]);
-        end else if (!past_cleared_q) begin
-          assert (count[block*COUNT_W+:COUNT_W] >= past_count_q[block*COUNT_W+:COUNT_W]);
+        if (!past_snapshot) begin
+          assert (count[block*COUNT_W+:COUNT_W] == past_count[block*COUNT_W+:COUNT_W]);
+        end else if (!past_cleared) begin
+          assert (count[block*COUNT_W+:COUNT_W] >= past_count[block*COUNT_W+:COUNT_W]);
         end
       end
     end
