@@ -5,10 +5,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . epc_crc16_d32.v epc_crc16_formal.sv --top epc_crc16_formal
+read_slang -I . epc_crc16_d32.v epc_ref_crc16.sv epc_crc16_formal.sv --top epc_crc16_formal
 prep -top epc_crc16_formal
 
 [files]
 ../../rtl/common/epc_crc16_d32.v
 ../../rtl/include/epc_defs.vh
+../sva/epc_ref_crc16.sv
 epc_crc16_formal.sv

@@ -6,7 +6,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -I . epc_crc16_d32.v epc_rx_counter.v epc_lane_rx.v epc_ref_lane_sync.sv epc_lane_sync_formal.sv --top epc_lane_sync_formal
+read_slang -I . epc_crc16_d32.v epc_rx_counter.v epc_lane_rx.v epc_ref_crc16.sv epc_ref_lane_sync.sv epc_lane_sync_formal.sv --top epc_lane_sync_formal
 prep -top epc_lane_sync_formal
 
 [files]
@@ -15,5 +15,6 @@ prep -top epc_lane_sync_formal
 ../../rtl/rx/epc_lane_rx.v
 ../../rtl/include/epc_defs.vh
 ../../rtl/include/epc_regs.vh
+../sva/epc_ref_crc16.sv
 ../sva/epc_ref_lane_sync.sv
 epc_lane_sync_formal.sv

@@ -10,20 +10,16 @@ module epc_crc16_checker (
     input logic [15:0] crc_out
 );
 
-  localparam logic [16:0] GENERATOR = 17'h11021;
+  logic [15:0] crc_expected;
 
-  // (crc * x^32 + data * x^16) mod G, one dividend bit at a time
-  function automatic logic [15:0] crc_reference(input logic [15:0] crc, input logic [31:0] word);
-    logic [47:0] dividend;
-    dividend = {crc, 32'h0000_0000} ^ {word, 16'h0000};
-    for (int bit_index = 47; bit_index >= 16; bit_index--) begin
-      if (dividend[bit_index]) dividend[bit_index-:17] = dividend[bit_index-:17] ^ GENERATOR;
-    end
-    return dividend[15:0];
-  endfunction
+  epc_ref_crc16 u_reference (
+      .crc_i (crc_in),
+      .data_i(data),
+      .crc_o (crc_expected)
+  );
 
   a_crc_step :
-  assert property (@(posedge clk) disable iff (!rst_n) crc_out == crc_reference(crc_in, data));
+  assert property (@(posedge clk) disable iff (!rst_n) crc_out == crc_expected);
 
 endmodule
 

@@ -22,18 +22,6 @@ module epc_ref_lane_sync (
   localparam logic [3:0] POS_CRC = 4'd9;
   localparam logic [1:0] MISS_LAST = 2'd3;
   localparam logic [15:0] CRC_INIT = 16'hFFFF;
-  localparam logic [16:0] GENERATOR = 17'h11021;
-
-  // The CRC is long division one bit at a time rather than epc_crc16_d32, so
-  // that a fault in the unit's own CRC step shows here as well.
-  function automatic logic [15:0] crc_step(input logic [15:0] crc, input logic [31:0] word);
-    logic [47:0] dividend;
-    dividend = {crc, 32'h0000_0000} ^ {word, 16'h0000};
-    for (int bit_index = 47; bit_index >= 16; bit_index--) begin
-      if (dividend[bit_index]) dividend[bit_index-:17] = dividend[bit_index-:17] ^ GENERATOR;
-    end
-    return dividend[15:0];
-  endfunction
 
   // --------------------------------------------------------------------------
   // Input register
@@ -50,20 +38,30 @@ module epc_ref_lane_sync (
   always_ff @(posedge clk) word_q <= phy_data_i;
 
   // spy playback enters behind the pin register
-  wire  [31:0] word = spy_play_sel_i ? spy_play_data_i : word_q;
-  wire         valid = spy_play_sel_i ? spy_play_valid_i : valid_q;
+  wire [31:0] word = spy_play_sel_i ? spy_play_data_i : word_q;
+  wire        valid = spy_play_sel_i ? spy_play_valid_i : valid_q;
 
-  wire         marker_hit = valid && word[31:25] == MARKER;
+  wire        marker_hit = valid && word[31:25] == MARKER;
+
+  // The CRC is the bit-serial reference rather than epc_crc16_d32, so that a
+  // fault in the unit's own CRC step shows here as well.
+  wire [15:0] crc_seed = (state_q == HUNT || pos_q == 4'd0) ? CRC_INIT : crc_q;
+  wire [15:0] crc_next;
+
+  epc_ref_crc16 u_crc (
+      .crc_i (crc_seed),
+      .data_i(word),
+      .crc_o (crc_next)
+  );
 
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
-  logic [ 1:0] state_d;
-  logic [ 3:0] pos_d;
-  logic        second_d;
-  logic [ 1:0] miss_d;
-  logic        loss_d;
-  logic [15:0] crc_d;
+  logic [1:0] state_d;
+  logic [3:0] pos_d;
+  logic       second_d;
+  logic [1:0] miss_d;
+  logic       loss_d;
 
   always_comb begin
     state_d  = state_q;
@@ -71,7 +69,6 @@ module epc_ref_lane_sync (
     second_d = second_q;
     miss_d   = miss_q;
     loss_d   = 1'b0;
-    crc_d    = crc_step((state_q == HUNT || pos_q == 4'd0) ? CRC_INIT : crc_q, word);
 
     case (state_q)
       HUNT: begin
@@ -131,7 +128,7 @@ module epc_ref_lane_sync (
       valid_q  <= phy_valid_i;
       state_q  <= state_d;
       pos_q    <= pos_d;
-      crc_q    <= crc_d;
+      crc_q    <= crc_next;
       second_q <= second_d;
       miss_q   <= miss_d;
       loss_q   <= loss_d;
