@@ -12,6 +12,33 @@ the frame-sync harness also reads internal registers, as lemmas for k-induction 
 
 Every property is also written as concurrent SVA in a checker of ``dv/sva``, bound to the unit in
 the same way as the other checkers, so it runs in every Verilator simulation with assertions on.
+The CRC, frame-sync, failover and monitor proofs compare their unit with a reference machine or a
+history of past values. Each of these is one module of ``dv/sva`` that both the harness and the
+checker instantiate, so a rule is written once. The modules are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Module
+     - Harness
+     - Checker
+   * - ``epc_ref_crc16``
+     - ``epc_crc16_formal``, ``epc_lane_sync_formal``
+     - ``epc_crc16_checker``, ``epc_lane_sync_checker``
+   * - ``epc_ref_lane_sync``
+     - ``epc_lane_sync_formal``
+     - ``epc_lane_sync_checker``
+   * - ``epc_ref_failover``
+     - ``epc_failover_formal``
+     - ``epc_failover_checker``
+   * - ``epc_ref_monitor``
+     - ``epc_monitor_formal``
+     - ``epc_monitor_count_checker``
+
+The frame-sync reference machine contains ``epc_ref_crc16`` for its running CRC. The harness states
+each property as an immediate assertion for sby, and the checker as a concurrent assertion for
+Verilator.
 
 1. Running
 ==========
@@ -130,7 +157,10 @@ CRC feedback tap, the miss count of the loss rule, the orbit wrap compare, DISAR
 epoch, the failover clear, one term of the count and of the prefix, PSLVERR without PREADY, the
 window answer, the shadow-free refusal and the monitor saturation). Each fault failed its proof.
 The miss-count fault gave an undecided result, because the basecase of depth 12 is shorter than
-four missed markers, and the target fails on it as on any other undecided proof.
+four missed markers, and the target fails on it as on any other undecided proof. The faults of the
+frame-sync, failover and monitor proofs gave the same results again after the reference machines
+were moved into ``dv/sva``. The CRC feedback tap fault now fails the frame-sync proof as well,
+which passed it before because its reference machine used ``epc_crc16_d32``.
 
 3. Assumptions
 ==============
@@ -187,17 +217,18 @@ unit writing the bank that is not active, which only simulation checks.
 The frame-sync harness asserts that the receiver's word position, running CRC, confirm count and
 miss count equal those of the reference machine. k-induction needs them, because a position that
 differs while locked shows only after four missed markers. They name internal registers of
-``epc_lane_rx``, so renaming them breaks the harness. The reference machine uses
-``epc_crc16_d32``, which the CRC proof covers on its own.
+``epc_lane_rx`` and ``epc_ref_lane_sync``, so renaming them breaks the harness. The reference
+machine computes its CRC by bit-serial division rather than with ``epc_crc16_d32``, so a fault in
+the unit's CRC step also fails the frame-sync proof and the checker.
 
 The APB proof does not show that a window access completes, because that depends on the unit
 behind the window. The specification's bound on its wait states is checked in simulation.
 
 The BX timer, failover and monitor harnesses read only the ports of their units and the rules of
 the specification. A change that keeps the ports and the rules keeps them valid. A new input port
-is left undriven by the harness and must be added to it. The failover harness and
-``epc_failover_checker`` also encode the clear rules and the drop of a moved lane's latch at a
-commit, with the bank and the moved lanes as free inputs.
+is left undriven by the harness and must be added to it. ``epc_ref_failover`` also encodes the
+clear rules and the drop of a moved lane's latch at a commit, with the bank and the moved lanes as
+free inputs.
 
 The frame-sync harness ties the receiver's spy playback inputs low, so the proof covers frames
 from the PHY pins. A played lane goes through the same input register and state machine.
@@ -207,11 +238,15 @@ from the PHY pins. A played lane goes through the same input register and state 
 
 The checkers of section 2 are bound by every top-level and chain build, because those builds take
 every file of ``dv/sva``. The lane receiver testbench also binds ``epc_crc16_checker`` and
-``epc_lane_sync_checker``, and the two top-n testbenches bind ``epc_topn_count_checker`` and
-``epc_topn_prefix_checker``. ``make lint-checkers`` passes with them. With every checker bound, the
-548 tests of ``dv/tests`` passed on the ``epc_top`` model with pytest on two workers in 636 s, as
-did the 14 tests of the lane receiver testbench and the 5 of the small top-n testbench. The chain
-model and the full-size top-n testbench were not rebuilt with the new checkers.
+``epc_lane_sync_checker`` (with ``epc_ref_crc16`` and ``epc_ref_lane_sync``), and the two top-n
+testbenches bind ``epc_topn_count_checker`` and ``epc_topn_prefix_checker``. ``make lint-checkers``
+passes with them. With every checker bound, the 548 tests of ``dv/tests`` passed on the ``epc_top``
+model with pytest on two workers in 636 s, as did the 14 tests of the lane receiver testbench and
+the 5 of the small top-n testbench. The chain model and the full-size top-n testbench were not
+rebuilt with the new checkers. After the reference machines were moved into ``dv/sva``, the 35 tests
+of ``test_failover.py``, ``test_monitor.py``, ``test_monitor_saturation.py`` and
+``test_lane_path.py`` passed on a rebuilt ``epc_top`` model, as did the 14 of the lane receiver
+testbench (pytest on two workers, 348 s). The rest of the suite was not run again.
 
 In simulation ``a_drained`` of ``epc_cfg_commit_checker`` found that a BCR that moves the timeline
 can leave an epoch ring entry unwritten, so that a later crossing takes the epoch of an earlier lap

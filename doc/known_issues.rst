@@ -81,9 +81,6 @@ None at present.
   own, so the early arrival should include its insertion delay, for example by timing the input
   delays against a clock pin of the partition (``set_input_delay -reference_pin``).
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
-* The frame-sync, failover and monitor proofs each keep a reference machine that is repeated, line
-  for line, in the matching checker of ``dv/sva``, because sby takes immediate assertions and the
-  simulation checkers use concurrent ones. A change to a rule has to be made in both copies.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
 * The bound stream checkers of the tower, cluster former and maximum finder hold their order checks
