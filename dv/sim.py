@@ -133,17 +133,21 @@ def read_file_list(path, base: Path = ROOT) -> FileList:
 # ----------------------------------------------------------------------------
 def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
           jobs: int | None = None, base: Path = ROOT,
-          make_overrides: str = MAKE_OVERRIDES, build_args=(), coverage: bool = False) -> Path:
-    """Build the Verilator model of ``toplevel`` and return its folder.
+          make_overrides: str = MAKE_OVERRIDES, build_args=(), coverage: bool = False,
+          simulator: str = "verilator") -> Path:
+    """Build the model of ``toplevel`` and return its folder.
 
     Sources come from ``file_list`` (a .f file, its paths taken from ``base``)
     followed by ``extra`` files (checkers, wrappers). The build log is written
-    to build.log in the folder.
+    to build.log in the folder. An Icarus model gets none of the Verilator
+    waivers and options.
     """
     from cocotb_tools import runner as cocotb_runner
 
+    verilator = simulator == "verilator"
     files = read_file_list(file_list, base) if file_list else FileList()
-    sources = [*WAIVERS, *files.sources, *(Path(item).resolve() for item in extra)]
+    sources = [*(WAIVERS if verilator else []), *files.sources,
+               *(Path(item).resolve() for item in extra)]
     all_defines = {**files.defines, **(defines or {})}
     folder = model_dir(toplevel, build_dir)
     folder.mkdir(parents=True, exist_ok=True)
@@ -152,16 +156,16 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
 
     # the runner caps its C++ make at four jobs unless told otherwise
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs or os.cpu_count() or 1
-    simulator = cocotb_runner.get_runner("verilator")
+    runner = cocotb_runner.get_runner(simulator)
     log = folder / "build.log"
     make_flags = os.environ.get("MAKEFLAGS")
     os.environ["MAKEFLAGS"] = f"{make_flags or ''} {make_overrides}".strip()
+    options = [*BUILD_ARGS, *(COVERAGE_ARGS if coverage else [])] if verilator else []
     try:
-        simulator.build(sources=sources, includes=files.includes, defines=all_defines,
-                        hdl_toplevel=toplevel, build_dir=folder,
-                        build_args=[*BUILD_ARGS, *build_args,
-                                    *(COVERAGE_ARGS if coverage else [])],
-                        timescale=TIMESCALE, log_file=log)
+        runner.build(sources=sources, includes=files.includes, defines=all_defines,
+                     hdl_toplevel=toplevel, build_dir=folder,
+                     build_args=[*options, *build_args],
+                     timescale=TIMESCALE, log_file=log)
     except (RuntimeError, SystemExit) as error:
         tail = "\n".join(log.read_text(errors="replace").splitlines()[-60:]) if log.exists() else ""
         raise RuntimeError(f"model build of {toplevel} failed ({error}), log {log}:\n{tail}") from None
@@ -171,14 +175,16 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
         else:
             os.environ["MAKEFLAGS"] = make_flags
 
+    marker = "%Warning" if verilator else "warning:"
     warnings = sum(1 for line in log.read_text(errors="replace").splitlines()
-                   if line.startswith("%Warning"))
+                   if marker in line)
     stamp.write_text(json.dumps({"toplevel": toplevel,
+                                 "simulator": simulator,
                                  "sources": [str(source) for source in sources],
                                  "defines": {key: str(value) for key, value in all_defines.items()},
                                  "coverage": coverage,
                                  "warnings": warnings}, indent=1))
-    print(f"built {toplevel} in {folder}, {warnings} Verilator warnings")
+    print(f"built {toplevel} in {folder}, {warnings} {simulator} warnings")
     return folder
 
 
@@ -242,7 +248,12 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
     from cocotb_tools import runner as cocotb_runner
 
     folder = model_dir(toplevel, build_dir)
-    if not (folder / "model.json").is_file() or not (folder / toplevel).is_file():
+    stamp_file = folder / "model.json"
+    model = json.loads(stamp_file.read_text()) if stamp_file.is_file() else {}
+    simulator = model.get("simulator", "verilator")
+    verilator = simulator == "verilator"
+    binary = folder / (toplevel if verilator else "sim.vvp")
+    if not model or not binary.is_file():
         raise AssertionError(f"no model of {toplevel} in {folder}, run make models first")
 
     module_path = Path(str(test_module))
@@ -261,12 +272,13 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
 
     # Verilator takes a seed of 0 as a request for a random one
     verilator_seed = seed % 0x7FFF_FFFF or 1
-    run_plusargs = [*RUN_PLUSARGS, f"+verilator+seed+{verilator_seed}", *plusargs]
+    run_plusargs = [*RUN_PLUSARGS, f"+verilator+seed+{verilator_seed}"] if verilator else []
+    run_plusargs += plusargs
     run_env = dict(extra_env or {})
 
     # coverage files are named per run, so a repeated label keeps both
     stamp = uuid.uuid4().hex[:12]
-    if json.loads((folder / "model.json").read_text()).get("coverage"):
+    if model.get("coverage"):
         run_plusargs.append(f"+verilator+coverage+file+{run_dir / f'coverage-{stamp}.dat'}")
     if os.environ.get("EPC_FCOV"):
         run_env["EPC_FCOV_FILE"] = str(Path(os.environ["EPC_FCOV"]) / f"{label}-{stamp}.json")
@@ -274,15 +286,15 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
     results.unlink(missing_ok=True)
     log = run_dir / "sim.log"
 
-    simulator = cocotb_runner.get_runner("verilator")
+    runner = cocotb_runner.get_runner(simulator)
     exit_note = ""
     try:
-        simulator.test(test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
-                       build_dir=folder,
-                       test_dir=run_dir, testcase=cases or None, seed=seed,
-                       plusargs=[*run_plusargs, *os.environ.get("EPC_PLUSARGS", "").split()],
-                       extra_env=run_env, results_xml=str(results),
-                       log_file=log)
+        runner.test(test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
+                    build_dir=folder,
+                    test_dir=run_dir, testcase=cases or None, seed=seed,
+                    plusargs=[*run_plusargs, *os.environ.get("EPC_PLUSARGS", "").split()],
+                    extra_env=run_env, results_xml=str(results),
+                    log_file=log)
     except SystemExit as error:
         exit_note = f", simulator exit {error.code}"
     except RuntimeError as error:
