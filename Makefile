@@ -122,6 +122,62 @@ synth:
 	$(PYTHON) syn/report.py $(SYN_DIR)
 
 # ----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized netlist, outside CI
+# ----------------------------------------------------------------------------
+# make gatesim takes the netlist of make synth, starts it from X in Icarus
+# through the reset sequence and runs one top-level cocotb test on it.
+GATE_DIR    := $(BUILD)/gate
+NETLIST     := $(SYN_DIR)/$(TOP).v
+GATE_CELLS  := $(GATE_DIR)/cells.v
+GATE_MACROS := $(sort $(wildcard dv/gate/macros/*.v))
+GATE_TEST   := tests/test_cluster_path.py latency_ecal
+GATE_TIME   := /usr/bin/time -f "%e s, %M kB peak"
+GATE_IVL    := $(GATE_DIR)/ivl
+IVL_LIB     ?= $(abspath $(dir $(shell command -v iverilog))../lib/ivl)
+
+.PHONY: gatesim gatesim-cells gatesim-reset gatesim-test
+
+# Both checks run after a failure of either, and the target fails if one did.
+# The nodangle pass of Icarus merges the identical clock events of the 55,000
+# flops one at a time along the clock net and did not finish in 18 minutes,
+# so the netlist is compiled with a copy of the Icarus setup without that
+# pass. It only removes unused nets and events.
+gatesim: gatesim-cells
+	status=0; \
+	$(MAKE) --no-print-directory gatesim-reset || status=1; \
+	$(MAKE) --no-print-directory gatesim-test || status=1; \
+	exit $$status
+
+gatesim-cells:
+	@for tool in $(YOSYS) iverilog vvp /usr/bin/time; do \
+	    command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+	@test -f $(NETLIST) || { echo "error: no netlist $(NETLIST), run make synth first" >&2; exit 1; }
+	@newer=$$(find rtl -type f -newer $(NETLIST) | head -n 1); \
+	test -z "$$newer" || { echo "error: $$newer is newer than $(NETLIST), run make synth again" >&2; exit 1; }
+	@test -f $(IVL_LIB)/vvp.conf || { echo "error: no Icarus vvp.conf in $(IVL_LIB), set IVL_LIB" >&2; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	rm -rf $(GATE_IVL)
+	mkdir -p $(GATE_IVL)
+	ln -s $(IVL_LIB)/* $(GATE_IVL)/
+	rm $(GATE_IVL)/vvp.conf
+	grep -v "^functor:nodangle" $(IVL_LIB)/vvp.conf > $(GATE_IVL)/vvp.conf
+	TMPDIR=/tmp SYN_DIR=$(SYN_DIR) GATE_DIR=$(GATE_DIR) $(GATE_TIME) \
+	    $(YOSYS) -q -l $(GATE_DIR)/cells.log -c dv/gate/cells.tcl
+
+gatesim-reset:
+	$(GATE_TIME) iverilog -B $(GATE_IVL) -g2012 -s epc_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
+	    $(NETLIST) $(GATE_CELLS) $(GATE_MACROS) dv/gate/epc_gate_reset_tb.v
+	$(GATE_TIME) vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; \
+	status=$$?; \
+	cat $(GATE_DIR)/reset.log; \
+	test $$status -eq 0 && grep -q "^PASS" $(GATE_DIR)/reset.log
+
+gatesim-test:
+	$(GATE_TIME) $(PYTHON) dv/gate/run.py --build $(GATE_DIR) --netlist $(NETLIST) \
+	    --cells $(GATE_CELLS) --ivl-base $(GATE_IVL) $(GATE_TEST)
+
+# ----------------------------------------------------------------------------
 # Layout of one partition, outside CI
 # ----------------------------------------------------------------------------
 # make pnr UNIT=<partition> runs the OpenROAD flow on syn/pnr/units/<partition>.mk
