@@ -38,11 +38,14 @@ opt_clean
 write_verilog -noattr $gate_dir/cells.v
 design -reset
 
-set handle [open $gate_dir/cells.v r]
-set text [read $handle]
-close $handle
-if {[regexp {\minitial\M} $text]} {
-    error "cell models contain an initial block"
+# No initial blocks
+foreach path [list $gate_dir/cells.v $netlist {*}[glob dv/gate/macros/*.v]] {
+    set handle [open $path r]
+    set text [read $handle]
+    close $handle
+    if {[regexp {\minitial\M} $text]} {
+        error "$path holds an initial block, so the simulation would not start from X"
+    }
 }
 
 # ----------------------------------------------------------------------------
