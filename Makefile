@@ -133,7 +133,7 @@ GATE_MACROS := $(sort $(wildcard dv/gate/macros/*.v))
 GATE_TEST   := tests/test_cluster_path.py latency_ecal
 GATE_TIME   := /usr/bin/time -f "%e s, %M kB peak"
 GATE_IVL    := $(GATE_DIR)/ivl
-IVL_LIB     ?= $(abspath $(dir $(shell command -v iverilog))../lib/ivl)
+IVL_LIB     ?= $(shell iverilog-vpi --install-dir 2>/dev/null)
 
 .PHONY: gatesim gatesim-cells gatesim-reset gatesim-test
 
@@ -149,7 +149,7 @@ gatesim: gatesim-cells
 	exit $$status
 
 gatesim-cells:
-	@for tool in $(YOSYS) iverilog vvp /usr/bin/time; do \
+	@for tool in $(YOSYS) iverilog iverilog-vpi vvp /usr/bin/time; do \
 	    command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 	@test -f $(NETLIST) || { echo "error: no netlist $(NETLIST), run make synth first" >&2; exit 1; }
