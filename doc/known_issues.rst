@@ -206,3 +206,17 @@ None at present.
   it. The checker's ``a_drained`` skips these entries, and after a DELAY write it skips every entry
   the left point has not written since, so it checks less there. The commit proof runs without
   BCR.
+* ``make gatesim`` runs one top-level test on the netlist, ``test_cluster_path.py::latency_ecal``
+  in ECAL mode. The HCAL combiner, the top-n selector, the spy and the failover paths are not
+  simulated at gate level, and no bound checker runs on the netlist.
+* The reset check of ``make gatesim`` holds every input low, so it shows that every output is known
+  after reset with the lanes idle and no APB access. Under traffic only the top-level test looks
+  at them, and it samples ``out_valid``, ``out_data`` and ``irq`` every cycle and fails on an
+  unknown bit.
+* The macro models of ``dv/gate/macros`` hold a register file's read data while ``ren_in`` is low,
+  as the RAM wrapper assumes. The Verilog model shipped with the ASAP7 platform drives unknown read
+  data in that case and merges a write with the old row by OR, so it cannot run the block. The
+  hold has not been confirmed for a real register-file macro.
+* Icarus compiles the netlist without its nodangle pass, which did not finish in 18 minutes on the
+  55,000 flops (test plan, section 5). The compile depends on the layout of the Icarus installation
+  that ``iverilog-vpi --install-dir`` reports.

@@ -1014,3 +1014,107 @@ A whole run from a clean build folder took 14 min 49 s with eight jobs while a f
 ran beside it. Added to the CI run of 17 minutes it would not fit in 20 minutes, so ``.ci/run``
 does not run it. Run in place of ``make test``, with which it shares every test and checker, it
 would add the longer coverage builds to the critical path.
+
+5. Gate-Level Simulation
+========================
+
+``make gatesim`` simulates the netlist that ``make synth`` writes for the full-size ``epc_top``, and
+refuses a netlist that is missing or older than any RTL file. It runs outside CI. Yosys reads the
+Liberty files of the synthesis run without ``-lib`` and writes them as Verilog models into
+``build/gate``, with the unused inverted state of every flop model removed. The models have no
+initial block, so every flop and every macro row starts at X in Icarus. The five macros are
+simulated by the project's own models in ``dv/gate/macros``, which follow the pins and behaviour that
+the RAM wrappers assume. A single-port SRAM gives unknown read data after every cycle without a
+read, and a register file holds its read data while ``ren_in`` is low.
+
+Icarus compiles the netlist without its nodangle pass, which merges the identical clock events of
+the 55,000 flops one at a time and did not finish in 18 minutes. The pass only removes unused nets
+and events. ``make gatesim`` therefore points ``iverilog -B`` at a copy of the Icarus setup in
+``build/gate/ivl`` whose configuration leaves it out.
+
+Before any simulation Yosys flattens the netlist and checks that it holds no latch, clock gate or
+scan flop, and that the clock pin of every flop and macro is the ``clk`` port itself. Every flop is
+then clocked on the same rising edge with no cell in its clock path, so the zero-delay simulation
+has no race between flops.
+
+5.1 Reset from X
+----------------
+
+``dv/gate/epc_gate_reset_tb.v`` holds every input low except ``rst_n``, which it asserts a quarter
+cycle after the start, holds for four rising edges and releases between two edges. The outputs are
+sampled at every falling edge. In reset they must be known and at the values of section 1.1 of the
+interface specification. From the release on, up to the edge at which the block leaves reset and
+for 400 cycles after it, every output bit must be 0 or 1. The check also fails when every output is
+already known before the reset, because the netlist would then not have started from X. The ports
+checked are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Port
+     - Class
+     - Checked value in reset
+   * - ``apb_pready``
+     - Control
+     - 0
+   * - ``apb_pslverr``
+     - Control
+     - Known
+   * - ``out_valid``
+     - Control, frame marker
+     - 0 on every lane
+   * - ``irq``
+     - Control, interrupt
+     - 0
+   * - ``apb_prdata``
+     - Data
+     - Known
+   * - ``out_data``
+     - Data
+     - 0
+
+The block has no link control output, and the frame header is a word of ``out_data`` that
+``out_valid`` marks.
+
+5.2 Top-level test
+------------------
+
+``dv/gate/run.py`` builds an Icarus model of the netlist with the cell and macro models and runs
+``test_cluster_path.py::latency_ecal`` on it through ``dv/sim.py``, unchanged. The test drives 40
+ECAL crossings of mixed showers at the minimum alignment with two commits, compares every maxima
+and candidate frame with the model and measures the latency. The bound checkers are not bound to
+the netlist, because the signals they name do not survive synthesis.
+
+5.3 Results
+-----------
+
+``make gatesim`` passed on the netlist of the present RTL (388,921 cells and 56 macros). The whole
+target took 9 min 48 s on the eight-core machine at a load of about 17, with a peak of 5.47 GB in
+the Icarus compiles. The steps are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - Cell models and netlist checks
+     - No latch, clock gate or scan flop, and every clock pin on ``clk``
+     - 102 s
+     - 3.63 GB
+   * - Reset check
+     - Passed. Outputs unknown before reset, and every output known in all 407 samples from the
+       first reset cycle to 400 cycles after the release
+     - 73 s compile, 127 s run
+     - 5.47 GB compile, 1.86 GB run
+   * - ``latency_ecal``
+     - Passed. 40 crossings equal to the model with commits at crossings 2 and 18, latency 38
+       cycles, 600 cycles (1,500 ns) simulated in 137 s
+     - 77 s compile, 209 s run
+     - 5.47 GB
+
+The same test takes 32 s of simulation on the RTL in Icarus, so the netlist runs about four times
+slower. A copy of the reset testbench that never asserts ``rst_n`` fails on every sample.

@@ -86,6 +86,14 @@ corner, with the register-file and SRAM macros as black boxes, and times the net
 It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it reads, and
 writes the netlist, the timing report and a per-unit summary to `build/syn/`.
 
+`make gatesim` runs outside CI on that netlist and needs Icarus Verilog and Yosys. It refuses a
+netlist that is missing or older than the RTL. Yosys writes Icarus models of the ASAP7 cells from
+the Liberty files of the synthesis run and checks that every flop and macro is clocked by `clk`
+itself, and the macros are simulated by the project's own models in `dv/gate/macros`. The netlist
+is started from X through the reset of the interface specification (section 1.1) and must show no
+unknown output, and it then runs `test_cluster_path.py::latency_ecal` under cocotb. The test plan,
+section 5, describes both checks.
+
 ## Measured results
 
 The figures below were measured by the make target named with each. The layout results of each
@@ -109,6 +117,9 @@ partition are given after them.
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
 | Worst setup slack at 400 MHz, slow corner, before placement | +128.6 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 388,921 cells, 54,457 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Netlist started from X in Icarus, held in reset for four cycles and released with the inputs idle | every output known from the first reset cycle to 400 cycles after the release (`apb_pready`, `apb_pslverr`, `out_valid`, `irq`, `apb_prdata`, `out_data`) | every control output known after reset | `make gatesim` (test plan, section 5) |
+| One top-level test on the netlist in Icarus, `test_cluster_path.py::latency_ecal` | passed, 40 crossings equal to the model, latency 38 cycles, 600 cycles in 137 s | the test passes | `make gatesim` |
+| Peak memory and run time of `make gatesim` | 5.47 GB resident, 9 min 48 s on a shared machine | none | `/usr/bin/time -v make gatesim` |
 | Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 31 min 22 s on a shared machine | none | `/usr/bin/time -v make synth` |
 | Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 20 s with 4 jobs | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 720 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
