@@ -158,8 +158,7 @@ module epc_gate_reset_tb;
       check_known("after reset");
     end
 
-    $display("left reset in cycle %0d, %0d samples, %0d with an unknown output", leave_cycle,
-             samples, errors);
+    $display("left reset in cycle %0d, %0d samples, %0d failed", leave_cycle, samples, errors);
     $display("control outputs: apb_pready apb_pslverr out_valid[3:0] irq");
     $display("data outputs: apb_prdata[31:0] out_data[127:0]");
     if (errors != 0) begin
