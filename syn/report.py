@@ -47,8 +47,8 @@ lines.append(f"{'total':16} {'':6} {sum(e['cells'] for e in units.values()):8d} 
 # ----------------------------------------------------------------------------
 # Nets read by three or more units
 # ----------------------------------------------------------------------------
-# The clock and the synchronized reset are not timed before placement, so
-# they are the only shared nets allowed without a slack.
+# The clock is not timed before placement, so it is the only shared net
+# allowed without a slack. Every reset copy is read by one unit.
 if not any(line.startswith("kind ") for line in timing):
     sys.exit(f"error: no table of shared nets in {folder / 'timing.rpt'}")
 shared = [line.split() for line in timing if line.startswith("net ")]
@@ -63,5 +63,5 @@ if timed:
 text = "\n".join(lines) + "\n"
 (folder / "summary.txt").write_text(text)
 print(text, end="")
-if set(untimed) - {"clk", "rst_sync_n"}:
+if set(untimed) - {"clk"}:
     sys.exit("error: shared nets without a timed path: " + ", ".join(untimed))

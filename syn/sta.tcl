@@ -31,10 +31,10 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay  $io_ps -clock clk $data_inputs
 set_output_delay $io_ps -clock clk [all_outputs]
 
-# The reset tree is not buffered until placement, so recovery and removal
-# through the synchronized reset are left to the layout flow.
+# Each reset copy drives a whole unit with no buffer tree until placement,
+# so recovery and removal through the copies are left to the layout flow.
 set_false_path -from [get_ports rst_n]
-set_false_path -through [get_pins u_reset_sync/rst_n_o]
+set_false_path -through [get_pins u_reset_sync/rst_n_o*]
 
 # ----------------------------------------------------------------------------
 # Worst path per unit

@@ -22,7 +22,7 @@ endmodule
 
 bind epc_top epc_topn_top_checker u_topn_top_checker (
     .clk      (clk),
-    .rst_n    (rst_sync_n),
+    .rst_n    (rst_copy_n[RST_TOPN]),
     .pid_valid(pid_valid),
     .sel_valid(sel_valid)
 );

@@ -45,8 +45,8 @@ if {[info exists ::env(PNR_UNREGISTERED_OUT)]} {
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
-# rst_n arrives from the synchronizer in epc_top, whose release is timed
-# there, so recovery and removal are not timed inside a partition.
+# rst_n comes from the unit's copy flop in epc_reset_sync, and recovery and
+# removal against it are not timed inside a partition.
 if {[llength [get_ports -quiet rst_n]] > 0} {
     set_false_path -from [get_ports rst_n]
 }
