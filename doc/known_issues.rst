@@ -66,9 +66,14 @@ None at present.
   is read by 26 units (661 ps on one inverter, 310.1 ps of slack in the spy) and
   ``cfg_setup_moved`` by 25. A copy of ORBIT_LEN per reader, written in the same cycle, would need
   the configuration unit's register file changed and is not done.
-* The synchronized reset ``rst_sync_n`` is one flop that drives the asynchronous reset of every flop
-  in every unit. ``make synth`` does not time it, and the layout flow must build its tree. A copy of
-  the last synchronizer stage per unit would keep the release cycle of section 1.1, and is not done.
+* Each unit and each lane receiver takes its reset from its own copy of the last synchronizer
+  stage, but recovery and removal from the copies are still not timed. ``make synth`` leaves them
+  out because a copy drives its whole unit with no buffer tree before placement, and the partition
+  constraints leave out the ``rst_n`` port. Timing that port as a registered input (500 ps late,
+  40 ps early) in every partition has not been tried.
+* The ``u_reset_sync`` row of the ``make synth`` table in the README and its line of the coverage
+  table were measured with a single last-stage flop. Neither target has been run since the 37
+  copies were added.
 * The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
   the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal

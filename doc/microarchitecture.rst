@@ -103,7 +103,7 @@ parameters that change their size are listed in the following table, with the va
      - Parameters
    * - Reset synchronizer
      - ``epc_reset_sync``
-     -
+     - ``COPIES`` = 37
    * - Configuration and commit
      - ``epc_cfg`` with ``epc_cfg_apb`` (slave, address map, refused writes), ``epc_cfg_setup``
        (setup, control, status and lane registers), ``epc_cfg_bank`` (both banks and the PID LUT)
@@ -154,8 +154,16 @@ parameters that change their size are listed in the following table, with the va
 3.1 Reset synchronizer (``epc_reset_sync``)
 -------------------------------------------
 
-Two flops synchronize the release of ``rst_n``. Assertion is asynchronous. Every unit is reset by
-the synchronized reset.
+Two flop stages synchronize the release of ``rst_n``, and assertion is asynchronous. The first
+stage is a single flop. The last stage is copied once for each of the 13 units and once for each of
+the 24 lane receivers, and each copy is the only driver of its unit's reset. All copies sample the
+same first-stage flop, so the units leave reset on the same edge, in the cycle that section 1.1 of
+the interface specification gives. A separate synchronizer per unit could resolve a release close to
+the clock edge one cycle apart in different units.
+
+The copies carry the keep attribute, which ``syn/synth.tcl`` moves to their flops, so synthesis
+does not merge them. ``epc_reset_sync_checker`` asserts that the copies agree in every cycle and
+rise two edges after the first edge that samples ``rst_n`` high.
 
 3.2 Configuration and commit (``epc_cfg``)
 ------------------------------------------
@@ -583,8 +591,9 @@ share of the 2,500 ps clock period. An output driven straight from a flop (or fr
 output) is a registered boundary. Its launch, clock-to-Q and the route to the neighbouring unit
 are given 500 ps, which leaves the consumer 2,000 ps. A partition therefore sees every registered
 input arrive 500 ps after the clock edge and must deliver every registered output by 500 ps. The
-early arrival for hold is 40 ps on every input. The reset is synchronized in ``epc_top`` and is
-not timed inside a partition.
+early arrival for hold is 40 ps on every input. The ``rst_n`` input of a partition is driven by
+its own copy flop in ``epc_reset_sync`` and reaches no other partition. Recovery and removal
+against it are not timed inside a partition.
 
 4.2 Unregistered boundaries
 ---------------------------

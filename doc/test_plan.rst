@@ -66,6 +66,10 @@ them.
        registers, interrupts, reset under traffic and an access in the first cycle after reset, the
        HCAL match LUT window (views, strobes, refusals, wait states against lookups, a write waiting
        across a commit) and an HCAL lookup parity error
+   * - ``dv/tests/test_reset_release.py``
+     - The reset input of every unit and lane receiver, released in the same cycle as the others
+       for an early, a middle and a late rise of ``rst_n``, and cleared at once by a fall of
+       ``rst_n`` between two edges, also by a pulse that no edge samples
    * - ``dv/tests/test_commit.py``
      - Commit at a programmed BX ID, epoch ring across the orbit wrap, H_DOWN = ALIGN - 1, DISARM,
        requests meeting at the commit, a mode change under traffic
