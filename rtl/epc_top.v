@@ -36,30 +36,44 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Units and lane receivers take their reset from separate copy flops, so
   // that no reset net spans more than one unit boundary.
-  localparam integer RST_BX_TIMER = 0;
-  localparam integer RST_ALIGN = 1;
-  localparam integer RST_HALO_TX = 2;
-  localparam integer RST_TOWER = 3;
-  localparam integer RST_CLUSTER = 4;
-  localparam integer RST_MAXFIND = 5;
-  localparam integer RST_PID = 6;
-  localparam integer RST_TOPN = 7;
-  localparam integer RST_HCAL_COMB = 8;
-  localparam integer RST_OUT_FRAMER = 9;
-  localparam integer RST_CFG = 10;
-  localparam integer RST_SPY = 11;
-  localparam integer RST_MONITOR = 12;
-  localparam integer RST_LANE_RX = 13;
-  localparam integer RST_COPIES = RST_LANE_RX + NL;
+  localparam integer RST_UNITS = 13;
 
-  wire [RST_COPIES-1:0] rst_copy_n;
+  wire          rst_bx_timer_n;
+  wire          rst_align_n;
+  wire          rst_halo_tx_n;
+  wire          rst_tower_n;
+  wire          rst_cluster_n;
+  wire          rst_maxfind_n;
+  wire          rst_pid_n;
+  wire          rst_topn_n;
+  wire          rst_hcal_comb_n;
+  wire          rst_out_framer_n;
+  wire          rst_cfg_n;
+  wire          rst_spy_n;
+  wire          rst_monitor_n;
+  wire [NL-1:0] rst_lane_rx_n;
 
   epc_reset_sync #(
-      .COPIES(RST_COPIES)
+      .COPIES(RST_UNITS + NL)
   ) u_reset_sync (
-      .clk    (clk),
+      .clk(clk),
       .rst_n_i(rst_n),
-      .rst_n_o(rst_copy_n)
+      .rst_n_o({
+        rst_lane_rx_n,
+        rst_monitor_n,
+        rst_spy_n,
+        rst_cfg_n,
+        rst_out_framer_n,
+        rst_hcal_comb_n,
+        rst_topn_n,
+        rst_pid_n,
+        rst_maxfind_n,
+        rst_cluster_n,
+        rst_tower_n,
+        rst_halo_tx_n,
+        rst_align_n,
+        rst_bx_timer_n
+      })
   );
 
   // --------------------------------------------------------------------------
@@ -134,7 +148,7 @@ module epc_top (
       .RX_COPIES(NL)
   ) u_bx_timer (
       .clk                (clk),
-      .rst_n              (rst_copy_n[RST_BX_TIMER]),
+      .rst_n              (rst_bx_timer_n),
       .bcr_i              (bcr),
       .cfg_orbit_len_i    (cfg_orbit_len),
       .cfg_bcr_offset_i   (cfg_bcr_offset),
@@ -196,7 +210,7 @@ module epc_top (
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_rx
       epc_lane_rx u_lane_rx (
           .clk              (clk),
-          .rst_n            (rst_copy_n[RST_LANE_RX+lane]),
+          .rst_n            (rst_lane_rx_n[lane]),
           .phy_data_i       (phy_data[lane*EPC_WORD_W+:EPC_WORD_W]),
           .phy_valid_i      (phy_valid[lane]),
           .spy_play_sel_i   (spy_play_sel[lane]),
@@ -257,7 +271,7 @@ module epc_top (
       .LANES(NL)
   ) u_align (
       .clk                 (clk),
-      .rst_n               (rst_copy_n[RST_ALIGN]),
+      .rst_n               (rst_align_n),
       .rx_buf_we_i         (rx_buf_we),
       .rx_buf_waddr_i      (rx_buf_waddr),
       .rx_buf_wdata_i      (rx_buf_wdata),
@@ -324,7 +338,7 @@ module epc_top (
 
   epc_halo_tx u_halo_tx (
       .clk                (clk),
-      .rst_n              (rst_copy_n[RST_HALO_TX]),
+      .rst_n              (rst_halo_tx_n),
       .aln_left_valid_i   (aln_left_valid),
       .aln_left_idx_i     (aln_left_idx),
       .aln_left_data_i    (aln_left_data),
@@ -369,7 +383,7 @@ module epc_top (
 
   epc_tower u_tower (
       .clk                (clk),
-      .rst_n              (rst_copy_n[RST_TOWER]),
+      .rst_n              (rst_tower_n),
       .aln_main_valid_i   (aln_main_valid),
       .aln_main_idx_i     (aln_main_idx),
       .aln_main_data_i    (aln_main_data),
@@ -406,7 +420,7 @@ module epc_top (
 
   epc_cluster u_cluster (
       .clk             (clk),
-      .rst_n           (rst_copy_n[RST_CLUSTER]),
+      .rst_n           (rst_cluster_n),
       .twr_valid_i     (twr_valid),
       .twr_idx_i       (twr_idx),
       .twr_rows_i      (twr_rows),
@@ -438,7 +452,7 @@ module epc_top (
 
   epc_maxfind u_maxfind (
       .clk           (clk),
-      .rst_n         (rst_copy_n[RST_MAXFIND]),
+      .rst_n         (rst_maxfind_n),
       .clu_valid_i   (clu_valid),
       .clu_idx_i     (clu_idx),
       .clu_et_i      (clu_et),
@@ -473,7 +487,7 @@ module epc_top (
 
   epc_pid u_pid (
       .clk                   (clk),
-      .rst_n                 (rst_copy_n[RST_PID]),
+      .rst_n                 (rst_pid_n),
       .main_first_i          (main_first_word),
       .mxf_valid_i           (mxf_valid),
       .mxf_pair_i            (mxf_pair),
@@ -516,7 +530,7 @@ module epc_top (
       .NUM_SOURCES(EPC_NUM_SOURCES)
   ) u_topn (
       .clk               (clk),
-      .rst_n             (rst_copy_n[RST_TOPN]),
+      .rst_n             (rst_topn_n),
       .sel_in_valid_i    (aln_main_valid),
       .sel_in_idx_i      (aln_main_idx),
       .sel_in_data_i     (aln_main_data[EPC_LL_TOWER0*EPC_WORD_W+:EPC_NUM_SOURCES*EPC_WORD_W]),
@@ -559,7 +573,7 @@ module epc_top (
 
   epc_hcal_comb u_hcal_comb (
       .clk(clk),
-      .rst_n(rst_copy_n[RST_HCAL_COMB]),
+      .rst_n(rst_hcal_comb_n),
       .aln_main_valid_i(aln_main_valid),
       .aln_main_idx_i(aln_main_idx),
       .aln_main_data_i(aln_main_data[EPC_LL_ECALMAX0*EPC_WORD_W+:EPC_NUM_ECALMAX*EPC_WORD_W]),
@@ -602,7 +616,7 @@ module epc_top (
 
   epc_out_framer u_out_framer (
       .clk                   (clk),
-      .rst_n                 (rst_copy_n[RST_OUT_FRAMER]),
+      .rst_n                 (rst_out_framer_n),
       .res_valid_i           (pid_valid),
       .res_max_payload_i     (hcb_max_payload),
       .res_unerased_payload_i(pid_unerased_payload),
@@ -640,7 +654,7 @@ module epc_top (
   // --------------------------------------------------------------------------
   epc_cfg u_cfg (
       .clk                    (clk),
-      .rst_n                  (rst_copy_n[RST_CFG]),
+      .rst_n                  (rst_cfg_n),
       .apb_psel_i             (apb_psel),
       .apb_penable_i          (apb_penable),
       .apb_pwrite_i           (apb_pwrite),
@@ -739,7 +753,7 @@ module epc_top (
 
   epc_spy u_spy (
       .clk               (clk),
-      .rst_n             (rst_copy_n[RST_SPY]),
+      .rst_n             (rst_spy_n),
       .phy_data_i        (phy_data),
       .out_data_i        (out_data),
       .bxt_bx_i          (bxt_bx),
@@ -765,7 +779,7 @@ module epc_top (
 
   epc_monitor u_monitor (
       .clk            (clk),
-      .rst_n          (rst_copy_n[RST_MONITOR]),
+      .rst_n          (rst_monitor_n),
       .twr_valid_i    (twr_valid),
       .twr_idx_i      (twr_idx),
       .twr_rows_i     (twr_rows),

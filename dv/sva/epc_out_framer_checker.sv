@@ -125,7 +125,7 @@ endmodule
 // Lane strobes in output lane order: maxima, halo down, halo left, candidates.
 bind epc_top epc_out_framer_checker u_out_framer_checker (
     .clk        (clk),
-    .rst_n      (rst_copy_n[RST_OUT_FRAMER]),
+    .rst_n      (rst_out_framer_n),
     .bcr_i      (bcr),
     .synced_i   (bxt_synced),
     .timeline_i ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_len}),

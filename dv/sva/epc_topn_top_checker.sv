@@ -22,7 +22,7 @@ endmodule
 
 bind epc_top epc_topn_top_checker u_topn_top_checker (
     .clk      (clk),
-    .rst_n    (rst_copy_n[RST_TOPN]),
+    .rst_n    (rst_topn_n),
     .pid_valid(pid_valid),
     .sel_valid(sel_valid)
 );
