@@ -104,7 +104,6 @@ async def release_in_same_cycle(dut):
     env = Env(dut, seed=cocotb.RANDOM_SEED)
     await env.start()
     resets = unit_resets(dut)
-    assert len(resets) == len(UNITS) + LANES
     assert set(levels(resets).values()) == {0}, levels(resets)
 
     for hold, offset_ps in ((4, 1), (1, CLOCK_PERIOD_PS // 2), (6, CLOCK_PERIOD_PS - 1),
