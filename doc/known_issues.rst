@@ -145,10 +145,10 @@ None at present.
 * The chain starts from zeroed state, not random initial state. Each chip is verilated as a
   hierarchy block, whose clock input can show an edge at time zero, and a bound checker then fires
   on random state before reset. The single-chip tests keep random initial state.
-* With ``epc_top`` as a hierarchy block, Verilator also binds the output framer checker to the outer
-  view of each chip, where the nets it reads do not exist and are created undriven (14 IMPLICIT and
-  2 WIDTHEXPAND warnings in the chain build). That copy checks nothing. The copy inside each chip is
-  the working one.
+* With ``epc_top`` as a hierarchy block, Verilator also binds the output framer and selector strobe
+  checkers to the outer view of each chip, where the nets they read do not exist and are created
+  undriven (15 IMPLICIT and 2 WIDTHEXPAND warnings in the chain build). Those copies check nothing.
+  The copies inside each chip are the working ones.
 * The PID flags of the chain's end-to-end checks come from constant LUTs or a preshower-only LUT.
   Along the chain the bi-pad match path is checked only by the per-chip model runs.
 * The BCR restart window is checked along the chain after the first BCR, with every chip in epoch
