@@ -84,9 +84,14 @@ None at present.
   is read by 26 units (661 ps on one inverter, 310.1 ps of slack in the spy) and
   ``cfg_setup_moved`` by 25. A copy of ORBIT_LEN per reader, written in the same cycle, would need
   the configuration unit's register file changed and is not done.
-* The synchronized reset ``rst_sync_n`` is one flop that drives the asynchronous reset of every flop
-  in every unit. ``make synth`` does not time it, and the layout flow must build its tree. A copy of
-  the last synchronizer stage per unit would keep the release cycle of section 1.1, and is not done.
+* Each unit and each lane receiver takes its reset from its own copy of the last synchronizer
+  stage, but recovery and removal from the copies are still not timed. ``make synth`` leaves them
+  out because a copy drives its whole unit with no buffer tree before placement, and the partition
+  constraints leave out the ``rst_n`` port. Timing that port as a registered input (500 ps late,
+  40 ps early) in every partition has not been tried.
+* The ``u_reset_sync`` row of the ``make synth`` table in the README and its line of the coverage
+  table were measured with a single last-stage flop. Neither target has been run since the 37
+  copies were added.
 * The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
   the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
@@ -164,10 +169,10 @@ None at present.
 * The chain starts from zeroed state, not random initial state. Each chip is verilated as a
   hierarchy block, whose clock input can show an edge at time zero, and a bound checker then fires
   on random state before reset. The single-chip tests keep random initial state.
-* With ``epc_top`` as a hierarchy block, Verilator also binds the output framer checker to the outer
-  view of each chip, where the nets it reads do not exist and are created undriven (14 IMPLICIT and
-  2 WIDTHEXPAND warnings in the chain build). That copy checks nothing. The copy inside each chip is
-  the working one.
+* With ``epc_top`` as a hierarchy block, Verilator also binds the output framer and selector strobe
+  checkers to the outer view of each chip, where the nets they read do not exist and are created
+  undriven (15 IMPLICIT and 2 WIDTHEXPAND warnings in the chain build). Those copies check nothing.
+  The copies inside each chip are the working ones.
 * The PID flags of the chain's end-to-end checks come from constant LUTs or a preshower-only LUT.
   Along the chain the bi-pad match path is checked only by the per-chip model runs.
 * The BCR restart window is checked along the chain after the first BCR, with every chip in epoch
