@@ -53,8 +53,10 @@ BUILD_ARGS = [
     "-CFLAGS", "-fno-tree-vectorize",
 ]
 # Verilator's make takes these as command-line overrides. Run-once code keeps
-# the default -O0, which saves most of the compile time.
-MAKE_OVERRIDES = "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+# the default -O0. The model code is built at -O1, which costs less than half
+# the compile time of -O2, because the Python testbench and not the model sets
+# the run time of nearly every test.
+MAKE_OVERRIDES = "OPT_FAST=-O1 OPT_GLOBAL=-O2"
 TIMESCALE      = ("1ns", "1ps")
 RUN_PLUSARGS   = ["+verilator+rand+reset+2"]
 # Line coverage holds the branch points too. Toggle and expression coverage
