@@ -14,18 +14,18 @@ if str(DV) not in sys.path:
 import sim  # noqa: E402
 
 
-# Simulations of more than a minute start first, so that the parallel workers
-# do not end on one long test.
+# The longest simulations start first, longest first, so that the parallel
+# workers do not end on one long test.
 LONG_TESTS = (
     "test_lane_path[long_orbit_wraps]",
-    "test_clears[bcr_errors_saturate]",
     "test_latency.py::test_latency",
     "test_chain_more[commits_along_chain]",
+    "test_clears[bcr_errors_saturate]",
     "test_commit_traffic[commits_hcal]",
-    "test_commit_traffic[commits_ecal]",
-    "test_cluster_path[no_dead_time]",
     "test_selector[no_dead_time]",
     "test_commit_traffic[commits_selector]",
+    "test_cluster_path[no_dead_time]",
+    "test_commit_traffic[commits_ecal]",
     "test_spy_smoke",
 )
 
@@ -37,9 +37,27 @@ def _long_first(item) -> int:
     return len(LONG_TESTS)
 
 
+def _long_between_short(items) -> list:
+    """Long tests in rank order, each followed by one short test.
+
+    Every xdist worker is handed two tests at a time and runs the second only
+    after the first, so two long tests side by side in the list would run one
+    after the other on the same worker.
+    """
+    ordered = sorted(items, key=_long_first)
+    count = sum(1 for item in ordered if _long_first(item) < len(LONG_TESTS))
+    long_tests, short_tests = ordered[:count], ordered[count:]
+    mixed = []
+    for position, item in enumerate(long_tests):
+        mixed.append(item)
+        if position < len(short_tests):
+            mixed.append(short_tests[position])
+    return mixed + short_tests[len(long_tests):]
+
+
 def pytest_collection_modifyitems(config, items):
     """Refuse an xfail whose reason is not a line of the known-issues list."""
-    items.sort(key=_long_first)
+    items[:] = _long_between_short(items)
     issues = None
     unknown = []
     for item in items:
