@@ -47,6 +47,8 @@ TIME_FACTOR    = 4
 MIN_LIMIT      = 120
 BASELINE_LIMIT = 1800
 PROOF_LIMIT    = 1800
+# Partitions of one proof run side by side on this many processes.
+PROOF_JOBS     = 2
 
 # ----------------------------------------------------------------------------
 # Table
@@ -392,11 +394,12 @@ def status_of(code) -> str:
 # ----------------------------------------------------------------------------
 # Proofs of the waived rows
 # ----------------------------------------------------------------------------
-def prove(row: dict, build: Path) -> tuple:
+def prove(row: dict, build: Path, jobs: int = 1) -> tuple:
     """(status, seconds) of the equivalence proof that a waived row must carry.
 
     The proof script reads the design from gold/rtl and the mutant from
-    gate/rtl, both relative to the folder that eqy runs in.
+    gate/rtl, both relative to the folder that eqy runs in. eqy proves up to
+    ``jobs`` partitions at once.
     """
     script = PROOFS / f"{row['id']}.eqy"
     if not script.is_file():
@@ -411,7 +414,7 @@ def prove(row: dict, build: Path) -> tuple:
     shutil.copy(script, folder / script.name)
     start = time.monotonic()
     try:
-        result = subprocess.run(["eqy", "-f", script.name], cwd=folder,
+        result = subprocess.run(["eqy", "-j", str(jobs), "-f", script.name], cwd=folder,
                                 env={**os.environ, "TMPDIR": "/tmp"}, capture_output=True,
                                 text=True, timeout=PROOF_LIMIT)
     except subprocess.TimeoutExpired:
@@ -534,9 +537,21 @@ def main() -> int:
             for test in sorted(group.tests):
                 pool.submit(baseline, group, test)
         futures = [pool.submit(mutant, group, row) for group in groups for row in group.rows]
+
+        # A proof takes one run slot per eqy process. The slots are taken
+        # under a lock, so that two proofs never hold half of what each needs.
+        proof_jobs = min(PROOF_JOBS, jobs)
+        taking = threading.Lock()
+
         def prove_in_turn(row: dict) -> tuple:
-            with runs:
-                return prove(row, build)
+            with taking:
+                for _ in range(proof_jobs):
+                    runs.acquire()
+            try:
+                return prove(row, build, proof_jobs)
+            finally:
+                for _ in range(proof_jobs):
+                    runs.release()
 
         proofs = [pool.submit(prove_in_turn, row) for row in waived]
         for future in futures:
