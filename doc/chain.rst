@@ -263,4 +263,5 @@ the other 46 end to end, and B flags only the crossing in which its lane died.
 
 An earlier build of the chain model took 4 minutes 20 seconds with three jobs. The build for these
 results took 13 minutes with two jobs (``python3 dv/sim.py --build build --jobs 2 chain``) on the
-loaded machine.
+loaded machine. With the model code compiled at -O1 instead of -O2, the same command took 4 min 43 s
+and 341 s of processor time at a load between 14 and 18.

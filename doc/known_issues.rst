@@ -36,7 +36,10 @@ None at present.
   the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
   mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
   of the waived rows (m17 alone took 654 s). ``make coverage`` would add a second set of model
-  builds and a second run of the suite, so it is not part of the run.
+  builds and a second run of the suite, so it is not part of the run. Both runs were made before
+  the model code was compiled at -O1, the long tests were spread over the pytest workers and eqy
+  was given two processes per proof (section 5 of the test plan). A whole run has not been timed
+  since.
 
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at

@@ -337,8 +337,10 @@ whose baseline fails fails the target. A failing test kills the mutant, and that
 checker and the testbench's cycle limit. A model that does not build, a test error and a run past
 four times its baseline (never less than 120 s) are not kills. A waived row must carry an
 equivalence proof, ``dv/mutants/equiv/<row>.eqy``, which the target runs with eqy on a copy of the
-design and of the mutant, and a proof that has not finished after 1,800 s fails. The target fails unless every row is killed or waived with a passing
-proof, and at most two rows may be waived. Six proved rows past that limit are named in
+design and of the mutant, and a proof that has not finished after 1,800 s fails. eqy proves two
+partitions of a proof at a time (``eqy -j 2``), and the proof holds two of the target's job slots
+while it runs. The target fails unless every row is killed or waived with a passing proof, and
+at most two rows may be waived. Six proved rows past that limit are named in
 ``OVER_LIMIT`` of ``dv/mutants/run.py`` and reported as a missed target (section 3.4), and a waived
 row that is not named there, or a named row that is no longer waived, fails the target.
 
@@ -1014,3 +1016,132 @@ A whole run from a clean build folder took 14 min 49 s with eight jobs while a f
 ran beside it. Added to the CI run of 17 minutes it would not fit in 20 minutes, so ``.ci/run``
 does not run it. Run in place of ``make test``, with which it shares every test and checker, it
 would add the longer coverage builds to the critical path.
+
+5. CI Run Time
+==============
+
+5.1 Critical Path
+-----------------
+
+``bash .ci/run`` starts ``make lint``, ``make elab``, ``make formal`` and ``make mutants`` in the
+background and then runs ``make test`` in the foreground, so the run ends with ``make test`` unless
+a background target takes longer. ``make mutants`` took 720 s of a run of 17 minutes, which makes
+``make test`` the critical path. It builds six models side by side and starts pytest only when the
+last of them is done, and pytest ends when the worker with the longest list of long tests ends.
+
+Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
+and the chain model of ``make test``, and the copy of ``epc_top`` with the mutant schemata for
+``make mutants``. The eight eqy proofs and the proofs of ``make formal`` run beside them, so the
+eight cores are shared by all of these until the builds are done. Verilator takes about 20 s to
+write the ``epc_top`` model, and almost all of the rest of its build is the C++ compile of the model
+code, which ran at -O2. At -O1 that compile takes about half the processor time, and the
+simulations timed on both ran between 1 % faster and 7 % slower, so the model code is now compiled
+at -O1. The runtime library stays at -O2.
+
+Two further changes shorten the pytest part and ``make mutants``. ``dv/conftest.py`` places one
+short test after each long test. An xdist worker is handed two tests at a time and runs the second
+after the first, so with eight workers the old order, with the long tests next to each other, gave
+five workers two long tests in a row. eqy now proves two partitions of a proof at a time. Two of
+the 45 partitions of the m17 proof, ``sel_cap_et_q`` and ``sel_spread_s1``, take more than half of
+its time, so more processes would gain little. The model figures of section 4.5 were measured with
+the model code at -O2.
+
+5.2 Measurements
+----------------
+
+Each piece was timed alone with two jobs on the shared eight-core machine, while other work kept
+its load between 7 and 26, so the figures compare settings rather than give the times of an idle
+machine. A whole CI run was not timed after the changes. The results are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 15 15
+
+   * - Piece and setting
+     - Command
+     - Wall time
+     - Processor time
+   * - ``epc_top`` model, model code at -O2, load 7 to 10
+     - ``python dv/sim.py --build B --jobs 2 top``
+     - 8 min 8 s
+     - 711 s
+   * - ``epc_top`` model, model code at -O1, load 16 to 20
+     - ``python dv/sim.py --build B --jobs 2 top``
+     - 5 min 40 s
+     - 346 s
+   * - Chain model, model code at -O2, load 16 to 18
+     - ``python dv/sim.py --build B --jobs 2 chain``
+     - 8 min 20 s
+     - 621 s
+   * - Chain model, model code at -O1, load 14 to 18
+     - ``python dv/sim.py --build B --jobs 2 chain``
+     - 4 min 43 s
+     - 341 s
+   * - ``test_clears.py::bcr_errors_saturate``, on the -O2 and the -O1 model side by side
+     - ``python -m pytest`` in ``dv``
+     - 135 s and 145 s
+     - 121 s and 129 s
+   * - ``test_chain_more.py::commits_along_chain``, on the -O2 and the -O1 chain model side by side
+     - ``python -m pytest`` in ``dv``
+     - 241 s and 252 s
+     - 201 s and 210 s
+   * - ``test_spy.py::inject_showers``, on the -O2 and the -O1 model side by side
+     - ``python -m pytest`` in ``dv``
+     - 26.1 s and 25.8 s
+     - 25.4 s and 25.2 s
+   * - ``test_cluster_path.py::random_crossings_2x2``, on the -O2 and the -O1 model side by side
+     - ``python -m pytest`` in ``dv``
+     - 6.6 s and 6.2 s
+     - 6.6 s and 6.5 s
+   * - m17 proof, one eqy process, load 15 to 17
+     - ``eqy -f m17.eqy``
+     - 358 s
+     - 272 s
+   * - m17 proof, two eqy processes, load 16 to 17
+     - ``eqy -j 2 -f m17.eqy``
+     - 256 s
+     - 293 s
+   * - ``Vtop___024root__0.cpp`` of the ``epc_top`` model (2.0 MB), compiled alone at -O2, -O1,
+       -O0 and -Os
+     - ``c++`` with the flags of the model's make file
+     - 55.2 s, 16.1 s, 4.5 s and 68.0 s
+     - 46.3 s, 15.6 s, 4.0 s and 67.0 s
+
+The ten long tests of ``dv/conftest.py`` were run on the -O1 models with
+``python -m pytest -n 2 --maxschedchunk=1 --durations=0`` in ``dv``, at a load between 15 and 26.
+All ten passed in 13 min 8 s, and their times are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Test
+     - Time
+   * - ``test_lane_path.py::long_orbit_wraps``
+     - 414.9 s
+   * - ``test_latency.py``
+     - 320.9 s
+   * - ``test_chain_more.py::commits_along_chain``
+     - 269.8 s
+   * - ``test_clears.py::bcr_errors_saturate``
+     - 155.3 s
+   * - ``test_commit_traffic.py::commits_hcal``
+     - 81.3 s
+   * - ``test_selector.py::no_dead_time``
+     - 75.7 s
+   * - ``test_commit_traffic.py::commits_selector``
+     - 62.8 s
+   * - ``test_cluster_path.py::no_dead_time``
+     - 62.2 s
+   * - ``test_commit_traffic.py::commits_ecal``
+     - 61.4 s
+   * - ``test_spy_smoke.py``
+     - 32.7 s
+
+With eight workers the old order gave ``long_orbit_wraps`` and ``bcr_errors_saturate`` to one worker
+and ``test_latency.py`` and ``commits_along_chain`` to another, 570 s and 591 s of long tests at
+these times. With the new order every worker starts with one long test, and the last two start when
+the first worker is free, so ``long_orbit_wraps`` ends the long tests at 415 s. The order of both
+versions was checked with eight xdist workers on the whole suite, with every test replaced by a
+sleep.
