@@ -1051,8 +1051,9 @@ the model code at -O2.
 
 Each piece was timed alone with two jobs on the shared eight-core machine, while other work kept
 its load between 7 and 26, so the figures compare settings rather than give the times of an idle
-machine. A whole CI run was not timed after the changes. The results are given in the following
-table.
+machine. On the -O1 models the tests of the four unit testbenches, the ten long tests,
+``inject_showers`` and ``random_crossings_2x2`` passed, and the rest of ``make test`` was not run. A whole CI run was not timed after the changes. The results are given in
+the following table.
 
 .. list-table::
    :header-rows: 1
