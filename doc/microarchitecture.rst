@@ -38,19 +38,31 @@ Every physical delay buffer is read by the same fixed schedule in every schedule
 read ports never conflict. The schedule is given in the following table, with offsets counted from
 the release phase.
 
-=============  ==============  ================  ============  =====================
-Read point     Tag RAM read    Valid bit sample  Data rows     Stream word 1 offset
-=============  ==============  ================  ============  =====================
-Main release   9 (previous)    0                 0, 2, 4, 6    3 (``EPC_MAIN_W1_OFS``)
-Left halo      0               1                 1, 3, 5, 7    4 (``EPC_LEFT_W1_OFS``)
-Down halo      7               8                 8             10 (``EPC_DOWN_W1_OFS``)
-=============  ==============  ================  ============  =====================
+=============  ================  ================  ============  =====================
+Read point     Tag RAM read      Valid bit sample  Data rows     Stream word 1 offset
+=============  ================  ================  ============  =====================
+Main release   Cycle before 0    0                 0, 2, 4, 6    3 (``EPC_MAIN_W1_OFS``)
+Left halo      0                 1                 1, 3, 5, 7    4 (``EPC_LEFT_W1_OFS``)
+Down halo      7                 8                 8             10 (``EPC_DOWN_W1_OFS``)
+=============  ================  ================  ============  =====================
+
+The cycle before offset 0 is normally offset 9, or the last cycle of a release-phase wait. At
+RELEASE_PHASE 0 a BCR that moves the timeline makes the next cycle offset 0 from any offset, and
+the main tag is then read in the cycle of the BCR in place of the left or down tag of the cut
+schedule crossing.
 
 Data row ``j`` of a slot holds payload words ``2j+1`` (bits 31:0) and ``2j+2`` (bits 63:32). The
 slot of a crossing with sequence number ``s`` occupies rows ``4s`` to ``4s+3``. The main stream
 presents payload word ``w`` at offset ``w + 2`` and the left stream at offset ``w + 3``, one word
 per cycle. The down stream presents word 1 of every tower lane and of logical lane 17 in one cycle,
 at offset 10, which is offset 0 of the next schedule crossing.
+
+A BCR that moves the timeline cuts a running stream at the next start offset of that stream. A
+stream that is still running when its point makes the next evaluation (offset 1 for the main stream,
+offset 2 for the left stream) is cut there instead, because the point's BX ID, epoch and degraded
+bit change after that cycle. Without this cut, a BCR in timer phase 8 at RELEASE_PHASE 0 would let
+the last main word of the old crossing arrive with the BX ID of the new one, and the HCAL combiner
+would file the old ECAL maxima under the new crossing.
 
 2.2 Receiver latencies
 ----------------------
@@ -227,11 +239,12 @@ The offset runs from the applied release phase ``bxt_release_q``, not from RELEA
 the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
 the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
 like the offset 0 it replaces, because the left stream picks the high word of its last row on an
-even offset. No unit acts on it except the aligner, which reads the main tag in every wait cycle as
-it does at offset 9, and the left row load is limited to offsets 2 to 8. Both main tag reads use
-``bxt_main_seq_next``, the main sequence number that the schedule takes if the next cycle is offset
-0, because a wait that passes the end of a crossing skips one. A BCR that moves the timeline takes
-RELEASE_PHASE at once. ``bxt_select`` carries the aligner's evaluation cycles (offsets 1, 2 and 9)
+even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that
+moves the timeline takes RELEASE_PHASE at once. ``bxt_start_next`` is high when the next cycle is
+offset 0 and ``bxt_main_seq_next`` is the main sequence number loaded there. Both come from the
+timer's next-state values, so they also cover the last cycle of a wait and a BCR at RELEASE_PHASE
+0, and the aligner reads the main tag with them. They are the only outputs that ``bcr`` reaches in
+its own cycle. ``bxt_select`` carries the aligner's evaluation cycles (offsets 1, 2 and 9)
 decoded from the next offset and registered, so that the failover and keep logic starts from flops.
 
 Every unit that reads the timeline gets its own registered copy, loaded from the same next-state
@@ -601,7 +614,7 @@ the arrival times add up along the path. The three register-bus signals decoded 
 ========================================================  ===========  ==================  ============
 Signals                                                   Driver       Consumer            Arrival (ps)
 ========================================================  ===========  ==================  ============
-``bxt_main_seq_next``                                     BX timer     Aligner             1,000
+``bxt_main_seq_next``, ``bxt_start_next``                 BX timer     Aligner             1,000
 ``cfg_setup_moved``, ``cfg_force_hunt``,                  Config       BX timer,           1,250
 ``cfg_cnt_clear``, ``cfg_failover_clear``                              receivers, aligner
 ``apb_pslverr``                                           Config       Block pin           1,250

@@ -95,6 +95,7 @@ module epc_top (
   wire [            11:0] bxt_main_bx;
   wire [             4:0] bxt_main_seq;
   wire [             4:0] bxt_main_seq_next;
+  wire                    bxt_start_next;
   wire                    bxt_disturbed;
   wire                    bxt_restart;
   wire                    bxt_bcr_error;
@@ -134,6 +135,7 @@ module epc_top (
       .bxt_main_bx_o      (bxt_main_bx),
       .bxt_main_seq_o     (bxt_main_seq),
       .bxt_main_seq_next_o(bxt_main_seq_next),
+      .bxt_start_next_o   (bxt_start_next),
       .bxt_cfg_offset_o   (bxt_cfg_offset),
       .bxt_cfg_left_bx_o  (bxt_cfg_left_bx),
       .bxt_cfg_left_seq_o (bxt_cfg_left_seq),
@@ -254,6 +256,7 @@ module epc_top (
       .bxt_main_bx_i       (bxt_main_bx),
       .bxt_main_seq_i      (bxt_main_seq),
       .bxt_main_seq_next_i (bxt_main_seq_next),
+      .bxt_start_next_i    (bxt_start_next),
       .bxt_disturbed_i     (bxt_disturbed),
       .cfg_left_epoch_i    (cfg_left_epoch),
       .cfg_down_epoch_i    (cfg_down_epoch),

@@ -54,6 +54,7 @@ module epc_bx_timer_formal (
   logic [11:0] main_bx;
   logic [ 4:0] main_seq;
   logic [ 4:0] main_seq_next;
+  logic        start_next;
   logic        disturbed;
   logic        restart;
   logic        bcr_error;
@@ -81,6 +82,7 @@ module epc_bx_timer_formal (
       .bxt_main_bx_o      (main_bx),
       .bxt_main_seq_o     (main_seq),
       .bxt_main_seq_next_o(main_seq_next),
+      .bxt_start_next_o   (start_next),
       .bxt_disturbed_o    (disturbed),
       .bxt_restart_o      (restart),
       .bxt_bcr_error_o    (bcr_error),
@@ -109,6 +111,7 @@ module epc_bx_timer_formal (
   // previous cycle
   logic        past_valid_q;
   logic        past_bcr_q;
+  logic        past_start_next_q;
   logic [ 3:0] past_phase_q;
   logic [11:0] past_bx_q;
   logic [ 3:0] past_offset_q;
@@ -130,18 +133,19 @@ module epc_bx_timer_formal (
   end
 
   always_ff @(posedge clk) begin
-    past_bcr_q      <= bcr_i;
-    past_phase_q    <= phase;
-    past_bx_q       <= bx;
-    past_offset_q   <= offset;
-    past_release_q  <= cfg_release_phase_i;
-    past_synced_q   <= synced;
-    past_left_bx_q  <= left_bx;
-    past_down_bx_q  <= down_bx;
-    past_main_bx_q  <= main_bx;
-    past_left_seq_q <= left_seq;
-    past_down_seq_q <= down_seq;
-    past_main_seq_q <= main_seq;
+    past_bcr_q        <= bcr_i;
+    past_start_next_q <= start_next;
+    past_phase_q      <= phase;
+    past_bx_q         <= bx;
+    past_offset_q     <= offset;
+    past_release_q    <= cfg_release_phase_i;
+    past_synced_q     <= synced;
+    past_left_bx_q    <= left_bx;
+    past_down_bx_q    <= down_bx;
+    past_main_bx_q    <= main_bx;
+    past_left_seq_q   <= left_seq;
+    past_down_seq_q   <= down_seq;
+    past_main_seq_q   <= main_seq;
   end
 
   // A BCR on the timer's own wrap with the matching offset changes nothing.
@@ -157,7 +161,7 @@ module epc_bx_timer_formal (
       a_bx_range : assert (bx < orbit_len);
       a_offset_range : assert (offset <= 4'd10);
       a_select_order : assert (select == {offset == 4'd9, offset == 4'd2, offset == 4'd1});
-      a_main_seq_next : assert (main_seq_next == seq_q + {4'd0, phase == 4'd9} - align);
+      a_main_seq_next : assert (main_seq_next == seq_q + {4'd0, bcr_i || phase == 4'd9} - align);
     end
 
     if (rst_n && past_valid_q) begin
@@ -174,6 +178,7 @@ module epc_bx_timer_formal (
       a_bcr_error : assert (bcr_error == (past_bcr_q && past_synced_q && !past_natural));
 
       // schedule offset, with the wait of a new release phase
+      a_start_next : assert ((offset == 4'd0) == past_start_next_q);
       if (!past_jump && past_offset_q < 4'd9) begin
         a_offset_step : assert (offset == past_offset_q + 4'd1);
       end

@@ -9,6 +9,7 @@ module epc_align_checker (
     input logic [ 4:0] left_seq,
     input logic [ 4:0] down_seq,
     input logic [ 4:0] main_seq,
+    input logic        start_next,
     input logic        buf_re,
     input logic [ 6:0] buf_raddr,
     input logic        tag_re,
@@ -63,8 +64,8 @@ module epc_align_checker (
   // --------------------------------------------------------------------------
   // Read ports
   // --------------------------------------------------------------------------
-  // Rows: main at 0, 2, 4, 6, left at 1, 3, 5, 7, down at 8. Tags: main at 9
-  // for the next crossing, left at 0, down at 7.
+  // Rows: main at 0, 2, 4, 6, left at 1, 3, 5, 7, down at 8. Tags: main in
+  // the cycle before offset 0, left at 0, down at 7.
   function automatic logic [6:0] row_of(logic [3:0] ofs, logic [4:0] main, logic [4:0] left,
                                         logic [4:0] down);
     if (ofs == 4'd8) return {down, 2'd0};
@@ -80,16 +81,28 @@ module epc_align_checker (
       offset, main_seq, left_seq, down_seq
   ));
 
-  // Offset 10 is the BX timer's release-phase wait, whose last cycle reads
-  // the main tag like offset 9.
   a_tag_read_offsets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_re == (offset == 4'd9 || offset == 4'd10 || offset == 4'd0 || offset == 4'd7));
+      tag_re == (start_next || offset == 4'd0 || offset == 4'd7));
 
   a_tag_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_re && (offset == 4'd0 || offset == 4'd7)
+      tag_re && !start_next && (offset == 4'd0 || offset == 4'd7)
       |-> tag_raddr == ((offset == 4'd0) ? left_seq : down_seq));
+
+  a_start_next :
+  assert property (@(posedge clk) disable iff (!rst_n) start_next |=> offset == 4'd0);
+
+  // Every offset 0 after reset, including the one that a BCR starts in any
+  // offset, finds the tag of its own slot read in the cycle before.
+  a_main_tag_every :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && $past(
+      rst_n
+  ) |-> $past(
+      tag_re && start_next
+  ) && $past(
+      tag_raddr
+  ) == main_seq);
 
   a_main_tag_after_wait :
   assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && $past(
@@ -478,6 +491,7 @@ bind epc_align epc_align_checker u_align_checker (
     .left_seq     (bxt_left_seq_i),
     .down_seq     (bxt_down_seq_i),
     .main_seq     (bxt_main_seq_i),
+    .start_next   (bxt_start_next_i),
     .buf_re       (aln_buf_re),
     .buf_raddr    (aln_buf_raddr),
     .tag_re       (aln_tag_re),

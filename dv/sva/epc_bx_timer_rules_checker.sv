@@ -50,7 +50,7 @@ module epc_bx_timer_rules_checker (
   assert property (settled |-> bx < cfg_orbit_len_i);
 
   a_main_seq_next :
-  assert property (main_seq_next == seq + {4'd0, phase == 4'd9} - cfg_align_i);
+  assert property (main_seq_next == seq + {4'd0, bcr_i || phase == 4'd9} - cfg_align_i);
 
   a_wait_entry :
   assert property (settled && $stable(

@@ -25,6 +25,7 @@ module epc_align #(
     input  wire [         11:0] bxt_main_bx_i,
     input  wire [          4:0] bxt_main_seq_i,
     input  wire [          4:0] bxt_main_seq_next_i,
+    input  wire                 bxt_start_next_i,
     input  wire                 bxt_disturbed_i,
     // configuration
     input  wire [          3:0] cfg_left_epoch_i,
@@ -80,15 +81,11 @@ module epc_align #(
   localparam integer CHK_W = CHK_OK + 1;
 
   // schedule offsets
-  localparam integer MAIN_TAG_INT = (EPC_OFS_MAIN_CHECK + EPC_PHASES - 1) % EPC_PHASES;
   localparam integer LEFT_TAG_INT = EPC_OFS_LEFT_CHECK - 1;
   localparam integer DOWN_TAG_INT = EPC_OFS_DOWN_CHECK - 1;
   localparam integer MAIN_START_INT = EPC_MAIN_W1_OFS - 1;
   localparam integer LEFT_START_INT = EPC_LEFT_W1_OFS - 1;
 
-  localparam [EPC_PHASE_W-1:0] OFS_MAIN_TAG = MAIN_TAG_INT[EPC_PHASE_W-1:0];
-  // offset held by the BX timer while a new release phase waits
-  localparam [EPC_PHASE_W-1:0] OFS_WAIT = EPC_PHASES[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_LEFT_TAG = LEFT_TAG_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_DOWN_TAG = DOWN_TAG_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_LEFT_CHECK = EPC_OFS_LEFT_CHECK[EPC_PHASE_W-1:0];
@@ -143,10 +140,10 @@ module epc_align #(
   wire [ROW_SEL_W-1:0] aln_buf_row = aln_at_down_row ? {ROW_SEL_W{1'b0}} : aln_offset[2:1];
   wire [EPC_BUF_ADDR_W-1:0] aln_buf_raddr = {aln_buf_seq, aln_buf_row};
 
-  // The main tag is read in the last cycle of the previous schedule crossing,
-  // and in every cycle of a release-phase wait because any of them can be the
-  // last.
-  wire aln_main_tag = (aln_offset == OFS_MAIN_TAG) | (aln_offset == OFS_WAIT);
+  // The main tag is read in the cycle before offset 0, as decoded by the timer.
+  // After a BCR at release phase 0 that can be any offset, and the main read
+  // then wins over the left or down tag read of the crossing that it cuts.
+  wire aln_main_tag = bxt_start_next_i;
   wire aln_tag_re = aln_main_tag | (aln_offset == OFS_LEFT_TAG) | (aln_offset == OFS_DOWN_TAG);
   wire [EPC_TAG_ADDR_W-1:0] aln_tag_raddr = aln_main_tag ? bxt_main_seq_next_i :
                                             (aln_offset == OFS_LEFT_TAG) ? bxt_left_seq_i :
@@ -545,6 +542,8 @@ module epc_align #(
 
   // Each stream runs eight words from its start offset. A schedule restarted
   // by a BCR cuts the running stream short instead of skipping word indices.
+  // A stream still running at its point's next evaluation is cut there as
+  // well, because its BX, epoch and degraded outputs change after that cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aln_main_valid_q <= 1'b0;
@@ -556,6 +555,8 @@ module epc_align #(
       if (aln_offset == OFS_MAIN_START) begin
         aln_main_valid_q <= 1'b1;
         aln_main_idx_q   <= IDX_FIRST;
+      end else if (aln_at_main_select) begin
+        aln_main_valid_q <= 1'b0;
       end else if (aln_main_valid_q) begin
         aln_main_valid_q <= (aln_main_idx_q != IDX_LAST);
         aln_main_idx_q   <= aln_main_idx_q + 1'b1;
@@ -564,6 +565,8 @@ module epc_align #(
       if (aln_offset == OFS_LEFT_START) begin
         aln_left_valid_q <= 1'b1;
         aln_left_idx_q   <= IDX_FIRST;
+      end else if (aln_at_left_select) begin
+        aln_left_valid_q <= 1'b0;
       end else if (aln_left_valid_q) begin
         aln_left_valid_q <= (aln_left_idx_q != IDX_LAST);
         aln_left_idx_q   <= aln_left_idx_q + 1'b1;

@@ -29,6 +29,7 @@ module epc_bx_timer #(
     output wire [            11:0] bxt_main_bx_o,
     output wire [             4:0] bxt_main_seq_o,
     output wire [             4:0] bxt_main_seq_next_o,
+    output wire                    bxt_start_next_o,
     // schedule and read points, configuration copy
     output wire [             3:0] bxt_cfg_offset_o,
     output wire [            11:0] bxt_cfg_left_bx_o,
@@ -222,6 +223,13 @@ module epc_bx_timer #(
   wire [EPC_SEQ_W-1:0] bxt_down_seq_d = bxt_seq_d - cfg_h_down_i;
   wire [EPC_SEQ_W-1:0] bxt_main_seq_d = bxt_seq_d - cfg_align_i;
 
+  // The aligner reads the main tag in the cycle before every offset 0, so the
+  // strobe and its sequence number come from the next state. At release phase
+  // 0 a BCR that moves the timeline makes any cycle that one, and bcr_i then
+  // reaches the aligner's tag read port in its own cycle.
+  assign bxt_main_seq_next_o = bxt_main_seq_d;
+  assign bxt_start_next_o    = bxt_offset_enter;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bxt_left_bx_q  <= {EPC_BX_W{1'b0}};
@@ -344,15 +352,9 @@ module epc_bx_timer #(
   assign bxt_cfg_down_seq_o = bxt_cfg_down_seq_q;
   assign bxt_cfg_main_seq_o = bxt_cfg_main_seq_q;
 
-  // Sequence number the main point takes if the next cycle is offset 0. The
-  // aligner reads the main tag with it at offset 9 and in a release-phase
-  // wait, which may end a crossing later than offset 9 would.
-  wire [EPC_SEQ_W-1:0] bxt_seq_next = bxt_phase_last ? bxt_seq_q + 1'b1 : bxt_seq_q;
-
-  assign bxt_main_seq_next_o = bxt_seq_next - cfg_align_i;
-  assign bxt_disturbed_o = bxt_disturbed_q;
-  assign bxt_restart_o   = bxt_restart_q;
-  assign bxt_bcr_error_o = bxt_bcr_error_q;
-  assign bxt_synced_o    = bxt_synced_q;
+  assign bxt_disturbed_o    = bxt_disturbed_q;
+  assign bxt_restart_o      = bxt_restart_q;
+  assign bxt_bcr_error_o    = bxt_bcr_error_q;
+  assign bxt_synced_o       = bxt_synced_q;
 
 endmodule
