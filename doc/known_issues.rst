@@ -51,17 +51,7 @@ None at present.
 3. Known test failures
 ======================
 
-* ``test_bcr_phase_move.py::first_crossing_after_move`` and ``first_bcr_keeps_bx`` are marked as
-  expected failures. A BCR in cycle ``t`` moves only the phase (BCR_OFFSET equal to the BX ID that
-  follows, timer phase 0 to 8, release phase 0). Every lane of the crossing checked in cycle
-  ``t + 1`` passes, and its headers leave at ``t + 33``, after the restart window of section 5.1.
-  For a BCR error in any phase but 7, and for a first BCR in phase 3,
-  the first crossing read after a timeline move leaves with a zero payload
-  on the maxima and unerased maxima lanes, where section 7.2 keeps the data of passing lanes. The
-  frames carry the degraded bit, so no data are silently wrong. After a BCR error the bit is due to
-  the BCR error window, but after the first BCR, which is no error, section 5.1 leaves these
-  frames clean. The HCAL maxima of that crossing are zero as well, so ``test_hcal_lut_bcr.py``
-  leaves them out of its comparison.
+None at present.
 
 4. Weaknesses
 =============
@@ -76,6 +66,10 @@ None at present.
   is read by 26 units (661 ps on one inverter, 310.1 ps of slack in the spy) and
   ``cfg_setup_moved`` by 25. A copy of ORBIT_LEN per reader, written in the same cycle, would need
   the configuration unit's register file changed and is not done.
+* At RELEASE_PHASE 0 the pin ``bcr`` reaches the tag RAM read port of every lane in its own cycle,
+  through ``bxt_start_next`` and ``bxt_main_seq_next``, which section 4.2 of the microarchitecture
+  specification gives 1,000 ps at the timer's boundary. ``make synth`` has not been run on this
+  path, so its slack is not known.
 * The synchronized reset ``rst_sync_n`` is one flop that drives the asynchronous reset of every flop
   in every unit. ``make synth`` does not time it, and the layout flow must build its tree. A copy of
   the last synchronizer stage per unit would keep the release cycle of section 1.1, and is not done.

@@ -139,12 +139,11 @@ them.
      - HCAL match LUT accesses around 18 BCR errors that keep the BX ID and cut a crossing in timer
        phases 0 to 8, with every slot looked up in every block: wait states measured at the pins
        (at most 11 away from a BCR, at most 19 near one), reads and writes against the last value
-       stored, and every frame against the model except the first crossing after each BCR
+       stored, and every frame against the model outside the crossings that each BCR cuts
    * - ``dv/tests/test_bcr_phase_move.py``
      - The first crossing read after a BCR that keeps the BX ID, compared with the model on the
        maxima and unerased maxima lanes, for BCR errors in timer phases 0 to 8 and for a first BCR
-       in phase 3 with the senders running from reset (expected failures, ``doc/known_issues.rst``
-       section 3)
+       in phase 3 with the senders running from reset
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits

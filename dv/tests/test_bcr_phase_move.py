@@ -13,7 +13,6 @@ from test_failover import failover_plan
 from test_hcal_lut_bcr import SPACING, PhaseMoveRun
 from test_lane_path import CRC_POSITION, MAIN_TO_HEADER, RESET_SYNC, at_cycle, delays_for
 
-ZERO_PAYLOAD    = "the first crossing read after a timeline move leaves with a zero payload"
 FIRST_BCR_PHASE = 3
 
 
@@ -108,10 +107,8 @@ async def first_bcr_keeps_bx(dut):
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["first_crossing_after_move", "first_bcr_keeps_bx"]
-KNOWN = {name: pytest.mark.xfail(reason=ZERO_PAYLOAD, strict=True) for name in TESTS}
 
 
-@pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
-                                      else name for name in TESTS])
+@pytest.mark.parametrize("testcase", TESTS)
 def test_bcr_phase_move(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)

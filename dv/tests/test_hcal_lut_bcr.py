@@ -148,12 +148,12 @@ async def shadow_free(run: PhaseMoveRun):
     raise AssertionError("the first commit never freed the shadow bank")
 
 
-def restart_skips(run: PhaseMoveRun, extra: int = 0):
-    """Skip the frames a restart may cut, and ``extra`` cycles of headers after them."""
+def restart_skips(run: PhaseMoveRun):
+    """Skip the frames a restart may cut, which leave before the first crossing read after it."""
     timeline = run.result.timeline
     for error in timeline.bcr_errors:
         first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
-        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER + extra))
+        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
 
 
 @cocotb.test()
@@ -193,10 +193,8 @@ async def waits_around_bcr(dut):
     await run.env.until(moves[-1] + PHASES * 12)
     await run.finish()
 
-    # One more crossing is skipped after each move, because its zero payload is a known
-    # failure that test_bcr_phase_move.py keeps.
     run.run_model()
-    restart_skips(run, PHASES)
+    restart_skips(run)
     errors = check_log(log, plan.hcal_lut)
     errors += run.compare() + run.check_counters()
     errors += restart_flags(run, run.result.timeline.jumps)
