@@ -58,17 +58,7 @@ None at present.
 3. Known test failures
 ======================
 
-* ``test_bcr_phase_move.py::first_crossing_after_move`` and ``first_bcr_keeps_bx`` are marked as
-  expected failures. A BCR in cycle ``t`` moves only the phase (BCR_OFFSET equal to the BX ID that
-  follows, timer phase 0 to 8, release phase 0). Every lane of the crossing checked in cycle
-  ``t + 1`` passes, and its headers leave at ``t + 33``, after the restart window of section 5.1.
-  For a BCR error in any phase but 7, and for a first BCR in phase 3,
-  the first crossing read after a timeline move leaves with a zero payload
-  on the maxima and unerased maxima lanes, where section 7.2 keeps the data of passing lanes. The
-  frames carry the degraded bit, so no data are silently wrong. After a BCR error the bit is due to
-  the BCR error window, but after the first BCR, which is no error, section 5.1 leaves these
-  frames clean. The HCAL maxima of that crossing are zero as well, so ``test_hcal_lut_bcr.py``
-  leaves them out of its comparison.
+None at present.
 
 4. Weaknesses
 =============
@@ -95,6 +85,10 @@ None at present.
 * The ``u_reset_sync`` row of the ``make synth`` table in the README and its line of the coverage
   table were measured with a single last-stage flop. Neither target has been run since the 37
   copies were added.
+* At RELEASE_PHASE 0 the pin ``bcr`` reaches the tag RAM read port of every lane in its own cycle,
+  through ``bxt_start_next`` and ``bxt_main_seq_next``, which section 4.2 of the microarchitecture
+  specification gives 1,000 ps at the timer's boundary. ``make synth`` has not been run on this
+  path, so its slack is not known.
 * The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
   the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
