@@ -180,13 +180,16 @@ not merge them.
 Consumer                   Signals                                                             Copies
 =========================  ==================================================================  ======
 Lane receiver              ``bxt_bx``, ``bxt_phase``, ``bxt_offset``, ``bxt_main_bx``,          24
-                           ``bxt_main_seq`` (ports ``bxt_rx_*``)
+                           ``bxt_main_seq``, ``bxt_main_base`` (ports ``bxt_rx_*``)
 Aligner                    ``bxt_offset``, ``bxt_select`` and the bx and seq of the three      1
                            read points
 Configuration unit         ``bxt_offset``, ``bxt_left_bx`` and the seq of the three read       1
                            points (ports ``bxt_cfg_*``)
 Spy                        ``bxt_bx``, ``bxt_phase``                                           1
 =========================  ==================================================================  ======
+
+``bxt_main_base`` is ``(bxt_main_seq - bxt_main_bx) mod 32``. The timer forms it from the same borrow
+as the main point BX, so it adds no depth to the point loads.
 
 ``bxt_main_seq_next``, ``bxt_disturbed``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have
 one reader each and are not copied.
@@ -213,6 +216,13 @@ word in the same cycle as it would see the PHY word it replaces.
 
 The tag word holds the BX ID in bits 11:0, the lane ID in bits 16:12, the frame type in bits
 19:17, the sender's degraded bit in bit 20 and the sender's epoch in bits 24:21.
+
+The slot of an accepted header is ``(bxt_main_seq + d) mod 32``, with the window distance ``d`` of
+the interface specification. The slot masks take it from the full distance. The tag write address
+is formed apart from them, because it leaves the unit unregistered. It is ``bxt_main_base`` plus
+bits 4:0 of the header BX ID, or of the header BX ID plus ORBIT_LEN when bits 11:5 of the header BX
+ID are below those of ``bxt_main_bx``. The two agree for every accepted header as long as ORBIT_LEN
+is at least 63, which the register guarantees, and the address is used only with the write enable.
 
 3.5 Delay buffers, remap and release (``epc_align``)
 ----------------------------------------------------
@@ -550,6 +560,9 @@ Register-bus multiplexer in ``epc_top``                   Top          Config   
 ``rx_buf_waddr``, ``rx_tag_waddr``, ``rx_buf_wdata``      Receivers    Aligner             1,000
 ``rx_buf_we``, ``rx_tag_we``                              Receivers    Aligner (RAMs)      1,750
 ========================================================  ===========  ==================  ============
+
+The tag write address passes a 5-bit add and a 7-bit compare of registered inputs of the receiver
+(section 3.4), and no subtraction from the main BX ID.
 
 Each partition's file in ``syn/pnr/units`` names its own unregistered ports with these times
 (``PNR_UNREGISTERED_IN`` as input delay, ``PNR_UNREGISTERED_OUT`` as the period minus the arrival),

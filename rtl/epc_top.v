@@ -109,6 +109,7 @@ module epc_top (
   wire [        NL*4-1:0] bxt_rx_offset;
   wire [       NL*12-1:0] bxt_rx_main_bx;
   wire [        NL*5-1:0] bxt_rx_main_seq;
+  wire [        NL*5-1:0] bxt_rx_main_base;
 
   epc_bx_timer #(
       .RX_COPIES(NL)
@@ -144,6 +145,7 @@ module epc_top (
       .bxt_rx_offset_o    (bxt_rx_offset),
       .bxt_rx_main_bx_o   (bxt_rx_main_bx),
       .bxt_rx_main_seq_o  (bxt_rx_main_seq),
+      .bxt_rx_main_base_o (bxt_rx_main_base),
       .bxt_disturbed_o    (bxt_disturbed),
       .bxt_restart_o      (bxt_restart),
       .bxt_bcr_error_o    (bxt_bcr_error),
@@ -187,6 +189,7 @@ module epc_top (
           .bxt_offset_i     (bxt_rx_offset[lane*4+:4]),
           .bxt_main_bx_i    (bxt_rx_main_bx[lane*12+:12]),
           .bxt_main_seq_i   (bxt_rx_main_seq[lane*5+:5]),
+          .bxt_main_base_i  (bxt_rx_main_base[lane*5+:5]),
           .cfg_orbit_len_i  (cfg_orbit_len),
           .cfg_latency_i    (cfg_lane_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
           .cfg_force_hunt_i (cfg_force_hunt[lane]),

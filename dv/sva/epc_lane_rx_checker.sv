@@ -6,12 +6,15 @@ module epc_lane_rx_checker (
     input logic        clk,
     input logic        rst_n,
     input logic [ 3:0] bxt_offset_i,
+    input logic [ 4:0] bxt_main_bx_low,
     input logic [ 4:0] bxt_main_seq_i,
+    input logic [ 4:0] bxt_main_base_i,
     input logic [ 2:0] cfg_cnt_clear_i,
     input logic        rx_buf_we_o,
     input logic [ 6:0] rx_buf_waddr_o,
     input logic        rx_tag_we_o,
     input logic [ 4:0] rx_tag_waddr_o,
+    input logic [ 4:0] rx_slot_s2,
     input logic [31:0] rx_slot_valid_o,
     input logic [31:0] rx_pending_q,
     input logic        rx_flush_q,
@@ -45,6 +48,14 @@ module epc_lane_rx_checker (
   // --------------------------------------------------------------------------
   // Slot bookkeeping
   // --------------------------------------------------------------------------
+  // timer copy behind the tag write address
+  a_main_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bxt_main_base_i == bxt_main_seq_i - bxt_main_bx_low);
+
+  a_tag_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_tag_we_o |-> rx_tag_waddr_o == rx_slot_s2);
+
   a_tag_not_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_tag_we_o && bxt_offset_i == MAIN_CHECK |-> rx_tag_waddr_o != bxt_main_seq_i);
@@ -150,12 +161,15 @@ bind epc_lane_rx epc_lane_rx_checker u_lane_rx_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .bxt_offset_i   (bxt_offset_i),
+    .bxt_main_bx_low(bxt_main_bx_i[4:0]),
     .bxt_main_seq_i (bxt_main_seq_i),
+    .bxt_main_base_i(bxt_main_base_i),
     .cfg_cnt_clear_i(cfg_cnt_clear_i),
     .rx_buf_we_o    (rx_buf_we_o),
     .rx_buf_waddr_o (rx_buf_waddr_o),
     .rx_tag_we_o    (rx_tag_we_o),
     .rx_tag_waddr_o (rx_tag_waddr_o),
+    .rx_slot_s2     (rx_slot_s2),
     .rx_slot_valid_o(rx_slot_valid_o),
     .rx_pending_q   (rx_pending_q),
     .rx_flush_q     (rx_flush_q),

@@ -18,6 +18,7 @@ module epc_lane_rx (
     input  wire [ 3:0] bxt_offset_i,
     input  wire [11:0] bxt_main_bx_i,
     input  wire [ 4:0] bxt_main_seq_i,
+    input  wire [ 4:0] bxt_main_base_i,
     // setup and control
     input  wire [11:0] cfg_orbit_len_i,
     // Bits 15:10 of the lane latency register are reserved.
@@ -317,9 +318,7 @@ module epc_lane_rx (
   wire [BXE_W-1:0] rx_dist_high = rx_hdr_wrap_s2 - rx_main_ext;
   wire rx_dist_neg = rx_dist_low[BXE_W-1];
   wire [BXE_W-1:0] rx_dist = rx_dist_neg ? rx_dist_high : rx_dist_low;
-  wire [EPC_TAG_ADDR_W-1:0] rx_slot_low = bxt_main_seq_i + rx_dist_low[EPC_TAG_ADDR_W-1:0];
-  wire [EPC_TAG_ADDR_W-1:0] rx_slot_high = bxt_main_seq_i + rx_dist_high[EPC_TAG_ADDR_W-1:0];
-  wire [EPC_TAG_ADDR_W-1:0] rx_slot_s2 = rx_dist_neg ? rx_slot_high : rx_slot_low;
+  wire [EPC_TAG_ADDR_W-1:0] rx_slot_s2 = bxt_main_seq_i + rx_dist[EPC_TAG_ADDR_W-1:0];
   wire rx_win_ok_s2 = (rx_dist[BXE_W-1:EPC_TAG_ADDR_W] == {(BXE_W - EPC_TAG_ADDR_W) {1'b0}}) &
                       (rx_dist[EPC_TAG_ADDR_W-1:0] != {EPC_TAG_ADDR_W{1'b0}});
 
@@ -327,8 +326,21 @@ module epc_lane_rx (
   wire rx_accept_s2 = rx_hdr_good_s2 & rx_checks_ok_s2 & ~cfg_force_hunt_i;
   wire rx_bx_error = rx_hdr_good_s2 & ~rx_checks_ok_s2 & ~cfg_force_hunt_i;
 
+  // The tag write address leaves the unit unregistered, so it is formed apart
+  // from rx_slot_s2 and off the distance subtraction. The timer supplies
+  // main_seq - main_bx modulo 32, and the upper seven BX bits tell the wrap
+  // case. The two agree for every accepted header, because ORBIT_LEN is at
+  // least 64, and the address is used only with the write enable.
+  localparam integer UPPER_W = EPC_BX_W - EPC_TAG_ADDR_W;
+
+  wire [       UPPER_W-1:0] rx_hdr_upper_s2 = rx_hdr_bx_s2[EPC_BX_W-1:EPC_TAG_ADDR_W];
+  wire [       UPPER_W-1:0] rx_main_upper = bxt_main_bx_i[EPC_BX_W-1:EPC_TAG_ADDR_W];
+  wire                      rx_tag_wrap_s2 = (rx_hdr_upper_s2 < rx_main_upper);
+  wire [EPC_TAG_ADDR_W-1:0] rx_tag_low_s2 = bxt_main_base_i + rx_hdr_bx_s2[EPC_TAG_ADDR_W-1:0];
+  wire [EPC_TAG_ADDR_W-1:0] rx_tag_high_s2 = bxt_main_base_i + rx_hdr_wrap_s2[EPC_TAG_ADDR_W-1:0];
+
   assign rx_tag_we_o = rx_accept_s2;
-  assign rx_tag_waddr_o = rx_slot_s2;
+  assign rx_tag_waddr_o = rx_tag_wrap_s2 ? rx_tag_high_s2 : rx_tag_low_s2;
   assign rx_tag_wdata_o = {
     {TAG_PAD_W{1'b0}}, rx_hdr_epoch_s2, rx_hdr_degr_s2, rx_hdr_type_s2, rx_hdr_lane_s2, rx_hdr_bx_s2
   };

@@ -123,7 +123,7 @@ class Bench:
     def _drive_idle(self):
         dut = self.dut
         for name in ("phy_data_i", "phy_valid_i", "bxt_bx_i", "bxt_phase_i", "bxt_offset_i",
-                     "bxt_main_bx_i", "bxt_main_seq_i", "cfg_force_hunt_i", "cfg_flush_i",
+                     "bxt_main_bx_i", "bxt_main_seq_i", "bxt_main_base_i", "cfg_force_hunt_i", "cfg_flush_i",
                      "cfg_cnt_clear_i", "spy_play_sel_i", "spy_play_valid_i", "spy_play_data_i"):
             getattr(dut, name).value = 0
         dut.cfg_orbit_len_i.value = self.setup.orbit_len
@@ -153,6 +153,7 @@ class Bench:
             drive("bxt_offset_i", timeline.offset[t])
             drive("bxt_main_bx_i", timeline.main_bx[t])
             drive("bxt_main_seq_i", timeline.main_seq[t])
+            drive("bxt_main_base_i", (timeline.main_seq[t] - timeline.main_bx[t]) % 32)
             drive("cfg_latency_i", latency_register(latency))
             drive("cfg_force_hunt_i", 1 if t in self.force_hunt else 0)
             drive("cfg_cnt_clear_i", self.clears.get(t, 0))

@@ -449,6 +449,7 @@ async def counter_saturation(dut):
     dut.bxt_offset_i.value = 5
     dut.bxt_main_bx_i.value = 190
     dut.bxt_main_seq_i.value = 0
+    dut.bxt_main_base_i.value = (0 - 190) % 32
 
     # frames with one repeated payload word, so each takes three writes
     fill = 0x0F0F0F0F
