@@ -183,6 +183,9 @@ Lane receiver              ``bxt_bx``, ``bxt_phase``, ``bxt_offset``, ``bxt_main
                            ``bxt_main_seq``, ``bxt_main_base`` (ports ``bxt_rx_*``)
 Aligner                    ``bxt_offset``, ``bxt_select`` and the bx and seq of the three      1
                            read points
+Aligner decode groups      ``bxt_offset`` (ports ``bxt_aln_offsets``), one copy each for the    4
+                           buffer read, stream, check and left-halo decodes
+Aligner crossbar           bit 0 of ``bxt_offset`` (port ``bxt_aln_odd``)                       1
 Configuration unit         ``bxt_offset``, ``bxt_left_bx`` and the seq of the three read       1
                            points (ports ``bxt_cfg_*``)
 Spy                        ``bxt_bx``, ``bxt_phase``                                           1

@@ -87,6 +87,8 @@ module epc_top (
   wire [             3:0] bxt_phase;
   wire [            11:0] bxt_bx;
   wire [             3:0] bxt_offset;
+  wire [            15:0] bxt_aln_offsets;
+  wire                    bxt_aln_odd;
   wire [             2:0] bxt_select;
   wire [            11:0] bxt_left_bx;
   wire [             4:0] bxt_left_seq;
@@ -127,6 +129,8 @@ module epc_top (
       .bxt_phase_o        (bxt_phase),
       .bxt_bx_o           (bxt_bx),
       .bxt_offset_o       (bxt_offset),
+      .bxt_aln_offsets_o  (bxt_aln_offsets),
+      .bxt_aln_odd_o      (bxt_aln_odd),
       .bxt_select_o       (bxt_select),
       .bxt_left_bx_o      (bxt_left_bx),
       .bxt_left_seq_o     (bxt_left_seq),
@@ -249,6 +253,8 @@ module epc_top (
       .rx_tag_wdata_i      (rx_tag_wdata),
       .rx_slot_valid_i     (rx_slot_valid),
       .bxt_offset_i        (bxt_offset),
+      .bxt_offsets_i       (bxt_aln_offsets),
+      .bxt_odd_i           (bxt_aln_odd),
       .bxt_select_i        (bxt_select),
       .bxt_left_bx_i       (bxt_left_bx),
       .bxt_left_seq_i      (bxt_left_seq),

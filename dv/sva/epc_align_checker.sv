@@ -6,6 +6,8 @@ module epc_align_checker (
     input logic        clk,
     input logic        rst_n,
     input logic [ 3:0] offset,
+    input logic [15:0] offset_copies,
+    input logic        offset_odd,
     input logic [ 4:0] left_seq,
     input logic [ 4:0] down_seq,
     input logic [ 4:0] main_seq,
@@ -28,6 +30,13 @@ module epc_align_checker (
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // --------------------------------------------------------------------------
+  // Offset copies
+  // --------------------------------------------------------------------------
+  a_offset_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset_copies == {4{offset}} && offset_odd == offset[0]);
 
   // --------------------------------------------------------------------------
   // Steady timeline
@@ -475,6 +484,8 @@ bind epc_align epc_align_checker u_align_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .offset       (bxt_offset_i),
+    .offset_copies(bxt_offsets_i),
+    .offset_odd   (bxt_odd_i),
     .left_seq     (bxt_left_seq_i),
     .down_seq     (bxt_down_seq_i),
     .main_seq     (bxt_main_seq_i),

@@ -17,6 +17,8 @@ module epc_align #(
     input  wire [ LANES*32-1:0] rx_slot_valid_i,
     // crossing timeline
     input  wire [          3:0] bxt_offset_i,
+    input  wire [         15:0] bxt_offsets_i,
+    input  wire                 bxt_odd_i,
     input  wire [          2:0] bxt_select_i,
     input  wire [         11:0] bxt_left_bx_i,
     input  wire [          4:0] bxt_left_seq_i,
@@ -129,18 +131,27 @@ module epc_align #(
     end
   endfunction
 
+  // The offset reaches several hundred decode inputs, so each decode group
+  // has a registered copy of its own. aln_offset serves the tag reads, and
+  // the crossbar input select takes its own copy of offset bit 0.
   wire [EPC_PHASE_W-1:0] aln_offset = bxt_offset_i;
+  wire [EPC_PHASE_W-1:0] aln_read_offset = bxt_offsets_i[EPC_ALN_OFS_READ*EPC_PHASE_W+:EPC_PHASE_W];
+  wire [EPC_PHASE_W-1:0] aln_stream_offset =
+      bxt_offsets_i[EPC_ALN_OFS_STREAM*EPC_PHASE_W+:EPC_PHASE_W];
+  wire [EPC_PHASE_W-1:0] aln_check_offset =
+      bxt_offsets_i[EPC_ALN_OFS_CHECK*EPC_PHASE_W+:EPC_PHASE_W];
+  wire [EPC_PHASE_W-1:0] aln_left_offset = bxt_offsets_i[EPC_ALN_OFS_LEFT*EPC_PHASE_W+:EPC_PHASE_W];
 
   // --------------------------------------------------------------------------
   // Read schedule
   // --------------------------------------------------------------------------
   // Rows alternate main (even offsets) and left (odd offsets) from offset 0
   // to 7, and offset 8 reads the first row of the down point.
-  wire aln_at_down_row = (aln_offset == OFS_DOWN_CHECK);
-  wire aln_buf_re = (aln_offset <= OFS_DOWN_CHECK);
+  wire aln_at_down_row = (aln_read_offset == OFS_DOWN_CHECK);
+  wire aln_buf_re = (aln_read_offset <= OFS_DOWN_CHECK);
   wire [EPC_SEQ_W-1:0] aln_buf_seq = aln_at_down_row ? bxt_down_seq_i :
-                                     aln_offset[0] ? bxt_left_seq_i : bxt_main_seq_i;
-  wire [ROW_SEL_W-1:0] aln_buf_row = aln_at_down_row ? {ROW_SEL_W{1'b0}} : aln_offset[2:1];
+                                     aln_read_offset[0] ? bxt_left_seq_i : bxt_main_seq_i;
+  wire [ROW_SEL_W-1:0] aln_buf_row = aln_at_down_row ? {ROW_SEL_W{1'b0}} : aln_read_offset[2:1];
   wire [EPC_BUF_ADDR_W-1:0] aln_buf_raddr = {aln_buf_seq, aln_buf_row};
 
   // The main tag is read in the last cycle of the previous schedule crossing,
@@ -204,11 +215,11 @@ module epc_align #(
   reg [NL*CHK_W-1:0] aln_chk_q;
   wire [NL*CHK_W-1:0] aln_chk;
 
-  wire [EPC_BX_W-1:0] aln_check_bx = (aln_offset == OFS_LEFT_CHECK) ? bxt_left_bx_i :
-                                     (aln_offset == OFS_DOWN_CHECK) ? bxt_down_bx_i :
+  wire [EPC_BX_W-1:0] aln_check_bx = (aln_check_offset == OFS_LEFT_CHECK) ? bxt_left_bx_i :
+                                     (aln_check_offset == OFS_DOWN_CHECK) ? bxt_down_bx_i :
                                      bxt_main_bx_i;
-  wire [EPC_SEQ_W-1:0] aln_check_seq = (aln_offset == OFS_LEFT_CHECK) ? bxt_left_seq_i :
-                                       (aln_offset == OFS_DOWN_CHECK) ? bxt_down_seq_i :
+  wire [EPC_SEQ_W-1:0] aln_check_seq = (aln_check_offset == OFS_LEFT_CHECK) ? bxt_left_seq_i :
+                                       (aln_check_offset == OFS_DOWN_CHECK) ? bxt_down_seq_i :
                                        bxt_main_seq_i;
 
   // A BCR can restart the schedule between a tag read and its check, so a tag
@@ -404,7 +415,7 @@ module epc_align #(
       wire [HALF_W-1:0] low = aln_buf_rdata[lane*ROW_W+:HALF_W];
       assign aln_buf_high[lane*HALF_W+:HALF_W] = aln_buf_rdata[lane*ROW_W+HALF_W+:HALF_W];
       assign aln_xbar_in[lane*HALF_W+:HALF_W] =
-          aln_offset[0] ? low : aln_main_high_q[lane*HALF_W+:HALF_W];
+          bxt_odd_i ? low : aln_main_high_q[lane*HALF_W+:HALF_W];
       wire [HALF_W-1:0] word = aln_xbar_use[lane] ? aln_xbar_spare :
                                                     aln_xbar_out[lane*HALF_W+:HALF_W];
       assign aln_xbar_kept[lane*HALF_W+:HALF_W] = word & {HALF_W{aln_xbar_keep[lane]}};
@@ -451,8 +462,8 @@ module epc_align #(
   reg aln_left_use_q;
   wire [ROW_W-1:0] aln_left_primary;
   wire [ROW_W-1:0] aln_left_spare_row;
-  wire aln_left_load = ~aln_offset[0] & (aln_offset != {EPC_PHASE_W{1'b0}}) &
-                       (aln_offset <= OFS_DOWN_CHECK);
+  wire aln_left_load = ~aln_left_offset[0] & (aln_left_offset != {EPC_PHASE_W{1'b0}}) &
+                       (aln_left_offset <= OFS_DOWN_CHECK);
   wire aln_left_keep = aln_at_left_select ? aln_keep[EPC_LL_TOWER0] : aln_left_keep_q;
   wire aln_left_use = aln_at_left_select ? aln_use_spare[EPC_LL_TOWER0] : aln_left_use_q;
   wire [ROW_W-1:0] aln_left_row = aln_left_use ? aln_left_spare_row : aln_left_primary;
@@ -483,7 +494,8 @@ module epc_align #(
     if (aln_left_load) begin
       aln_left_row_q <= aln_left_row & {ROW_W{aln_left_keep}};
     end
-    aln_left_data_q <= aln_offset[0] ? aln_left_row_q[0+:HALF_W] : aln_left_row_q[HALF_W+:HALF_W];
+    aln_left_data_q <= aln_left_offset[0] ? aln_left_row_q[0+:HALF_W] :
+                                            aln_left_row_q[HALF_W+:HALF_W];
   end
 
   // --------------------------------------------------------------------------
@@ -553,7 +565,7 @@ module epc_align #(
       aln_left_idx_q   <= IDX_FIRST;
       aln_down_valid_q <= 1'b0;
     end else begin
-      if (aln_offset == OFS_MAIN_START) begin
+      if (aln_stream_offset == OFS_MAIN_START) begin
         aln_main_valid_q <= 1'b1;
         aln_main_idx_q   <= IDX_FIRST;
       end else if (aln_main_valid_q) begin
@@ -561,7 +573,7 @@ module epc_align #(
         aln_main_idx_q   <= aln_main_idx_q + 1'b1;
       end
 
-      if (aln_offset == OFS_LEFT_START) begin
+      if (aln_stream_offset == OFS_LEFT_START) begin
         aln_left_valid_q <= 1'b1;
         aln_left_idx_q   <= IDX_FIRST;
       end else if (aln_left_valid_q) begin

@@ -21,6 +21,8 @@ module epc_bx_timer #(
     output wire [            11:0] bxt_bx_o,
     // schedule and read points, aligner copy
     output wire [             3:0] bxt_offset_o,
+    output wire [            15:0] bxt_aln_offsets_o,
+    output wire                    bxt_aln_odd_o,
     output wire [             2:0] bxt_select_o,
     output wire [            11:0] bxt_left_bx_o,
     output wire [             4:0] bxt_left_seq_o,
@@ -259,6 +261,11 @@ module epc_bx_timer #(
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_spy_phase_q;
   (* keep *) reg [EPC_BX_W-1:0] bxt_spy_bx_q;
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_offset_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_read_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_stream_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_check_q;
+  (* keep *) reg bxt_aln_odd_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_left_q;
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_cfg_offset_q;
   (* keep *) reg [EPC_BX_W-1:0] bxt_cfg_left_bx_q;
   (* keep *) reg [EPC_SEQ_W-1:0] bxt_cfg_left_seq_q;
@@ -270,11 +277,21 @@ module epc_bx_timer #(
       bxt_spy_phase_q  <= PHASE_ZERO;
       bxt_spy_bx_q     <= {EPC_BX_W{1'b0}};
       bxt_aln_offset_q <= PHASE_ZERO;
+      bxt_aln_read_q   <= PHASE_ZERO;
+      bxt_aln_stream_q <= PHASE_ZERO;
+      bxt_aln_check_q  <= PHASE_ZERO;
+      bxt_aln_odd_q    <= 1'b0;
+      bxt_aln_left_q   <= PHASE_ZERO;
       bxt_cfg_offset_q <= PHASE_ZERO;
     end else begin
       bxt_spy_phase_q  <= bxt_phase_d;
       bxt_spy_bx_q     <= bxt_bx_d;
       bxt_aln_offset_q <= bxt_offset_d;
+      bxt_aln_read_q   <= bxt_offset_d;
+      bxt_aln_stream_q <= bxt_offset_d;
+      bxt_aln_check_q  <= bxt_offset_d;
+      bxt_aln_odd_q    <= bxt_offset_d[0];
+      bxt_aln_left_q   <= bxt_offset_d;
       bxt_cfg_offset_q <= bxt_offset_d;
     end
   end
@@ -340,22 +357,25 @@ module epc_bx_timer #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign bxt_phase_o        = bxt_spy_phase_q;
-  assign bxt_bx_o           = bxt_spy_bx_q;
-  assign bxt_offset_o       = bxt_aln_offset_q;
-  assign bxt_select_o       = bxt_select_q;
-  assign bxt_left_bx_o      = bxt_left_bx_q;
-  assign bxt_left_seq_o     = bxt_left_seq_q;
-  assign bxt_down_bx_o      = bxt_down_bx_q;
-  assign bxt_down_seq_o     = bxt_down_seq_q;
-  assign bxt_main_bx_o      = bxt_main_bx_q;
-  assign bxt_main_seq_o     = bxt_main_seq_q;
+  assign bxt_phase_o = bxt_spy_phase_q;
+  assign bxt_bx_o = bxt_spy_bx_q;
+  assign bxt_offset_o = bxt_aln_offset_q;
+  assign bxt_select_o = bxt_select_q;
+  assign bxt_left_bx_o = bxt_left_bx_q;
+  assign bxt_left_seq_o = bxt_left_seq_q;
+  assign bxt_down_bx_o = bxt_down_bx_q;
+  assign bxt_down_seq_o = bxt_down_seq_q;
+  assign bxt_main_bx_o = bxt_main_bx_q;
+  assign bxt_main_seq_o = bxt_main_seq_q;
 
-  assign bxt_cfg_offset_o   = bxt_cfg_offset_q;
-  assign bxt_cfg_left_bx_o  = bxt_cfg_left_bx_q;
+  assign bxt_cfg_offset_o = bxt_cfg_offset_q;
+  assign bxt_cfg_left_bx_o = bxt_cfg_left_bx_q;
   assign bxt_cfg_left_seq_o = bxt_cfg_left_seq_q;
   assign bxt_cfg_down_seq_o = bxt_cfg_down_seq_q;
   assign bxt_cfg_main_seq_o = bxt_cfg_main_seq_q;
+
+  assign bxt_aln_offsets_o = {bxt_aln_left_q, bxt_aln_check_q, bxt_aln_stream_q, bxt_aln_read_q};
+  assign bxt_aln_odd_o = bxt_aln_odd_q;
 
   // Sequence number the main point takes if the next cycle is offset 0. The
   // aligner reads the main tag with it at offset 9 and in a release-phase

@@ -207,6 +207,11 @@ localparam integer EPC_RES_OFS        = 30;
 localparam integer EPC_K_MAIN         = 32;
 localparam integer EPC_K_LEFT         = 6;
 localparam integer EPC_K_DOWN         = 12;
+// aligner decode groups, each with its own registered offset copy
+localparam integer EPC_ALN_OFS_READ   = 0;
+localparam integer EPC_ALN_OFS_STREAM = 1;
+localparam integer EPC_ALN_OFS_CHECK  = 2;
+localparam integer EPC_ALN_OFS_LEFT   = 3;
 
 // ---------------------------------------------------------------------------
 // Counters
