@@ -115,6 +115,11 @@ The epoch rules are the following.
   the epoch counter, which happens when the first maxima frame of the new epoch has left the
   framer, because the maxima lane is the last user of every crossing.
 
+ORBIT_LEN is held once for the configuration unit itself and once more for each of its 26 readers
+outside it (``cfg_orbit_copies``). Copies 0 to 23 go to the receivers, copy 24 to the BX timer and
+copy 25 to the spy. Every copy is written in the cycle of the register write and carries a keep
+attribute, so the copies always hold the same value.
+
 The PID LUT is held in flops with one even-parity bit per entry over its two flags. Entry ``e`` of
 bank ``b`` is ``cfg_pid_lut[(b*256 + e)*3 +: 3]`` as ``{parity, electron, photon}``.
 

@@ -45,7 +45,7 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Configuration outputs
   // --------------------------------------------------------------------------
-  wire [            11:0] cfg_orbit_len;
+  wire [           311:0] cfg_orbit_copies;
   wire [            11:0] cfg_bcr_offset;
   wire [             4:0] cfg_h_left;
   wire [             4:0] cfg_h_down;
@@ -119,7 +119,7 @@ module epc_top (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .bcr_i              (bcr),
-      .cfg_orbit_len_i    (cfg_orbit_len),
+      .cfg_orbit_len_i    (cfg_orbit_copies[EPC_ORBIT_TIMER*12+:12]),
       .cfg_bcr_offset_i   (cfg_bcr_offset),
       .cfg_h_left_i       (cfg_h_left),
       .cfg_h_down_i       (cfg_h_down),
@@ -194,7 +194,7 @@ module epc_top (
           .bxt_main_bx_i    (bxt_rx_main_bx[lane*12+:12]),
           .bxt_main_seq_i   (bxt_rx_main_seq[lane*5+:5]),
           .bxt_main_base_i  (bxt_rx_main_base[lane*5+:5]),
-          .cfg_orbit_len_i  (cfg_orbit_len),
+          .cfg_orbit_len_i  (cfg_orbit_copies[lane*12+:12]),
           .cfg_latency_i    (cfg_lane_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
           .cfg_force_hunt_i (cfg_force_hunt[lane]),
           .cfg_flush_i      (cfg_setup_moved),
@@ -641,7 +641,7 @@ module epc_top (
       .apb_pready_o           (apb_pready),
       .apb_pslverr_o          (apb_pslverr),
       .irq_o                  (irq),
-      .cfg_orbit_len_o        (cfg_orbit_len),
+      .cfg_orbit_copies_o     (cfg_orbit_copies),
       .cfg_bcr_offset_o       (cfg_bcr_offset),
       .cfg_h_left_o           (cfg_h_left),
       .cfg_h_down_o           (cfg_h_down),
@@ -733,7 +733,7 @@ module epc_top (
       .out_data_i        (out_data),
       .bxt_bx_i          (bxt_bx),
       .bxt_phase_i       (bxt_phase),
-      .cfg_orbit_len_i   (cfg_orbit_len),
+      .cfg_orbit_len_i   (cfg_orbit_copies[EPC_ORBIT_SPY*12+:12]),
       .cfg_lane_latency_i(cfg_lane_latency),
       .spy_req_i         (cfg_ext_req & ext_spy_sel),
       .spy_write_i       (cfg_ext_write),

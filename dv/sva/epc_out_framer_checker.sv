@@ -128,7 +128,7 @@ bind epc_top epc_out_framer_checker u_out_framer_checker (
     .rst_n      (rst_sync_n),
     .bcr_i      (bcr),
     .synced_i   (bxt_synced),
-    .timeline_i ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_len}),
+    .timeline_i ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies[11:0]}),
     .frm_start  ({pid_valid, hal_left_valid, hal_down_valid, pid_valid}),
     .frm_bx     ({pid_bx, hal_left_bx, hal_down_bx, pid_bx}),
     .out_data_o (out_data),

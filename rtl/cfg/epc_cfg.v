@@ -21,7 +21,7 @@ module epc_cfg (
     output wire          apb_pslverr_o,
     output wire          irq_o,
     // setup registers and pulses
-    output wire [  11:0] cfg_orbit_len_o,
+    output wire [ 311:0] cfg_orbit_copies_o,
     output wire [  11:0] cfg_bcr_offset_o,
     output wire [   4:0] cfg_h_left_o,
     output wire [   4:0] cfg_h_down_o,
@@ -106,6 +106,7 @@ module epc_cfg (
   wire [31:0] cfg_wr_data;
   wire [31:0] cfg_wr_bits;
   wire [3:0] cfg_wr_strb;
+  wire [11:0] cfg_orbit_len;
 
   wire cfg_armed;
   wire cfg_delay_moved;
@@ -151,7 +152,7 @@ module epc_cfg (
       .cfg_armed_i       (cfg_armed),
       .cfg_shadow_free_i (cfg_shadow_free),
       .cfg_commit_fire_i (cfg_commit_fire),
-      .cfg_orbit_len_i   (cfg_orbit_len_o),
+      .cfg_orbit_len_i   (cfg_orbit_len),
       .cfg_bcr_offset_i  (cfg_bcr_offset_o),
       .cfg_commit_bx_i   (cfg_commit_bx),
       .cfg_active_bank_i (cfg_epoch[0]),
@@ -194,7 +195,8 @@ module epc_cfg (
       .cfg_disarm_o        (cfg_disarm),
       .cfg_parity_inject_o (cfg_parity_inject),
       .cfg_commit_bx_o     (cfg_commit_bx),
-      .cfg_orbit_len_o     (cfg_orbit_len_o),
+      .cfg_orbit_len_o     (cfg_orbit_len),
+      .cfg_orbit_copies_o  (cfg_orbit_copies_o),
       .cfg_bcr_offset_o    (cfg_bcr_offset_o),
       .cfg_h_left_o        (cfg_h_left_o),
       .cfg_h_down_o        (cfg_h_down_o),

@@ -27,6 +27,7 @@ module epc_cfg_setup (
     // setup registers
     output reg  [ 11:0] cfg_commit_bx_o,
     output reg  [ 11:0] cfg_orbit_len_o,
+    output wire [311:0] cfg_orbit_copies_o,
     output reg  [ 11:0] cfg_bcr_offset_o,
     output reg  [  4:0] cfg_h_left_o,
     output reg  [  4:0] cfg_h_down_o,
@@ -159,6 +160,25 @@ module epc_cfg_setup (
       endcase
     end
   end
+
+  // Every reader of ORBIT_LEN outside this unit gets a copy written in the
+  // same cycle, so no single net reaches all of them.
+  genvar reader;
+  generate
+    for (reader = 0; reader < EPC_ORBIT_COPIES; reader = reader + 1) begin : g_orbit
+      (* keep *) reg [EPC_BX_W-1:0] orbit_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          orbit_q <= EPC_RST_ORBIT_LEN;
+        end else if (cfg_wr_global && cfg_wr_word == GW_ORBIT_LEN) begin
+          orbit_q <= cfg_wr_data_i[EPC_BX_W-1:0];
+        end
+      end
+
+      assign cfg_orbit_copies_o[reader*EPC_BX_W+:EPC_BX_W] = orbit_q;
+    end
+  endgenerate
 
   // A write that changes the orbit length or a delay field moves the timeline.
   wire [EPC_BX_W-1:0] cfg_wr_orbit = cfg_wr_data_i[EPC_BX_W-1:0];

@@ -212,6 +212,10 @@ localparam integer EPC_ALN_OFS_READ   = 0;
 localparam integer EPC_ALN_OFS_STREAM = 1;
 localparam integer EPC_ALN_OFS_CHECK  = 2;
 localparam integer EPC_ALN_OFS_LEFT   = 3;
+// ORBIT_LEN copies after those of the 24 receivers
+localparam integer EPC_ORBIT_TIMER    = 24;
+localparam integer EPC_ORBIT_SPY      = 25;
+localparam integer EPC_ORBIT_COPIES   = 26;
 
 // ---------------------------------------------------------------------------
 // Counters
