@@ -22,16 +22,19 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken two partitions through every layout target, the BX timer and the occupancy
-  monitor, both from the present RTL. One lane receiver misses setup at the slow corner by 50.6 ps
-  after two attempts (53.9 ps in the first) on its unregistered tag write address from
-  ``bxt_main_bx_i``, which section 4.2 of the microarchitecture specification gives 500 ps. The
-  particle ID partition was stopped in detailed routing after its first pass (6,349 DRC violations
-  after 39 min on a shared machine), and the halo transmitter stopped in clock tree synthesis, whose
-  hold repair reached the flow's buffer limit with -46.5 ps left. The maximum finder, output framer,
-  tower image, HCAL combiner, top-n selector, configuration, aligner and spy partitions have not
-  been run. The cluster former has no partition, because it has no parameter to reduce it below the
-  machine's memory. ``syn/pnr/README.rst`` gives the figures.
+* ``make pnr`` has taken two partitions through every layout target, the occupancy monitor from the
+  present RTL and the BX timer from the RTL before its receiver and aligner copies were added. One
+  lane receiver missed setup at the slow corner by 50.6 ps after two attempts (53.9 ps in the first)
+  on its unregistered tag write address from ``bxt_main_bx_i``, which section 4.2 of the
+  microarchitecture specification gives 500 ps. The receiver now forms that address from the timer's
+  ``bxt_main_base`` copy with a 5-bit add and a 7-bit compare, and neither it nor the changed BX
+  timer has been laid out again. The particle ID partition was stopped in detailed routing after its
+  first pass (6,349 DRC violations after 39 min on a shared machine), and the halo transmitter
+  stopped in clock tree synthesis, whose hold repair reached the flow's buffer limit with -46.5 ps
+  left. The maximum finder, output framer, tower image, HCAL combiner, top-n selector,
+  configuration, aligner and spy partitions have not been run. The cluster former has no partition,
+  because it has no parameter to reduce it below the machine's memory. ``syn/pnr/README.rst`` gives
+  the figures.
 * ``bash .ci/run`` took 17 min 1 s and 18 min 50 s on an idle eight-core machine from a clean checkout, within
   the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
   mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
@@ -61,11 +64,15 @@ None at present.
   row group can be a local maximum when the masks clear its links.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
   only, so a net that leaves a unit is driven by one gate sized for a small load. Every timeline net
-  now reaches one unit, but the aligner's own copy of ``bxt_offset`` still takes 807 ps on one
-  inverter into the aligner's decodes, which leaves the aligner 128.6 ps of slack. ``cfg_orbit_len``
-  is read by 26 units (661 ps on one inverter, 310.1 ps of slack in the spy) and
-  ``cfg_setup_moved`` by 25. A copy of ORBIT_LEN per reader, written in the same cycle, would need
-  the configuration unit's register file changed and is not done.
+  and every copy of ORBIT_LEN now reaches one unit, and each decode group of the aligner has its own
+  offset copy. The worst path is still of this kind. The aligner's read-group copy takes 595 ps on
+  one inverter and the buffer read enable 785 ps on one gate into the 24 delay RAMs, which leaves the
+  aligner 726.9 ps of slack. ``cfg_setup_moved`` is read by 25 units, with 1,336.2 ps of slack
+  through it.
+* The receiver forms its tag write address apart from the slot masks, with a wrap test on the upper
+  seven BX bits that is exact only while ORBIT_LEN is at least 63. The register refuses values below
+  64, and ``a_tag_slot`` in the receiver checker compares the address with the slot on every tag
+  write. A unit bench that drives ``cfg_orbit_len_i`` below 63 would see wrong tag addresses.
 * The synchronized reset ``rst_sync_n`` is one flop that drives the asynchronous reset of every flop
   in every unit. ``make synth`` does not time it, and the layout flow must build its tree. A copy of
   the last synchronizer stage per unit would keep the release cycle of section 1.1, and is not done.
@@ -108,7 +115,7 @@ None at present.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case, in ECAL mode. A FAILOVER_CLEAR in the evaluation that drops a latch, a
   drop in selector mode and a commit while a spare is still in hunt are not run.
-* The top-n selector is 118,551 cells in ``make synth``, about three times the 40,000 that the
+* The top-n selector is 118,360 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   has a source-count parameter for a reduced-size layout, which has not been run.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next

@@ -107,9 +107,9 @@ partition are given after them.
 | CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines (2,048) and branches (812) in every unit, 55 of 55 functional bins hit | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
-| Worst setup slack at 400 MHz, slow corner, before placement | +128.6 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` | 388,921 cells, 54,457 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
-| Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 31 min 22 s on a shared machine | none | `/usr/bin/time -v make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | +726.9 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` | 391,444 cells, 54,796 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Peak memory and run time of `make synth`, full-size `epc_top` | 1.88 GB resident, 46 min 38 s on a heavily loaded shared machine | none | `/usr/bin/time -v make synth` |
 | Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 10 of 10 passed in 20 s with 4 jobs | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 720 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
 | Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 17 min 1 s and 18 min 50 s in two runs on 8 cores, 607 tests passed, 10 proofs, 39 mutant rows | within 20 minutes | `bash .ci/run` |
@@ -122,27 +122,27 @@ slack through it.
 
 | Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 |------|------:|-----------:|----------------------:|-----------------:|
-| Top-n selector (`u_topn`) | 118,745 | 16,188.5 | 5,514.3 | +1,492.3 |
-| Cluster former (`u_cluster`) | 58,785 | 8,214.4 | 2,436.3 | +1,199.5 |
-| Lane receivers (`u_lane_rx`, 24) | 43,375 | 6,436.7 | 2,856.4 | +870.0 |
-| Configuration (`u_cfg`) | 36,650 | 4,971.4 | 2,362.8 | +710.0 |
-| Aligner and failover (`u_align`) | 34,180 | 4,615.3 | 1,161.9 | +128.6 |
-| Spy (`u_spy`) | 26,710 | 4,033.4 | 1,484.4 | +313.5 |
-| HCAL combiner (`u_hcal_comb`) | 19,847 | 2,729.2 | 1,190.7 | +1,562.0 |
-| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,876.1 |
-| Particle ID (`u_pid`) | 13,447 | 1,494.3 | 244.0 | +1,589.8 |
-| Output framer (`u_out_framer`) | 4,869 | 877.1 | 506.7 | +1,643.2 |
-| Monitor (`u_monitor`) | 4,037 | 599.0 | 251.7 | +1,260.4 |
-| BX timer (`u_bx_timer`) | 3,325 | 578.2 | 396.1 | +924.8 |
+| Top-n selector (`u_topn`) | 118,360 | 16,156.9 | 5,514.3 | +1,527.1 |
+| Cluster former (`u_cluster`) | 58,896 | 8,220.7 | 2,436.3 | +1,226.5 |
+| Lane receivers (`u_lane_rx`, 24) | 44,222 | 6,535.5 | 2,856.4 | +1,155.2 |
+| Configuration (`u_cfg`) | 38,005 | 5,176.6 | 2,476.5 | +756.1 |
+| Aligner and failover (`u_align`) | 34,141 | 4,605.2 | 1,161.9 | +726.9 |
+| Spy (`u_spy`) | 26,687 | 4,031.9 | 1,484.4 | +854.9 |
+| HCAL combiner (`u_hcal_comb`) | 20,058 | 2,724.6 | 1,190.7 | +1,570.7 |
+| Tower image (`u_tower`) | 17,455 | 2,715.7 | 1,537.8 | +1,893.7 |
+| Particle ID (`u_pid`) | 13,465 | 1,497.9 | 244.0 | +1,573.8 |
+| Output framer (`u_out_framer`) | 4,875 | 877.5 | 506.7 | +1,635.9 |
+| BX timer (`u_bx_timer`) | 3,780 | 652.1 | 448.1 | +981.0 |
+| Monitor (`u_monitor`) | 4,021 | 597.6 | 251.7 | +1,261.8 |
 | Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,059.5 |
-| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,975.5 |
+| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,982.5 |
 | Reset synchronizer (`u_reset_sync`) | 5 | 0.9 | 0.8 | +2,370.8 |
 
 ## Layout
 
 Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
 ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
-budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 389,000 cells with
+budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 391,000 cells with
 56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it has
 not been laid out as one block. The top-n selector is laid out at 4 of its 16 sources
 (`NUM_SOURCES`) and the lane receiver as one of the 24. The cluster former has no partition yet.
@@ -154,8 +154,8 @@ no negative hold slack at the fast corner (BC) and no routing DRC violation.
 | Partition | RTL | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Routing DRC | Outcome |
 |-----------|-----|---------------------------:|--------------------:|------------:|---------|
 | `monitor` | present | +195.8 / 0 | +11.1 | 0 | met |
-| `bx_timer` | present | +39.5 / 0 | +10.0 | 0 | met |
-| `lane_rx` | present | -50.6 / -125.0 | +6.4 | 0 | missed after two attempts |
+| `bx_timer` | before the receiver base and aligner offset copies | +39.5 / 0 | +10.0 | 0 | met |
+| `lane_rx` | before the tag address change | -50.6 / -125.0 | +6.4 | 0 | missed after two attempts |
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
 | `halo_tx` | present | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
 
