@@ -79,7 +79,7 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Configuration outputs
   // --------------------------------------------------------------------------
-  wire [            11:0] cfg_orbit_len;
+  wire [           311:0] cfg_orbit_copies;
   wire [            11:0] cfg_bcr_offset;
   wire [             4:0] cfg_h_left;
   wire [             4:0] cfg_h_down;
@@ -121,6 +121,8 @@ module epc_top (
   wire [             3:0] bxt_phase;
   wire [            11:0] bxt_bx;
   wire [             3:0] bxt_offset;
+  wire [            15:0] bxt_aln_offsets;
+  wire                    bxt_aln_odd;
   wire [             2:0] bxt_select;
   wire [            11:0] bxt_left_bx;
   wire [             4:0] bxt_left_seq;
@@ -144,6 +146,7 @@ module epc_top (
   wire [        NL*4-1:0] bxt_rx_offset;
   wire [       NL*12-1:0] bxt_rx_main_bx;
   wire [        NL*5-1:0] bxt_rx_main_seq;
+  wire [        NL*5-1:0] bxt_rx_main_base;
 
   epc_bx_timer #(
       .RX_COPIES(NL)
@@ -151,7 +154,7 @@ module epc_top (
       .clk                (clk),
       .rst_n              (rst_bx_timer_n),
       .bcr_i              (bcr),
-      .cfg_orbit_len_i    (cfg_orbit_len),
+      .cfg_orbit_len_i    (cfg_orbit_copies[EPC_ORBIT_TIMER*12+:12]),
       .cfg_bcr_offset_i   (cfg_bcr_offset),
       .cfg_h_left_i       (cfg_h_left),
       .cfg_h_down_i       (cfg_h_down),
@@ -161,6 +164,8 @@ module epc_top (
       .bxt_phase_o        (bxt_phase),
       .bxt_bx_o           (bxt_bx),
       .bxt_offset_o       (bxt_offset),
+      .bxt_aln_offsets_o  (bxt_aln_offsets),
+      .bxt_aln_odd_o      (bxt_aln_odd),
       .bxt_select_o       (bxt_select),
       .bxt_left_bx_o      (bxt_left_bx),
       .bxt_left_seq_o     (bxt_left_seq),
@@ -180,6 +185,7 @@ module epc_top (
       .bxt_rx_offset_o    (bxt_rx_offset),
       .bxt_rx_main_bx_o   (bxt_rx_main_bx),
       .bxt_rx_main_seq_o  (bxt_rx_main_seq),
+      .bxt_rx_main_base_o (bxt_rx_main_base),
       .bxt_disturbed_o    (bxt_disturbed),
       .bxt_restart_o      (bxt_restart),
       .bxt_bcr_error_o    (bxt_bcr_error),
@@ -223,7 +229,8 @@ module epc_top (
           .bxt_offset_i     (bxt_rx_offset[lane*4+:4]),
           .bxt_main_bx_i    (bxt_rx_main_bx[lane*12+:12]),
           .bxt_main_seq_i   (bxt_rx_main_seq[lane*5+:5]),
-          .cfg_orbit_len_i  (cfg_orbit_len),
+          .bxt_main_base_i  (bxt_rx_main_base[lane*5+:5]),
+          .cfg_orbit_len_i  (cfg_orbit_copies[lane*12+:12]),
           .cfg_latency_i    (cfg_lane_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
           .cfg_force_hunt_i (cfg_force_hunt[lane]),
           .cfg_flush_i      (cfg_setup_moved),
@@ -282,6 +289,8 @@ module epc_top (
       .rx_tag_wdata_i      (rx_tag_wdata),
       .rx_slot_valid_i     (rx_slot_valid),
       .bxt_offset_i        (bxt_offset),
+      .bxt_offsets_i       (bxt_aln_offsets),
+      .bxt_odd_i           (bxt_aln_odd),
       .bxt_select_i        (bxt_select),
       .bxt_left_bx_i       (bxt_left_bx),
       .bxt_left_seq_i      (bxt_left_seq),
@@ -669,7 +678,7 @@ module epc_top (
       .apb_pready_o           (apb_pready),
       .apb_pslverr_o          (apb_pslverr),
       .irq_o                  (irq),
-      .cfg_orbit_len_o        (cfg_orbit_len),
+      .cfg_orbit_copies_o     (cfg_orbit_copies),
       .cfg_bcr_offset_o       (cfg_bcr_offset),
       .cfg_h_left_o           (cfg_h_left),
       .cfg_h_down_o           (cfg_h_down),
@@ -761,7 +770,7 @@ module epc_top (
       .out_data_i        (out_data),
       .bxt_bx_i          (bxt_bx),
       .bxt_phase_i       (bxt_phase),
-      .cfg_orbit_len_i   (cfg_orbit_len),
+      .cfg_orbit_len_i   (cfg_orbit_copies[EPC_ORBIT_SPY*12+:12]),
       .cfg_lane_latency_i(cfg_lane_latency),
       .spy_req_i         (cfg_ext_req & ext_spy_sel),
       .spy_write_i       (cfg_ext_write),

@@ -21,6 +21,8 @@ module epc_bx_timer #(
     output wire [            11:0] bxt_bx_o,
     // schedule and read points, aligner copy
     output wire [             3:0] bxt_offset_o,
+    output wire [            15:0] bxt_aln_offsets_o,
+    output wire                    bxt_aln_odd_o,
     output wire [             2:0] bxt_select_o,
     output wire [            11:0] bxt_left_bx_o,
     output wire [             4:0] bxt_left_seq_o,
@@ -42,6 +44,7 @@ module epc_bx_timer #(
     output wire [ RX_COPIES*4-1:0] bxt_rx_offset_o,
     output wire [RX_COPIES*12-1:0] bxt_rx_main_bx_o,
     output wire [ RX_COPIES*5-1:0] bxt_rx_main_seq_o,
+    output wire [ RX_COPIES*5-1:0] bxt_rx_main_base_o,
     // status
     output wire                    bxt_disturbed_o,
     output wire                    bxt_restart_o,
@@ -216,9 +219,9 @@ module epc_bx_timer #(
     end
   endfunction
 
-  wire [ EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_d, cfg_h_left_i, cfg_orbit_len_i);
-  wire [ EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_d, cfg_h_down_i, cfg_orbit_len_i);
-  wire [ EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_d, cfg_align_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_d, cfg_h_left_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_d, cfg_h_down_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_d, cfg_align_i, cfg_orbit_len_i);
   wire [EPC_SEQ_W-1:0] bxt_left_seq_d = bxt_seq_d - cfg_h_left_i;
   wire [EPC_SEQ_W-1:0] bxt_down_seq_d = bxt_seq_d - cfg_h_down_i;
   wire [EPC_SEQ_W-1:0] bxt_main_seq_d = bxt_seq_d - cfg_align_i;
@@ -229,6 +232,14 @@ module epc_bx_timer #(
   // reaches the aligner's tag read port in its own cycle.
   assign bxt_main_seq_next_o = bxt_main_seq_d;
   assign bxt_start_next_o    = bxt_offset_enter;
+
+  // Main sequence less main BX, modulo 32, for the receivers' slot address.
+  // It is formed beside the point subtraction from the same borrow, so it
+  // adds no depth to the point loads.
+  wire [BXE_W-1:0] bxt_main_diff = {1'b0, bxt_bx_d} - {{(BXE_W - EPC_DELAY_W) {1'b0}}, cfg_align_i};
+  wire [EPC_SEQ_W-1:0] bxt_base_run = bxt_seq_d - bxt_bx_d[EPC_SEQ_W-1:0];
+  wire [EPC_SEQ_W-1:0] bxt_main_base_d = bxt_main_diff[EPC_BX_W] ?
+      bxt_base_run - cfg_orbit_len_i[EPC_SEQ_W-1:0] : bxt_base_run;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,6 +269,11 @@ module epc_bx_timer #(
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_spy_phase_q;
   (* keep *) reg [EPC_BX_W-1:0] bxt_spy_bx_q;
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_offset_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_read_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_stream_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_check_q;
+  (* keep *) reg bxt_aln_odd_q;
+  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_left_q;
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_cfg_offset_q;
   (* keep *) reg [EPC_BX_W-1:0] bxt_cfg_left_bx_q;
   (* keep *) reg [EPC_SEQ_W-1:0] bxt_cfg_left_seq_q;
@@ -269,11 +285,21 @@ module epc_bx_timer #(
       bxt_spy_phase_q  <= PHASE_ZERO;
       bxt_spy_bx_q     <= {EPC_BX_W{1'b0}};
       bxt_aln_offset_q <= PHASE_ZERO;
+      bxt_aln_read_q   <= PHASE_ZERO;
+      bxt_aln_stream_q <= PHASE_ZERO;
+      bxt_aln_check_q  <= PHASE_ZERO;
+      bxt_aln_odd_q    <= 1'b0;
+      bxt_aln_left_q   <= PHASE_ZERO;
       bxt_cfg_offset_q <= PHASE_ZERO;
     end else begin
       bxt_spy_phase_q  <= bxt_phase_d;
       bxt_spy_bx_q     <= bxt_bx_d;
       bxt_aln_offset_q <= bxt_offset_d;
+      bxt_aln_read_q   <= bxt_offset_d;
+      bxt_aln_stream_q <= bxt_offset_d;
+      bxt_aln_check_q  <= bxt_offset_d;
+      bxt_aln_odd_q    <= bxt_offset_d[0];
+      bxt_aln_left_q   <= bxt_offset_d;
       bxt_cfg_offset_q <= bxt_offset_d;
     end
   end
@@ -301,6 +327,7 @@ module epc_bx_timer #(
       (* keep *) reg [EPC_PHASE_W-1:0] offset_q;
       (* keep *) reg [EPC_BX_W-1:0] main_bx_q;
       (* keep *) reg [EPC_SEQ_W-1:0] main_seq_q;
+      (* keep *) reg [EPC_SEQ_W-1:0] main_base_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -316,11 +343,13 @@ module epc_bx_timer #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          main_bx_q  <= {EPC_BX_W{1'b0}};
-          main_seq_q <= {EPC_SEQ_W{1'b0}};
+          main_bx_q   <= {EPC_BX_W{1'b0}};
+          main_seq_q  <= {EPC_SEQ_W{1'b0}};
+          main_base_q <= {EPC_SEQ_W{1'b0}};
         end else if (bxt_offset_enter) begin
-          main_bx_q  <= bxt_main_bx_d;
-          main_seq_q <= bxt_main_seq_d;
+          main_bx_q   <= bxt_main_bx_d;
+          main_seq_q  <= bxt_main_seq_d;
+          main_base_q <= bxt_main_base_d;
         end
       end
 
@@ -329,28 +358,32 @@ module epc_bx_timer #(
       assign bxt_rx_offset_o[lane*EPC_PHASE_W+:EPC_PHASE_W] = offset_q;
       assign bxt_rx_main_bx_o[lane*EPC_BX_W+:EPC_BX_W]      = main_bx_q;
       assign bxt_rx_main_seq_o[lane*EPC_SEQ_W+:EPC_SEQ_W]   = main_seq_q;
+      assign bxt_rx_main_base_o[lane*EPC_SEQ_W+:EPC_SEQ_W]  = main_base_q;
     end
   endgenerate
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign bxt_phase_o        = bxt_spy_phase_q;
-  assign bxt_bx_o           = bxt_spy_bx_q;
-  assign bxt_offset_o       = bxt_aln_offset_q;
-  assign bxt_select_o       = bxt_select_q;
-  assign bxt_left_bx_o      = bxt_left_bx_q;
-  assign bxt_left_seq_o     = bxt_left_seq_q;
-  assign bxt_down_bx_o      = bxt_down_bx_q;
-  assign bxt_down_seq_o     = bxt_down_seq_q;
-  assign bxt_main_bx_o      = bxt_main_bx_q;
-  assign bxt_main_seq_o     = bxt_main_seq_q;
+  assign bxt_phase_o = bxt_spy_phase_q;
+  assign bxt_bx_o = bxt_spy_bx_q;
+  assign bxt_offset_o = bxt_aln_offset_q;
+  assign bxt_select_o = bxt_select_q;
+  assign bxt_left_bx_o = bxt_left_bx_q;
+  assign bxt_left_seq_o = bxt_left_seq_q;
+  assign bxt_down_bx_o = bxt_down_bx_q;
+  assign bxt_down_seq_o = bxt_down_seq_q;
+  assign bxt_main_bx_o = bxt_main_bx_q;
+  assign bxt_main_seq_o = bxt_main_seq_q;
 
-  assign bxt_cfg_offset_o   = bxt_cfg_offset_q;
-  assign bxt_cfg_left_bx_o  = bxt_cfg_left_bx_q;
+  assign bxt_cfg_offset_o = bxt_cfg_offset_q;
+  assign bxt_cfg_left_bx_o = bxt_cfg_left_bx_q;
   assign bxt_cfg_left_seq_o = bxt_cfg_left_seq_q;
   assign bxt_cfg_down_seq_o = bxt_cfg_down_seq_q;
   assign bxt_cfg_main_seq_o = bxt_cfg_main_seq_q;
+
+  assign bxt_aln_offsets_o = {bxt_aln_left_q, bxt_aln_check_q, bxt_aln_stream_q, bxt_aln_read_q};
+  assign bxt_aln_odd_o = bxt_aln_odd_q;
 
   assign bxt_disturbed_o    = bxt_disturbed_q;
   assign bxt_restart_o      = bxt_restart_q;
