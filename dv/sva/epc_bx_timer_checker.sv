@@ -197,10 +197,47 @@ module epc_bx_timer_checker (
   a_disturbed_on_crossing :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(disturbed) |-> offset == 4'd0);
 
+  // error window tracking
+  localparam logic [3:0] BCR_BOUND = 4'd10;
+  localparam logic [3:0] AGE_MAX = 4'd15;
+
+  logic       error_due_q;
+  logic [3:0] bcr_age_q;
+  logic [3:0] bcr_release_q;
+  logic       release_moved_q;
+  logic       error_due;
+
+  assign error_due = bcr_error || error_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_due_q     <= 1'b0;
+      bcr_age_q       <= AGE_MAX;
+      bcr_release_q   <= 4'd0;
+      release_moved_q <= 1'b0;
+    end else begin
+      error_due_q <= error_due && offset != 4'd0;
+      if (bcr_i) begin
+        bcr_age_q       <= 4'd1;
+        bcr_release_q   <= cfg_release_phase_i;
+        release_moved_q <= 1'b0;
+      end else begin
+        if (bcr_age_q != AGE_MAX) bcr_age_q <= bcr_age_q + 4'd1;
+        if (cfg_release_phase_i != bcr_release_q) release_moved_q <= 1'b1;
+      end
+    end
+  end
+
   a_disturbed_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && error_due |-> disturbed);
+
+  // Every BCR restarts the phase, so the bound runs from the last one in a
+  // burst. A RELEASE_PHASE write since then adds a wait that repeated writes
+  // can stretch without bound, and only the disturbed mark is checked.
+  a_error_offset_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bcr_error && !bcr_i && cfg_release_phase_i < 4'd10
-      |-> ##[0:9] (offset == 4'd0 && disturbed));
+      error_due && offset != 4'd0 && !release_moved_q && bcr_release_q < 4'd10
+      |-> bcr_age_q < BCR_BOUND);
 
   // Repeated release phase writes can stretch the wait without bound, so the
   // window is checked at the first offset 0 after the write, whenever it comes.
