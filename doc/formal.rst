@@ -244,3 +244,16 @@ the 44 tests of ``test_registers.py``, ``test_failover.py``, ``test_selector.py`
 ``test_hcal.py`` in 211 s, and the 14 of ``test_spy.py``, ``test_spy_smoke.py``, ``test_smoke.py``,
 ``test_latency.py`` and ``test_monitor.py`` in 220 s. The rest of the suite and the chain model
 were not run with it.
+
+After a BCR error ``epc_bx_timer_checker`` requires the first offset 0 to be disturbed
+(``a_disturbed_after_error``) and to come at most 10 cycles after the last BCR
+(``a_error_offset_bound``), because every BCR restarts the phase at 0 and offset 0 falls in the
+cycle whose phase equals RELEASE_PHASE. A later BCR of a run therefore moves the bound, where the
+earlier form of the property counted nine cycles from the first BCR error and failed on a third
+BCR. The bound is held while RELEASE_PHASE keeps the value it had at the last BCR
+(``doc/known_issues.rst`` section 4). The timer proof does not carry these two properties. With
+the changed checker, ``test_bcr_bursts.py`` passed, and the 38 tests of ``test_epoch_bcr.py``,
+``test_lane_path.py``, ``test_bcr_phase_move.py`` (two expected failures), ``test_hcal_lut_bcr.py``,
+``test_failover_more.py``, ``test_clears.py`` and ``test_setup_traffic.py`` ran on one worker in
+533 s with no other failure. The earlier form of the property failed ``test_bcr_bursts.py`` in its
+first run of BCRs.

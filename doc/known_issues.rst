@@ -221,10 +221,11 @@ None at present.
   is not modelled. No proof covers which bank ``epc_cfg_bank`` writes, which only simulation checks.
 * The commit proofs name two internal registers of ``epc_cfg_commit`` (``cfg_ring_q`` and
   ``cfg_left_next_q``) in their lemmas, so renaming them breaks the proofs.
-* ``a_disturbed_after_error`` of ``epc_bx_timer_checker`` expects the disturbed offset 0 within nine
-  cycles of a BCR error. A third BCR within ten cycles postpones that offset 0 further and trips the
-  checker, although the next offset 0 is disturbed. ``test_epoch_bcr.py`` therefore makes at most two
-  BCRs in a row.
+* ``a_error_offset_bound`` of ``epc_bx_timer_checker`` bounds the first offset 0 after a BCR error
+  only while RELEASE_PHASE keeps the value it had at the last BCR. A RELEASE_PHASE write in between
+  adds the wait of section 5.4 of the interface specification, which repeated writes can stretch
+  without limit, so only the disturbed mark of that offset 0 is checked then. No test writes
+  RELEASE_PHASE in that span.
 * The frame-sync proof names four internal registers of ``epc_lane_rx`` as lemmas, so renaming
   them breaks it.
 * Verilator 5.052 samples ``$past`` of a wire declared inside a generate loop from the loop's first

@@ -86,6 +86,13 @@ them.
        the epoch of its crossing by section 13.1 of the interface specification and carry that
        bank's lane ID, no crossing may mix epochs, no shadow write may be refused once STATUS shows
        the bank free, and every frame outside the BCR cuts must equal the model
+   * - ``dv/tests/test_bcr_bursts.py``
+     - Five runs of three to five BCRs, 2 to 7 cycles apart, under ECAL traffic at a release phase
+       of 6 to 9. Two runs open with a correct BCR and the rest are BCR errors, so a later BCR puts
+       off the first offset 0 of an earlier error. Every frame outside the BCR cuts must equal the
+       model, every frame in a restart window must be degraded, and the 32 schedule crossings after
+       the last error of a run must be degraded at every read point and the next 8 clean at the
+       main point
    * - ``dv/tests/test_clears.py``
      - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
        recurring event, BCR_ERRORS counting to saturation
