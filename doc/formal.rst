@@ -256,4 +256,5 @@ the changed checker, ``test_bcr_bursts.py`` passed, and the 38 tests of ``test_e
 ``test_lane_path.py``, ``test_bcr_phase_move.py`` (two expected failures), ``test_hcal_lut_bcr.py``,
 ``test_failover_more.py``, ``test_clears.py`` and ``test_setup_traffic.py`` ran on one worker in
 533 s with no other failure. The earlier form of the property failed ``test_bcr_bursts.py`` in its
-first run of BCRs.
+first run of BCRs. On a copy of the timer whose BCR error does not load the disturbed count, the
+changed checker failed the test at ``a_disturbed_after_error`` in the same run.
