@@ -11,7 +11,7 @@ module epc_out_framer_checker (
     input logic         rst_n,
     input logic         bcr_i,
     input logic         synced_i,
-    input logic [ 30:0] timeline_i,
+    input logic [330:0] timeline_i,
     input logic [  3:0] frm_start,
     input logic [ 47:0] frm_bx,
     input logic [127:0] out_data_o,
@@ -31,7 +31,7 @@ module epc_out_framer_checker (
   // frames already in flight still leave on the old one. Spacing and BX order
   // are checked once the BX counter is synced and four crossings have passed
   // without such an event.
-  logic [30:0] timeline_q;
+  logic [330:0] timeline_q;
   logic [ 5:0] settle_q;
   wire         timeline_event = bcr_i || timeline_i != timeline_q || !synced_i;
   wire         steady = settle_q == 6'(SETTLE);
@@ -128,7 +128,7 @@ bind epc_top epc_out_framer_checker u_out_framer_checker (
     .rst_n      (rst_out_framer_n),
     .bcr_i      (bcr),
     .synced_i   (bxt_synced),
-    .timeline_i ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies[11:0]}),
+    .timeline_i ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies}),
     .frm_start  ({pid_valid, hal_left_valid, hal_down_valid, pid_valid}),
     .frm_bx     ({pid_bx, hal_left_bx, hal_down_bx, pid_bx}),
     .out_data_o (out_data),
