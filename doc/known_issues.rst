@@ -20,10 +20,6 @@ None at present.
   when a test compares the output it affects, and the degraded causes are told apart by the model's
   record of the frame meant for each failing lane. A test that computes a case without checking its
   output still hits the bin.
-* ``make synth`` has not been run since the fill of skipped epoch ring entries was added, so the
-  configuration unit's cells and slack in the README predate it. Yosys ``synth`` and ``abc`` to
-  two-input gates on ``epc_cfg_commit`` alone give 2,052 gates against 1,178 before, and a longest
-  path of 23 gates, from ``bxt_left_seq`` through the fill to ``cfg_main_epoch``, against 16 before.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
 * ``make pnr`` has taken two partitions through every layout target, the occupancy monitor from the
@@ -76,10 +72,14 @@ None at present.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
   only, so a net that leaves a unit is driven by one gate sized for a small load. Every timeline net
   and every copy of ORBIT_LEN now reaches one unit, and each decode group of the aligner has its own
-  offset copy. The worst path is still of this kind. The aligner's read-group copy takes 595 ps on
-  one inverter and the buffer read enable 785 ps on one gate into the 24 delay RAMs, which leaves the
-  aligner 726.9 ps of slack. ``cfg_setup_moved`` is read by 25 units, with 1,336.2 ps of slack
-  through it.
+  offset copy. The worst path of the design is the main tag read at a BCR. At RELEASE_PHASE 0 the pin
+  ``bcr`` reaches the tag RAM read port of every lane in its own cycle, through the timer's next
+  state and ``bxt_start_next``, which section 4.2 of the microarchitecture specification gives
+  1,000 ps at the timer's boundary. The timer delivers it at 1,467 ps, with the 500 ps input delay of
+  the pin, and one gate in the aligner then takes 789 ps to drive the read enables, which leaves the
+  aligner 10.0 ps of slack. It meets, but with no margin for wires. Reading the main tag one cycle
+  later at such a BCR, or a registered copy of the strobe per lane group, would remove the path and
+  is not done. ``cfg_setup_moved`` is read by 25 units, with 1,302.7 ps of slack through it.
 * The receiver forms its tag write address apart from the slot masks, with a wrap test on the upper
   seven BX bits that is exact only while ORBIT_LEN is at least 63. The register refuses values below
   64, and ``a_tag_slot`` in the receiver checker compares the address with the slot on every tag
@@ -89,13 +89,8 @@ None at present.
   out because a copy drives its whole unit with no buffer tree before placement, and the partition
   constraints leave out the ``rst_n`` port. Timing that port as a registered input (500 ps late,
   40 ps early) in every partition has not been tried.
-* The ``u_reset_sync`` row of the ``make synth`` table in the README and its line of the coverage
-  table were measured with a single last-stage flop. Neither target has been run since the 37
-  copies were added.
-* At RELEASE_PHASE 0 the pin ``bcr`` reaches the tag RAM read port of every lane in its own cycle,
-  through ``bxt_start_next`` and ``bxt_main_seq_next``, which section 4.2 of the microarchitecture
-  specification gives 1,000 ps at the timer's boundary. ``make synth`` has not been run on this
-  path, so its slack is not known.
+* The coverage table of the test plan was measured with a single last-stage reset flop, and
+  ``make coverage`` has not been run since the 37 copies and the later changes were added.
 * The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
   the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
