@@ -69,17 +69,18 @@ None at present.
   sizes, but the mode, fraction and row-group registers of its pipeline drive twice as many
   candidates at full size, so their fan-out at full size is timed only by ``make synth``, before
   placement.
-* ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each unit
-  only, so a net that leaves a unit is driven by one gate sized for a small load. Every timeline net
-  and every copy of ORBIT_LEN now reaches one unit, and each decode group of the aligner has its own
-  offset copy. The worst path of the design is the main tag read at a BCR. At RELEASE_PHASE 0 the pin
-  ``bcr`` reaches the tag RAM read port of every lane in its own cycle, through the timer's next
-  state and ``bxt_start_next``, which section 4.2 of the microarchitecture specification gives
-  1,000 ps at the timer's boundary. The timer delivers it at 1,467 ps, with the 500 ps input delay of
-  the pin, and one gate in the aligner then takes 789 ps to drive the read enables, which leaves the
-  aligner 10.0 ps of slack. It meets, but with no margin for wires. Reading the main tag one cycle
-  later at such a BCR, or a registered copy of the strobe per lane group, would remove the path and
-  is not done. ``cfg_setup_moved`` is read by 25 units, with 1,302.7 ps of slack through it.
+* ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each
+  unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
+  timeline net and every copy of ORBIT_LEN now reaches one unit, and each decode group of the
+  aligner has its own offset copy. The worst path of the design is the main tag read at a BCR. At
+  RELEASE_PHASE 0 the pin ``bcr`` reaches the tag RAM read port of every lane in its own cycle,
+  through the timer's next state and ``bxt_start_next``, which section 4.2 of the microarchitecture
+  specification gives 1,000 ps at the timer's boundary. The timer delivers it at 1,467 ps, with the
+  500 ps input delay of the pin, past that budget, so neither partition can meet it on this path as
+  budgeted. One gate in the aligner takes 789 ps to drive the read enables, which leaves the aligner
+  10.0 ps of slack. It meets, but with no margin for wires. Reading the main tag one cycle later at
+  such a BCR, or a registered copy of the strobe per lane group, would remove the path and is not
+  done. ``cfg_setup_moved`` is read by 25 units, with 1,302.7 ps of slack through it.
 * The receiver forms its tag write address apart from the slot masks, with a wrap test on the upper
   seven BX bits that is exact only while ORBIT_LEN is at least 63. The register refuses values below
   64, and ``a_tag_slot`` in the receiver checker compares the address with the slot on every tag
