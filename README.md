@@ -156,10 +156,11 @@ ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with th
 budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 391,000 cells with
 56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it has
 not been laid out as one block. The top-n selector is laid out at 4 of its 16 sources
-(`NUM_SOURCES`) and the lane receiver as one of the 24. The cluster former has no partition yet.
+(`NUM_SOURCES`), the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns
+(`NUM_COLS`).
 
 The partitions run so far are listed below, each measured by `make pnr UNIT=<partition>` with
-four or eight threads, mostly on a shared machine. The targets are no negative setup slack at the slow corner (WC),
+four to eight threads, mostly on a shared machine. The targets are no negative setup slack at the slow corner (WC),
 no negative hold slack at the fast corner (BC) and no routing DRC violation.
 
 | Partition | RTL | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Routing DRC | Outcome |
@@ -169,9 +170,13 @@ no negative hold slack at the fast corner (BC) and no routing DRC violation.
 | `lane_rx` | before the tag address change | -50.6 / -125.0 | +6.4 | 0 | missed after two attempts |
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
 | `halo_tx` | present | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
+| `maxfind` | present | +224.8 / 0 | +12.6 | 0 | met |
+| `out_framer` | present | not routed | -153.2 in clock tree synthesis | not routed | stopped in clock tree synthesis, first attempt |
 
-The maximum finder, output framer, tower image, HCAL combiner, top-n selector, configuration,
-aligner and spy partitions have their settings but have not been run. `syn/pnr/README.rst` gives
+The tower image, top-n selector, configuration, aligner, spy and cluster former partitions have
+their settings but have not been run. The halo transmitter and the output framer stop on hold at
+their inputs, because the registered-input budget times the early arrival against an ideal clock
+while the partition's own clock tree is propagated (`syn/pnr/README.rst`, section 3). `syn/pnr/README.rst` gives
 cells, areas, utilization, macros, run times and memory.
 
 ## Known issues
