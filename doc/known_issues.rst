@@ -99,7 +99,8 @@ None at present.
 * The registered-boundary budget gives every partition input an early arrival of 40 ps against the
   ideal clock at the pin, while the partition's own clock tree is propagated. Every input-to-flop
   path then needs the tree's insertion delay in hold buffers (816 in the monitor partition, more
-  than the flow allows in the halo transmitter). The neighbour's launch flop sits on a tree of its
+  than the flow allows in the halo transmitter and the output framer, 1,726 buffers and still
+  -153.2 ps in the latter). The neighbour's launch flop sits on a tree of its
   own, so the early arrival should include its insertion delay, for example by timing the input
   delays against a clock pin of the partition (``set_input_delay -reference_pin``).
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
