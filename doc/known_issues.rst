@@ -22,8 +22,8 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken three partitions through every layout target, the occupancy monitor and the
-  maximum finder from the present RTL and the BX timer from the RTL before its receiver and aligner
+* ``make pnr`` has taken four partitions through every layout target, the occupancy monitor, the
+  maximum finder and the HCAL combiner with its SRAMs from the present RTL and the BX timer from the RTL before its receiver and aligner
   copies were added. One lane receiver missed setup at the slow corner by 50.6 ps after two attempts
   (53.9 ps in the first) on its unregistered tag write address from ``bxt_main_bx_i``, which section
   4.2 of the microarchitecture specification gives 500 ps. The receiver now forms that address from

@@ -171,6 +171,7 @@ no negative hold slack at the fast corner (BC) and no routing DRC violation.
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
 | `halo_tx` | present | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
 | `maxfind` | present | +224.8 / 0 | +12.6 | 0 | met |
+| `hcal_comb` (4 SRAMs) | present | +20.8 / 0 | +12.5 | 0 | met |
 | `out_framer` | present | not routed | -153.2 in clock tree synthesis | not routed | stopped in clock tree synthesis, first attempt |
 
 The tower image, top-n selector, configuration, aligner, spy and cluster former partitions have
