@@ -1131,9 +1131,9 @@ the netlist, because the signals they name do not survive synthesis.
 5.3 Results
 -----------
 
-``make gatesim`` passed on the netlist of the present RTL (388,921 cells and 56 macros). The whole
-target took 9 min 48 s on the eight-core machine at a load of about 17, with a peak of 5.47 GB in
-the Icarus compiles. The steps are given in the following table.
+``make gatesim`` passed on the netlist of the present RTL (391,946 cells and 56 macros). The whole
+target took 8 min 51 s on the eight-core machine, shared with a layout run, with a peak of 5.52 GB
+in the Icarus compiles. The steps are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1145,18 +1145,18 @@ the Icarus compiles. The steps are given in the following table.
      - Peak memory
    * - Cell models and netlist checks
      - No latch, clock gate or scan flop, and every clock pin on ``clk``
-     - 102 s
-     - 3.63 GB
+     - 92 s
+     - 3.66 GB
    * - Reset check
      - Passed. Outputs unknown before reset, and every output known in all 407 samples from the
        first reset cycle to 400 cycles after the release
-     - 73 s compile, 127 s run
-     - 5.47 GB compile, 1.86 GB run
+     - 72 s compile, 95 s run
+     - 5.52 GB compile, 1.87 GB run
    * - ``latency_ecal``
      - Passed. 40 crossings equal to the model with commits at crossings 2 and 18, latency 38
-       cycles, 600 cycles (1,500 ns) simulated in 137 s
-     - 77 s compile, 209 s run
-     - 5.47 GB
+       cycles, 600 cycles (1,500 ns) simulated in 136 s
+     - 79 s compile, 273 s in all
+     - 5.52 GB
 
 The same test takes 32 s of simulation on the RTL in Icarus, so the netlist runs about four times
 slower. A copy of the reset testbench that never asserts ``rst_n`` fails on every sample.
