@@ -22,18 +22,18 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken four partitions through every layout target, the occupancy monitor, the
-  maximum finder and the HCAL combiner with its SRAMs from the present RTL and the BX timer from the RTL before its receiver and aligner
-  copies were added. One lane receiver missed setup at the slow corner by 50.6 ps after two attempts
-  (53.9 ps in the first) on its unregistered tag write address from ``bxt_main_bx_i``, which section
-  4.2 of the microarchitecture specification gives 500 ps. The receiver now forms that address from
-  the timer's ``bxt_main_base`` copy with a 5-bit add and a 7-bit compare. The particle ID partition
-  was stopped in detailed routing after its first pass (6,349 DRC violations after 39 min on a shared
-  machine). The halo transmitter and, in its first attempt, the output framer stopped in clock tree
-  synthesis, whose hold repair reached the flow's buffer limit with -46.5 ps and -153.2 ps left on
-  their input-to-flop paths, because of the input hold budget described below. The tower image,
-  top-n selector, configuration, aligner, spy and cluster former (8 of 16 columns) partitions have
-  not been run. ``syn/pnr/README.rst`` gives the figures.
+* ``make pnr`` has taken five partitions through every layout target: the occupancy monitor, the
+  maximum finder, the HCAL combiner with its SRAMs and one lane receiver from the present RTL, and
+  the BX timer from the RTL before its receiver and aligner copies were added. The receiver meets
+  with 0.8 ps of setup slack at the slow corner on its unregistered tag write address from
+  ``bxt_main_bx_i``, which section 4.2 of the microarchitecture specification gives 500 ps, so that
+  path has no margin. The particle ID partition was stopped in detailed routing after its first pass
+  (6,349 DRC violations after 39 min on a shared machine). The halo transmitter and, in its first
+  attempt, the output framer stopped in clock tree synthesis, whose hold repair reached the flow's
+  buffer limit with -46.5 ps and -153.2 ps left on their input-to-flop paths, because of the input
+  hold budget described below. The tower image, top-n selector, configuration, aligner, spy and
+  cluster former (8 of 16 columns) partitions have not been run. ``syn/pnr/README.rst`` gives the
+  figures.
 * ``bash .ci/run`` took 17 min 1 s and 18 min 50 s on an idle eight-core machine from a clean checkout, within
   the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
   mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
