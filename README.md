@@ -169,7 +169,8 @@ no negative hold slack at the fast corner (BC) and no routing DRC violation.
 | `bx_timer` | before the receiver base and aligner offset copies | +39.5 / 0 | +10.0 | 0 | met |
 | `lane_rx` | present, third attempt | +0.8 / 0 | +5.8 | 0 | met, with no margin on the tag write address |
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
-| `halo_tx` | present | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
+| `halo_tx` | present, first attempt | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
+| `halo_tx` | present, second attempt, no hold repair | +183.1 / 0 | -47.6 | 0 | missed after two attempts, hold only |
 | `maxfind` | present | +224.8 / 0 | +12.6 | 0 | met |
 | `hcal_comb` (4 SRAMs) | present | +20.8 / 0 | +12.5 | 0 | met |
 | `out_framer` | present | not routed | -153.2 in clock tree synthesis | not routed | stopped in clock tree synthesis, first attempt |
