@@ -114,10 +114,12 @@ The findings of both readings are listed in the following table.
      - Medium
      - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
        at reduced size.
-     - ``make synth`` (388,921 cells, the top-n selector at 118,745 and the cluster former at
-       58,785 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
-       ``UNIT=pid`` and ``UNIT=halo_tx`` (``syn/pnr/README.rst``). The other partitions and a
-       reduced-size cluster former have not been laid out
+     - ``make synth`` (391,946 cells, the top-n selector at 119,069 and the cluster former at
+       58,639 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
+       ``UNIT=maxfind``, ``UNIT=hcal_comb``, ``UNIT=pid``, ``UNIT=halo_tx`` and
+       ``UNIT=out_framer`` (``syn/pnr/README.rst``). The tower image, top-n selector,
+       configuration, aligner, spy and cluster former (8 of 16 columns) partitions have not been
+       laid out
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,

@@ -28,14 +28,14 @@ None at present.
   with 0.8 ps of setup slack at the slow corner on its unregistered tag write address from
   ``bxt_main_bx_i``, which section 4.2 of the microarchitecture specification gives 500 ps, so that
   path has no margin. The particle ID partition was stopped in detailed routing after its first pass
-  (6,349 DRC violations after 39 min on a shared machine). The halo transmitter misses hold after two
-  attempts. The first stopped in clock tree synthesis, whose hold repair reached the flow's buffer
-  limit with -46.5 ps left on its input-to-flop paths. The second, routed with no hold repair, has
-  +183.1 ps of setup slack and no DRC violation, and misses hold at the fast corner by 47.6 ps. The
-  output framer stopped the same way in its first attempt (-153.2 ps after 1,726 buffers) and has not
-  had its second. Both come from the input hold budget described below. The tower image, top-n selector, configuration, aligner, spy and
-  cluster former (8 of 16 columns) partitions have not been run. ``syn/pnr/README.rst`` gives the
-  figures.
+  (6,349 DRC violations after 39 min on a shared machine). The halo transmitter misses hold after
+  two attempts. The first stopped in clock tree synthesis, whose hold repair reached the flow's
+  buffer limit with -46.5 ps left on its input-to-flop paths. The second, routed with no hold
+  repair, has +183.1 ps of setup slack and no DRC violation, and misses hold at the fast corner by
+  47.6 ps. The output framer stopped the same way in its first attempt (-153.2 ps after 1,726
+  buffers) and has not had its second. Both come from the input hold budget described below. The
+  tower image, top-n selector, configuration, aligner, spy and cluster former (8 of 16 columns)
+  partitions have not been run. ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` took 17 min 1 s and 18 min 50 s on an idle eight-core machine from a clean checkout, within
   the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
   mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
