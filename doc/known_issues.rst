@@ -36,14 +36,12 @@ None at present.
   buffers) and has not had its second. Both come from the input hold budget described below. The
   tower image, top-n selector, configuration, aligner, spy and cluster former (8 of 16 columns)
   partitions have not been run. ``syn/pnr/README.rst`` gives the figures.
-* ``bash .ci/run`` took 17 min 1 s and 18 min 50 s on an idle eight-core machine from a clean checkout, within
-  the 20 minutes allowed but over the requirements' first aim of about ten minutes. ``make
-  mutants`` runs beside ``make test`` and took 720 s of it, most of that in the eight eqy proofs
-  of the waived rows (m17 alone took 654 s). ``make coverage`` would add a second set of model
-  builds and a second run of the suite, so it is not part of the run. Both runs were made before
-  the model code was compiled at -O1, the long tests were spread over the pytest workers and eqy
-  was given two processes per proof (section 5 of the test plan). A whole run has not been timed
-  since.
+* ``bash .ci/run`` took 13 min 22 s on an idle eight-core machine from a fresh clone with an empty
+  HOME, within the 20 minutes allowed but over the requirements' first aim of about ten minutes.
+  ``make mutants`` runs beside ``make test`` and took 620 s of it, most of that in the eight eqy
+  proofs of the waived rows (m17 alone took 613 s). ``make test`` itself took 6 min 14 s of pytest
+  after the model builds. ``make coverage`` would add a second set of model builds and a second run
+  of the suite, so it is not part of the run.
 
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at

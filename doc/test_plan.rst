@@ -1169,8 +1169,8 @@ slower. A copy of the reset testbench that never asserts ``rst_n`` fails on ever
 
 ``bash .ci/run`` starts ``make lint``, ``make elab``, ``make formal`` and ``make mutants`` in the
 background and then runs ``make test`` in the foreground, so the run ends with ``make test`` unless
-a background target takes longer. ``make mutants`` took 720 s of a run of 17 minutes, which makes
-``make test`` the critical path. It builds six models side by side and starts pytest only when the
+a background target takes longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
+clone, after the changes of section 6.2, which makes ``make test`` the critical path. It builds six models side by side and starts pytest only when the
 last of them is done, and pytest ends when the worker with the longest list of long tests ends.
 
 Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
