@@ -9,9 +9,9 @@ output frame and compare it with the model. Every simulation starts from random 
 (``+verilator+rand+reset+2``) with the bound checkers of ``dv/sva`` and assertions on. Stimulus comes
 from NumPy generators on fixed seeds.
 
-The test inputs that the project writes itself are kept in ``tests/cases`` and read through
+The test inputs that the project writes itself are kept in ``dv/tests/cases`` and read through
 ``dv/tb/cases.py``: the seed of every random test, the crafted tower images, the PID and HCAL LUT
-tables of the directed tests and the spy playback pattern. ``tests/cases/generate.py`` writes
+tables of the directed tests and the spy playback pattern. ``dv/tests/cases/generate.py`` writes
 every file there except the seed list, which is not generated. Nothing is taken from elsewhere,
 so there is no ``dv/tests/fixtures`` folder. The cocotb run seed of every simulation is the
 ``SEED`` of ``dv/sim.py``.

@@ -1,7 +1,7 @@
 # ============================================================================
 # cases.py : loader of the stored test inputs
 # ============================================================================
-"""Test inputs that the project writes itself, from tests/cases.
+"""Test inputs that the project writes itself, from dv/tests/cases.
 
 The folder is found from the repository root, so that the cocotb processes and
 pytest read the same files wherever they run.
@@ -18,7 +18,7 @@ from typing import Dict, List, Optional, Tuple
 import numpy as np
 
 ROOT        = Path(__file__).resolve().parents[2]
-CASES       = ROOT / "tests" / "cases"
+CASES       = ROOT / "dv" / "tests" / "cases"
 IMAGE_SHAPE = (33, 17)
 
 

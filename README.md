@@ -66,7 +66,7 @@ make lint test elab formal mutants
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. The test inputs
-that the project writes itself, seeds among them, are kept in `tests/cases` (see its README),
+that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its README),
 and nothing is taken from elsewhere. `bash .ci/run`
 creates that environment in `build/venv` from a clean checkout and runs the same targets, with
 lint, elaboration, the proofs and the mutants beside the model builds and tests. The targets need Verilator 5.052, slang and Yosys

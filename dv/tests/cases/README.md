@@ -1,10 +1,10 @@
 # Test cases
 
 This folder holds the test inputs that the project writes itself. The tests read them through
-`dv/tb/cases.py`. Nothing is taken from elsewhere, so there is no fixtures folder beside it.
+`dv/tb/cases.py`. Nothing is taken from elsewhere, so there is no `dv/tests/fixtures` folder beside it.
 
 Every file except `seeds.csv` is written by `generate.py`, which must be run again after one of
-its definitions is changed (`python3 tests/cases/generate.py`). Text files hold one value
+its definitions is changed (`python3 dv/tests/cases/generate.py`). Text files hold one value
 per whitespace-separated column and `#` comment lines.
 
 The files are listed in the following table.
