@@ -25,6 +25,19 @@ foreach corner $::env(CORNERS) {
             $corner $check $worst $total]
     }
 }
+
+# Recovery and removal against the timed rst_n, at both corners
+foreach corner $::env(CORNERS) {
+    foreach {check min_max} {recovery max removal min} {
+        set paths [find_timing_paths -path_delay $min_max -path_group asynchronous \
+            -group_path_count 1 -scenes $corner]
+        if {[llength $paths] == 0} {
+            error "no $check check at $corner, rst_n reaches no flop"
+        }
+        set worst [sta::format_time [get_property [lindex $paths 0] slack] 2]
+        puts $report [format "%-4s %-8s worst_slack %10s" $corner $check $worst]
+    }
+}
 close $report
 
 # ----------------------------------------------------------------------------
@@ -34,3 +47,7 @@ report_checks -path_delay max -scenes WC -format full_clock_expanded \
     > $::env(REPORTS_DIR)/6_corners_setup_wc.rpt
 report_checks -path_delay min -scenes BC -format full_clock_expanded \
     > $::env(REPORTS_DIR)/6_corners_hold_bc.rpt
+report_checks -path_delay max -path_group asynchronous -scenes WC -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/6_corners_recovery_wc.rpt
+report_checks -path_delay min -path_group asynchronous -scenes BC -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/6_corners_removal_bc.rpt

@@ -15,6 +15,8 @@ ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:s
                      r"Peak memory: (\d+)KB")
 CORNER = re.compile(r"^(\w+)\s+(setup|hold)\s+worst_slack\s+(\S+)\s+"
                     r"total_negative_slack\s+(\S+)\s*$")
+ASYNC = re.compile(r"^(\w+)\s+(recovery|removal)\s+worst_slack\s+(\S+)\s*$")
+CORNERS = ("WC", "BC")
 USAGE = re.compile(r"^\s+([A-Za-z][A-Za-z -]*?)\s{2,}(\d+)\s+(\d+(?:\.\d+)?)\s*$")
 PHYSICAL_ONLY = ("Fill cell", "Tap cell", "Macro", "Total")
 
@@ -45,13 +47,20 @@ def corner_slack(reports):
         if not line.strip():
             continue
         match = CORNER.match(line)
+        if match:
+            corner, check, worst, total = match.groups()
+            slack[(corner, check)] = (float(worst), float(total))
+            continue
+        match = ASYNC.match(line)
         if not match:
             raise ReportError(f"cannot parse '{line}' in {path}")
-        corner, check, worst, total = match.groups()
-        slack[(corner, check)] = (float(worst), float(total))
-    for needed in (("WC", "setup"), ("BC", "hold")):
-        if needed not in slack:
-            raise ReportError(f"no {needed[0]} {needed[1]} line in {path}")
+        corner, check, worst = match.groups()
+        slack[(corner, check)] = (float(worst), 0.0)
+    needed = [("WC", "setup"), ("BC", "hold")]
+    needed += [(corner, check) for corner in CORNERS for check in ("recovery", "removal")]
+    for corner, check in needed:
+        if (corner, check) not in slack:
+            raise ReportError(f"no {corner} {check} line in {path}")
     return slack
 
 
@@ -128,6 +137,8 @@ def partition(work):
         "setup_wns": slack[("WC", "setup")][0],
         "setup_tns": slack[("WC", "setup")][1],
         "hold_wns": slack[("BC", "hold")][0],
+        "recovery": min(slack[(corner, "recovery")][0] for corner in CORNERS),
+        "removal": min(slack[(corner, "removal")][0] for corner in CORNERS),
         "drc": drc,
         "minutes": seconds / 60.0,
         "peak_gb": peak_kb / 1024.0 / 1024.0,
@@ -139,9 +150,10 @@ def main(paths):
         print("usage: report.py <partition build folder>...", file=sys.stderr)
         return 1
     header = ("Partition", "Cells", "Core um2", "Util %", "Macros", "Setup WNS WC",
-              "Setup TNS WC", "Hold WNS BC", "DRC", "Minutes", "Peak GB", "Targets")
-    print("{:<12} {:>7} {:>9} {:>6} {:>6} {:>12} {:>12} {:>11} {:>5} {:>7} {:>7}  {}".format(
-        *header))
+              "Setup TNS WC", "Hold WNS BC", "Recovery", "Removal", "DRC", "Minutes",
+              "Peak GB", "Targets")
+    print("{:<12} {:>7} {:>9} {:>6} {:>6} {:>12} {:>12} {:>11} {:>8} {:>8} {:>5} {:>7} {:>7}  "
+          "{}".format(*header))
     status = 0
     for path in paths:
         try:
@@ -150,9 +162,11 @@ def main(paths):
             print(f"error: {Path(path).name}: {error}", file=sys.stderr)
             status = 1
             continue
-        met = row["setup_wns"] >= 0 and row["hold_wns"] >= 0 and row["drc"] == 0
+        met = (row["setup_wns"] >= 0 and row["hold_wns"] >= 0 and row["recovery"] >= 0
+               and row["removal"] >= 0 and row["drc"] == 0)
         print("{unit:<12} {cells:>7} {core_area:>9.0f} {utilization:>6.1f} {macros:>6} "
-              "{setup_wns:>12.1f} {setup_tns:>12.1f} {hold_wns:>11.1f} {drc:>5} "
+              "{setup_wns:>12.1f} {setup_tns:>12.1f} {hold_wns:>11.1f} {recovery:>8.1f} "
+              "{removal:>8.1f} {drc:>5} "
               "{minutes:>7.1f} {peak_gb:>7.2f}  ".format(**row) + ("met" if met else "missed"))
     return status
 
