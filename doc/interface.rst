@@ -226,17 +226,27 @@ free-running crossing sequence number modulo 32. The BX ID and the sequence numb
 phase returns to 0.
 
 After reset the timer starts at phase 0 and BX ID 0, and the block computes and sends frames as usual
-before any BCR. A ``bcr`` pulse in cycle ``t`` makes cycle ``t + 1`` phase 0 with BX ID BCR_OFFSET, and
-the sequence number advances. A BCR that arrives in phase 9 while BCR_OFFSET equals the BX ID that
-follows changes nothing. Any other BCR moves the timeline and cuts the crossings whose read has
-begun, so the block marks as degraded every maxima and candidate frame whose header leaves in cycles
-``t + 3`` to ``t + 32`` and every halo frame whose header leaves in cycles ``t + 3`` to ``t + 14``,
-idle frames excepted. Frames in flight on the output lanes at that moment may be cut short.
+before any BCR, each flagged degraded (section 7.2). ``bcr`` is sampled by a flop at the pin, and
+the timer decodes the restart one cycle ahead of it, so a ``bcr`` pulse in cycle ``t`` makes cycle
+``t + 3`` phase 0 with BX ID BCR_OFFSET, and the sequence number advances. Cycles ``t + 1`` and
+``t + 2`` keep the phase, BX ID and sequence number that they would have had without the pulse. A
+BCR that arrives in phase 7 while BCR_OFFSET equals the BX ID that follows changes nothing, because
+cycle ``t + 3`` is then phase 0 with that BX ID anyway. BCR_OFFSET is sampled in cycle ``t + 1``.
+Any other BCR moves the timeline and cuts the crossings whose read has begun, so the block marks as
+degraded every maxima and candidate frame whose header leaves in cycles ``t + 5`` to ``t + 34`` and
+every halo frame whose header leaves in cycles ``t + 5`` to ``t + 16``, idle frames excepted. Frames
+in flight on the output lanes at that moment may be cut short. Pulses in consecutive cycles act one
+after the other, each as a BCR of its own.
 
-The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED). A BCR that moves the timeline
-after that is a BCR error. It increments BCR_ERRORS, sets IRQ_STATUS.BCR_ERROR and marks as
-degraded every crossing read by any read point during the 32 schedule crossings that begin after it
-(section 5.3), because the senders' crossings no longer line up with the local ones.
+The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED, set from cycle ``t + 3``). A BCR
+that moves the timeline after that is a BCR error. It increments BCR_ERRORS, sets
+IRQ_STATUS.BCR_ERROR and marks as degraded every crossing read by any read point during the 32
+schedule crossings that begin after it (section 5.3), because the senders' crossings no longer line up
+with the local ones.
+
+Until the first BCR the local BX IDs have no meaning to the senders, so a crossing read by any read
+point in a schedule crossing that begins while STATUS.BX_SYNCED is clear is degraded. A crossing can
+then be repeated or skipped by a setup write (section 5.4), and it is never sent without the flag.
 
 5.2 Read points
 ---------------
@@ -322,8 +332,8 @@ point during the 32 schedule crossings that begin after cycle ``w``, in the same
 Crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
 IRQ_STATUS.BCR_ERROR and BX_SYNCED do not change, and the lane counters count by their own rules
 under the new values, for example CNT_BX for frames outside the new window. Before the first BCR
-(BX_SYNCED clear) the values apply and frames are discarded in the same way, but no window is
-marked, because the first BCR aligns the timeline to the senders. A write that repeats the current
+(BX_SYNCED clear) the values apply and frames are discarded in the same way, and no window is
+marked, because every crossing read then is already degraded (section 5.1). A write that repeats the current
 values has no effect.
 
 6. Lane Receiver
@@ -410,7 +420,7 @@ is used in the chip mode (section 4.1) and enabled in LANE_ENABLE.
 
 A crossing read by a point is degraded if any live logical lane that the point consumes fails the
 checks of its source, or passes with the sender's degraded bit set, or if the read falls within the 32
-schedule crossings after a BCR error. The main release consumes every used lane of the mode. The left
+schedule crossings after a BCR error, or begins while STATUS.BX_SYNCED is clear (section 5.1). The main release consumes every used lane of the mode. The left
 halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
 ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
 kept. A crossing whose PID LUT read or HCAL match LUT lookup has a parity error is also degraded
