@@ -649,12 +649,24 @@ clear on the same edge wins over the add.
 
 Every unit of ``epc_top`` is laid out as a partition of its own, so each unit boundary gets a fixed
 share of the 2,500 ps clock period. An output driven straight from a flop (or from a RAM macro's
-output) is a registered boundary. Its launch, clock-to-Q and the route to the neighbouring unit
-are given 500 ps, which leaves the consumer 2,000 ps. A partition therefore sees every registered
-input arrive 500 ps after the clock edge and must deliver every registered output by 500 ps. The
-early arrival for hold is 40 ps on every input. The ``rst_n`` input of a partition is driven by
-its own copy flop in ``epc_reset_sync`` and reaches no other partition. Recovery and removal
-against it are not timed inside a partition.
+output) is a registered boundary. Its clock-to-Q and the route to the neighbouring unit are given
+500 ps, which leaves the consumer 2,000 ps. The early arrival for hold is 40 ps on every input, the
+fastest clock-to-Q and route of the launching flop.
+
+Both times are counted from the clock arrival at one flop of the partition (the first by name),
+which stands for the launching or capturing flop of the neighbour. That flop sits on a clock tree
+of its own, which the top level balances with the partition's, so an early arrival taken against
+the ideal clock would ask every input-to-flop path for the whole insertion delay in hold buffers.
+A partition therefore sees every registered input arrive between 40 ps and 500 ps after its clock
+leaf and must deliver every registered output 500 ps after it. The constraint file holds one
+reference pin per port for the minimum and the maximum delay alike, so an input's late arrival
+moves out by the insertion delay as well, and an output's required time moves out by the same
+amount. A path across the boundary keeps its 2,500 ps.
+
+The ``rst_n`` input of a partition is driven by its own copy flop in ``epc_reset_sync`` and reaches
+no other partition. It is timed as a registered input, 500 ps late and 40 ps early, and the flow
+reports recovery and removal against it at both corners after routing. ``make synth`` still leaves
+reset untimed, because before placement a copy drives its whole unit with no buffer tree.
 
 4.2 Unregistered boundaries
 ---------------------------

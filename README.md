@@ -84,7 +84,9 @@ with `read_slang` on the path. `make mutants` also needs eqy with the Yices solv
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
 corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
 It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it reads, and
-writes the netlist, the timing report and a per-unit summary to `build/syn/`.
+writes the netlist, the timing report and a per-unit summary to `build/syn/`. It leaves reset
+untimed: before placement each reset copy drives its whole unit with no buffer tree, so recovery
+and removal are checked per partition after routing by `make pnr` instead.
 
 `make gatesim` runs outside CI on that netlist and needs Icarus Verilog and Yosys. It refuses a
 netlist that is missing or older than the RTL. Yosys writes Icarus models of the ASAP7 cells from
