@@ -103,6 +103,11 @@ them.
    * - ``dv/tests/test_setup_traffic.py``
      - BCR_OFFSET, LANE_LATENCY, ORBIT_LEN and DELAY written under traffic, compared with the model
        of section 5.4 frame by frame
+   * - ``dv/tests/test_silent_frames.py``
+     - DELAY and ORBIT_LEN writes at every schedule offset and below the BX ID, PID and HCAL parity
+       errors across chip mode changes, a lane moved straight back from the spare, and selector
+       crossings restarted early by the first BCR. Every clean frame must equal the model and carry
+       the BX ID that follows the one before it
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,

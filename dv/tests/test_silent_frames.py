@@ -1,0 +1,631 @@
+# ============================================================================
+# test_silent_frames.py : no wrong, repeated or skipped frame without its flag
+# ============================================================================
+from copy import deepcopy
+from dataclasses import dataclass, field
+from typing import Callable, List, Optional
+
+import cocotb
+import pytest
+
+import sim
+from model import cluster, selector
+from model.chip import OUT_CAND, OUT_MAXIMA, down_payload
+from model.frames import FrameType, Mode, OutLane, output_type, parse_frame
+from model.lanepath import SetupWrite, build_frame
+from tb.cases import seed_of
+from tb.env import Delay
+from test_commit_traffic import (ARM_LEAD, FRAME_WORDS, POOL, TWIN_LANE, TWIN_LOGICAL, TWIN_SHIFT,
+                                 TrafficRun)
+from test_failover import FailoverRun, checked_range, failover_plan, finished
+from test_hcal_lut_bcr import PhaseMoveRun
+from test_lane_path import RESET_SYNC, at_cycle, delays_for
+from test_registers import (ARMED, BX_SYNCED, MAIN_TO_HEADER, PARITY_INJECT, PHASES, SHADOW_FREE,
+                            started)
+
+SPACING      = 36
+ORBIT_SPAN   = 500
+NEIGHBOUR    = 2 * PHASES - 1
+SLOT0_ONLY   = 0
+DEATH        = 16
+BACK         = 30
+MODULE       = "test_silent_frames"
+
+HALO_DISCARD     = "A DELAY or ORBIT_LEN write that completes in the cycle before a halo point's check"
+SELECTOR_CHECKER = "In selector mode a first BCR that starts the next crossing nine cycles after the last"
+
+
+# ----------------------------------------------------------------------------
+# Judging the output lanes
+# ----------------------------------------------------------------------------
+@dataclass
+class Verdict:
+    """Frames of a run, sorted by whether they could reach a user unflagged and wrong."""
+
+    clean: int = 0
+    flagged: int = 0
+    pairs: int = 0
+    own_data: int = 0
+    problems: List[str] = field(default_factory=list)
+
+
+def sent_crossing(run: TrafficRun, bx: int, cycle: int) -> Optional[int]:
+    """Latest crossing with BX ID ``bx`` that started before ``cycle``."""
+    timeline = run.env.timeline
+    latest = timeline.locate(cycle)[0]
+    for crossing in range(latest, latest - 64, -1):
+        if timeline.bx(crossing) == bx:
+            return crossing
+    return None
+
+
+def as_sent(run: TrafficRun, lane: int, item) -> Optional[List[int]]:
+    """The frame that the crossing's own inputs and epoch give, with every live lane passing."""
+    frame = item.frame
+    crossing = sent_crossing(run, frame.bx, item.cycle)
+    counts = [count for count in range(len(run.banks)) if count & 0xF == frame.epoch]
+    if crossing is None or not counts:
+        return None
+    bank = run.banks[counts[0]]
+    image = run.pool[crossing % POOL]
+    lanes = [list(image[logical]) if bank.lane_enable >> logical & 1 else [0] * 8
+             for logical in range(len(image))]
+    if bank.remap[TWIN_LOGICAL] == TWIN_LANE and bank.lane_enable >> TWIN_LOGICAL & 1:
+        lanes[TWIN_LOGICAL] = list(run.pool[(crossing + TWIN_SHIFT) % POOL][TWIN_LOGICAL])
+
+    mode = bank.chip_mode
+    degraded = 0
+    if lane == OutLane.HALO_LEFT:
+        payload = lanes[0]
+    elif lane == OutLane.HALO_DOWN:
+        payload = down_payload(lanes)
+    elif mode == Mode.SELECTOR:
+        picked = selector.crossing_result(lanes, bank, frame.bx)
+        payload = picked.max_words if lane == OutLane.MAXIMA else picked.cand_words
+    else:
+        outcome = cluster.crossing_result(lanes, bank)
+        payload = outcome.max_words if lane == OutLane.MAXIMA else outcome.unerased_words
+        degraded = int(outcome.parity_error)
+    kind = output_type(mode, lane)
+    if kind == FrameType.IDLE:
+        return None
+    return build_frame(frame.bx, bank.out_lane_id[lane], kind, payload, degraded, frame.epoch)
+
+
+def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] = None) -> Verdict:
+    """Every frame from ``settle`` on must equal the model or carry its degraded bit.
+
+    Two frames of one lane that follow each other and are both clean must also
+    carry consecutive BX IDs under an orbit length in use around them, so a
+    crossing repeated or skipped without a flag is seen even where the model
+    repeats or skips it too. A frame with a bad CRC counts as flagged, because
+    the receiving chip drops it. Idle frames carry nothing and are left out.
+    """
+    env, result = run.env, run.result
+    verdict = Verdict()
+    first = env.moves[0] + run.delay.phase + MAIN_TO_HEADER + 2 * PHASES \
+        if settle is None else settle
+    last = env.cycle - FRAME_WORDS
+    for lane, lane_frames in enumerate(result.frames):
+        want = {frame.header_cycle + run.origin: frame for frame in lane_frames}
+        seen = [item for item in env.monitors[lane].frames if first <= item.cycle <= last]
+        previous = None
+        for item in seen:
+            frame = item.frame
+            if frame.ftype == FrameType.IDLE:
+                previous = None
+                continue
+            if not item.crc_ok or frame.degraded:
+                verdict.flagged += 1
+                previous = None
+                continue
+
+            # content against the model, and against the data as sent where they differ
+            model = want.get(item.cycle)
+            if model is not None and model.words == item.words:
+                verdict.clean += 1
+            else:
+                own = as_sent(run, lane, item) == item.words
+                verdict.own_data += own
+                expected = "none" if model is None else (
+                    f"BX {model.bx} epoch {model.epoch} degraded {int(model.degraded)}, "
+                    + ("payload" if model.words[1:9] != item.words[1:9] else "header")
+                    + " differs")
+                verdict.problems.append(
+                    f"lane {lane}, cycle {item.cycle}: clean frame BX {frame.bx} epoch "
+                    f"{frame.epoch}, model {expected}, "
+                    + ("equal to the crossing's own data" if own else
+                       "wrong for the crossing's own data"))
+
+            # order against the frame before it
+            if previous is not None and item.cycle - previous.cycle <= NEIGHBOUR:
+                verdict.pairs += 1
+                steps = {(previous.frame.bx + 1) % orbit for orbit in orbits(item.cycle)}
+                if frame.bx not in steps:
+                    kind = "repeated" if frame.bx == previous.frame.bx else "out of order"
+                    verdict.problems.append(
+                        f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} follows clean "
+                        f"BX {previous.frame.bx}, a crossing {kind} or skipped unflagged")
+            previous = item
+    return verdict
+
+
+def orbits_around(history: List[tuple]) -> Callable[[int], set]:
+    """Orbit lengths in use within ORBIT_SPAN cycles before a header."""
+    def orbits(cycle: int) -> set:
+        used = {orbit for start, orbit in history if start <= cycle}
+        latest = [orbit for start, orbit in history if start <= cycle - ORBIT_SPAN]
+        recent = {orbit for start, orbit in history if cycle - ORBIT_SPAN < start <= cycle}
+        return ({latest[-1]} if latest else used) | recent
+    return orbits
+
+
+def report(run: TrafficRun, verdict: Verdict, label: str, least: int = 50):
+    bench = run.bench
+    run.env.dut._log.info(f"{label}: {verdict.clean} clean frames equal to the model, "
+                          f"{verdict.flagged} flagged, {verdict.pairs} clean pairs in order, "
+                          f"{len(verdict.problems)} problems, of which {verdict.own_data} "
+                          "clean frames hold the crossing's own data")
+    for text in verdict.problems[:24]:
+        bench.note(f"{label}: {text}")
+    bench.check(verdict.clean >= least and verdict.pairs >= least,
+                f"{label}: only {verdict.clean} clean frames and {verdict.pairs} clean pairs "
+                f"checked, at least {least} expected")
+    for cycle, text in run.env.monitor_errors()[:8]:
+        run.env.dut._log.info(f"monitor, cycle {cycle}: {text}")
+
+
+# ----------------------------------------------------------------------------
+# Setup writes at a chosen schedule offset
+# ----------------------------------------------------------------------------
+def cycle_at(run: TrafficRun, accept: Callable[[int], bool], lead: int = 3) -> int:
+    cycle = run.env.cycle + lead
+    while not accept(cycle):
+        cycle += 1
+    return cycle
+
+
+def at_offset(run: TrafficRun, offset: int) -> Callable[[int], bool]:
+    env = run.env
+    return lambda cycle: (env.timeline.locate(cycle)[1] - env.delay.phase) % PHASES == offset
+
+
+async def timed_write(run: TrafficRun, address: int, value: int, write: SetupWrite,
+                      completes: int) -> int:
+    """A setup write whose second access cycle is ``completes``, recorded for the model."""
+    bench = run.bench
+    access = await bench.write(address, value, setup=completes - 2)
+    bench.check(not access.error and access.last == completes,
+                f"write 0x{value:08x} to {bench.map.name(address)}: PSLVERR "
+                f"{int(access.error)}, completed in cycle {access.last}, due {completes}")
+    write.cycle = access.last
+    run.setup_writes.append(write)
+    crossing, phase = run.env.timeline.locate(access.last)
+    run.env.dut._log.info(f"{bench.map.name(address)} 0x{value:08x} written in cycle "
+                          f"{access.last}, phase {phase}, BX {run.env.timeline.bx(crossing)}")
+    return access.last
+
+
+async def delay_at_offset(run: TrafficRun, delay: Delay, offset: int) -> int:
+    env = run.env
+    old = env.delay
+    completes = cycle_at(run, at_offset(run, offset))
+    done = await timed_write(run, run.regs.REG_DELAY, delay.pack(),
+                             SetupWrite(0, delay=(delay.h_left, delay.h_down, delay.align,
+                                                  delay.phase)), completes)
+    if delay.phase != old.phase:
+        for monitor in env.monitors:
+            monitor.allow_gap((delay.phase - old.phase) % PHASES)
+    env.delay = delay
+    return done
+
+
+async def crossings(run: TrafficRun, count: int):
+    await run.env.cycles(PHASES * count)
+
+
+async def quiet_run(dut, name: str, mode: int = Mode.ECAL, orbit: int = 211,
+                    offset: int = 9, slack: int = 1) -> TrafficRun:
+    """Traffic with no BCR after the first, every read delay one crossing longer than needed."""
+    bench = await started(dut)
+    run = TrafficRun(bench, mode, seed_of(MODULE, name), orbit, offset, natural_bcr=False)
+    base = run.delay
+    run.delay = Delay(base.h_left + slack, base.h_down + slack, base.align + slack, base.phase)
+    return run
+
+
+async def finish_quiet(run: TrafficRun):
+    bench, regs = run.bench, run.regs
+    await crossings(run, run.env.delay.align + 8)
+    run.running = False
+    await bench.expect(regs.REG_BCR_ERRORS, 0, what="setup writes are no BCR errors")
+    await bench.expect(regs.REG_STATUS, BX_SYNCED, mask=BX_SYNCED, what="still synchronized")
+    run.run_model()
+
+
+# ----------------------------------------------------------------------------
+# DELAY and ORBIT_LEN writes under traffic
+# ----------------------------------------------------------------------------
+WRITE_OFFSETS = list(range(8)) + [8, 9, 9, 8]
+
+
+@cocotb.test()
+async def release_phase_every_offset(dut):
+    """RELEASE_PHASE raised and lowered at every schedule offset, the last two twice each."""
+    run = await quiet_run(dut, "release_phase_every_offset")
+    await run.start()
+    await crossings(run, run.delay.align + 4)
+    env = run.env
+
+    lowered = []
+    for index, offset in enumerate(WRITE_OFFSETS):
+        now = env.delay
+        lower = index % 2 == 1
+        if now.phase == 0 or (now.phase < PHASES - 1 and not lower):
+            target = int(run.rng.integers(now.phase + 1, PHASES))
+        else:
+            target = int(run.rng.integers(0, now.phase))
+        lowered.append((offset, target < now.phase))
+        await delay_at_offset(run, Delay(now.h_left, now.h_down, now.align, target), offset)
+        await crossings(run, SPACING)
+    await finish_quiet(run)
+
+    run.bench.check({offset for offset, lower in lowered if lower} >= {8, 9}
+                    and {offset for offset, lower in lowered if not lower} >= {8, 9},
+                    f"offsets 8 and 9 not met in both directions: {lowered}")
+    report(run, judge(run, lambda cycle: {run.orbit}), "RELEASE_PHASE")
+    run.bench.finish()
+
+
+@cocotb.test()
+async def delays_every_offset(dut):
+    """H_LEFT, H_DOWN and ALIGN grown and shrunk back at every schedule offset."""
+    run = await quiet_run(dut, "delays_every_offset")
+    await run.start()
+    await crossings(run, run.delay.align + 4)
+    base = run.delay
+    grown = Delay(base.h_left + 1, base.h_down + 3, min(base.align + 9, 31), base.phase)
+    for index, offset in enumerate(WRITE_OFFSETS):
+        await delay_at_offset(run, grown if index % 2 == 0 else base, offset)
+        await crossings(run, SPACING)
+    await finish_quiet(run)
+    report(run, judge(run, lambda cycle: {run.orbit}), "DELAY")
+    run.bench.finish()
+
+
+async def orbit_write(run: TrafficRun, orbit: int, low: int, high: int) -> int:
+    """ORBIT_LEN written in phase 3 of a crossing whose BX ID lies in [low, high).
+
+    The senders follow the new length from the next crossing on, from the BX
+    ID that the old count reaches, as the model's timer does.
+    """
+    env = run.env
+    timeline = env.timeline
+
+    def fits(cycle: int) -> bool:
+        crossing, phase = timeline.locate(cycle)
+        return phase == 3 and low <= timeline.bx(crossing) < high
+
+    completes = cycle_at(run, fits, lead=4)
+    done = await timed_write(run, run.regs.REG_ORBIT_LEN, orbit, SetupWrite(0, orbit_len=orbit),
+                             completes)
+    timeline.set_orbit(orbit, timeline.locate(done)[0] + 1)
+    run.orbit = orbit
+    return done
+
+
+@cocotb.test()
+async def orbit_below_bx(dut):
+    """ORBIT_LEN written below the present BX ID twice, then raised again."""
+    run = await quiet_run(dut, "orbit_below_bx", orbit=211, offset=9)
+    await run.start()
+    await crossings(run, run.delay.align + 4)
+    history = [(0, run.orbit)]
+    for orbit, low, high in ((97, 150, 200), (64, 80, 96), (150, 0, 64)):
+        done = await orbit_write(run, orbit, low, high)
+        history.append((done, orbit))
+        await crossings(run, SPACING + 8)
+    await finish_quiet(run)
+
+    verdict = judge(run, orbits_around(history))
+
+    # a clean frame read well after a write carries a BX ID below the new length
+    reach = (run.delay.align + 3) * PHASES + MAIN_TO_HEADER
+    for lane, monitor in enumerate(run.env.monitors):
+        for item in monitor.frames:
+            if item.frame.degraded or not item.crc_ok or item.frame.ftype == FrameType.IDLE:
+                continue
+            after = [orbit for done, orbit in history if done + reach <= item.cycle]
+            if after and item.frame.bx >= after[-1]:
+                verdict.problems.append(f"lane {lane}, cycle {item.cycle}: clean frame BX "
+                                        f"{item.frame.bx} with ORBIT_LEN {after[-1]}")
+    report(run, verdict, "ORBIT_LEN")
+    run.bench.finish()
+
+
+@cocotb.test()
+async def orbit_before_halo_checks(dut):
+    """ORBIT_LEN changed, above the BX ID, at the schedule offsets before the halo checks."""
+    run = await quiet_run(dut, "orbit_before_halo_checks", orbit=211, offset=9)
+    await run.start()
+    await crossings(run, run.delay.align + 4)
+    env = run.env
+    history = [(0, run.orbit)]
+    for index, offset in enumerate((0, 7, 0, 7)):
+        orbit = 199 if index % 2 == 0 else 211
+        timeline = env.timeline
+
+        def fits(cycle: int) -> bool:
+            crossing, _ = timeline.locate(cycle)
+            return at_offset(run, offset)(cycle) and timeline.bx(crossing) < 150
+
+        done = await timed_write(run, run.regs.REG_ORBIT_LEN, orbit,
+                                 SetupWrite(0, orbit_len=orbit), cycle_at(run, fits))
+        timeline.set_orbit(orbit, timeline.locate(done)[0] + 1)
+        run.orbit = orbit
+        history.append((done, orbit))
+        await crossings(run, SPACING)
+    await finish_quiet(run)
+    report(run, judge(run, orbits_around(history)), "ORBIT_LEN")
+    run.bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# PID and HCAL parity errors at chip mode changes
+# ----------------------------------------------------------------------------
+class ParityRun(TrafficRun):
+    """HCAL traffic with banks whose LUT entries were written with inverted parity."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.injected = [False, False]
+
+    async def write_shadow(self, bank, first_setup: Optional[int] = None):
+        await super().write_shadow(bank, first_setup)
+        physical = len(self.banks) & 1
+        if self.injected[physical]:
+            return
+        self.injected[physical] = True
+        bench, regs = self.bench, self.regs
+        for word in range(16):
+            if any(bank.pid_parity_bad[16 * word:16 * word + 16]):
+                value = sum((bank.pid_lut[16 * word + entry] & 3) << (2 * entry)
+                            for entry in range(16))
+                await bench.put(regs.REG_CONTROL, PARITY_INJECT, what="parity inject")
+                await bench.put(bench.map.shadow(regs.BK_PID_LUT0) + 4 * word, value,
+                                what="PID LUT word with inverted parity")
+        for slot, rows in enumerate(bank.hcal_parity_bad):
+            for row, bad in enumerate(rows):
+                if bad:
+                    await bench.put(regs.REG_CONTROL, PARITY_INJECT, what="parity inject")
+                    await bench.put(bench.map.hlut(regs.HLUT_SHADOW_BASE, slot, row),
+                                    bank.hcal_lut[slot][row],
+                                    what="match LUT row with inverted parity")
+
+
+@cocotb.test()
+async def parity_at_mode_change(dut):
+    """ECAL and HCAL crossings side by side, each reading its own LUT with bad parity."""
+    bench = await started(dut)
+    run = ParityRun(bench, Mode.HCAL, seed_of(MODULE, "parity_at_mode_change"), 157, 11,
+                    natural_bcr=False)
+    hcal_bank = run.initial_bank()
+    hcal_bank.route = [[next((index for index in entries if index is not None), 0), None, None,
+                        None] for entries in hcal_bank.route]
+    hcal_bank.hcal_parity_bad = [[slot == SLOT0_ONLY] * 128 for slot in range(4)]
+
+    # the ECAL bank leaves the preshower lanes off, so every maximum reads PID entry 0
+    ecal_bank = deepcopy(hcal_bank)
+    ecal_bank.chip_mode = Mode.ECAL
+    ecal_bank.lane_enable = (1 << 18) - 1
+    ecal_bank.pid_lut = [int(value) for value in run.rng.integers(0, 4, 256)]
+    ecal_bank.pid_parity_bad = [entry < 16 for entry in range(256)]
+    ecal_bank.hcal_parity_bad = [[False] * 128 for _ in range(4)]
+
+    await run.start(first_bank=hcal_bank)
+    env = run.env
+    for bank in (ecal_bank, hcal_bank) * 3:
+        await env.until(run.free_at)
+        await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(),
+                                "shadow bank free")
+        await run.write_shadow(bank)
+        await run.arm(bench.crossing_ahead(ARM_LEAD), bank)
+        await crossings(run, 4)
+    await run.finish()
+    run.running = False
+    run.run_model()
+
+    modes = {}
+    for rel in run.result.releases["main"]:
+        modes[rel.bank.chip_mode] = modes.get(rel.bank.chip_mode, 0) + 1
+    parity = sum(1 for frame in run.result.frames[0]
+                 if frame.release is not None and frame.degraded
+                 and not frame.release.degraded)
+    env.dut._log.info(f"main releases per mode {modes}, {parity} maxima frames degraded by "
+                      "parity alone in the model")
+    bench.check(len(run.result.commit_cycles) == 7,
+                f"the model fired {len(run.result.commit_cycles)} commits, expected 7")
+    bench.check(parity >= 40, f"only {parity} crossings degraded by parity in the model")
+    report(run, judge(run, lambda cycle: {run.orbit}), "parity", least=0)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# A lane moved straight back from the spare to its primary
+# ----------------------------------------------------------------------------
+async def straight_back(dut, name: str, standby: bool):
+    plan = failover_plan(seed_of(MODULE, name), crossings=72, align=12, spare_idle=standby)
+    run = FailoverRun(dut, plan)
+    run.kill(0, DEATH, BACK)
+    run.move(0, DEATH + 1, BACK)
+    await run.start()
+    await run.sync()
+    clear = BACK + plan.delay.align + 8
+    await run.failover_clear(clear)
+    await finished(run)
+
+    first, last = checked_range(run)
+    errors, degraded = run.silent_errors(first, last)
+    dut._log.info(f"degraded maxima crossings {degraded}")
+    assert not errors, "\n".join(errors[:8])
+
+    # the points stay latched on a spare that no longer carries the lane until the clear
+    cost = [crossing for crossing in range(BACK, BACK + 4) if crossing not in degraded]
+    assert not cost, f"crossings {cost} after the move back are not degraded"
+    late = [crossing for crossing in degraded if crossing >= clear - plan.delay.align + 3]
+    assert not late, f"crossings {late} degraded after the clear"
+
+
+@cocotb.test()
+async def spare_straight_back(dut):
+    """The sender leaves the spare for the primary at once, and the spare falls silent."""
+    await straight_back(dut, "spare_straight_back", standby=False)
+
+
+@cocotb.test()
+async def spare_straight_back_standby(dut):
+    """The sender leaves the spare for the primary at once, and the spare sends standby frames."""
+    await straight_back(dut, "spare_straight_back_standby", standby=True)
+
+
+# ----------------------------------------------------------------------------
+# Selector crossings restarted early by the first BCR
+# ----------------------------------------------------------------------------
+SELECTOR_SLOTS = [(40, 0, 4), (40, 1, 4), (40, 2, 4)]
+
+
+def bcr_lead(env, cycle: int) -> int:
+    """Cycles from a BCR pulse in ``cycle`` to the phase 0 it starts, as the bench timeline has it."""
+    timeline = deepcopy(env.timeline)
+    return timeline.start(timeline.restart(cycle)) - cycle
+
+
+async def selector_restart(dut, gap: int):
+    """Senders follow the timer from reset, and the first BCR moves only its phase.
+
+    The crossing in flight at the BCR is cut and the next one starts ``gap``
+    cycles after it. That next crossing passes every lane and has no window
+    of its own, so it must leave clean and right.
+    """
+    seed = seed_of(MODULE, "selector_restart") + gap
+    plan = failover_plan(seed, mode=Mode.SELECTOR, crossings=60, failover_en=0,
+                         source_kind=0x0F0F, sel_slots=list(SELECTOR_SLOTS))
+    plan.delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
+    run = PhaseMoveRun(dut, plan)
+    await run.start()
+    env, regs = run.env, run.regs
+
+    # the timer from reset is the first segment of the bench timeline
+    origin = run.last_reset() + 1 + RESET_SYNC
+    env.timeline.segments = [(0, origin, 0)]
+    now, _ = env.timeline.locate(env.cycle)
+    env.serializer.start(now + 2)
+    run.commit_bx = now + 8
+    await env.write(regs.REG_COMMIT_BX, run.commit_bx)
+    await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+    run.arm_cycle = env.cycle
+
+    start = origin + PHASES * (now + 30)
+    phase = gap - bcr_lead(env, start)
+    assert 0 <= phase < PHASES - 1, f"no BCR phase gives a gap of {gap} cycles"
+    cycle = start + phase
+    await at_cycle(env, cycle - 20)
+    await run.set_offset_for(cycle)
+    await run.bcr(cycle)
+    await env.until(cycle + PHASES * 20)
+    await run.finish()
+    run.run_model()
+    assert not run.result.timeline.bcr_errors, run.result.timeline.bcr_errors
+
+    # the first crossing released after the BCR
+    bcr = run.model_cycle(cycle)
+    releases = run.result.releases["main"]
+    after = min((rel for rel in releases if rel.check_cycle > bcr), key=lambda rel: rel.check_cycle)
+    before = max((rel for rel in releases if rel.check_cycle <= bcr),
+                 key=lambda rel: rel.check_cycle)
+    seen_gap = after.check_cycle - before.check_cycle
+    assert seen_gap == gap, f"the crossing after the BCR starts {seen_gap} cycles after the last"
+    assert all(after.passed[lane] for lane in range(16)) and not after.degraded, \
+        "the first crossing after the BCR does not pass every source lane in the model"
+
+    # every selector frame around the BCR, clean ones against the model
+    errors, clean = [], 0
+    for lane in (OUT_MAXIMA, OUT_CAND):
+        for frame in run.result.frames[lane]:
+            if not bcr - 4 * PHASES <= frame.header_cycle <= bcr + 12 * PHASES:
+                continue
+            words, present = run.out_words(lane, frame.header_cycle)
+            parsed = parse_frame(words)
+            if not all(present) or not parsed.ok or parsed.frame.degraded:
+                continue
+            if words != frame.words:
+                errors.append(f"lane {lane}, BX {frame.bx}, model cycle {frame.header_cycle}: "
+                              f"clean frame {[hex(word) for word in words[:9]]} differs from "
+                              f"the model, degraded there {int(frame.degraded)}")
+            else:
+                clean += 1
+        first = run.result.frame_at(lane, after.check_cycle + MAIN_TO_HEADER)
+        words, present = run.out_words(lane, first.header_cycle)
+        if words != first.words or not all(present):
+            errors.append(f"lane {lane}: the first crossing after the BCR is "
+                          f"{[hex(word) for word in words[:9]]}, model "
+                          f"{[hex(word) for word in first.words[:9]]}")
+    candidates = sum(1 for word in after_words(run, after) if word)
+    dut._log.info(f"BCR in phase {phase}: crossings {gap} cycles apart, {clean} clean frames "
+                  f"equal to the model, {candidates} candidates in the first crossing after it")
+    assert candidates, "the first crossing after the BCR selects no candidate"
+    assert not errors, "\n".join(errors[:8])
+
+
+def after_words(run: PhaseMoveRun, rel) -> List[int]:
+    words = []
+    for lane in (OUT_MAXIMA, OUT_CAND):
+        words += run.result.frame_at(lane, rel.check_cycle + MAIN_TO_HEADER).words[1:9]
+    return words
+
+
+@cocotb.test()
+async def selector_restart_gap3(dut):
+    """Selector mode, the first BCR starts the next crossing three cycles after the last."""
+    await selector_restart(dut, 3)
+
+
+@cocotb.test()
+async def selector_restart_gap6(dut):
+    """Selector mode, the first BCR starts the next crossing six cycles after the last."""
+    await selector_restart(dut, 6)
+
+
+@cocotb.test()
+async def selector_restart_gap9(dut):
+    """Selector mode, the first BCR starts the next crossing nine cycles after the last."""
+    await selector_restart(dut, 9)
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "release_phase_every_offset",
+    "delays_every_offset",
+    "orbit_below_bx",
+    "orbit_before_halo_checks",
+    "parity_at_mode_change",
+    "spare_straight_back",
+    "spare_straight_back_standby",
+    "selector_restart_gap3",
+    "selector_restart_gap6",
+    "selector_restart_gap9",
+]
+KNOWN = {
+    "release_phase_every_offset": sim.known_issue(HALO_DISCARD),
+    "delays_every_offset":        sim.known_issue(HALO_DISCARD),
+    "orbit_before_halo_checks":   sim.known_issue(HALO_DISCARD),
+    "selector_restart_gap9":      sim.known_issue(SELECTOR_CHECKER),
+}
+
+
+@pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
+                                      else name for name in TESTS])
+def test_silent_frames(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)
