@@ -104,10 +104,10 @@ them.
      - BCR_OFFSET, LANE_LATENCY, ORBIT_LEN and DELAY written under traffic, compared with the model
        of section 5.4 frame by frame
    * - ``dv/tests/test_silent_frames.py``
-     - DELAY and ORBIT_LEN writes at every schedule offset and below the BX ID, PID and HCAL parity
-       errors across chip mode changes, a lane moved straight back from the spare, and selector
-       crossings restarted early by the first BCR. Every clean frame must equal the model and carry
-       the BX ID that follows the one before it
+     - DELAY and ORBIT_LEN writes at every schedule offset, below the BX ID and while the old bank
+       is in use, PID and HCAL parity errors across chip mode changes, a lane moved straight back
+       from the spare, and selector crossings restarted early by the first BCR. Every clean frame
+       must equal the model, and no crossing may be repeated or skipped between clean frames
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,

@@ -26,6 +26,7 @@ from test_registers import (ARMED, BX_SYNCED, MAIN_TO_HEADER, PARITY_INJECT, PHA
 SPACING      = 36
 ORBIT_SPAN   = 500
 NEIGHBOUR    = 2 * PHASES - 1
+MAX_SKIP     = 31
 SLOT0_ONLY   = 0
 DEATH        = 16
 BACK         = 30
@@ -33,6 +34,7 @@ MODULE       = "test_silent_frames"
 
 HALO_DISCARD     = "A DELAY or ORBIT_LEN write that completes in the cycle before a halo point's check"
 SELECTOR_CHECKER = "In selector mode a first BCR that starts the next crossing nine cycles after the last"
+ORBIT_BELOW      = "An ORBIT_LEN write below the present BX ID makes the block step the BX ID to 0"
 
 
 # ----------------------------------------------------------------------------
@@ -98,8 +100,11 @@ def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] =
     Two frames of one lane that follow each other and are both clean must also
     carry consecutive BX IDs under an orbit length in use around them, so a
     crossing repeated or skipped without a flag is seen even where the model
-    repeats or skips it too. A frame with a bad CRC counts as flagged, because
-    the receiving chip drops it. Idle frames carry nothing and are left out.
+    repeats or skips it too. A clean frame after flagged ones must still move
+    the BX ID forward, by no more than the frames in between and the 31
+    crossings that a shortened delay can skip. A frame with a bad CRC counts as
+    flagged, because the receiving chip drops it. Idle frames carry nothing and
+    are left out.
     """
     env, result = run.env, run.result
     verdict = Verdict()
@@ -110,6 +115,7 @@ def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] =
         want = {frame.header_cycle + run.origin: frame for frame in lane_frames}
         seen = [item for item in env.monitors[lane].frames if first <= item.cycle <= last]
         previous = None
+        last_clean = None
         for item in seen:
             frame = item.frame
             if frame.ftype == FrameType.IDLE:
@@ -137,7 +143,7 @@ def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] =
                     + ("equal to the crossing's own data" if own else
                        "wrong for the crossing's own data"))
 
-            # order against the frame before it
+            # order against the frame before it and the last clean one
             if previous is not None and item.cycle - previous.cycle <= NEIGHBOUR:
                 verdict.pairs += 1
                 steps = {(previous.frame.bx + 1) % orbit for orbit in orbits(item.cycle)}
@@ -146,7 +152,15 @@ def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] =
                     verdict.problems.append(
                         f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} follows clean "
                         f"BX {previous.frame.bx}, a crossing {kind} or skipped unflagged")
-            previous = item
+            elif last_clean is not None:
+                slots = -(-(item.cycle - last_clean.cycle) // PHASES) + 1
+                moves = [(frame.bx - last_clean.frame.bx) % orbit for orbit in orbits(item.cycle)]
+                if not any(1 <= move <= slots + MAX_SKIP for move in moves):
+                    verdict.problems.append(
+                        f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} after clean BX "
+                        f"{last_clean.frame.bx} in cycle {last_clean.cycle}, a crossing repeated "
+                        "or reordered across flagged frames")
+            previous = last_clean = item
     return verdict
 
 
@@ -325,9 +339,14 @@ async def orbit_below_bx(dut):
         done = await orbit_write(run, orbit, low, high)
         history.append((done, orbit))
         await crossings(run, SPACING + 8)
+    await crossings(run, SPACING)
     await finish_quiet(run)
 
+    # the crossings after the last window must be clean again, or nothing was checked there
     verdict = judge(run, orbits_around(history))
+    late = judge(run, orbits_around(history), settle=history[-1][0] + PHASES * (SPACING + 8))
+    run.bench.check(late.clean >= 50, f"only {late.clean} clean frames after the window of the "
+                    f"last ORBIT_LEN write, {late.flagged} flagged")
 
     # a clean frame read well after a write carries a BX ID below the new length
     reach = (run.delay.align + 3) * PHASES + MAIN_TO_HEADER
@@ -368,6 +387,43 @@ async def orbit_before_halo_checks(dut):
     await finish_quiet(run)
     report(run, judge(run, orbits_around(history)), "ORBIT_LEN")
     run.bench.finish()
+
+
+@cocotb.test()
+async def orbit_after_commit(dut):
+    """ORBIT_LEN written right after a commit fires, while the old bank is still in use."""
+    run = await quiet_run(dut, "orbit_after_commit", orbit=211, offset=9)
+    await run.start()
+    await crossings(run, run.delay.align + 4)
+    bench, env, regs = run.bench, run.env, run.regs
+    timeline = env.timeline
+    history = [(0, run.orbit)]
+    for orbit in (199, 211):
+        while not 80 <= timeline.bx(timeline.locate(env.cycle)[0]) < 150:
+            await crossings(run, 1)
+        await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(),
+                                "shadow bank free")
+        bank = run.mutate(run.banks[-1])
+        await run.write_shadow(bank)
+        crossing = bench.crossing_ahead(ARM_LEAD)
+        await run.arm(crossing, bank)
+        fire = bench.fire_cycle(crossing)
+
+        def fits(cycle: int) -> bool:
+            return cycle > fire and timeline.locate(cycle)[1] == 3
+
+        done = await timed_write(run, regs.REG_ORBIT_LEN, orbit, SetupWrite(0, orbit_len=orbit),
+                                 cycle_at(run, fits))
+        timeline.set_orbit(orbit, timeline.locate(done)[0] + 1)
+        run.orbit = orbit
+        history.append((done, orbit))
+        await bench.expect(regs.REG_STATUS, 0, mask=SHADOW_FREE, what="old bank still in use")
+        await crossings(run, SPACING)
+    await finish_quiet(run)
+    bench.check(len(run.result.commit_cycles) == 3,
+                f"the model fired {len(run.result.commit_cycles)} commits, expected 3")
+    report(run, judge(run, orbits_around(history)), "ORBIT_LEN")
+    bench.finish()
 
 
 # ----------------------------------------------------------------------------
@@ -610,6 +666,7 @@ TESTS = [
     "delays_every_offset",
     "orbit_below_bx",
     "orbit_before_halo_checks",
+    "orbit_after_commit",
     "parity_at_mode_change",
     "spare_straight_back",
     "spare_straight_back_standby",
@@ -621,6 +678,7 @@ KNOWN = {
     "release_phase_every_offset": sim.known_issue(HALO_DISCARD),
     "delays_every_offset":        sim.known_issue(HALO_DISCARD),
     "orbit_before_halo_checks":   sim.known_issue(HALO_DISCARD),
+    "orbit_below_bx":             sim.known_issue(ORBIT_BELOW),
     "selector_restart_gap9":      sim.known_issue(SELECTOR_CHECKER),
 }
 
