@@ -56,7 +56,19 @@ None at present.
 3. Known test failures
 ======================
 
-None at present.
+* A DELAY or ORBIT_LEN write that completes in the cycle before a halo point's check does not
+  discard the frame that the point reads there (schedule offset 0 for the left halo point, 7 for
+  the down halo point), which section 5.4 of the interface specification requires. The halo frame
+  leaves clean and holds the crossing's own data, so no frame is wrong, but it differs from the
+  model. ``test_silent_frames.py`` fails on it in three tests.
+* In selector mode a first BCR that starts the next crossing nine cycles after the last fires the
+  output framer checker (lanes 0 and 3, header not two cycles after its strobe). The frames at the
+  pins match the model, and a BCR error in the same phase does not fire it. It is not known yet
+  whether the checker or the framer is at fault.
+* An ORBIT_LEN write below the present BX ID makes the block step the BX ID to 0 and the model to
+  (BX ID + 1) mod ORBIT_LEN. With senders that count like the model, every later crossing fails its
+  BX check and is flagged until a BCR, so ``test_silent_frames.py::orbit_below_bx`` finds no clean
+  frame to check after the write.
 
 4. Weaknesses
 =============
@@ -150,8 +162,9 @@ None at present.
   early crossing, so a fault in those crossings is not seen by it.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
-* No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
-  commit with both LUTs holding bad parity.
+* A PID and an HCAL parity error never reach the status in the same cycle at a plain mode change
+  (``test_silent_frames.py::parity_at_mode_change``, one cycle apart one way and six the other).
+  Only a BCR restart could make them meet, and no test tries it.
 * The chain tests run every tower joined (ADJ at its reset value). The commits along the chain
   (``test_chain_more.py::commits_along_chain``) change CLUSTER_3X3, FRACTION, ERASE, SEL_SLOT and
   SOURCE_KIND only, so a commit that changes the PID LUT, ADJ, REMAP, LANE_ENABLE, ROUTE or the
@@ -210,9 +223,10 @@ None at present.
   crossing computed with the old bank under the new epoch would not be seen.
 * A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
   happens for few of the rows that the random commits change.
-* The setup-write tests complete every write at schedule offset 4 and change ORBIT_LEN only while
-  the BX ID is below 40. A RELEASE_PHASE write in the last cycles of a schedule crossing and an
-  ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
+* ``test_setup_traffic.py`` completes every write at schedule offset 4. Writes at every offset,
+  RELEASE_PHASE writes in the last cycles of a schedule crossing and an ORBIT_LEN below the present
+  BX ID are run by ``test_silent_frames.py``, which checks that every clean frame is right and that
+  no crossing is repeated or skipped unflagged.
 * The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
