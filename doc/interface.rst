@@ -303,7 +303,8 @@ following.
   crossing is affected.
 * ORBIT_LEN and the delays H_LEFT, H_DOWN and ALIGN apply at once. The receivers check headers that
   reach the pins in cycle ``w`` or later against the new orbit length, the BX ID wraps at the new
-  orbit length from its first step in cycle ``w + 2`` or later, and the read points take the new
+  orbit length from its first step in cycle ``w + 2`` or later (a BX ID at or above the new
+  ORBIT_LEN - 1 steps to 0), and the read points take the new
   values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose
   delay grows by ``k`` reads its last ``k`` crossings again, and a point whose delay shrinks by ``k``
   skips ``k`` crossings, which then have no frame from that point.
