@@ -34,7 +34,8 @@ foreach corner $::env(CORNERS) {
         if {[llength $paths] == 0} {
             error "no $check check at $corner, rst_n reaches no flop"
         }
-        set worst [sta::format_time [get_property [lindex $paths 0] slack] 2]
+        # the slack property is already in the user's time unit
+        set worst [format "%.2f" [get_property [lindex $paths 0] slack]]
         puts $report [format "%-4s %-8s worst_slack %10s" $corner $check $worst]
     }
 }
