@@ -80,10 +80,13 @@ None at present.
   10.0 ps of slack. It meets, but with no margin for wires. Reading the main tag one cycle later at
   such a BCR, or a registered copy of the strobe per lane group, would remove the path and is not
   done. ``cfg_setup_moved`` is read by 25 units, with 1,302.7 ps of slack through it.
-* The receiver forms its tag write address apart from the slot masks, with a wrap test on the upper
-  seven BX bits that is exact only while ORBIT_LEN is at least 63. The register refuses values below
-  64, and ``a_tag_slot`` in the receiver checker compares the address with the slot on every tag
-  write. A unit bench that drives ``cfg_orbit_len_i`` below 63 would see wrong tag addresses.
+* A BCR that moves the timeline can put two consecutive accepted frames of a lane into one slot.
+  The CRC result of the first then sets the slot's valid bit after the second has been accepted and
+  while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
+  against section 6.3 of the interface specification. The crossing lies in the degraded window of
+  the BCR error. Because the tag row is written one cycle after acceptance, a check of that slot in
+  the first cycle after its valid bit rises also sees the first frame's tag, where the model holds
+  the second frame's. ``a_tag_slot_stays_invalid`` fails in that case, and no test reaches it.
 * Each unit and each lane receiver takes its reset from its own copy of the last synchronizer
   stage, but recovery and removal from the copies are still not timed. ``make synth`` leaves them
   out because a copy drives its whole unit with no buffer tree before placement, and the partition

@@ -307,8 +307,8 @@ word, valid bit and select come from spy flops one cycle behind the pins, and a 
 behind the input register picks them when the select is set, so the stage 1 logic sees a played
 word in the same cycle as it would see the PHY word it replaces.
 
-* On header acceptance (cycle ``t + 2``) the tag RAM row of the slot is written with the header
-  fields, the slot's valid bit is cleared and its pending bit is set.
+* On header acceptance (cycle ``t + 2``) the slot's valid bit is cleared and its pending bit is
+  set. The tag RAM row of the slot is written with the header fields in cycle ``t + 3``.
 * When the CRC word passes, the valid bit is set only if the pending bit is still set. The pending
   bit is cleared with it in every case.
 * In the cycle at offset 0 (``EPC_OFS_MAIN_CHECK``) the valid and pending bits of slot
@@ -319,11 +319,18 @@ The tag word holds the BX ID in bits 11:0, the lane ID in bits 16:12, the frame 
 19:17, the sender's degraded bit in bit 20 and the sender's epoch in bits 24:21.
 
 The slot of an accepted header is ``(bxt_main_seq + d) mod 32``, with the window distance ``d`` of
-the interface specification. The slot masks take it from the full distance. The tag write address
-is formed apart from them, because it leaves the unit unregistered. It is ``bxt_main_base`` plus
-bits 4:0 of the header BX ID, or of the header BX ID plus ORBIT_LEN when bits 11:5 of the header BX
-ID are below those of ``bxt_main_bx``. The two agree for every accepted header as long as ORBIT_LEN
-is at least 63, which the register guarantees, and the address is used only with the write enable.
+the interface specification, from the timer values of the acceptance cycle. The slot masks use it
+in that cycle. It is also held in the slot register, which drives the tag write address in the next
+cycle, while a register of the header fields drives the write data, so the tag write port leaves
+the receiver from flops. A BCR or a setup write that moves the timeline in the write cycle
+therefore changes neither the address nor the row, which are those of the acceptance cycle.
+
+The late write is not seen by a read point because the slot's valid bit is clear from the
+acceptance edge until its CRC word passes. A read of the row in the write cycle returns the old
+row, and the valid sample that follows it is still clear. The only edge that can set the valid bit
+of that slot in the write cycle is the CRC result of the previous frame, when both frames were
+accepted into the same slot, which needs a BCR between their headers. ``a_tag_slot_stays_invalid``
+in the receiver checker fails in that case.
 
 3.5 Delay buffers, remap and release (``epc_align``)
 ----------------------------------------------------
@@ -682,12 +689,13 @@ Signals                                                   Driver       Consumer 
 ``spy_ext_ready``, ``spy_ext_rdata``, ``spy_ext_err``     Spy          Config (bus mux)    1,400
 Register-bus multiplexer in ``epc_top``                   Top          Config              1,500
 ``mon_snapshot``, ``mon_clear``                           Spy          Monitor             1,250
-``rx_buf_waddr``, ``rx_tag_waddr``, ``rx_buf_wdata``      Receivers    Aligner             1,000
-``rx_buf_we``, ``rx_tag_we``                              Receivers    Aligner (RAMs)      1,750
+``rx_buf_waddr``, ``rx_buf_wdata``                        Receivers    Aligner             1,000
+``rx_buf_we``                                             Receivers    Aligner (RAMs)      1,750
 ========================================================  ===========  ==================  ============
 
-The tag write address passes a 5-bit add and a 7-bit compare of registered inputs of the receiver
-(section 3.4), and no subtraction from the main BX ID.
+The receiver's tag write port is registered (section 3.4). ``syn/pnr/units/align.mk`` still gives
+``rx_tag_we`` and ``rx_tag_waddr`` their former arrival times at the aligner (1,750 ps and
+1,000 ps), which is later than the 500 ps of a registered boundary.
 
 Each partition's file in ``syn/pnr/units`` names its own unregistered ports with these times
 (``PNR_UNREGISTERED_IN`` as input delay, ``PNR_UNREGISTERED_OUT`` as the period minus the arrival),

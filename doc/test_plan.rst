@@ -42,8 +42,8 @@ them.
        over a 5 to 10 percent background
    * - ``dv/unit/lane_rx``
      - Receiver unit: sync, loss of sync, CRC errors at every word, marker errors, ``phy_valid``
-       drops, every counter with saturation and clear, BX latency and window checks, slot valid and
-       pending rules
+       drops, every counter with saturation and clear, BX latency and window checks at orbit lengths
+       from 40 to 3564, slot valid and pending rules, tag rows one cycle after acceptance
    * - ``dv/unit/cluster``
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes

@@ -146,7 +146,11 @@ module epc_top (
   wire [        NL*4-1:0] bxt_rx_offset;
   wire [       NL*12-1:0] bxt_rx_main_bx;
   wire [        NL*5-1:0] bxt_rx_main_seq;
+  // The timer's main base copies have no reader, because every receiver
+  // takes its tag write address from its own slot register.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [        NL*5-1:0] bxt_rx_main_base;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   epc_bx_timer #(
       .RX_COPIES(NL)
@@ -229,7 +233,6 @@ module epc_top (
           .bxt_offset_i     (bxt_rx_offset[lane*4+:4]),
           .bxt_main_bx_i    (bxt_rx_main_bx[lane*12+:12]),
           .bxt_main_seq_i   (bxt_rx_main_seq[lane*5+:5]),
-          .bxt_main_base_i  (bxt_rx_main_base[lane*5+:5]),
           .cfg_orbit_len_i  (cfg_orbit_copies[lane*12+:12]),
           .cfg_latency_i    (cfg_lane_latency[lane*EPC_LAT_W+:EPC_LAT_W]),
           .cfg_force_hunt_i (cfg_force_hunt[lane]),

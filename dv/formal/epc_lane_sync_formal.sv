@@ -61,7 +61,6 @@ module epc_lane_sync_formal (
       .bxt_offset_i     (bxt_offset_i),
       .bxt_main_bx_i    (bxt_main_bx_i),
       .bxt_main_seq_i   (bxt_main_seq_i),
-      .bxt_main_base_i  (bxt_main_seq_i - bxt_main_bx_i[4:0]),
       .cfg_orbit_len_i  (cfg_orbit_len_i),
       .cfg_latency_i    (cfg_latency_i),
       .cfg_force_hunt_i (cfg_force_hunt_i),

@@ -6,15 +6,15 @@ module epc_lane_rx_checker (
     input logic        clk,
     input logic        rst_n,
     input logic [ 3:0] bxt_offset_i,
-    input logic [ 4:0] bxt_main_bx_low,
+    input logic [11:0] bxt_main_bx_i,
     input logic [ 4:0] bxt_main_seq_i,
-    input logic [ 4:0] bxt_main_base_i,
+    input logic [11:0] cfg_orbit_len_i,
     input logic [ 2:0] cfg_cnt_clear_i,
     input logic        rx_buf_we_o,
     input logic [ 6:0] rx_buf_waddr_o,
     input logic        rx_tag_we_o,
     input logic [ 4:0] rx_tag_waddr_o,
-    input logic [ 4:0] rx_slot_s2,
+    input logic [11:0] rx_tag_wdata_bx,
     input logic [31:0] rx_slot_valid_o,
     input logic [31:0] rx_pending_q,
     input logic        rx_flush_q,
@@ -48,17 +48,51 @@ module epc_lane_rx_checker (
   // --------------------------------------------------------------------------
   // Slot bookkeeping
   // --------------------------------------------------------------------------
-  // timer copy behind the tag write address
-  a_main_base :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bxt_main_base_i == bxt_main_seq_i - bxt_main_bx_low);
+  // Tag write
+  // The row of a header accepted in cycle c is written in c + 1. Its slot is
+  // the main sequence of c plus the distance of the written BX ID from the
+  // main BX ID of c, wrapped at the orbit length of the header's stage 1.
+  logic [11:0] main_bx_q;
+  logic [ 4:0] main_seq_q;
+  logic [11:0] orbit_q;
+  logic [11:0] orbit_qq;
+  logic [12:0] tag_ahead;
+
+  always_ff @(posedge clk) begin
+    main_bx_q  <= bxt_main_bx_i;
+    main_seq_q <= bxt_main_seq_i;
+    orbit_q    <= cfg_orbit_len_i;
+    orbit_qq   <= orbit_q;
+  end
+
+  assign tag_ahead = (rx_tag_wdata_bx >= main_bx_q) ?
+      {1'b0, rx_tag_wdata_bx} - {1'b0, main_bx_q} :
+      {1'b0, rx_tag_wdata_bx} + {1'b0, orbit_qq} - {1'b0, main_bx_q};
 
   a_tag_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_tag_we_o |-> rx_tag_waddr_o == rx_slot_s2);
-
-  a_tag_not_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_tag_we_o && bxt_offset_i == MAIN_CHECK |-> rx_tag_waddr_o != bxt_main_seq_i);
+      rx_tag_we_o |-> rx_tag_waddr_o == main_seq_q + tag_ahead[4:0]);
+
+  a_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_tag_we_o |-> tag_ahead >= 13'd1 && tag_ahead <= 13'd31);
+
+  // The row is written while its slot is invalid and pending, and a read of
+  // it in the write cycle returns the old row. That read is harmless only if
+  // the slot stays invalid over the next edge.
+  a_tag_slot_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_tag_we_o && !$past(
+      rx_flush_q
+  ) |-> rx_pending_q[rx_tag_waddr_o]);
+
+  a_tag_slot_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_tag_we_o |-> !rx_slot_valid_o[rx_tag_waddr_o]);
+
+  a_tag_slot_stays_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_tag_we_o |=> !rx_slot_valid_o[$past(
+      rx_tag_waddr_o
+  )]);
 
   a_buf_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,15 +195,15 @@ bind epc_lane_rx epc_lane_rx_checker u_lane_rx_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .bxt_offset_i   (bxt_offset_i),
-    .bxt_main_bx_low(bxt_main_bx_i[4:0]),
+    .bxt_main_bx_i  (bxt_main_bx_i),
     .bxt_main_seq_i (bxt_main_seq_i),
-    .bxt_main_base_i(bxt_main_base_i),
+    .cfg_orbit_len_i(cfg_orbit_len_i),
     .cfg_cnt_clear_i(cfg_cnt_clear_i),
     .rx_buf_we_o    (rx_buf_we_o),
     .rx_buf_waddr_o (rx_buf_waddr_o),
     .rx_tag_we_o    (rx_tag_we_o),
     .rx_tag_waddr_o (rx_tag_waddr_o),
-    .rx_slot_s2     (rx_slot_s2),
+    .rx_tag_wdata_bx(rx_tag_wdata_o[11:0]),
     .rx_slot_valid_o(rx_slot_valid_o),
     .rx_pending_q   (rx_pending_q),
     .rx_flush_q     (rx_flush_q),

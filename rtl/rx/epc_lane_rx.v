@@ -18,7 +18,6 @@ module epc_lane_rx (
     input  wire [ 3:0] bxt_offset_i,
     input  wire [11:0] bxt_main_bx_i,
     input  wire [ 4:0] bxt_main_seq_i,
-    input  wire [ 4:0] bxt_main_base_i,
     // setup and control
     input  wire [11:0] cfg_orbit_len_i,
     // Bits 15:10 of the lane latency register are reserved.
@@ -53,7 +52,8 @@ module epc_lane_rx (
   localparam integer K_W = EPC_LAT_CROSS_W + 1;
   localparam integer POS_W = 4;
   localparam integer ROW_W = EPC_BUF_ADDR_W - EPC_TAG_ADDR_W;
-  localparam integer TAG_PAD_W = EPC_TAG_W - EPC_TAG_EPOCH_LSB - EPC_EPOCH_W;
+  localparam integer TAG_FIELDS_W = EPC_TAG_EPOCH_LSB + EPC_EPOCH_W;
+  localparam integer TAG_PAD_W = EPC_TAG_W - TAG_FIELDS_W;
 
   localparam [1:0] SYNC_HUNT = EPC_SYNC_HUNT[1:0];
   localparam [1:0] SYNC_CONFIRM = EPC_SYNC_CONFIRM[1:0];
@@ -326,27 +326,8 @@ module epc_lane_rx (
   wire rx_accept_s2 = rx_hdr_good_s2 & rx_checks_ok_s2 & ~cfg_force_hunt_i;
   wire rx_bx_error = rx_hdr_good_s2 & ~rx_checks_ok_s2 & ~cfg_force_hunt_i;
 
-  // The tag write address leaves the unit unregistered, so it is formed apart
-  // from rx_slot_s2 and off the distance subtraction. The timer supplies
-  // main_seq - main_bx modulo 32, and the upper seven BX bits tell the wrap
-  // case. The two agree for every accepted header, because ORBIT_LEN is at
-  // least 64, and the address is used only with the write enable.
-  localparam integer UPPER_W = EPC_BX_W - EPC_TAG_ADDR_W;
-
-  wire [       UPPER_W-1:0] rx_hdr_upper_s2 = rx_hdr_bx_s2[EPC_BX_W-1:EPC_TAG_ADDR_W];
-  wire [       UPPER_W-1:0] rx_main_upper = bxt_main_bx_i[EPC_BX_W-1:EPC_TAG_ADDR_W];
-  wire                      rx_tag_wrap_s2 = (rx_hdr_upper_s2 < rx_main_upper);
-  wire [EPC_TAG_ADDR_W-1:0] rx_tag_low_s2 = bxt_main_base_i + rx_hdr_bx_s2[EPC_TAG_ADDR_W-1:0];
-  wire [EPC_TAG_ADDR_W-1:0] rx_tag_high_s2 = bxt_main_base_i + rx_hdr_wrap_s2[EPC_TAG_ADDR_W-1:0];
-
-  assign rx_tag_we_o = rx_accept_s2;
-  assign rx_tag_waddr_o = rx_tag_wrap_s2 ? rx_tag_high_s2 : rx_tag_low_s2;
-  assign rx_tag_wdata_o = {
-    {TAG_PAD_W{1'b0}}, rx_hdr_epoch_s2, rx_hdr_degr_s2, rx_hdr_type_s2, rx_hdr_lane_s2, rx_hdr_bx_s2
-  };
-
   // accepted frame and its slot
-  reg                      rx_accept_q;
+  reg rx_accept_q;
   reg [EPC_TAG_ADDR_W-1:0] rx_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -364,6 +345,31 @@ module epc_lane_rx (
       end
     end
   end
+
+  // Tag write
+  // The tag row is written in the cycle after acceptance, from flops, so the
+  // RAM ports see no logic. The slot's valid bit is already clear by then,
+  // and rx_slot_q holds the accepted slot until the next header.
+  reg                    rx_tag_we_s3;
+  reg [TAG_FIELDS_W-1:0] rx_tag_fields_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_tag_we_s3 <= 1'b0;
+    end else begin
+      rx_tag_we_s3 <= rx_accept_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    rx_tag_fields_s3 <= {
+      rx_hdr_epoch_s2, rx_hdr_degr_s2, rx_hdr_type_s2, rx_hdr_lane_s2, rx_hdr_bx_s2
+    };
+  end
+
+  assign rx_tag_we_o = rx_tag_we_s3;
+  assign rx_tag_waddr_o = rx_slot_q;
+  assign rx_tag_wdata_o = {{TAG_PAD_W{1'b0}}, rx_tag_fields_s3};
 
   // last observed latency
   wire [EPC_BX_W-1:0] rx_lat_bx_s2 = rx_raw_s2[BXE_W-1] ?

@@ -21,6 +21,8 @@ from model.lanepath import (HUNT, LOCKED, PHASES, RX_VALID_LAT, RX_WINDOW_LAT,
 CLOCK_PS = 2500
 TAG_CHECKED = (1 << 25) - 1
 SETTLE = 8
+# The receiver writes the tag row one cycle after the model accepts the header.
+TAG_WRITE_DELAY = 1
 STATE_LAG_MAX = 2
 CLEAR_CRC, CLEAR_BX, CLEAR_LOCK = 1, 2, 4
 
@@ -123,7 +125,7 @@ class Bench:
     def _drive_idle(self):
         dut = self.dut
         for name in ("phy_data_i", "phy_valid_i", "bxt_bx_i", "bxt_phase_i", "bxt_offset_i",
-                     "bxt_main_bx_i", "bxt_main_seq_i", "bxt_main_base_i", "cfg_force_hunt_i", "cfg_flush_i",
+                     "bxt_main_bx_i", "bxt_main_seq_i", "cfg_force_hunt_i", "cfg_flush_i",
                      "cfg_cnt_clear_i", "spy_play_sel_i", "spy_play_valid_i", "spy_play_data_i"):
             getattr(dut, name).value = 0
         dut.cfg_orbit_len_i.value = self.setup.orbit_len
@@ -153,7 +155,6 @@ class Bench:
             drive("bxt_offset_i", timeline.offset[t])
             drive("bxt_main_bx_i", timeline.main_bx[t])
             drive("bxt_main_seq_i", timeline.main_seq[t])
-            drive("bxt_main_base_i", (timeline.main_seq[t] - timeline.main_bx[t]) % 32)
             drive("cfg_latency_i", latency_register(latency))
             drive("cfg_force_hunt_i", 1 if t in self.force_hunt else 0)
             drive("cfg_cnt_clear_i", self.clears.get(t, 0))
@@ -225,7 +226,8 @@ class Bench:
                              if d != m])
 
         # tag RAM writes, cycle exact
-        model_tags = [(c, s, w & TAG_CHECKED) for c, s, w in trace.tag_writes if c < self.cycles]
+        model_tags = [(c + TAG_WRITE_DELAY, s, w & TAG_CHECKED) for c, s, w in trace.tag_writes
+                      if c + TAG_WRITE_DELAY < self.cycles]
         if rec.tag_writes != model_tags:
             missing = [w for w in model_tags if w not in rec.tag_writes]
             extra = [w for w in rec.tag_writes if w not in model_tags]

@@ -243,6 +243,8 @@ LATENCY_CASES = [
     (1, 1, 0, 64, 60),
     (5, 0, 7, 64, 62),
     (7, 4, 2, 100, 97),
+    # below the register's range, where the tag address still follows the slot
+    (2, 3, 1, 40, 38),
 ]
 
 
@@ -449,7 +451,6 @@ async def counter_saturation(dut):
     dut.bxt_offset_i.value = 5
     dut.bxt_main_bx_i.value = 190
     dut.bxt_main_seq_i.value = 0
-    dut.bxt_main_base_i.value = (0 - 190) % 32
 
     # frames with one repeated payload word, so each takes three writes
     fill = 0x0F0F0F0F

@@ -11,7 +11,5 @@ PNR_UNREGISTERED_IN  = cfg_force_hunt_i  1250 \
                        cfg_flush_i       1250 \
                        cfg_cnt_clear_i*  1250
 PNR_UNREGISTERED_OUT = rx_buf_we_o       750  \
-                       rx_tag_we_o       750  \
                        rx_buf_waddr_o*   1500 \
-                       rx_buf_wdata_o*   1500 \
-                       rx_tag_waddr_o*   1500
+                       rx_buf_wdata_o*   1500
