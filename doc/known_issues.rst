@@ -25,10 +25,9 @@ None at present.
 * ``make pnr`` has taken five partitions through every layout target: the occupancy monitor, the
   maximum finder, the HCAL combiner with its SRAMs and one lane receiver from the present RTL, and
   the BX timer from the RTL before its receiver and aligner copies were added. The receiver meets
-  with 0.8 ps of setup slack at the slow corner on its unregistered tag write address from
-  ``bxt_main_bx_i``, which section 4.2 of the microarchitecture specification gives 500 ps, so that
-  path has no margin. The particle ID partition was stopped in detailed routing after its first pass
-  (6,349 DRC violations after 39 min on a shared machine). The halo transmitter misses hold after
+  with 135.3 ps of setup slack at the slow corner, its tag write port now registered. The particle
+  ID partition was stopped in detailed routing after its first pass (6,349 DRC violations after 39
+  min on a shared machine). The halo transmitter misses hold after
   two attempts. The first stopped in clock tree synthesis, whose hold repair reached the flow's
   buffer limit with -46.5 ps left on its input-to-flop paths. The second, routed with no hold
   repair, has +183.1 ps of setup slack and no DRC violation, and misses hold at the fast corner by
@@ -83,10 +82,11 @@ None at present.
 * A BCR that moves the timeline can put two consecutive accepted frames of a lane into one slot.
   The CRC result of the first then sets the slot's valid bit after the second has been accepted and
   while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
-  against section 6.3 of the interface specification. The crossing lies in the degraded window of
-  the BCR error. Because the tag row is written one cycle after acceptance, a check of that slot in
-  the first cycle after its valid bit rises also sees the first frame's tag, where the model holds
-  the second frame's. ``a_tag_slot_stays_invalid`` fails in that case, and no test reaches it.
+  against section 6.3 of the interface specification. The crossing is one that the BCR marks as
+  degraded. Because the tag row is written one cycle after acceptance, a check of that slot in the
+  first cycle after its valid bit rises also sees the first frame's tag, where the model holds the
+  second frame's. ``a_tag_slot_stays_invalid`` fails in that case. It has not fired in the lane
+  receiver, lane path, setup traffic and BCR tests.
 * Each unit and each lane receiver takes its reset from its own copy of the last synchronizer
   stage, but recovery and removal from the copies are still not timed. ``make synth`` leaves them
   out because a copy drives its whole unit with no buffer tree before placement, and the partition

@@ -167,7 +167,7 @@ no negative hold slack at the fast corner (BC) and no routing DRC violation.
 |-----------|-----|---------------------------:|--------------------:|------------:|---------|
 | `monitor` | present | +195.8 / 0 | +11.1 | 0 | met |
 | `bx_timer` | before the receiver base and aligner offset copies | +39.5 / 0 | +10.0 | 0 | met |
-| `lane_rx` | present, third attempt | +0.8 / 0 | +5.8 | 0 | met, with no margin on the tag write address |
+| `lane_rx` | present, fourth attempt | +135.3 / 0 | +5.6 | 0 | met |
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
 | `halo_tx` | present, first attempt | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
 | `halo_tx` | present, second attempt, no hold repair | +183.1 / 0 | -47.6 | 0 | missed after two attempts, hold only |
