@@ -319,11 +319,12 @@ The tag word holds the BX ID in bits 11:0, the lane ID in bits 16:12, the frame 
 19:17, the sender's degraded bit in bit 20 and the sender's epoch in bits 24:21.
 
 The slot of an accepted header is ``(bxt_main_seq + d) mod 32``, with the window distance ``d`` of
-the interface specification, from the timer values of the acceptance cycle. The slot masks use it
-in that cycle. It is also held in the slot register, which drives the tag write address in the next
-cycle, while a register of the header fields drives the write data, so the tag write port leaves
-the receiver from flops. A BCR or a setup write that moves the timeline in the write cycle
-therefore changes neither the address nor the row, which are those of the acceptance cycle.
+the interface specification, from the timer values of the acceptance cycle. It comes from the full
+distance, so it is exact at every orbit length. The slot masks use it in that cycle. It is also
+held in the slot register, which drives the tag write address in the next cycle, while a register
+of the header fields drives the write data, so the tag write port leaves the receiver from flops. A
+BCR or a setup write that moves the timeline in the write cycle therefore changes neither the
+address nor the row, which are those of the acceptance cycle.
 
 The late write is not seen by a read point because the slot's valid bit is clear from the
 acceptance edge until its CRC word passes. A read of the row in the write cycle returns the old
