@@ -120,7 +120,6 @@ module epc_top (
   // --------------------------------------------------------------------------
   wire [             3:0] bxt_phase;
   wire [            11:0] bxt_bx;
-  wire [             3:0] bxt_offset;
   wire [            15:0] bxt_aln_offsets;
   wire                    bxt_aln_odd;
   wire [             2:0] bxt_select;
@@ -130,8 +129,8 @@ module epc_top (
   wire [             4:0] bxt_down_seq;
   wire [            11:0] bxt_main_bx;
   wire [             4:0] bxt_main_seq;
-  wire [             4:0] bxt_main_seq_next;
-  wire                    bxt_start_next;
+  wire [             3:0] bxt_tag_re;
+  wire [            19:0] bxt_tag_raddr;
   wire                    bxt_disturbed;
   wire                    bxt_restart;
   wire                    bxt_bcr_error;
@@ -163,7 +162,6 @@ module epc_top (
       .cfg_setup_moved_i  (cfg_setup_moved),
       .bxt_phase_o        (bxt_phase),
       .bxt_bx_o           (bxt_bx),
-      .bxt_offset_o       (bxt_offset),
       .bxt_aln_offsets_o  (bxt_aln_offsets),
       .bxt_aln_odd_o      (bxt_aln_odd),
       .bxt_select_o       (bxt_select),
@@ -173,8 +171,8 @@ module epc_top (
       .bxt_down_seq_o     (bxt_down_seq),
       .bxt_main_bx_o      (bxt_main_bx),
       .bxt_main_seq_o     (bxt_main_seq),
-      .bxt_main_seq_next_o(bxt_main_seq_next),
-      .bxt_start_next_o   (bxt_start_next),
+      .bxt_tag_re_o       (bxt_tag_re),
+      .bxt_tag_raddr_o    (bxt_tag_raddr),
       .bxt_cfg_offset_o   (bxt_cfg_offset),
       .bxt_cfg_left_bx_o  (bxt_cfg_left_bx),
       .bxt_cfg_left_seq_o (bxt_cfg_left_seq),
@@ -288,7 +286,6 @@ module epc_top (
       .rx_tag_waddr_i      (rx_tag_waddr),
       .rx_tag_wdata_i      (rx_tag_wdata),
       .rx_slot_valid_i     (rx_slot_valid),
-      .bxt_offset_i        (bxt_offset),
       .bxt_offsets_i       (bxt_aln_offsets),
       .bxt_odd_i           (bxt_aln_odd),
       .bxt_select_i        (bxt_select),
@@ -298,8 +295,8 @@ module epc_top (
       .bxt_down_seq_i      (bxt_down_seq),
       .bxt_main_bx_i       (bxt_main_bx),
       .bxt_main_seq_i      (bxt_main_seq),
-      .bxt_main_seq_next_i (bxt_main_seq_next),
-      .bxt_start_next_i    (bxt_start_next),
+      .bxt_tag_re_i        (bxt_tag_re),
+      .bxt_tag_raddr_i     (bxt_tag_raddr),
       .bxt_disturbed_i     (bxt_disturbed),
       .cfg_left_epoch_i    (cfg_left_epoch),
       .cfg_down_epoch_i    (cfg_down_epoch),

@@ -16,7 +16,6 @@ module epc_align #(
     input  wire [ LANES*46-1:0] rx_tag_wdata_i,
     input  wire [ LANES*32-1:0] rx_slot_valid_i,
     // crossing timeline
-    input  wire [          3:0] bxt_offset_i,
     input  wire [         15:0] bxt_offsets_i,
     input  wire                 bxt_odd_i,
     input  wire [          2:0] bxt_select_i,
@@ -26,8 +25,8 @@ module epc_align #(
     input  wire [          4:0] bxt_down_seq_i,
     input  wire [         11:0] bxt_main_bx_i,
     input  wire [          4:0] bxt_main_seq_i,
-    input  wire [          4:0] bxt_main_seq_next_i,
-    input  wire                 bxt_start_next_i,
+    input  wire [          3:0] bxt_tag_re_i,
+    input  wire [         19:0] bxt_tag_raddr_i,
     input  wire                 bxt_disturbed_i,
     // configuration
     input  wire [          3:0] cfg_left_epoch_i,
@@ -83,13 +82,9 @@ module epc_align #(
   localparam integer CHK_W = CHK_OK + 1;
 
   // schedule offsets
-  localparam integer LEFT_TAG_INT = EPC_OFS_LEFT_CHECK - 1;
-  localparam integer DOWN_TAG_INT = EPC_OFS_DOWN_CHECK - 1;
   localparam integer MAIN_START_INT = EPC_MAIN_W1_OFS - 1;
   localparam integer LEFT_START_INT = EPC_LEFT_W1_OFS - 1;
 
-  localparam [EPC_PHASE_W-1:0] OFS_LEFT_TAG = LEFT_TAG_INT[EPC_PHASE_W-1:0];
-  localparam [EPC_PHASE_W-1:0] OFS_DOWN_TAG = DOWN_TAG_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_LEFT_CHECK = EPC_OFS_LEFT_CHECK[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_DOWN_CHECK = EPC_OFS_DOWN_CHECK[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] OFS_MAIN_START = MAIN_START_INT[EPC_PHASE_W-1:0];
@@ -129,9 +124,8 @@ module epc_align #(
   endfunction
 
   // The offset reaches several hundred decode inputs, so each decode group
-  // has a registered copy of its own. aln_offset serves the tag reads, and
-  // the crossbar input select takes its own copy of offset bit 0.
-  wire [EPC_PHASE_W-1:0] aln_offset = bxt_offset_i;
+  // has a registered copy of its own, and the crossbar input select takes its
+  // own copy of offset bit 0.
   wire [EPC_PHASE_W-1:0] aln_read_offset = bxt_offsets_i[EPC_ALN_OFS_READ*EPC_PHASE_W+:EPC_PHASE_W];
   wire [EPC_PHASE_W-1:0] aln_stream_offset =
       bxt_offsets_i[EPC_ALN_OFS_STREAM*EPC_PHASE_W+:EPC_PHASE_W];
@@ -151,14 +145,10 @@ module epc_align #(
   wire [ROW_SEL_W-1:0] aln_buf_row = aln_at_down_row ? {ROW_SEL_W{1'b0}} : aln_read_offset[2:1];
   wire [EPC_BUF_ADDR_W-1:0] aln_buf_raddr = {aln_buf_seq, aln_buf_row};
 
-  // The main tag is read in the cycle before offset 0, as decoded by the timer.
-  // After a BCR at release phase 0 that can be any offset, and the main read
-  // then wins over the left or down tag read of the crossing that it cuts.
-  wire aln_main_tag = bxt_start_next_i;
-  wire aln_tag_re = aln_main_tag | (aln_offset == OFS_LEFT_TAG) | (aln_offset == OFS_DOWN_TAG);
-  wire [EPC_TAG_ADDR_W-1:0] aln_tag_raddr = aln_main_tag ? bxt_main_seq_next_i :
-                                            (aln_offset == OFS_LEFT_TAG) ? bxt_left_seq_i :
-                                            bxt_down_seq_i;
+  // The tag reads arrive decoded and registered by the timer, one strobe and
+  // slot per group of lanes. Group 0 also serves the check of the slot read.
+  wire aln_tag_re = bxt_tag_re_i[0];
+  wire [EPC_TAG_ADDR_W-1:0] aln_tag_raddr = bxt_tag_raddr_i[0+:EPC_TAG_ADDR_W];
 
   // --------------------------------------------------------------------------
   // Delay and tag RAMs
@@ -172,6 +162,8 @@ module epc_align #(
   genvar lane;
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_ram
+      localparam integer GROUP = (lane * EPC_TAG_COPIES) / NL;
+
       epc_ram_1r1w #(
           .DEPTH (EPC_BUF_DEPTH),
           .WIDTH (ROW_W),
@@ -195,8 +187,8 @@ module epc_align #(
           .we_i   (rx_tag_we_i[lane]),
           .waddr_i(rx_tag_waddr_i[lane*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
           .wdata_i(rx_tag_wdata_i[lane*EPC_TAG_W+:EPC_TAG_W]),
-          .re_i   (aln_tag_re),
-          .raddr_i(aln_tag_raddr),
+          .re_i   (bxt_tag_re_i[GROUP]),
+          .raddr_i(bxt_tag_raddr_i[GROUP*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
           .rdata_o(aln_tag_rdata[lane*EPC_TAG_W+:EPC_TAG_W])
       );
     end
@@ -219,8 +211,9 @@ module epc_align #(
                                        (aln_check_offset == OFS_DOWN_CHECK) ? bxt_down_seq_i :
                                        bxt_main_seq_i;
 
-  // A BCR can restart the schedule between a tag read and its check, so a tag
-  // read from any other slot than the one checked never passes.
+  // A BCR can restart the schedule between a tag read and its check, and the
+  // main slot read in the cycle after a DELAY write still has the old ALIGN,
+  // so a tag read from any other slot than the one checked never passes.
   wire aln_tag_fresh = aln_tag_re_q & (aln_tag_raddr_q == aln_check_seq);
 
   generate

@@ -20,7 +20,6 @@ module epc_bx_timer #(
     output wire [             3:0] bxt_phase_o,
     output wire [            11:0] bxt_bx_o,
     // schedule and read points, aligner copy
-    output wire [             3:0] bxt_offset_o,
     output wire [            15:0] bxt_aln_offsets_o,
     output wire                    bxt_aln_odd_o,
     output wire [             2:0] bxt_select_o,
@@ -30,8 +29,9 @@ module epc_bx_timer #(
     output wire [             4:0] bxt_down_seq_o,
     output wire [            11:0] bxt_main_bx_o,
     output wire [             4:0] bxt_main_seq_o,
-    output wire [             4:0] bxt_main_seq_next_o,
-    output wire                    bxt_start_next_o,
+    // tag RAM read port, one copy per lane group
+    output wire [             3:0] bxt_tag_re_o,
+    output wire [            19:0] bxt_tag_raddr_o,
     // schedule and read points, configuration copy
     output wire [             3:0] bxt_cfg_offset_o,
     output wire [            11:0] bxt_cfg_left_bx_o,
@@ -60,6 +60,7 @@ module epc_bx_timer #(
   localparam integer PHASE_LAST_INT = EPC_PHASES - 1;
 
   localparam [EPC_PHASE_W-1:0] PHASE_ZERO = {EPC_PHASE_W{1'b0}};
+  localparam [EPC_PHASE_W-1:0] PHASE_ONE = {{(EPC_PHASE_W - 1) {1'b0}}, 1'b1};
   localparam [EPC_PHASE_W-1:0] PHASE_LAST = PHASE_LAST_INT[EPC_PHASE_W-1:0];
   localparam [EPC_PHASE_W-1:0] PHASE_COUNT = EPC_PHASES[EPC_PHASE_W-1:0];
   localparam [DISTURB_W-1:0] DISTURB_COUNT = EPC_BCR_DISTURB[DISTURB_W-1:0];
@@ -68,42 +69,54 @@ module epc_bx_timer #(
   // even, like the offset-0 cycle it replaces, and no unit acts on it.
   localparam [EPC_PHASE_W-1:0] OFFSET_WAIT = PHASE_COUNT;
 
-  (* keep *) reg [EPC_PHASE_W-1:0] bxt_phase_q;
-  (* keep *) reg [EPC_PHASE_W-1:0] bxt_offset_q;
-  (* keep *) reg [EPC_BX_W-1:0] bxt_bx_q;
-  reg [EPC_BX_W-1:0] bxt_bx_succ_q;
+  // tag reads: main before offset 0, left at its check less one, down likewise
+  localparam integer LEFT_TAG_INT = EPC_OFS_LEFT_CHECK - 1;
+  localparam integer DOWN_TAG_INT = EPC_OFS_DOWN_CHECK - 1;
+  localparam [EPC_PHASE_W-1:0] OFS_LEFT_TAG = LEFT_TAG_INT[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_DOWN_TAG = DOWN_TAG_INT[EPC_PHASE_W-1:0];
+
+  // The pin flop sits on the timer's own reset with nothing in front of it.
+  reg bxt_bcr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_bcr_q <= 1'b0;
+    end else begin
+      bxt_bcr_q <= bcr_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lead timeline
+  // --------------------------------------------------------------------------
+  // These registers run one cycle ahead of the timeline that the units see.
+  // Every output is loaded from them, so the units' timeline is their
+  // registered copy, and whatever the aligner needs a cycle ahead is decoded
+  // from their next state into flops.
+  reg [EPC_PHASE_W-1:0] bxt_phase_q;
+  reg [EPC_PHASE_W-1:0] bxt_offset_q;
+  reg [EPC_BX_W-1:0] bxt_bx_q;
   reg [EPC_SEQ_W-1:0] bxt_seq_q;
   reg [EPC_PHASE_W-1:0] bxt_release_q;
   reg bxt_wait_q;
-  reg bxt_synced_q;
-  reg bxt_bcr_error_q;
-  reg bxt_restart_q;
-  reg bxt_disturbed_q;
-  reg [DISTURB_W-1:0] bxt_disturb_count_q;
-  (* keep *) reg [EPC_BX_W-1:0] bxt_left_bx_q;
-  (* keep *) reg [EPC_BX_W-1:0] bxt_down_bx_q;
-  (* keep *) reg [EPC_BX_W-1:0] bxt_main_bx_q;
-  (* keep *) reg [EPC_SEQ_W-1:0] bxt_left_seq_q;
-  (* keep *) reg [EPC_SEQ_W-1:0] bxt_down_seq_q;
-  (* keep *) reg [EPC_SEQ_W-1:0] bxt_main_seq_q;
 
-  // --------------------------------------------------------------------------
-  // Next phase, BX and sequence
-  // --------------------------------------------------------------------------
   wire bxt_phase_last = (bxt_phase_q == PHASE_LAST);
-  wire bxt_phase_enter = bcr_i | bxt_phase_last;
+  wire bxt_phase_enter = bxt_bcr_q | bxt_phase_last;
 
-  wire [EPC_PHASE_W-1:0] bxt_phase_d = bxt_phase_enter ? PHASE_ZERO : bxt_phase_q + 1'b1;
-  wire [EPC_BX_W-1:0] bxt_bx_d = bcr_i ? cfg_bcr_offset_i :
-                                bxt_phase_last ? bxt_bx_succ_q : bxt_bx_q;
-  wire [EPC_SEQ_W-1:0] bxt_seq_d = bxt_phase_enter ? bxt_seq_q + 1'b1 : bxt_seq_q;
-
-  // The successor is registered a cycle after the BX changes. It is used only
-  // at phase 9, long after the last change, which keeps the wrap compare off
-  // the point subtraction path.
+  // successor with the orbit wrap
   wire [BXE_W-1:0] bxt_bx_plus = {1'b0, bxt_bx_q} + 1'b1;
   wire bxt_bx_wrap = (bxt_bx_plus >= {1'b0, cfg_orbit_len_i});
   wire [EPC_BX_W-1:0] bxt_bx_succ = bxt_bx_wrap ? {EPC_BX_W{1'b0}} : bxt_bx_plus[EPC_BX_W-1:0];
+
+  wire [EPC_PHASE_W-1:0] bxt_phase_d = bxt_phase_enter ? PHASE_ZERO : bxt_phase_q + 1'b1;
+  wire [EPC_BX_W-1:0] bxt_bx_d = bxt_bcr_q ? cfg_bcr_offset_i :
+                                bxt_phase_last ? bxt_bx_succ : bxt_bx_q;
+  wire [EPC_SEQ_W-1:0] bxt_seq_d = bxt_phase_enter ? bxt_seq_q + 1'b1 : bxt_seq_q;
+
+  // A BCR on the wrap that loads the BX ID the count reaches anyway changes
+  // nothing. Any other one moves the timeline.
+  wire bxt_bcr_natural = bxt_phase_last & (bxt_bx_succ == cfg_bcr_offset_i);
+  wire bxt_bcr_jump = bxt_bcr_q & ~bxt_bcr_natural;
 
   // --------------------------------------------------------------------------
   // Schedule offset
@@ -111,7 +124,6 @@ module epc_bx_timer #(
   // A BCR that moves the timeline takes a new release phase at once. Otherwise
   // the schedule crossing in progress runs to offset 9, and the next one
   // starts in the first cycle whose phase is the new release phase.
-  wire bxt_bcr_jump;
   wire [EPC_PHASE_W-1:0] bxt_release = bxt_bcr_jump ? cfg_release_phase_i : bxt_release_q;
   wire bxt_release_new = (cfg_release_phase_i != bxt_release_q);
   wire bxt_wait_enter = ~bxt_bcr_jump & bxt_release_new & (bxt_offset_q == PHASE_LAST);
@@ -126,8 +138,30 @@ module epc_bx_timer #(
                                         bxt_waiting ? OFFSET_WAIT : bxt_offset_run;
   wire bxt_offset_enter = (bxt_offset_d == PHASE_ZERO);
 
-  // The aligner's evaluation cycles are decoded a cycle ahead, so they leave
-  // flops instead of sitting behind the offset net that every unit loads.
+  // The lead leaves reset in the second cycle of the units' timeline.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_phase_q   <= PHASE_ONE;
+      bxt_offset_q  <= PHASE_ONE;
+      bxt_bx_q      <= {EPC_BX_W{1'b0}};
+      bxt_seq_q     <= {EPC_SEQ_W{1'b0}};
+      bxt_release_q <= EPC_RST_PHASE;
+      bxt_wait_q    <= 1'b0;
+    end else begin
+      bxt_phase_q   <= bxt_phase_d;
+      bxt_offset_q  <= bxt_offset_d;
+      bxt_bx_q      <= bxt_bx_d;
+      bxt_seq_q     <= bxt_seq_d;
+      bxt_release_q <= (bxt_bcr_jump | bxt_wait_done) ? cfg_release_phase_i : bxt_release_q;
+      bxt_wait_q    <= bxt_waiting & ~bxt_wait_done;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Schedule strobes
+  // --------------------------------------------------------------------------
+  // bxt_start_q is high in the cycle before every offset 0 of the units'
+  // timeline, which is when the read points load.
   localparam integer SELECT_MAIN_INT = EPC_OFS_MAIN_CHECK + 1;
   localparam integer SELECT_LEFT_INT = EPC_OFS_LEFT_CHECK + 1;
   localparam integer SELECT_DOWN_INT = EPC_OFS_DOWN_CHECK + 1;
@@ -136,78 +170,85 @@ module epc_bx_timer #(
   localparam [EPC_PHASE_W-1:0] SELECT_DOWN = SELECT_DOWN_INT[EPC_PHASE_W-1:0];
 
   reg [2:0] bxt_select_q;
+  reg bxt_start_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bxt_select_q <= 3'b000;
+      bxt_start_q  <= 1'b0;
     end else begin
       bxt_select_q <= {
-        bxt_offset_d == SELECT_DOWN, bxt_offset_d == SELECT_LEFT, bxt_offset_d == SELECT_MAIN
+        bxt_offset_q == SELECT_DOWN, bxt_offset_q == SELECT_LEFT, bxt_offset_q == SELECT_MAIN
       };
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bxt_phase_q   <= PHASE_ZERO;
-      bxt_offset_q  <= PHASE_ZERO;
-      bxt_bx_q      <= {EPC_BX_W{1'b0}};
-      bxt_bx_succ_q <= {{(EPC_BX_W - 1) {1'b0}}, 1'b1};
-      bxt_seq_q     <= {EPC_SEQ_W{1'b0}};
-      bxt_release_q <= EPC_RST_PHASE;
-      bxt_wait_q    <= 1'b0;
-    end else begin
-      bxt_phase_q   <= bxt_phase_d;
-      bxt_offset_q  <= bxt_offset_d;
-      bxt_bx_q      <= bxt_bx_d;
-      bxt_bx_succ_q <= bxt_bx_succ;
-      bxt_seq_q     <= bxt_seq_d;
-      bxt_release_q <= (bxt_bcr_jump | bxt_wait_done) ? cfg_release_phase_i : bxt_release_q;
-      bxt_wait_q    <= bxt_waiting & ~bxt_wait_done;
+      bxt_start_q <= bxt_offset_enter;
     end
   end
 
   // --------------------------------------------------------------------------
-  // BCR check and disturbed crossings
+  // BCR check and status
   // --------------------------------------------------------------------------
-  // Any BCR that moves the timeline cuts the crossings in flight, which the
-  // framer flags. A jump after the first BCR is an error, and a setup write
-  // that moves the timeline after it disturbs the crossings that follow too.
-  wire bxt_bcr_natural = bxt_phase_last & (bxt_bx_succ_q == cfg_bcr_offset_i);
+  // Decisions are made on the lead timeline and registered once more, so the
+  // restart, error and synced outputs change with the units' phase 0.
+  reg  bxt_synced_q;
+  reg  bxt_bcr_error_q;
+  reg  bxt_restart_q;
+  reg  bxt_synced_out_q;
+  reg  bxt_bcr_error_out_q;
+  reg  bxt_restart_out_q;
+
   wire bxt_bcr_error = bxt_bcr_jump & bxt_synced_q;
-  wire bxt_setup_error = cfg_setup_moved_i & bxt_synced_q;
-
-  assign bxt_bcr_jump = bcr_i & ~bxt_bcr_natural;
-
-  wire [DISTURB_W-1:0] bxt_disturb_count = (bxt_bcr_error | bxt_setup_error) ? DISTURB_COUNT :
-                                           bxt_disturb_count_q;
-  wire bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bxt_synced_q        <= 1'b0;
       bxt_bcr_error_q     <= 1'b0;
       bxt_restart_q       <= 1'b0;
-      bxt_disturbed_q     <= 1'b0;
-      bxt_disturb_count_q <= {DISTURB_W{1'b0}};
+      bxt_synced_out_q    <= 1'b0;
+      bxt_bcr_error_out_q <= 1'b0;
+      bxt_restart_out_q   <= 1'b0;
     end else begin
-      bxt_synced_q    <= bxt_synced_q | bcr_i;
-      bxt_bcr_error_q <= bxt_bcr_error;
-      bxt_restart_q   <= bxt_bcr_jump;
-      if (bxt_offset_enter) begin
-        bxt_disturbed_q     <= bxt_disturb_pending;
-        bxt_disturb_count_q <= bxt_disturb_count - {{(DISTURB_W - 1) {1'b0}}, bxt_disturb_pending};
-      end else begin
-        bxt_disturb_count_q <= bxt_disturb_count;
-      end
+      bxt_synced_q        <= bxt_synced_q | bxt_bcr_q;
+      bxt_bcr_error_q     <= bxt_bcr_error;
+      bxt_restart_q       <= bxt_bcr_jump;
+      bxt_synced_out_q    <= bxt_synced_q;
+      bxt_bcr_error_out_q <= bxt_bcr_error_q;
+      bxt_restart_out_q   <= bxt_restart_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Disturbed crossings
+  // --------------------------------------------------------------------------
+  // A BCR error, or a setup write that moves the timeline after the first BCR,
+  // flags the next 32 schedule crossings. Every schedule crossing that starts
+  // while BX_SYNCED is clear is flagged as well, because a setup write can then
+  // repeat or skip a crossing. bxt_synced_q is BX_SYNCED of the next cycle.
+  reg bxt_disturbed_q;
+  reg [DISTURB_W-1:0] bxt_disturb_count_q;
+
+  wire bxt_setup_error = cfg_setup_moved_i & bxt_synced_out_q;
+  wire [DISTURB_W-1:0] bxt_disturb_count = (bxt_bcr_error_q | bxt_setup_error) ? DISTURB_COUNT :
+                                           bxt_disturb_count_q;
+  wire bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_disturbed_q     <= 1'b1;
+      bxt_disturb_count_q <= {DISTURB_W{1'b0}};
+    end else if (bxt_start_q) begin
+      bxt_disturbed_q     <= bxt_disturb_pending | ~bxt_synced_q;
+      bxt_disturb_count_q <= bxt_disturb_count - {{(DISTURB_W - 1) {1'b0}}, bxt_disturb_pending};
+    end else begin
+      bxt_disturb_count_q <= bxt_disturb_count;
     end
   end
 
   // --------------------------------------------------------------------------
   // Read points
   // --------------------------------------------------------------------------
-  // The BX of the offset-0 cycle is chosen first, then each point subtracts
-  // its delay and adds the orbit length back when the difference is negative.
+  // Each point subtracts its delay from the lead BX and adds the orbit length
+  // back when the difference is negative. The points load in the cycle before
+  // offset 0 with the setup values of that cycle.
   function automatic [EPC_BX_W-1:0] point_bx;
     input [EPC_BX_W-1:0] bx;
     input [EPC_DELAY_W-1:0] delay;
@@ -219,25 +260,25 @@ module epc_bx_timer #(
     end
   endfunction
 
-  wire [EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_d, cfg_h_left_i, cfg_orbit_len_i);
-  wire [EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_d, cfg_h_down_i, cfg_orbit_len_i);
-  wire [EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_d, cfg_align_i, cfg_orbit_len_i);
-  wire [EPC_SEQ_W-1:0] bxt_left_seq_d = bxt_seq_d - cfg_h_left_i;
-  wire [EPC_SEQ_W-1:0] bxt_down_seq_d = bxt_seq_d - cfg_h_down_i;
-  wire [EPC_SEQ_W-1:0] bxt_main_seq_d = bxt_seq_d - cfg_align_i;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_left_bx_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_down_bx_q;
+  (* keep *) reg [EPC_BX_W-1:0] bxt_main_bx_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_left_seq_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_down_seq_q;
+  (* keep *) reg [EPC_SEQ_W-1:0] bxt_main_seq_q;
 
-  // The aligner reads the main tag in the cycle before every offset 0, so the
-  // strobe and its sequence number come from the next state. At release phase
-  // 0 a BCR that moves the timeline makes any cycle that one, and bcr_i then
-  // reaches the aligner's tag read port in its own cycle.
-  assign bxt_main_seq_next_o = bxt_main_seq_d;
-  assign bxt_start_next_o    = bxt_offset_enter;
+  wire [EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_q, cfg_h_left_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_q, cfg_h_down_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_q, cfg_align_i, cfg_orbit_len_i);
+  wire [EPC_SEQ_W-1:0] bxt_left_seq_d = bxt_seq_q - cfg_h_left_i;
+  wire [EPC_SEQ_W-1:0] bxt_down_seq_d = bxt_seq_q - cfg_h_down_i;
+  wire [EPC_SEQ_W-1:0] bxt_main_seq_d = bxt_seq_q - cfg_align_i;
 
   // Main sequence less main BX, modulo 32, for the receivers' slot address.
   // It is formed beside the point subtraction from the same borrow, so it
   // adds no depth to the point loads.
-  wire [BXE_W-1:0] bxt_main_diff = {1'b0, bxt_bx_d} - {{(BXE_W - EPC_DELAY_W) {1'b0}}, cfg_align_i};
-  wire [EPC_SEQ_W-1:0] bxt_base_run = bxt_seq_d - bxt_bx_d[EPC_SEQ_W-1:0];
+  wire [BXE_W-1:0] bxt_main_diff = {1'b0, bxt_bx_q} - {{(BXE_W - EPC_DELAY_W) {1'b0}}, cfg_align_i};
+  wire [EPC_SEQ_W-1:0] bxt_base_run = bxt_seq_q - bxt_bx_q[EPC_SEQ_W-1:0];
   wire [EPC_SEQ_W-1:0] bxt_main_base_d = bxt_main_diff[EPC_BX_W] ?
       bxt_base_run - cfg_orbit_len_i[EPC_SEQ_W-1:0] : bxt_base_run;
 
@@ -249,7 +290,7 @@ module epc_bx_timer #(
       bxt_left_seq_q <= {EPC_SEQ_W{1'b0}};
       bxt_down_seq_q <= {EPC_SEQ_W{1'b0}};
       bxt_main_seq_q <= {EPC_SEQ_W{1'b0}};
-    end else if (bxt_offset_enter) begin
+    end else if (bxt_start_q) begin
       bxt_left_bx_q  <= bxt_left_bx_d;
       bxt_down_bx_q  <= bxt_down_bx_d;
       bxt_main_bx_q  <= bxt_main_bx_d;
@@ -260,15 +301,58 @@ module epc_bx_timer #(
   end
 
   // --------------------------------------------------------------------------
+  // Tag RAM read port
+  // --------------------------------------------------------------------------
+  // The read strobe and slot of the next cycle are formed here and registered
+  // once per lane group, so the aligner's tag RAMs are driven from flops. The
+  // main tag is read in the cycle before every offset 0. After a BCR that
+  // restarts the schedule it wins over the left or down tag of the crossing
+  // that it cuts.
+  //
+  // Its slot is taken with the ALIGN value of the cycle before the point load.
+  // The two differ only in the cycle after a DELAY write, which discards every
+  // held frame, and the aligner then fails the stale tag by its slot number.
+  wire bxt_tag_left = (bxt_offset_q == OFS_LEFT_TAG);
+  wire bxt_tag_down = (bxt_offset_q == OFS_DOWN_TAG);
+  wire bxt_tag_re = bxt_offset_enter | bxt_tag_left | bxt_tag_down;
+  wire [EPC_SEQ_W-1:0] bxt_tag_raddr = bxt_offset_enter ? bxt_seq_d - cfg_align_i :
+                                       bxt_tag_left ? bxt_left_seq_d : bxt_down_seq_q;
+
+  // The left tag is read at offset 0, so its slot is the one that the points
+  // load in the same cycle. Out of reset the timeline is at offset 0.
+  localparam TAG_RE_RST = (OFS_LEFT_TAG == PHASE_ZERO) | (OFS_DOWN_TAG == PHASE_ZERO);
+
+  genvar group;
+  generate
+    for (group = 0; group < EPC_TAG_COPIES; group = group + 1) begin : g_tag_copy
+      (* keep *) reg re_q;
+      (* keep *) reg [EPC_SEQ_W-1:0] raddr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          re_q    <= TAG_RE_RST;
+          raddr_q <= {EPC_SEQ_W{1'b0}};
+        end else begin
+          re_q    <= bxt_tag_re;
+          raddr_q <= bxt_tag_raddr;
+        end
+      end
+
+      assign bxt_tag_re_o[group]                         = re_q;
+      assign bxt_tag_raddr_o[group*EPC_SEQ_W+:EPC_SEQ_W] = raddr_q;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Consumer copies
   // --------------------------------------------------------------------------
-  // Each unit that reads the timeline gets flops of its own, loaded in the same
-  // cycle as the timer's, so no net that leaves the timer drives more than one
-  // unit. The keep attribute stops synthesis from merging the copies, and
-  // syn/synth.tcl moves it from these registers to their flops.
+  // Each unit that reads the timeline gets flops of its own, loaded from the
+  // lead registers in the same cycle as the points, so no net that leaves the
+  // timer drives more than one unit. The keep attribute stops synthesis from
+  // merging the copies, and syn/synth.tcl moves it from these registers to
+  // their flops.
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_spy_phase_q;
   (* keep *) reg [EPC_BX_W-1:0] bxt_spy_bx_q;
-  (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_offset_q;
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_read_q;
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_stream_q;
   (* keep *) reg [EPC_PHASE_W-1:0] bxt_aln_check_q;
@@ -284,7 +368,6 @@ module epc_bx_timer #(
     if (!rst_n) begin
       bxt_spy_phase_q  <= PHASE_ZERO;
       bxt_spy_bx_q     <= {EPC_BX_W{1'b0}};
-      bxt_aln_offset_q <= PHASE_ZERO;
       bxt_aln_read_q   <= PHASE_ZERO;
       bxt_aln_stream_q <= PHASE_ZERO;
       bxt_aln_check_q  <= PHASE_ZERO;
@@ -292,15 +375,14 @@ module epc_bx_timer #(
       bxt_aln_left_q   <= PHASE_ZERO;
       bxt_cfg_offset_q <= PHASE_ZERO;
     end else begin
-      bxt_spy_phase_q  <= bxt_phase_d;
-      bxt_spy_bx_q     <= bxt_bx_d;
-      bxt_aln_offset_q <= bxt_offset_d;
-      bxt_aln_read_q   <= bxt_offset_d;
-      bxt_aln_stream_q <= bxt_offset_d;
-      bxt_aln_check_q  <= bxt_offset_d;
-      bxt_aln_odd_q    <= bxt_offset_d[0];
-      bxt_aln_left_q   <= bxt_offset_d;
-      bxt_cfg_offset_q <= bxt_offset_d;
+      bxt_spy_phase_q  <= bxt_phase_q;
+      bxt_spy_bx_q     <= bxt_bx_q;
+      bxt_aln_read_q   <= bxt_offset_q;
+      bxt_aln_stream_q <= bxt_offset_q;
+      bxt_aln_check_q  <= bxt_offset_q;
+      bxt_aln_odd_q    <= bxt_offset_q[0];
+      bxt_aln_left_q   <= bxt_offset_q;
+      bxt_cfg_offset_q <= bxt_offset_q;
     end
   end
 
@@ -310,7 +392,7 @@ module epc_bx_timer #(
       bxt_cfg_left_seq_q <= {EPC_SEQ_W{1'b0}};
       bxt_cfg_down_seq_q <= {EPC_SEQ_W{1'b0}};
       bxt_cfg_main_seq_q <= {EPC_SEQ_W{1'b0}};
-    end else if (bxt_offset_enter) begin
+    end else if (bxt_start_q) begin
       bxt_cfg_left_bx_q  <= bxt_left_bx_d;
       bxt_cfg_left_seq_q <= bxt_left_seq_d;
       bxt_cfg_down_seq_q <= bxt_down_seq_d;
@@ -335,9 +417,9 @@ module epc_bx_timer #(
           bx_q     <= {EPC_BX_W{1'b0}};
           offset_q <= PHASE_ZERO;
         end else begin
-          phase_q  <= bxt_phase_d;
-          bx_q     <= bxt_bx_d;
-          offset_q <= bxt_offset_d;
+          phase_q  <= bxt_phase_q;
+          bx_q     <= bxt_bx_q;
+          offset_q <= bxt_offset_q;
         end
       end
 
@@ -346,7 +428,7 @@ module epc_bx_timer #(
           main_bx_q   <= {EPC_BX_W{1'b0}};
           main_seq_q  <= {EPC_SEQ_W{1'b0}};
           main_base_q <= {EPC_SEQ_W{1'b0}};
-        end else if (bxt_offset_enter) begin
+        end else if (bxt_start_q) begin
           main_bx_q   <= bxt_main_bx_d;
           main_seq_q  <= bxt_main_seq_d;
           main_base_q <= bxt_main_base_d;
@@ -367,7 +449,6 @@ module epc_bx_timer #(
   // --------------------------------------------------------------------------
   assign bxt_phase_o = bxt_spy_phase_q;
   assign bxt_bx_o = bxt_spy_bx_q;
-  assign bxt_offset_o = bxt_aln_offset_q;
   assign bxt_select_o = bxt_select_q;
   assign bxt_left_bx_o = bxt_left_bx_q;
   assign bxt_left_seq_o = bxt_left_seq_q;
@@ -385,9 +466,9 @@ module epc_bx_timer #(
   assign bxt_aln_offsets_o = {bxt_aln_left_q, bxt_aln_check_q, bxt_aln_stream_q, bxt_aln_read_q};
   assign bxt_aln_odd_o = bxt_aln_odd_q;
 
-  assign bxt_disturbed_o    = bxt_disturbed_q;
-  assign bxt_restart_o      = bxt_restart_q;
-  assign bxt_bcr_error_o    = bxt_bcr_error_q;
-  assign bxt_synced_o       = bxt_synced_q;
+  assign bxt_disturbed_o = bxt_disturbed_q;
+  assign bxt_restart_o = bxt_restart_out_q;
+  assign bxt_bcr_error_o = bxt_bcr_error_out_q;
+  assign bxt_synced_o = bxt_synced_out_q;
 
 endmodule

@@ -210,6 +210,8 @@ localparam integer EPC_ALN_OFS_READ   = 0;
 localparam integer EPC_ALN_OFS_STREAM = 1;
 localparam integer EPC_ALN_OFS_CHECK  = 2;
 localparam integer EPC_ALN_OFS_LEFT   = 3;
+// tag RAM read strobe and slot, one registered copy per group of lanes
+localparam integer EPC_TAG_COPIES     = 4;
 // ORBIT_LEN copies after those of the 24 receivers
 localparam integer EPC_ORBIT_TIMER    = 24;
 localparam integer EPC_ORBIT_SPY      = 25;
