@@ -45,7 +45,7 @@ module epc_bx_timer_formal (
   // --------------------------------------------------------------------------
   logic [ 3:0] phase;
   logic [11:0] bx;
-  logic [ 3:0] offset;
+  logic [15:0] offsets;
   logic [ 2:0] select;
   logic [11:0] left_bx;
   logic [ 4:0] left_seq;
@@ -53,14 +53,17 @@ module epc_bx_timer_formal (
   logic [ 4:0] down_seq;
   logic [11:0] main_bx;
   logic [ 4:0] main_seq;
-  logic [ 4:0] main_seq_next;
-  logic        start_next;
+  logic [ 3:0] tag_re;
+  logic [19:0] tag_raddr;
+  logic [ 3:0] offset;
   logic        disturbed;
   logic        restart;
   logic        bcr_error;
   logic        synced;
 
-  epc_bx_timer u_dut (
+  epc_bx_timer #(
+      .RX_COPIES(1)
+  ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .bcr_i              (bcr_i),
@@ -73,7 +76,8 @@ module epc_bx_timer_formal (
       .cfg_setup_moved_i  (cfg_setup_moved_i),
       .bxt_phase_o        (phase),
       .bxt_bx_o           (bx),
-      .bxt_offset_o       (offset),
+      .bxt_aln_offsets_o  (offsets),
+      .bxt_aln_odd_o      (),
       .bxt_select_o       (select),
       .bxt_left_bx_o      (left_bx),
       .bxt_left_seq_o     (left_seq),
@@ -81,8 +85,19 @@ module epc_bx_timer_formal (
       .bxt_down_seq_o     (down_seq),
       .bxt_main_bx_o      (main_bx),
       .bxt_main_seq_o     (main_seq),
-      .bxt_main_seq_next_o(main_seq_next),
-      .bxt_start_next_o   (start_next),
+      .bxt_tag_re_o       (tag_re),
+      .bxt_tag_raddr_o    (tag_raddr),
+      .bxt_cfg_offset_o   (offset),
+      .bxt_cfg_left_bx_o  (),
+      .bxt_cfg_left_seq_o (),
+      .bxt_cfg_down_seq_o (),
+      .bxt_cfg_main_seq_o (),
+      .bxt_rx_phase_o     (),
+      .bxt_rx_bx_o        (),
+      .bxt_rx_offset_o    (),
+      .bxt_rx_main_bx_o   (),
+      .bxt_rx_main_seq_o  (),
+      .bxt_rx_main_base_o (),
       .bxt_disturbed_o    (disturbed),
       .bxt_restart_o      (restart),
       .bxt_bcr_error_o    (bcr_error),
@@ -100,29 +115,72 @@ module epc_bx_timer_formal (
     return (value >= {7'd0, delay}) ? value - {7'd0, delay} : value + orbit_len - {7'd0, delay};
   endfunction
 
+  // A pulse on the pin in cycle t restarts the timeline in t + 3, so it is
+  // seen here two cycles late, as bcr_late.
+  logic [1:0] bcr_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bcr_pipe_q <= 2'b00;
+    else bcr_pipe_q <= {bcr_pipe_q[0], bcr_i};
+  end
+
+  wire bcr_late = bcr_pipe_q[1];
+
+  // A BCR on the timer's own wrap with the matching offset changes nothing.
+  wire natural = phase == 4'd9 && bx_after(bx) == bcr_offset;
+  wire jump = bcr_late && !natural;
+
   // crossing sequence, advanced whenever the phase restarts
   logic [4:0] seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) seq_q <= 5'd0;
-    else if (bcr_i || phase == 4'd9) seq_q <= seq_q + 5'd1;
+    else if (bcr_late || phase == 4'd9) seq_q <= seq_q + 5'd1;
+  end
+
+  // Disturbed window, one cycle behind the timer's count: a BCR error or a
+  // setup write while synced loads 32, and every offset 0 takes one.
+  localparam logic [5:0] DISTURB = 6'd32;
+
+  logic [5:0] count_q;
+  logic       loads_q;
+
+  wire        loads = (jump && synced) || (cfg_setup_moved_i && synced);
+  wire  [5:0] count = loads_q ? DISTURB : count_q;
+  wire        pending = count != 6'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= 6'd0;
+      loads_q <= 1'b0;
+    end else begin
+      count_q <= (offset == 4'd0) ? count - {5'd0, pending} : count;
+      loads_q <= loads;
+    end
   end
 
   // previous cycle
   logic        past_valid_q;
-  logic        past_bcr_q;
-  logic        past_start_next_q;
+  logic        past_bcr_late_q;
+  logic        past_jump_q;
+  logic        past_error_q;
   logic [ 3:0] past_phase_q;
   logic [11:0] past_bx_q;
   logic [ 3:0] past_offset_q;
   logic [ 3:0] past_release_q;
+  logic [ 3:0] past2_release_q;
   logic        past_synced_q;
+  logic        past_disturbed_q;
+  logic        past_tag_re_q;
+  logic [ 4:0] past_tag_raddr_q;
   logic [11:0] past_left_bx_q;
   logic [11:0] past_down_bx_q;
   logic [11:0] past_main_bx_q;
   logic [ 4:0] past_left_seq_q;
   logic [ 4:0] past_down_seq_q;
   logic [ 4:0] past_main_seq_q;
+  logic [ 5:0] past_count_q;
+  logic [ 4:0] past_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,24 +191,27 @@ module epc_bx_timer_formal (
   end
 
   always_ff @(posedge clk) begin
-    past_bcr_q        <= bcr_i;
-    past_start_next_q <= start_next;
-    past_phase_q      <= phase;
-    past_bx_q         <= bx;
-    past_offset_q     <= offset;
-    past_release_q    <= cfg_release_phase_i;
-    past_synced_q     <= synced;
-    past_left_bx_q    <= left_bx;
-    past_down_bx_q    <= down_bx;
-    past_main_bx_q    <= main_bx;
-    past_left_seq_q   <= left_seq;
-    past_down_seq_q   <= down_seq;
-    past_main_seq_q   <= main_seq;
+    past_bcr_late_q  <= bcr_late;
+    past_jump_q      <= jump;
+    past_error_q     <= jump && synced;
+    past_phase_q     <= phase;
+    past_bx_q        <= bx;
+    past_offset_q    <= offset;
+    past_release_q   <= cfg_release_phase_i;
+    past2_release_q  <= past_release_q;
+    past_synced_q    <= synced;
+    past_disturbed_q <= disturbed;
+    past_tag_re_q    <= tag_re[0];
+    past_tag_raddr_q <= tag_raddr[4:0];
+    past_left_bx_q   <= left_bx;
+    past_down_bx_q   <= down_bx;
+    past_main_bx_q   <= main_bx;
+    past_left_seq_q  <= left_seq;
+    past_down_seq_q  <= down_seq;
+    past_main_seq_q  <= main_seq;
+    past_count_q     <= u_dut.bxt_disturb_count_q;
+    past_seq_q       <= u_dut.bxt_seq_q;
   end
-
-  // A BCR on the timer's own wrap with the matching offset changes nothing.
-  wire past_natural = past_phase_q == 4'd9 && bx_after(past_bx_q) == bcr_offset;
-  wire past_jump = past_bcr_q && !past_natural;
 
   // --------------------------------------------------------------------------
   // Properties
@@ -160,36 +221,61 @@ module epc_bx_timer_formal (
       a_phase_range : assert (phase <= 4'd9);
       a_bx_range : assert (bx < orbit_len);
       a_offset_range : assert (offset <= 4'd10);
+      a_offset_copies : assert (offsets == {4{offset}});
       a_select_order : assert (select == {offset == 4'd9, offset == 4'd2, offset == 4'd1});
-      a_main_seq_next : assert (main_seq_next == seq_q + {4'd0, bcr_i || phase == 4'd9} - align);
+      a_tag_copies : assert (tag_re == {4{tag_re[0]}} && tag_raddr == {4{tag_raddr[4:0]}});
     end
 
     if (rst_n && past_valid_q) begin
       // phase and orbit wrap
       a_phase_step :
-      assert (phase == ((past_bcr_q || past_phase_q == 4'd9) ? 4'd0 : past_phase_q + 4'd1));
+      assert (phase == ((past_bcr_late_q || past_phase_q == 4'd9) ? 4'd0 : past_phase_q + 4'd1));
       a_bx_step :
-      assert (bx == (past_bcr_q ? bcr_offset : (past_phase_q == 4'd9) ? bx_after(
+      assert (bx == (past_bcr_late_q ? bcr_offset : (past_phase_q == 4'd9) ? bx_after(
           past_bx_q
       ) : past_bx_q));
 
-      // BCR
-      a_synced : assert (synced == (past_synced_q || past_bcr_q));
-      a_bcr_error : assert (bcr_error == (past_bcr_q && past_synced_q && !past_natural));
+      // The reference count and sequence run one cycle behind the lead
+      // registers of the timer.
+      a_count_lemma : assert (count_q == past_count_q);
+      a_seq_lemma : assert (seq_q == past_seq_q);
 
-      // schedule offset, with the wait of a new release phase
-      a_start_next : assert ((offset == 4'd0) == past_start_next_q);
-      if (!past_jump && past_offset_q < 4'd9) begin
+      // BCR
+      a_synced : assert (synced == (past_synced_q || past_bcr_late_q));
+      a_restart : assert (restart == past_jump_q);
+      a_bcr_error : assert (bcr_error == past_error_q);
+
+      // schedule offset, with the wait of a new release phase taken by the
+      // lead timeline a cycle ahead
+      if (!past_jump_q && past_offset_q < 4'd9) begin
         a_offset_step : assert (offset == past_offset_q + 4'd1);
       end
-      if (!past_jump && past_offset_q >= 4'd9) begin
+      if (!past_jump_q && past_offset_q >= 4'd9) begin
         a_offset_restart : assert (offset == 4'd0 || offset == 4'd10);
       end
       if (past_offset_q == 4'd10 && offset == 4'd0) begin
-        a_wait_end : assert (phase == past_release_q);
+        a_wait_end : assert (phase == past2_release_q);
       end
       if (offset == 4'd10) begin
-        a_wait_entry : assert (!past_jump && past_offset_q >= 4'd9);
+        a_wait_entry : assert (!past_jump_q && past_offset_q >= 4'd9);
+      end
+
+      // tag reads: main before every offset 0, left at 0, down at 7
+      a_tag_strobe :
+      assert (past_tag_re_q == (past_offset_q == 4'd0 || past_offset_q == 4'd7 || offset == 4'd0));
+      if (offset == 4'd0) begin
+        a_tag_main : assert (past_tag_raddr_q == main_seq);
+      end else if (past_offset_q == 4'd0) begin
+        a_tag_left : assert (past_tag_raddr_q == past_left_seq_q);
+      end else if (past_offset_q == 4'd7) begin
+        a_tag_down : assert (past_tag_raddr_q == past_down_seq_q);
+      end
+
+      // disturbed crossings, and every one before the first BCR
+      if (offset == 4'd0) begin
+        a_disturbed : assert (disturbed == (pending || !synced));
+      end else begin
+        a_disturbed_hold : assert (disturbed == past_disturbed_q);
       end
 
       // read points
@@ -203,6 +289,11 @@ module epc_bx_timer_formal (
                                 main_bx == past_main_bx_q && left_seq == past_left_seq_q &&
                                 down_seq == past_down_seq_q && main_seq == past_main_seq_q);
       end
+    end
+
+    // the first schedule crossing out of reset is flagged
+    if (rst_n && !past_valid_q) begin
+      a_disturbed_reset : assert (disturbed);
     end
   end
 

@@ -11,11 +11,11 @@ module epc_align_checker (
     input logic [ 4:0] left_seq,
     input logic [ 4:0] down_seq,
     input logic [ 4:0] main_seq,
-    input logic        start_next,
     input logic        buf_re,
     input logic [ 6:0] buf_raddr,
     input logic        tag_re,
     input logic [ 4:0] tag_raddr,
+    input logic        tag_fresh,
     input logic        main_valid,
     input logic [ 2:0] main_idx,
     input logic [11:0] main_bx,
@@ -90,37 +90,53 @@ module epc_align_checker (
       offset, main_seq, left_seq, down_seq
   ));
 
+  // The main tag is read in the cycle before every offset 0, which after a
+  // BCR can be any offset, so the reads are checked a cycle later.
   a_tag_read_offsets :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tag_re == (start_next || offset == 4'd0 || offset == 4'd7));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> $past(
+      tag_re
+  ) == ($past(
+      offset == 4'd0 || offset == 4'd7
+  ) || offset == 4'd0));
 
   a_tag_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tag_re && !start_next && (offset == 4'd0 || offset == 4'd7)
-      |-> tag_raddr == ((offset == 4'd0) ? left_seq : down_seq));
-
-  a_start_next :
-  assert property (@(posedge clk) disable iff (!rst_n) start_next |=> offset == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && offset != 4'd0 && $past(
+      offset == 4'd0 || offset == 4'd7
+  ) |-> $past(
+      tag_raddr
+  ) == $past(
+      (offset == 4'd0) ? left_seq : down_seq
+  ));
 
   // Every offset 0 after reset, including the one that a BCR starts in any
-  // offset, finds the tag of its own slot read in the cycle before.
+  // offset, finds the tag of its own slot read in the cycle before, or fails
+  // the tag it read. The second case is the cycle after a DELAY write.
   a_main_tag_every :
   assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && $past(
       rst_n
   ) |-> $past(
-      tag_re && start_next
-  ) && $past(
+      tag_re
+  ) && ($past(
       tag_raddr
-  ) == main_seq);
+  ) == main_seq || !tag_fresh));
+
+  a_main_tag_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && $past(
+      tag_raddr
+  ) != main_seq |-> !tag_fresh);
 
   a_main_tag_after_wait :
   assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && $past(
       offset
   ) == 4'd10 |-> $past(
       tag_re
-  ) && $past(
+  ) && ($past(
       tag_raddr
-  ) == main_seq);
+  ) == main_seq || !tag_fresh));
 
   // the tag of a slot is read in the cycle before its first row
   a_main_tag_first :
@@ -496,17 +512,17 @@ endmodule
 bind epc_align epc_align_checker u_align_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .offset       (bxt_offset_i),
+    .offset       (bxt_offsets_i[3:0]),
     .offset_copies(bxt_offsets_i),
     .offset_odd   (bxt_odd_i),
     .left_seq     (bxt_left_seq_i),
     .down_seq     (bxt_down_seq_i),
     .main_seq     (bxt_main_seq_i),
-    .start_next   (bxt_start_next_i),
     .buf_re       (aln_buf_re),
     .buf_raddr    (aln_buf_raddr),
     .tag_re       (aln_tag_re),
     .tag_raddr    (aln_tag_raddr),
+    .tag_fresh    (aln_tag_fresh),
     .main_valid   (aln_main_valid_o),
     .main_idx     (aln_main_idx_o),
     .main_bx      (aln_main_bx_o),

@@ -15,10 +15,11 @@ module epc_bx_timer_checker (
     input logic        cfg_setup_moved_i,
     input logic [ 3:0] phase,
     input logic [11:0] bx,
-    input logic [ 4:0] seq,
+    input logic [ 4:0] lead_seq,
     input logic [ 3:0] offset,
-    input logic [ 3:0] release_phase,
+    input logic [ 3:0] lead_release,
     input logic [ 2:0] select,
+    input logic        start,
     input logic [11:0] left_bx,
     input logic [ 4:0] left_seq,
     input logic [11:0] down_bx,
@@ -26,6 +27,7 @@ module epc_bx_timer_checker (
     input logic [11:0] main_bx,
     input logic [ 4:0] main_seq,
     input logic        disturbed,
+    input logic        restart,
     input logic        bcr_error,
     input logic        synced
 );
@@ -62,6 +64,53 @@ module epc_bx_timer_checker (
     else running_q <= 1'b1;
   end
 
+  // The units' timeline is the lead registers one cycle later.
+  logic [4:0] seq;
+  logic [3:0] release_phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq           <= 5'd0;
+      release_phase <= 4'd0;
+    end else begin
+      seq           <= lead_seq;
+      release_phase <= lead_release;
+    end
+  end
+
+  // A pulse on the pin in cycle t acts on the lead timeline in t + 1, which
+  // the units see in t + 2 (bcr_late) and which restarts them in t + 3.
+  logic [1:0] bcr_pipe_q;
+  logic       bcr_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bcr_pipe_q <= 2'b00;
+    else bcr_pipe_q <= {bcr_pipe_q[0], bcr_i};
+  end
+
+  assign bcr_late = bcr_pipe_q[1];
+
+  // The lead decides with the setup values of the cycle before bcr_late.
+  logic natural_late;
+  logic jump_late;
+  logic jump_late_q;
+  logic error_late_q;
+
+  assign natural_late = phase == 4'd9 && bx_after(bx, $past(cfg_orbit_len_i)) == $past(
+      cfg_bcr_offset_i
+  );
+  assign jump_late = bcr_late && !natural_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jump_late_q  <= 1'b0;
+      error_late_q <= 1'b0;
+    end else begin
+      jump_late_q  <= jump_late;
+      error_late_q <= jump_late && synced;
+    end
+  end
+
   logic setup_stable;
   assign setup_stable = $stable(
       cfg_orbit_len_i
@@ -82,24 +131,25 @@ module epc_bx_timer_checker (
   assert property (@(posedge clk) disable iff (!rst_n) phase < 4'd10);
 
   a_phase_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i |=> phase == next_of($past(phase)));
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_late |=> phase == next_of($past(phase)));
 
+  // BCR_OFFSET is taken in the cycle after the pulse
   a_bcr_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) bcr_i |=> phase == 4'd0 && bx == $past(
-      cfg_bcr_offset_i
+  assert property (@(posedge clk) disable iff (!rst_n) bcr_late |=> phase == 4'd0 && bx == $past(
+      cfg_bcr_offset_i, 2
   ) && seq == $past(
       seq
   ) + 5'd1);
 
   a_bx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i && phase != 4'd9 |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_late && phase != 4'd9 |=> $stable(
       bx
   ) && $stable(
       seq
   ));
 
   a_bx_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i && phase == 4'd9 && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_late && phase == 4'd9 && $stable(
       cfg_orbit_len_i
   ) |=> bx == bx_after(
       $past(bx), $past(cfg_orbit_len_i)
@@ -119,28 +169,33 @@ module epc_bx_timer_checker (
 
   a_offset_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      running_q && !bcr_i && offset < 4'd9 |=> offset == $past(offset) + 4'd1);
+      running_q && !bcr_late && offset < 4'd9 |=> offset == $past(offset) + 4'd1);
 
   a_offset_last :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q && !bcr_i && offset == 4'd9 |=>
-      offset == ((release_phase == $past(cfg_release_phase_i)) ? 4'd0 : OFFSET_WAIT));
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && !bcr_late && offset == 4'd9
+      |=> offset == ((release_phase == $past(cfg_release_phase_i, 2)) ? 4'd0 : OFFSET_WAIT));
 
   a_offset_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !bcr_i && offset == OFFSET_WAIT |=>
-      offset == ((phase == $past(cfg_release_phase_i)) ? 4'd0 : OFFSET_WAIT));
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_late && offset == OFFSET_WAIT |=>
+      offset == ((phase == $past(cfg_release_phase_i, 2)) ? 4'd0 : OFFSET_WAIT));
 
   a_offset_phase :
   assert property (@(posedge clk) disable iff (!rst_n) running_q && offset != OFFSET_WAIT |->
       offset == 4'((int'(phase) + 10 - int'(release_phase)) % 10));
 
-  // evaluation strobes decoded a cycle ahead for the aligner
+  // evaluation strobes and the point load, decoded a cycle ahead
   a_select_decode :
   assert property (@(posedge clk) disable iff (!rst_n)
       select == {offset == 4'd9, offset == 4'd2, offset == 4'd1});
 
+  a_start_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> (offset == 4'd0) == $past(
+      start
+  ));
+
   a_release_taken :
   assert property (@(posedge clk) disable iff (!rst_n) running_q && $changed(release_phase) |->
-      release_phase == $past(cfg_release_phase_i) && (offset == 4'd0 || $past(bcr_i)));
+      release_phase == $past(cfg_release_phase_i, 2) && (offset == 4'd0 || $past(bcr_i, 3)));
 
   // --------------------------------------------------------------------------
   // Read points
@@ -179,23 +234,23 @@ module epc_bx_timer_checker (
   assert property (@(posedge clk) disable iff (!rst_n) synced |=> synced);
 
   a_synced_by_bcr :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(synced) |-> $past(bcr_i));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(synced) |-> $past(bcr_i, 3));
 
-  a_bcr_error_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) bcr_error |-> $past(
-      bcr_i && synced
-  ) && !$past(
-      phase == 4'd9 && bx_after(bx, cfg_orbit_len_i) == cfg_bcr_offset_i
-  ));
+  a_synced_set :
+  assert property (@(posedge clk) disable iff (!rst_n) bcr_late |=> synced);
 
-  a_bcr_error_seen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bcr_i && synced && !(phase == 4'd9 && bx_after(
-      bx, cfg_orbit_len_i
-  ) == cfg_bcr_offset_i) |=> bcr_error);
+  a_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> restart == jump_late_q);
+
+  a_bcr_error :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> bcr_error == error_late_q);
 
   a_disturbed_on_crossing :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(disturbed) |-> offset == 4'd0);
+
+  // every schedule crossing that starts before the first BCR takes effect
+  a_disturbed_unsynced :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && !synced |-> disturbed);
 
   // error window tracking
   localparam logic [3:0] BCR_BOUND = 4'd10;
@@ -204,26 +259,30 @@ module epc_bx_timer_checker (
   logic       error_due_q;
   logic [3:0] bcr_age_q;
   logic [3:0] bcr_release_q;
+  logic [3:0] release_seen_q;
   logic       release_moved_q;
   logic       error_due;
 
   assign error_due = bcr_error || error_due_q;
 
+  // The lead takes RELEASE_PHASE a cycle before the units see its effect.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_due_q     <= 1'b0;
       bcr_age_q       <= AGE_MAX;
       bcr_release_q   <= 4'd0;
+      release_seen_q  <= 4'd0;
       release_moved_q <= 1'b0;
     end else begin
-      error_due_q <= error_due && offset != 4'd0;
-      if (bcr_i) begin
+      error_due_q    <= error_due && offset != 4'd0;
+      release_seen_q <= cfg_release_phase_i;
+      if (bcr_late) begin
         bcr_age_q       <= 4'd1;
-        bcr_release_q   <= cfg_release_phase_i;
+        bcr_release_q   <= release_seen_q;
         release_moved_q <= 1'b0;
       end else begin
         if (bcr_age_q != AGE_MAX) bcr_age_q <= bcr_age_q + 4'd1;
-        if (cfg_release_phase_i != bcr_release_q) release_moved_q <= 1'b1;
+        if (release_seen_q != bcr_release_q) release_moved_q <= 1'b1;
       end
     end
   end
@@ -268,10 +327,11 @@ bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
     .cfg_setup_moved_i  (cfg_setup_moved_i),
     .phase              (bxt_phase_o),
     .bx                 (bxt_bx_o),
-    .seq                (bxt_seq_q),
-    .offset             (bxt_offset_o),
-    .release_phase      (bxt_release_q),
+    .lead_seq           (bxt_seq_q),
+    .offset             (bxt_cfg_offset_o),
+    .lead_release       (bxt_release_q),
     .select             (bxt_select_o),
+    .start              (bxt_start_q),
     .left_bx            (bxt_left_bx_o),
     .left_seq           (bxt_left_seq_o),
     .down_bx            (bxt_down_bx_o),
@@ -279,6 +339,7 @@ bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
     .main_bx            (bxt_main_bx_o),
     .main_seq           (bxt_main_seq_o),
     .disturbed          (bxt_disturbed_o),
+    .restart            (bxt_restart_o),
     .bcr_error          (bxt_bcr_error_o),
     .synced             (bxt_synced_o)
 );

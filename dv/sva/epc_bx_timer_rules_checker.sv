@@ -1,5 +1,5 @@
 // ============================================================================
-// epc_bx_timer_rules_checker.sv : BX range, sequence and release wait
+// epc_bx_timer_rules_checker.sv : BX range, tag reads and release wait
 // ============================================================================
 
 module epc_bx_timer_rules_checker (
@@ -11,9 +11,13 @@ module epc_bx_timer_rules_checker (
     input logic [ 4:0] cfg_align_i,
     input logic [ 3:0] phase,
     input logic [11:0] bx,
-    input logic [ 4:0] seq,
     input logic [ 3:0] offset,
-    input logic [ 4:0] main_seq_next
+    input logic        start,
+    input logic [ 4:0] left_seq,
+    input logic [ 4:0] down_seq,
+    input logic [ 4:0] main_seq,
+    input logic [ 3:0] tag_re,
+    input logic [19:0] tag_raddr
 );
 
   default clocking cb @(posedge clk);
@@ -26,6 +30,7 @@ module epc_bx_timer_rules_checker (
 
   // cycles since ORBIT_LEN last changed, up to the settling time
   logic [11:0] orbit_q;
+  logic [11:0] bcr_offset_q;
   int unsigned orbit_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -38,19 +43,28 @@ module epc_bx_timer_rules_checker (
     end
   end
 
-  always_ff @(posedge clk) orbit_q <= cfg_orbit_len_i;
+  always_ff @(posedge clk) begin
+    orbit_q      <= cfg_orbit_len_i;
+    bcr_offset_q <= cfg_bcr_offset_i;
+  end
+
+  // A pulse in cycle t is decided by the lead timeline in t + 1, with the
+  // setup values of that cycle, and the units see the decision in t + 2.
+  logic [1:0] bcr_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bcr_pipe_q <= 2'b00;
+    else bcr_pipe_q <= {bcr_pipe_q[0], bcr_i};
+  end
 
   wire settled = orbit_age >= ORBIT_SETTLE && cfg_orbit_len_i == orbit_q;
-  wire [11:0] bx_next = (13'(bx) + 13'd1 >= 13'(cfg_orbit_len_i)) ? 12'd0 : bx + 12'd1;
-  wire jump = bcr_i && !(phase == 4'd9 && bx_next == cfg_bcr_offset_i);
+  wire [11:0] bx_next = (13'(bx) + 13'd1 >= 13'(orbit_q)) ? 12'd0 : bx + 12'd1;
+  wire jump = bcr_pipe_q[1] && !(phase == 4'd9 && bx_next == bcr_offset_q);
 
   // A BX ID that a shorter orbit left behind wraps at the first step that
   // sees the new length, up to two crossings after the write.
   a_bx_range :
   assert property (settled |-> bx < cfg_orbit_len_i);
-
-  a_main_seq_next :
-  assert property (main_seq_next == seq + {4'd0, bcr_i || phase == 4'd9} - cfg_align_i);
 
   a_wait_entry :
   assert property (settled && $stable(
@@ -58,6 +72,23 @@ module epc_bx_timer_rules_checker (
   ) ##1 offset == OFFSET_WAIT |-> $past(
       !jump && offset >= 4'd9
   ));
+
+  // --------------------------------------------------------------------------
+  // Tag RAM read port
+  // --------------------------------------------------------------------------
+  a_tag_copies :
+  assert property (tag_re == {4{tag_re[0]}} && tag_raddr == {4{tag_raddr[4:0]}});
+
+  a_tag_strobe :
+  assert property (tag_re[0] == (start || offset == 4'd0 || offset == 4'd7));
+
+  a_tag_halo_slot :
+  assert property (tag_re[0] && !start |-> tag_raddr[4:0] == ((offset == 4'd0) ? left_seq :
+                                                                                  down_seq));
+
+  // The main slot is formed with the ALIGN of the cycle before the load.
+  a_tag_main_slot :
+  assert property (start && $stable(cfg_align_i) |=> main_seq == $past(tag_raddr[4:0]));
 
 endmodule
 
@@ -70,7 +101,11 @@ bind epc_bx_timer epc_bx_timer_rules_checker u_bx_timer_rules_checker (
     .cfg_align_i     (cfg_align_i),
     .phase           (bxt_phase_o),
     .bx              (bxt_bx_o),
-    .seq             (bxt_seq_q),
-    .offset          (bxt_offset_o),
-    .main_seq_next   (bxt_main_seq_next_o)
+    .offset          (bxt_cfg_offset_o),
+    .start           (bxt_start_q),
+    .left_seq        (bxt_left_seq_o),
+    .down_seq        (bxt_down_seq_o),
+    .main_seq        (bxt_main_seq_o),
+    .tag_re          (bxt_tag_re_o),
+    .tag_raddr       (bxt_tag_raddr_o)
 );

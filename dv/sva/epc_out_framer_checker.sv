@@ -30,18 +30,22 @@ module epc_out_framer_checker (
   // A BCR, a new delay, release phase or orbit length moves the timeline, and
   // frames already in flight still leave on the old one. Spacing and BX order
   // are checked once the BX counter is synced and four crossings have passed
-  // without such an event.
+  // without such an event. A BCR moves the timeline three cycles after the
+  // pin, so it counts as an event two cycles after the pin.
   logic [330:0] timeline_q;
   logic [ 5:0] settle_q;
-  wire         timeline_event = bcr_i || timeline_i != timeline_q || !synced_i;
+  logic [ 1:0] bcr_pipe_q;
+  wire         timeline_event = bcr_pipe_q[1] || timeline_i != timeline_q || !synced_i;
   wire         steady = settle_q == 6'(SETTLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeline_q <= '0;
       settle_q   <= '0;
+      bcr_pipe_q <= '0;
     end else begin
       timeline_q <= timeline_i;
+      bcr_pipe_q <= {bcr_pipe_q[0], bcr_i};
       if (timeline_event) settle_q <= '0;
       else if (!steady) settle_q <= settle_q + 6'd1;
     end
