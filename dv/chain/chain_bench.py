@@ -22,7 +22,7 @@ from model.config import BankConfig, SetupConfig
 from model.frames import Frame, FrameType, Mode, OutLane
 from model.lanepath import latency_register
 from tb import regs as register_map
-from tb.env import Delay, Timeline
+from tb.env import BCR_EFFECT, Delay, Timeline
 from tb.serializer import Serializer
 
 # ----------------------------------------------------------------------------
@@ -668,7 +668,7 @@ class Chain:
     def compare_models(self) -> Dict[str, int]:
         """Every output frame of every chip after the BCR against its own model run."""
         origin = self.origin()
-        start = self.bcr_cycle + 1 - origin
+        start = self.bcr_cycle + BCR_EFFECT - origin
         end = max(self.controls) - origin - frames.FRAME_WORDS
         compared = {}
         for chip in CHIPS:

@@ -21,7 +21,7 @@ from model.config import BankConfig
 from model.frames import FRAME_WORDS, Frame, FrameType, Mode, OutLane, input_type
 from model.lanepath import SetupWrite
 from tb.cases import seed_of
-from tb.env import Delay
+from tb.env import BCR_EFFECT, Delay
 from test_chain import (ECAL_FLAGS, background, chain_banks, check_frame, deposit, ecal_block,
                         finish, hcal_showers, random_preshower, run_chain)
 
@@ -508,7 +508,7 @@ async def failover_and_bcr_error(dut):
                 offset = (offset + BCR_AHEAD) % ORBIT_LEN
             await chain.write(chip, regs.REG_BCR_OFFSET, offset)
             chain.setup_writes[chip].append(SetupWrite(cycle=chain.cycle, bcr_offset=offset))
-        errors.append(await chain.bcr_at(chain.timeline.start(crossing) + 9))
+        errors.append(await chain.bcr_at(chain.timeline.start(crossing + 1) - BCR_EFFECT))
     await chain.end()
 
     counters = {}

@@ -26,9 +26,9 @@ NUM_OUT_LANES = 4
 EPOCH_MASK = 0xF
 
 # Headers flagged after a BCR in cycle t that moves the timeline, from section 5.1
-RESTART_FIRST = 3
-RESTART_MAIN_LAST = 32
-RESTART_HALO_LAST = 14
+RESTART_FIRST = 5
+RESTART_MAIN_LAST = 34
+RESTART_HALO_LAST = 16
 
 
 @dataclass

@@ -28,6 +28,9 @@ CNT_MAX = 0xFFFF
 LOCK_MISSES = 4
 BCR_DISTURB = 32
 
+# a bcr pulse in cycle t restarts the timer in cycle t + BCR_EFFECT
+BCR_EFFECT = 3
+
 HUNT, CONFIRM, LOCKED = 0, 1, 2
 
 # word positions while confirming, counted from the candidate header
@@ -167,10 +170,13 @@ class SetupWrite:
 class Timeline:
     """Timer state per cycle, counted from the first cycle out of reset.
 
-    The timer starts at phase 0, BX 0 and sequence 0. The read point values
-    load in every cycle at schedule offset 0 and hold until the next one.
-    Setup writes follow section 5.4. Cycles of a release-phase wait have no
-    schedule offset (None).
+    The timer starts at phase 0, BX 0 and sequence 0. A BCR in cycle ``t``
+    acts in cycle ``t + BCR_EFFECT`` with the BCR_OFFSET of cycle ``t + 1``,
+    and it changes nothing when that cycle is phase 0 with that BX ID anyway.
+    The read point values load in every cycle at schedule offset 0 and hold
+    until the next one. Setup writes follow section 5.4. Cycles of a
+    release-phase wait have no schedule offset (None). ``bcr_errors``,
+    ``jumps`` and ``synced_at`` name the cycles of the pulses.
     """
 
     def __init__(self, setup: SetupConfig, cycles: int, bcr: Sequence[int] = (),
@@ -210,7 +216,7 @@ class Timeline:
         pending_phase = None
         waiting = False
         last_offset: Optional[int] = None
-        bcr_offset_at_bcr = bcr_offset
+        sampled_offset: Dict[int, int] = {}
 
         phase = bx = seq = 0
         points = (0, 0, 0, 0, 0, 0)
@@ -219,17 +225,32 @@ class Timeline:
         for t in range(cycles):
             while pending_orbit and pending_orbit[0][0] <= t:
                 wrap_orbit = pending_orbit.pop(0)[1]
+            if (t - 1) in bcr_set:
+                sampled_offset[t - 1] = bcr_offset
+
+            # step, then the restart of a pulse BCR_EFFECT cycles back
             if t > 0:
-                if (t - 1) in bcr_set:
-                    phase, bx, seq = 0, bcr_offset_at_bcr, (seq + 1) % SLOTS
+                if phase == PHASES - 1:
+                    phase, bx, seq = 0, (bx + 1) % wrap_orbit, (seq + 1) % SLOTS
+                else:
+                    phase += 1
+            pulse = t - BCR_EFFECT
+            if pulse in bcr_set:
+                loaded = sampled_offset[pulse]
+                natural = phase == 0 and bx == loaded
+                if not natural:
+                    phase, bx = 0, loaded
+                    seq = (self.seq[t - 1] + 1) % SLOTS
+                    self.jumps.append(pulse)
                     if pending_phase is not None or waiting:
                         release_phase = pending_phase if pending_phase is not None \
                             else release_phase
                         pending_phase, waiting = None, False
-                elif phase == PHASES - 1:
-                    phase, bx, seq = 0, (bx + 1) % wrap_orbit, (seq + 1) % SLOTS
-                else:
-                    phase += 1
+                if self.synced_at is None:
+                    self.synced_at = pulse
+                elif not natural:
+                    self.bcr_errors.append(pulse)
+                    disturb_left = BCR_DISTURB
 
             # a new release phase waits for the end of the schedule crossing in progress
             if pending_phase is not None and last_offset == PHASES - 1:
@@ -238,6 +259,7 @@ class Timeline:
                 waiting = False
             offset = None if waiting else (phase - release_phase) % PHASES
 
+            # every schedule crossing that begins before the first BCR acts is degraded
             if offset == 0:
                 while pending_delay and pending_delay[0][0] <= t:
                     h_left, h_down, align = pending_delay.pop(0)[1]
@@ -245,8 +267,8 @@ class Timeline:
                 points = ((bx - align) % orbit, (seq - align) % SLOTS,
                           (bx - h_left) % orbit, (seq - h_left) % SLOTS,
                           (bx - h_down) % orbit, (seq - h_down) % SLOTS)
-                disturbed = disturb_left > 0
-                if disturbed:
+                disturbed = disturb_left > 0 or self.synced_at is None
+                if disturb_left > 0:
                     disturb_left -= 1
 
             self.phase[t], self.bx[t], self.seq[t], self.offset[t] = phase, bx, seq, offset
@@ -255,18 +277,6 @@ class Timeline:
              self.down_bx[t], self.down_seq[t]) = points
             self.disturbed[t] = disturbed
             last_offset = offset
-
-            # the first BCR after reset synchronizes, a later one must match the orbit
-            if t in bcr_set:
-                bcr_offset_at_bcr = bcr_offset
-                natural = phase == PHASES - 1 and bcr_offset == (bx + 1) % wrap_orbit
-                if not natural:
-                    self.jumps.append(t)
-                if self.synced_at is None:
-                    self.synced_at = t
-                elif not natural:
-                    self.bcr_errors.append(t)
-                    disturb_left = BCR_DISTURB
 
             # setup writes take effect at the end of their cycle
             for write in writes:
@@ -292,6 +302,11 @@ class Timeline:
                     self.moves.append(t)
                     if self.synced_at is not None:
                         disturb_left = BCR_DISTURB
+
+    @property
+    def synced_from(self) -> Optional[int]:
+        """First cycle with STATUS.BX_SYNCED set."""
+        return None if self.synced_at is None else self.synced_at + BCR_EFFECT
 
     def point(self, name: str, t: int):
         """(BX, sequence) that a read point reads in cycle ``t``."""

@@ -6,7 +6,7 @@
 Cycle n is the clock period that follows the n-th rising edge counted by the
 environment. Inputs written for cycle n are sampled by the DUT at edge n + 1,
 and outputs read in cycle n are those the DUT presents after edge n. A BCR
-driven in cycle t makes cycle t + 1 phase 0 of the next crossing.
+driven in cycle t makes cycle t + 3 phase 0 of the next crossing.
 """
 
 from __future__ import annotations
@@ -38,6 +38,8 @@ RESET_BCR_OFFSET = 0
 MAIN_TO_HEADER   = 32
 HALO_TO_HEADER   = 14
 RESET_RELEASE    = 2
+BCR_EFFECT       = 3
+BCR_PHASE        = PHASES - BCR_EFFECT
 
 
 @dataclass
@@ -59,9 +61,10 @@ class Delay:
 class Timeline:
     """Crossing numbers, start cycles and BX IDs as set by BCR pulses.
 
-    Crossing 0 starts in the cycle after the first BCR. A later BCR starts a
-    new segment: the crossing in progress is cut short and the next crossing
-    number starts in the cycle after the BCR with BX ID equal to the offset.
+    Crossing 0 starts BCR_EFFECT cycles after the first BCR. A later BCR
+    starts a new segment: the crossing in progress BCR_EFFECT - 1 cycles
+    after the pulse is cut short, and the next crossing number starts in the
+    cycle after that with BX ID equal to the offset.
     """
 
     def __init__(self, orbit: int = RESET_ORBIT_LEN, offset: int = RESET_BCR_OFFSET):
@@ -75,9 +78,10 @@ class Timeline:
 
     def restart(self, bcr_cycle: int) -> int:
         """Record a BCR driven in ``bcr_cycle``. Returns the first new crossing."""
-        first = 0 if not self.segments else self.locate(bcr_cycle)[0] + 1
+        effect = bcr_cycle + BCR_EFFECT
+        first = 0 if not self.segments else self.locate(effect - 1)[0] + 1
         self.segments = [segment for segment in self.segments if segment[0] < first]
-        self.segments.append((first, bcr_cycle + 1, self.offset))
+        self.segments.append((first, effect, self.offset))
         return first
 
     def set_orbit(self, orbit: int, crossing: int):
@@ -259,17 +263,17 @@ class Env:
         return self.last_bcr
 
     def moves_timeline(self, cycle: int) -> bool:
-        """True unless a BCR in ``cycle`` falls in phase 9 before the BX ID BCR_OFFSET.
+        """True unless a BCR in ``cycle`` acts where phase 0 of BX ID BCR_OFFSET falls anyway.
 
         The timer runs from reset before the first BCR, which the timeline does
-        not follow, so the first BCR always counts as a move.
+        not follow unless a test gives it that segment, so a first BCR counts
+        as a move.
         """
         timeline = self.timeline
         if not timeline.synced:
             return True
-        crossing, phase = timeline.locate(cycle)
-        following = (timeline.bx(crossing) + 1) % timeline.orbit
-        return phase != PHASES - 1 or following != timeline.offset
+        crossing, phase = timeline.locate(cycle + BCR_EFFECT)
+        return phase != 0 or timeline.bx(crossing) != timeline.offset
 
     def _on_bcr(self, cycle: int):
         self.last_bcr = cycle
@@ -281,7 +285,7 @@ class Env:
         # only a BCR that moves the timeline may cut the frames in flight
         self.last_move = cycle
         self.moves.append(cycle)
-        settle = cycle + 1 + self.delay.phase + MAIN_TO_HEADER + PHASES
+        settle = cycle + BCR_EFFECT + self.delay.phase + MAIN_TO_HEADER + PHASES
         for monitor in self.monitors:
             monitor.resync(settle)
 

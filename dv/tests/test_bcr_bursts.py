@@ -8,10 +8,10 @@ import cocotb
 import pytest
 
 import sim
-from model.lanepath import NUM_LANES, PHASES
+from model.lanepath import BCR_EFFECT, NUM_LANES, PHASES
 from tb.cases import seed_of
-from test_lane_path import (CRC_POSITION, MAIN_TO_HEADER, LanePath, clean_run, delays_for,
-                            random_plan, restart_flags, with_align)
+from test_lane_path import (LanePath, clean_run, delays_for, random_plan, restart_flags,
+                            restart_skip, schedule_starts, with_align)
 
 ORBIT      = 64
 BCR_OFFSET = 5
@@ -31,12 +31,12 @@ BURSTS     = [
 # Stimulus
 # ----------------------------------------------------------------------------
 def natural_cycle(run: LanePath, after: int) -> int:
-    """First cycle after ``after`` in phase 9 of the crossing before BX ID BCR_OFFSET."""
+    """First cycle after ``after`` whose BCR acts at phase 0 of BX ID BCR_OFFSET."""
     timeline = run.env.timeline
-    crossing = timeline.locate(after)[0] + 1
-    while timeline.bx(crossing) != (BCR_OFFSET - 1) % ORBIT:
+    crossing = timeline.locate(after + BCR_EFFECT)[0] + 1
+    while timeline.bx(crossing) != BCR_OFFSET:
         crossing += 1
-    return timeline.start(crossing) + PHASES - 1
+    return timeline.start(crossing) - BCR_EFFECT
 
 
 async def burst(run: LanePath, kinds: List[str], rng: random.Random) -> int:
@@ -71,11 +71,11 @@ def window_errors(run: LanePath, last_errors: List[int]) -> List[str]:
     timeline = run.result.timeline
     errors = []
     for error in last_errors:
-        starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
+        starts = schedule_starts(timeline, error)
         if len(starts) < WINDOW + 8:
             errors.append(f"BCR error in model cycle {error}: the run ends too early")
             continue
-        if starts[0] > error + PHASES:
+        if starts[0] >= error + BCR_EFFECT + PHASES:
             errors.append(f"BCR error in model cycle {error}: first offset 0 in {starts[0]}")
         for point, releases in run.result.releases.items():
             inside = [rel for rel in releases if starts[0] <= rel.check_cycle < starts[WINDOW]]
@@ -119,14 +119,13 @@ async def bcr_bursts(dut):
     run.run_model()
     timeline = run.result.timeline
     assert len(timeline.bcr_errors) == made, (timeline.bcr_errors, made)
-    offsets = timeline.offset
-    first_zero = {error: next(t for t in range(error + 1, len(offsets)) if offsets[t] == 0)
-                  for error in timeline.bcr_errors}
+    first_zero = {error: schedule_starts(timeline, error)[0] for error in timeline.bcr_errors}
     for error in timeline.bcr_errors:
-        run.skip_windows.append((error - CRC_POSITION, first_zero[error] + MAIN_TO_HEADER))
+        run.skip_windows.append(restart_skip(timeline, error))
 
     # at least one error whose offset 0 a later BCR of its run put off
-    stretched = [error for error in timeline.bcr_errors if first_zero[error] > error + PHASES]
+    stretched = [error for error in timeline.bcr_errors
+                 if first_zero[error] >= error + BCR_EFFECT + PHASES]
     dut._log.info(f"release phase {plan.delay.phase}, {made} BCR errors, {len(stretched)} "
                   "with the first offset 0 put off by a later BCR")
     errors = [] if stretched else ["no BCR error had its first offset 0 put off"]

@@ -7,18 +7,19 @@ import pytest
 import sim
 from model.chip import OUT_CAND, OUT_MAXIMA
 from model.frames import Mode
-from model.lanepath import PHASES, consumed_lanes
+from model.frames import FRAME_WORDS
+from model.lanepath import BCR_EFFECT, PHASES, consumed_lanes
 from tb.cases import seed_of
 from test_failover import failover_plan
 from test_hcal_lut_bcr import SPACING, PhaseMoveRun
-from test_lane_path import CRC_POSITION, MAIN_TO_HEADER, RESET_SYNC, at_cycle, delays_for
+from test_lane_path import MAIN_TO_HEADER, RESET_SYNC, at_cycle, delays_for
 
-FIRST_BCR_PHASE = 3
+FIRST_RESTART_PHASE = 4
 
 
 @cocotb.test()
 async def first_crossing_after_move(dut):
-    """BCR errors in phases 0 to 8 that keep the BX ID: the next crossing keeps its data."""
+    """BCR errors acting in phases 1 to 9 that keep the BX ID: the next crossing keeps its data."""
     seed = seed_of("test_bcr_phase_move", "first_crossing_after_move")
     plan = failover_plan(seed, mode=Mode.ECAL, crossings=8 + (SPACING + 1) * (PHASES - 1) + 12,
                          failover_en=0)
@@ -28,14 +29,14 @@ async def first_crossing_after_move(dut):
     await run.sync()
 
     moves = []
-    previous = run.bcr_cycles[0] + PHASES * 8
-    for phase in range(PHASES - 1):
-        cycle = previous + 1 + PHASES * SPACING + phase
-        await at_cycle(run.env, cycle - 20)
-        await run.set_offset_for(cycle)
-        await run.bcr(cycle)
-        moves.append(cycle)
-        previous = cycle
+    previous = run.effect(0) + PHASES * 8
+    for phase in range(1, PHASES):
+        effect = previous + PHASES * SPACING + phase
+        await at_cycle(run.env, effect - 20 - BCR_EFFECT)
+        await run.set_offset_for(effect)
+        await run.restart_at(effect)
+        moves.append(effect)
+        previous = effect
     await run.env.until(moves[-1] + PHASES * 12)
     await run.finish()
     run.run_model()
@@ -43,8 +44,8 @@ async def first_crossing_after_move(dut):
     # the crossing checked in the cycle after the BCR passed every lane and lies outside the
     # restart window, so only the BCR error window flags it
     errors = []
-    for phase, cycle in enumerate(moves):
-        check = run.model_cycle(cycle) + 1
+    for phase, cycle in enumerate(moves, start=1):
+        check = run.model_cycle(cycle)
         rel = next(rel for rel in run.result.releases["main"] if rel.check_cycle == check)
         assert all(rel.passed[lane] for lane in consumed_lanes("main", Mode.ECAL)), phase
         for lane in (OUT_MAXIMA, OUT_CAND):
@@ -52,7 +53,7 @@ async def first_crossing_after_move(dut):
             assert frame is not None and frame.degraded, (phase, lane)
             seen, present = run.out_words(lane, frame.header_cycle)
             if not all(present) or seen != frame.words:
-                errors.append(f"BCR in phase {phase}, output lane {lane}: payload "
+                errors.append(f"restart in phase {phase}, output lane {lane}: payload "
                               f"{[hex(word) for word in seen[1:9]]}")
     dut._log.info(f"{len(errors)} of {2 * len(moves)} frames differ from the model")
     assert not errors, "\n".join(errors)
@@ -60,7 +61,11 @@ async def first_crossing_after_move(dut):
 
 @cocotb.test()
 async def first_bcr_keeps_bx(dut):
-    """Senders follow the timer from reset, and the first BCR moves only its phase."""
+    """Senders follow the timer from reset, and the first BCR moves only its phase.
+
+    Every frame of a crossing read before the restart is degraded, because the
+    timer is not synchronized yet.
+    """
     seed = seed_of("test_bcr_phase_move", "first_bcr_keeps_bx")
     plan = failover_plan(seed, mode=Mode.ECAL, crossings=60, failover_en=0)
     plan.delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
@@ -79,21 +84,27 @@ async def first_bcr_keeps_bx(dut):
     await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
     run.arm_cycle = env.cycle
 
-    cycle = origin + PHASES * (now + 30) + FIRST_BCR_PHASE
-    await at_cycle(env, cycle - 20)
-    await run.set_offset_for(cycle)
-    await run.bcr(cycle)
-    await env.until(cycle + PHASES * 20)
+    effect = origin + PHASES * (now + 30) + FIRST_RESTART_PHASE
+    await at_cycle(env, effect - 20 - BCR_EFFECT)
+    await run.set_offset_for(effect)
+    await run.restart_at(effect)
+    await env.until(effect + PHASES * 20)
     await run.finish()
     run.run_model()
     assert not run.result.timeline.bcr_errors
 
-    # the crossings before the BCR and from the second one after it match the model
-    first_header = run.model_cycle(cycle) + 1 + MAIN_TO_HEADER
-    run.skip_windows.append((run.model_cycle(cycle) - CRC_POSITION, first_header + 1))
-    errors = run.compare()
+    # the crossings sent before the BCR and from the second one after it match the model
+    first_header = run.model_cycle(effect) + MAIN_TO_HEADER
+    run.skip_windows.append((run.model_cycle(effect) - FRAME_WORDS, first_header + 1))
+    sent = run.model_cycle(env.timeline.start(now + 2))
+    errors = run.compare(since=sent)
     assert not errors, "\n".join(errors)
-    check = run.model_cycle(cycle) + 1
+
+    # before the restart only degraded frames leave
+    early = [frame for lane_frames in run.result.frames for frame in lane_frames
+             if sent <= frame.release.check_cycle < run.model_cycle(effect)]
+    assert early and all(frame.degraded for frame in early)
+    check = run.model_cycle(effect)
     rel = next(rel for rel in run.result.releases["main"] if rel.check_cycle == check)
     assert all(rel.passed[lane] for lane in consumed_lanes("main", Mode.ECAL))
     for lane in (OUT_MAXIMA, OUT_CAND):

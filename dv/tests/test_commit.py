@@ -15,7 +15,7 @@ from model.chip import ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Mode, OutLane
 from model.lanepath import latency_register
-from tb.env import Delay
+from tb.env import BCR_EFFECT, Delay
 from test_registers import (ACTIVE_BANK, ARM, ARMED, DISARM, EPOCH_SHIFT, IRQ_COMMIT,
                             MAIN_TO_HEADER, NUM_LANES, ORBIT_MIN, ORBIT_RESET, OUT_EPOCH_SHIFT,
                             OUT_TYPES, PHASES, SHADOW_FREE, Access, Bench, started, status_word)
@@ -83,8 +83,8 @@ class History:
 def first_checked(bench: Bench) -> int:
     """First crossing whose frames all leave after the outputs settled from the last BCR."""
     env = bench.env
-    settle = env.last_bcr + 1 + env.delay.phase + MAIN_TO_HEADER + PHASES
-    crossing = env.timeline.locate(env.last_bcr + 1)[0] - env.delay.align
+    settle = env.last_bcr + BCR_EFFECT + env.delay.phase + MAIN_TO_HEADER + PHASES
+    crossing = env.timeline.locate(env.last_bcr + BCR_EFFECT)[0] - env.delay.align
     while env.header_cycle(OutLane.HALO_LEFT, crossing) < settle:
         crossing += 1
     return crossing
@@ -234,7 +234,7 @@ async def commit_bench(dut, delay: Delay, orbit: int = ORBIT_RESET, offset: int 
     bench = await started(dut)
     await bench.setup_timing(delay, orbit, offset)
     await bench.bcr()
-    await bench.env.cycles(2)
+    await bench.env.cycles(BCR_EFFECT + 1)
     return bench
 
 
@@ -329,13 +329,13 @@ async def commit_on_orbit_wrap(dut):
         used.append(settings)
         await watched_commit(bench, history, settings, crossing_with(bx))
 
-    # a BCR in phase 9 of the last BX keeps the orbit and is no error
+    # a BCR acting at phase 0 of BX ID 0 keeps the orbit and is no error
     crossing = crossing_with(0)
     settings = random_settings(bench.rng, (Mode.ECAL, Mode.HCAL), avoid=used)
     await write_settings(bench, settings)
     await bench.arm(crossing)
     history.add(crossing, settings)
-    await bench.bcr(env.timeline.start(crossing) - 1)
+    await bench.bcr(env.timeline.start(crossing) - BCR_EFFECT)
     await env.until(bench.fire_cycle(crossing) + PHASES)
     await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(),
                             "after the commit at the BCR")

@@ -17,7 +17,7 @@ from model.chip import ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Frame, Mode, OutLane
 from model.lanepath import latency_register
-from tb.env import Delay
+from tb.env import BCR_EFFECT, Delay
 from tb.serializer import Fault
 from test_lane_path import delays_for
 from test_registers import (ARM, ARMED, EPOCH_SHIFT, MAIN_TO_HEADER, NUM_LANES, OUT_EPOCH_SHIFT,
@@ -245,13 +245,13 @@ class TrafficRun:
         return bank
 
     async def _orbit_bcrs(self):
-        """A BCR in phase 9 before every BX ID BCR_OFFSET, which must change nothing."""
+        """A BCR acting at phase 0 of every BX ID BCR_OFFSET, which must change nothing."""
         env = self.env
         while self.running:
-            crossing = env.timeline.locate(env.cycle)[0] + 1
-            while env.timeline.bx(crossing) != (self.offset - 1) % self.orbit:
+            crossing = env.timeline.locate(env.cycle + BCR_EFFECT + 2)[0] + 1
+            while env.timeline.bx(crossing) != self.offset:
                 crossing += 1
-            cycle = env.timeline.start(crossing) + PHASES - 1
+            cycle = env.timeline.start(crossing) - BCR_EFFECT
 
             # look again close to the wrap, because a setup write may have moved it
             if cycle - env.cycle > 2 * PHASES:
@@ -435,9 +435,10 @@ class TrafficRun:
         outcome = Outcome(commits=len(self.commits))
         received = [{item.cycle: item.words for item in monitor.frames}
                     for monitor in env.monitors]
-        cut = self.delay.phase + MAIN_TO_HEADER + 2 * PHASES
+        cut = BCR_EFFECT + self.delay.phase + MAIN_TO_HEADER + 2 * PHASES
         settle = env.moves[0] + cut
-        skip = list(skip) + [(move - FRAME_WORDS, move + cut) for move in env.moves[1:]]
+        skip = list(skip) + [(move + BCR_EFFECT - FRAME_WORDS, move + cut)
+                             for move in env.moves[1:]]
         last = env.cycle - FRAME_WORDS
 
         groups = defaultdict(list)
@@ -673,13 +674,13 @@ async def commit_at_timeline_move(dut):
     now = env.timeline.locate(env.cycle)[0]
     commit_bx = (run.offset - run.delay.h_left) % run.orbit
     await run.arm_bx(commit_bx, bank)
-    move = env.timeline.start(now + 3) + 4
+    move = env.timeline.start(now + 3) + 5
     bench.check(bench.fire_cycle(run.crossing_with_bx(commit_bx, 0)) > move,
                 "the commit would fire before the move")
-    await bench.bcr(move)
-    intended = {4: move + 1 + run.delay.phase}
+    await bench.bcr(move - BCR_EFFECT)
+    intended = {4: move + run.delay.phase}
 
-    # the comparison in the BCR cycle still sees the old timeline
+    # the comparison in the last cycle before the restart still sees the old timeline
     await env.until(env.timeline.start(env.timeline.locate(env.cycle)[0] + 3 * PHASES))
     await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(), "first commit")
     bank = run.mutate(run.banks[-1])
@@ -687,7 +688,7 @@ async def commit_at_timeline_move(dut):
     crossing = bench.crossing_ahead(4 * PHASES)
     await run.arm_bx(env.timeline.bx(crossing), bank)
     intended[5] = bench.fire_cycle(crossing)
-    await bench.bcr(intended[5])
+    await bench.bcr(intended[5] + 1 - BCR_EFFECT)
     await env.cycles(4 * PHASES)
     await bench.wait_status(SHADOW_FREE | ARMED, SHADOW_FREE, bench.free_wait(), "second commit")
     await finish_directed(run, "commits at a timeline move", 6, intended)

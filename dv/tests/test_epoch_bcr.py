@@ -13,11 +13,11 @@ from model import frames
 from model.chip import ChipModel, Commit
 from model.config import BankConfig
 from model.frames import Mode, OutLane
-from model.lanepath import CHECK_OFFSET, NUM_LANES, OUT_AFTER_CHECK, PHASES, SLOTS, SetupWrite
+from model.lanepath import (BCR_EFFECT, CHECK_OFFSET, NUM_LANES, OUT_AFTER_CHECK, PHASES, SLOTS,
+                            SetupWrite)
 from tb.cases import seed_of
 from tb.env import Delay
-from test_lane_path import (CRC_POSITION, ECAL_LANES, MAIN_TO_HEADER, LanePath, Plan,
-                            delays_for)
+from test_lane_path import ECAL_LANES, LanePath, Plan, delays_for, restart_skip
 from test_registers import ARM, ARMED, EPOCH_SHIFT, SHADOW_FREE
 
 ORBIT          = 64
@@ -61,10 +61,15 @@ class EpochRun(LanePath):
         self.offset_writes.append((self.env.cycle, offset))
 
     async def bcr_at(self, cycle: int) -> int:
-        """BCR in ``cycle``. One in a phase below the release phase skips a ring entry."""
+        """BCR whose restart follows ``cycle``, the last cycle of the crossing it cuts.
+
+        One that cuts a crossing before its release phase skips a ring entry.
+        Returns the cycle of the restart.
+        """
         if self.env.timeline.locate(cycle)[1] < RELEASE_PHASE:
             self.skip_bcrs.append(cycle)
-        return await self.bcr(cycle)
+        await self.restart_at(cycle + 1)
+        return cycle + 1
 
     # ------------------------------------------------------------------------
     # Commits
@@ -225,11 +230,11 @@ async def bcr_moves_under_commits(dut):
     await run.start()
     h_left = plan.delay.h_left
 
-    # first BCR, in a phase that skips an entry
+    # first BCR, cutting the crossing after phase 2 so that it skips an entry
     origin = run.last_reset() + 3
-    due = env.cycle + 3
+    due = env.cycle + 3 + BCR_EFFECT
     due += (origin + 2 - due) % PHASES
-    await run.bcr(due)
+    await run.restart_at(due + 1)
     run.skip_bcrs.append(due)
     run.base = env.timeline.locate(due + 1)[0]
     env.serializer.start(run.base)
@@ -238,8 +243,8 @@ async def bcr_moves_under_commits(dut):
     async def commit_then_bcr(phases, offset: int, gap: int = 1):
         """Commit, then BCRs from the crossing after the fire, old crossings still in flight.
 
-        Each further BCR comes in the given phase of the crossing that the one
-        before started, which must leave it at least two cycles.
+        Each further BCR cuts the crossing that the one before started after
+        the given phase, which must leave it at least two cycles.
         """
         nonlocal count
         await run.wait_free(f"commit {count}")
@@ -249,7 +254,7 @@ async def bcr_moves_under_commits(dut):
         await run.arm(count, env.timeline.bx(crossing))
         start = env.timeline.start(crossing + h_left + gap)
         for phase in phases:
-            start = await run.bcr_at(start + phase) + 1
+            start = await run.bcr_at(start + phase)
 
     async def bcr_then_commit(phase: int, offset: int, after: int):
         """Armed commit whose BX comes ``after`` crossings past a BCR."""
@@ -289,8 +294,7 @@ async def bcr_moves_under_commits(dut):
     run.run_epoch_model()
     timeline = run.result.timeline
     for error in timeline.bcr_errors:
-        first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
-        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
+        run.skip_windows.append(restart_skip(timeline, error))
     errors = run.refusals + run.check_epochs() + run.compare() + run.check_counters()
     dut._log.info(f"frames compared with the model per output lane: {run.compared}")
     if len(run.result.commit_cycles) != count:

@@ -15,11 +15,11 @@ from model import cluster, frames, hcal, selector, showers
 from model.chip import ChipModel, Commit, down_payload
 from model.config import BankConfig
 from model.frames import Frame, FrameType, Mode, OutLane
-from model.lanepath import NUM_LANES, OUT_AFTER_CHECK, PHASES, expected_types
+from model.lanepath import BCR_EFFECT, NUM_LANES, OUT_AFTER_CHECK, PHASES, expected_types
 from tb.cases import seed_of
-from tb.env import Delay
+from tb.env import BCR_PHASE, Delay
 from tb.serializer import Fault
-from test_lane_path import LanePath, Plan, at_cycle, delays_for
+from test_lane_path import LanePath, Plan, at_cycle, delays_for, restart_skip, schedule_starts
 
 SPARE          = 23
 TARGET_COST    = 4
@@ -111,7 +111,7 @@ class FailoverRun(LanePath):
         """The primary of ``logical`` stays locked but fails every CRC, first to last - 1."""
         self.corrupt.append((self.plan.remap[logical], first, last))
 
-    async def sync(self, phase: int = PHASES - 1):
+    async def sync(self, phase: int = BCR_PHASE):
         await super().sync(phase)
         for physical, first, last in self.corrupt:
             for crossing in range(first, last):
@@ -229,7 +229,7 @@ class FailoverRun(LanePath):
 
     def schedule_cycle(self, crossing: int) -> int:
         """Environment cycle at offset 0 of the schedule crossing ``crossing``."""
-        return self.bcr_cycles[0] + 1 + self.plan.delay.phase + PHASES * crossing
+        return self.bcr_cycles[0] + BCR_EFFECT + self.plan.delay.phase + PHASES * crossing
 
     async def failover_clear(self, crossing: int):
         """FAILOVER_CLEAR completing near offset CLEAR_OFFSET of a schedule crossing."""
@@ -593,7 +593,7 @@ async def bcr_error_while_latched(dut):
     run.move(3, DEATH)
     await run.start()
     await run.sync()
-    await run.bcr(run.schedule_cycle(40) - plan.delay.phase + 6)
+    await run.restart_at(run.schedule_cycle(40) - plan.delay.phase + 7)
     await run.env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
     await run.finish()
 
@@ -602,8 +602,8 @@ async def bcr_error_while_latched(dut):
     timeline = run.result.timeline
     assert len(timeline.bcr_errors) == 1
     error = timeline.bcr_errors[0]
-    starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
-    run.skip_windows.append((error - frames.FRAME_WORDS, starts[0] + OUT_AFTER_CHECK["main"]))
+    starts = schedule_starts(timeline, error)
+    run.skip_windows.append(restart_skip(timeline, error))
     errors = run.compare() + run.check_counters()
     last = len(timeline.phase) - 1
     if run.result.failover.counts(last) != run.failover_counts:

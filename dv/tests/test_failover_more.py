@@ -9,13 +9,13 @@ import pytest
 import sim
 from model import frames, selector
 from model.frames import FrameType, Mode, OutLane
-from model.lanepath import CHECK_OFFSET, CONFIRM, OUT_AFTER_CHECK, PHASES
+from model.lanepath import BCR_EFFECT, CHECK_OFFSET, CONFIRM, OUT_AFTER_CHECK, PHASES
 from tb.cases import seed_of
 from tb.env import Delay
 from test_failover import (DEATH, SPARE, TARGET_COST, FailoverRun, checked_range, failover_plan,
                            finished)
 from test_failover_commit import CHANGE, HCAL_UNUSED, POINTS, check_clean, expect, hcal_run, users
-from test_lane_path import CRC_POSITION, MAIN_TO_HEADER, restart_flags
+from test_lane_path import restart_flags, restart_skip, schedule_starts
 
 BCR_WINDOW      = 32
 SELECTOR_UNUSED = 16
@@ -323,10 +323,10 @@ async def bcr_error_run(run: FailoverRun, bcr_cycle: int, after: int):
     timeline = run.result.timeline
     assert len(timeline.bcr_errors) == 1, timeline.bcr_errors
     error = timeline.bcr_errors[0]
-    starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
+    starts = schedule_starts(timeline, error)
 
     # frames in flight when the timeline restarts may be cut short or moved
-    run.skip_windows.append((error - CRC_POSITION, starts[0] + MAIN_TO_HEADER))
+    run.skip_windows.append(restart_skip(timeline, error))
     errors = run.compare() + run.check_counters() + restart_flags(run, timeline.jumps)
     last = len(timeline.phase) - 1
     if run.result.failover.counts(last) != run.failover_counts:
@@ -361,9 +361,9 @@ async def bcr_error_between_points(dut):
     await run.start()
     await run.sync()
 
-    # phase 9 keeps the frame rhythm, and the BX ID jumps to BCR_OFFSET
+    # acting at phase 0 keeps the frame rhythm, and the BX ID jumps to BCR_OFFSET
     schedule = DEATH + plan.delay.h_left + 6
-    bcr_cycle = run.schedule_cycle(schedule) - plan.delay.phase + PHASES - 1
+    bcr_cycle = run.schedule_cycle(schedule) - plan.delay.phase + PHASES - BCR_EFFECT
     error = await bcr_error_run(run, bcr_cycle, BCR_WINDOW + plan.delay.align + 16)
 
     # a BCR error clears no latch, and main latches on the first frames sent after it
@@ -384,15 +384,15 @@ async def bcr_error_while_spare_locks(dut):
     await run.start()
     await run.sync()
 
-    # four cycles into the spare's second frame, in any timer phase but 9
-    header = run.bcr_cycles[0] + 1 + PHASES * (DEATH + 2) + plan.latencies[SPARE]
-    bcr_cycle = header + 4
-    if (bcr_cycle - run.bcr_cycles[0] - 1) % PHASES == PHASES - 1:
-        bcr_cycle += 1
-    error = await bcr_error_run(run, bcr_cycle, BCR_WINDOW + plan.delay.align + 16)
+    # acting five cycles into the spare's second frame, in any timer phase but 0
+    header = run.effect(0) + PHASES * (DEATH + 2) + plan.latencies[SPARE]
+    effect = header + 5
+    if (effect - run.effect(0)) % PHASES == 0:
+        effect += 1
+    error = await bcr_error_run(run, effect - BCR_EFFECT, BCR_WINDOW + plan.delay.align + 16)
 
     # the spare was still confirming, and no point had a passing spare frame before the BCR
-    assert run.result.traces[SPARE].state[error] == CONFIRM
+    assert run.result.traces[SPARE].state[error + BCR_EFFECT] == CONFIRM
     for point in POINTS:
         cycles = latch_cycles(run, point)
         assert len(cycles) == 1 and cycles[0] > error, (point, cycles)

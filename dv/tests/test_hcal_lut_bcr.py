@@ -13,11 +13,11 @@ from model import hcal
 from model.chip import ChipModel, Commit
 from model.config import BankConfig
 from model.frames import Mode
-from model.lanepath import NUM_LANES, PHASES, SetupWrite
+from model.lanepath import BCR_EFFECT, NUM_LANES, PHASES, SetupWrite
 from tb.cases import seed_of
 from test_failover import FailoverRun, failover_plan
 from test_hcal import HLUT_ACTIVE, HLUT_SHADOW, WAIT_MAX, WAIT_MIN, sparse_tables
-from test_lane_path import CRC_POSITION, MAIN_TO_HEADER, at_cycle, delays_for, restart_flags
+from test_lane_path import at_cycle, delays_for, restart_flags, restart_skip
 
 LOOKUP_CYCLES = 8
 MERGED_MAX    = WAIT_MAX + LOOKUP_CYCLES
@@ -86,14 +86,15 @@ class PhaseMoveRun(FailoverRun):
         self.result = model.run(words, valid, bcr, setup_writes=writes)
         return self.result
 
-    async def set_offset_for(self, cycle: int):
-        """BCR_OFFSET equal to the BX ID that follows ``cycle``, so a BCR there keeps it."""
+    async def set_offset_for(self, effect: int):
+        """BCR_OFFSET equal to the BX ID that follows ``effect - 1``, so a restart in
+        ``effect`` keeps it."""
         env = self.env
-        crossing, _ = env.timeline.locate(cycle)
+        crossing, _ = env.timeline.locate(effect - 1)
         following = (env.timeline.bx(crossing) + 1) % env.timeline.orbit
         await env.set_orbit(offset=following)
         self.offset_writes.append((env.cycle, following))
-        assert env.cycle + 2 < cycle, "BCR_OFFSET written too late"
+        assert env.cycle + 2 < effect - BCR_EFFECT, "BCR_OFFSET written too late"
 
 
 async def access_stream(run: PhaseMoveRun, rng: np.random.Generator, until: int, log: list):
@@ -152,8 +153,7 @@ def restart_skips(run: PhaseMoveRun):
     """Skip the frames a restart may cut, which leave before the first crossing read after it."""
     timeline = run.result.timeline
     for error in timeline.bcr_errors:
-        first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
-        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
+        run.skip_windows.append(restart_skip(timeline, error))
 
 
 @cocotb.test()
@@ -166,7 +166,7 @@ async def waits_around_bcr(dut):
                          failover_en=0)
     plan.route, plan.hcal_lut = sparse_tables(rng)
 
-    # at release phase 0 every BCR but one in phase 9 cuts the crossing being read
+    # at release phase 0 every BCR but one acting at phase 0 cuts the crossing being read
     plan.delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
     run = PhaseMoveRun(dut, plan)
     waits = WaitLog(dut)
@@ -176,16 +176,18 @@ async def waits_around_bcr(dut):
     run.env.add_sampler(waits.sample)
     await shadow_free(run)
 
-    # the BCR keeps the BX ID running, so the buffered crossings still pass and look up
+    # The BCR keeps the BX ID running, so the buffered crossings still pass and look up. The
+    # cycle before each restart, the last of the crossing it cuts, is the reference for the
+    # accesses around it.
     moves = []
-    previous = run.bcr_cycles[0] + PHASES * 8
+    previous = run.effect(0) - 1 + PHASES * 8
     for index in range(bcrs):
         cycle = previous + 1 + PHASES * SPACING + index % (PHASES - 1)
         stream_start = cycle - STREAM_BEFORE - int(rng.integers(0, PHASES))
         await at_cycle(run.env, stream_start - 12)
-        await run.set_offset_for(cycle)
+        await run.set_offset_for(cycle + 1)
         await at_cycle(run.env, stream_start)
-        bcr_task = cocotb.start_soon(run.bcr(cycle))
+        bcr_task = cocotb.start_soon(run.restart_at(cycle + 1))
         await access_stream(run, rng, cycle + NEAR_AFTER, log)
         await bcr_task
         moves.append(cycle)

@@ -8,7 +8,7 @@ from model import cluster, hcal, showers
 from model.chip import ChipModel, place_frames
 from model.config import BankConfig, SetupConfig
 from model.frames import Mode
-from model.lanepath import NUM_LANES, PHASES, Failover, build_frame, expected_types
+from model.lanepath import BCR_EFFECT, NUM_LANES, PHASES, Failover, build_frame, expected_types
 from tb.cases import hcal_case_tables, seeds_of
 from test_hcal import (case_image, directed_cases, hcal_bank, hcal_crossing, random_hcal_lanes,
                        random_tables)
@@ -112,7 +112,7 @@ def failover_degraded(move: int, standby: bool):
     types = expected_types(Mode.ECAL)
     entries = []
     for crossing in range(CROSSINGS):
-        start = 1 + PHASES * crossing
+        start = BCR_EFFECT + PHASES * crossing
         for lane in range(NUM_LANES):
             if types[lane] is not None and not (lane == FAILED and crossing >= FIRST_BAD):
                 entries.append((lane, start, build_frame(crossing, lane, types[lane], [0] * 8),
@@ -122,7 +122,7 @@ def failover_degraded(move: int, standby: bool):
                             None))
         elif standby:
             entries.append((SPARE, start, build_frame(crossing, SPARE, 0, [0] * 8), None))
-    cycles = 1 + PHASES * (CROSSINGS + setup.align + 2)
+    cycles = BCR_EFFECT + PHASES * (CROSSINGS + setup.align + 2)
     words, valid = place_frames(cycles, entries)
 
     enable = sum(1 << lane for lane in range(NUM_LANES) if types[lane] is not None)

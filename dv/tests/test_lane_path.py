@@ -12,13 +12,13 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import sim
 from model import frames, showers
-from model.chip import ChipModel, Commit
+from model.chip import RESTART_FIRST, RESTART_HALO_LAST, RESTART_MAIN_LAST, ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Frame, Mode
-from model.lanepath import (CHECK_OFFSET, NUM_LANES, PHASES, RX_VALID_LAT, consumed_lanes,
-                            counter_value, expected_types, latency_register)
+from model.lanepath import (BCR_EFFECT, CHECK_OFFSET, NUM_LANES, PHASES, RX_VALID_LAT,
+                            consumed_lanes, counter_value, expected_types, latency_register)
 from tb.cases import seed_of, seeds_of
-from tb.env import Delay, Env
+from tb.env import BCR_PHASE, Delay, Env
 from tb.serializer import Fault
 
 ECAL_LANES = [lane for lane, kind in enumerate(expected_types(Mode.ECAL)) if kind is not None]
@@ -225,22 +225,22 @@ class LanePath:
         setup.lane_latency = list(plan.latencies)
         return setup
 
-    async def sync(self, phase: int = PHASES - 1):
+    async def sync(self, phase: int = BCR_PHASE):
         """BCR, serializers from the first crossing after it, a commit a few crossings later.
 
-        The BCR comes in ``phase`` of the timer as it runs from reset. In phase
-        9 the restart moves the BX ID but not the phase.
+        The BCR comes in ``phase`` of the timer as it runs from reset. In
+        BCR_PHASE the restart moves the BX ID but not the phase.
         """
         env, plan, regs = self.env, self.plan, self.regs
         origin = self.last_reset() + 1 + RESET_SYNC
         due = env.cycle + 3
         due += (origin + phase - due) % PHASES
         bcr = await self.bcr(due)
-        self.base = env.timeline.locate(bcr + 1)[0]
+        self.base = env.timeline.locate(bcr + BCR_EFFECT)[0]
         env.serializer.start(self.base)
 
         # the commit must be armed well before its crossing reaches the left point
-        first = bcr + 1 + plan.delay.phase
+        first = bcr + BCR_EFFECT + plan.delay.phase
         crossing = max(3, -(-(env.cycle + 24 - first) // PHASES) - plan.delay.h_left)
         self.commit_crossing = crossing
         await env.write(regs.REG_COMMIT_BX, (plan.bcr_offset + crossing) % plan.orbit)
@@ -261,6 +261,14 @@ class LanePath:
                            "cycles after rst_n was last low")
         self.bcr_cycles.append(driven)
         return driven
+
+    async def restart_at(self, cycle: int) -> int:
+        """BCR whose restart acts in ``cycle``. Returns the cycle of the pulse."""
+        return await self.bcr(cycle - BCR_EFFECT)
+
+    def effect(self, index: int = -1) -> int:
+        """Cycle in which the restart of a BCR acts."""
+        return self.bcr_cycles[index] + BCR_EFFECT
 
     async def finish(self):
         """Stop the serializers, let every lane settle and read the counters and status."""
@@ -307,7 +315,7 @@ class LanePath:
     def schedule_start(self, crossing: int, bcr_index: int = 0) -> int:
         """Model cycle at offset 0 of the schedule crossing named by ``crossing``."""
         bcr = self.model_cycle(self.bcr_cycles[bcr_index])
-        return bcr + 1 + self.plan.delay.phase + PHASES * crossing
+        return bcr + BCR_EFFECT + self.plan.delay.phase + PHASES * crossing
 
     def release(self, point: str, crossing: int):
         """Model release of ``crossing`` (counted from the first BCR) at a read point."""
@@ -322,14 +330,15 @@ class LanePath:
     # ------------------------------------------------------------------------
     # Comparison
     # ------------------------------------------------------------------------
-    def compare(self) -> List[str]:
+    def compare(self, since: Optional[int] = None) -> List[str]:
         """Every output word from the first schedule crossing after the first BCR.
 
-        The words are taken from the pins, so a frame is compared whatever
-        happens around it.
+        ``since`` moves the start to an earlier model cycle of the first
+        check. The words are taken from the pins, so a frame is compared
+        whatever happens around it.
         """
         result = self.result
-        start = self.schedule_start(0)
+        start = self.schedule_start(0) if since is None else since
         end = len(result.timeline.phase) - frames.FRAME_WORDS
         errors = []
 
@@ -419,13 +428,13 @@ def restart_flags(run: LanePath, jumps) -> List[str]:
     """Whole frames whose header leaves in a restart window carry the degraded bit.
 
     Section 5.1: after a BCR in cycle t that moves the timeline, maxima and
-    candidate headers in t + 3 to t + 32 and halo headers in t + 3 to t + 14.
+    candidate headers in t + 5 to t + 34 and halo headers in t + 5 to t + 16.
     """
     errors, seen = [], 0
     for jump in jumps:
         for lane in range(frames.NUM_OUT_LANES):
-            last = jump + (14 if lane in (1, 2) else 32)
-            for header in range(jump + 3, last + 1):
+            last = jump + (RESTART_HALO_LAST if lane in (1, 2) else RESTART_MAIN_LAST)
+            for header in range(jump + RESTART_FIRST, last + 1):
                 words, present = run.out_words(lane, header)
                 if not all(present):
                     continue
@@ -440,6 +449,21 @@ def restart_flags(run: LanePath, jumps) -> List[str]:
     if not seen:
         errors.append("no whole frame left inside a restart window")
     return errors
+
+
+def schedule_starts(timeline, pulse: int) -> List[int]:
+    """Offset-0 cycles from the restart of the BCR in ``pulse`` on."""
+    return [t for t in range(pulse + BCR_EFFECT, len(timeline.offset)) if timeline.offset[t] == 0]
+
+
+def restart_skip(timeline, pulse: int) -> tuple:
+    """Header cycles that the restart of the BCR in ``pulse`` may cut or move.
+
+    They run from the first frame in flight when the restart acts to the
+    first maxima header of a crossing read after it.
+    """
+    effect = pulse + BCR_EFFECT
+    return effect - frames.FRAME_WORDS, schedule_starts(timeline, pulse)[0] + MAIN_TO_HEADER
 
 
 async def clean_run(dut, plan: Plan) -> LanePath:
@@ -467,7 +491,7 @@ async def clean_traffic(dut):
 async def first_bcr_mid_crossing(dut):
     """The first BCR restarts the timer in whatever phase it arrives."""
     previous = None
-    for phase in range(PHASES - 1):
+    for phase in [phase for phase in range(PHASES) if phase != BCR_PHASE]:
         plan = random_plan(seed_of("test_lane_path", "first_bcr_mid_crossing") + phase,
                            crossings=20)
         plan.delay = Delay(h_left=0, h_down=0, align=31, phase=9)
@@ -739,10 +763,10 @@ async def header_points_at_pending_slot(dut):
 # Orbits and BCR
 # ----------------------------------------------------------------------------
 async def periodic_bcr(run: LanePath, orbits: int):
-    """A correct BCR once per orbit, in phase 9 of the crossing before BCR_OFFSET."""
-    first = run.bcr_cycles[0] + 1
+    """A correct BCR once per orbit, acting at phase 0 of BX ID BCR_OFFSET."""
+    first = run.effect(0)
     for orbit in range(1, orbits + 1):
-        await run.bcr(first + PHASES * run.plan.orbit * orbit - 1)
+        await run.restart_at(first + PHASES * run.plan.orbit * orbit)
 
 
 def with_align(plan: Plan, align: int) -> Plan:
@@ -803,9 +827,10 @@ async def bcr_errors(dut):
     run = await clean_run(dut, plan)
     env = run.env
 
-    # in phase 6 of crossing 20, then in phase 9 of a crossing that is not the orbit's last
-    await run.bcr(run.bcr_cycles[0] + 1 + PHASES * 20 + 6)
-    await run.bcr(run.bcr_cycles[1] + 1 + PHASES * 50 + 9)
+    # acting in phase 7 of crossing 20, then at the start of a crossing whose BX ID is not
+    # BCR_OFFSET
+    await run.restart_at(run.effect(0) + PHASES * 20 + 7)
+    await run.restart_at(run.effect(1) + PHASES * 51)
     await env.until(run.bcr_cycles[0] + PHASES * plan.crossings)
     await run.finish()
 
@@ -814,13 +839,12 @@ async def bcr_errors(dut):
     assert len(timeline.bcr_errors) == 2
     for error in timeline.bcr_errors:
         # frames in flight when the timeline restarts may be cut short or moved
-        first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
-        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
+        run.skip_windows.append(restart_skip(timeline, error))
     errors = run.compare() + run.check_counters() + restart_flags(run, timeline.jumps)
     assert not errors, "\n".join(errors)
 
     for error in timeline.bcr_errors:
-        starts = [t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0]
+        starts = schedule_starts(timeline, error)
         for point, releases in run.result.releases.items():
             inside = [rel for rel in releases if starts[0] <= rel.check_cycle < starts[32]]
             assert len(inside) == 32 and all(rel.degraded for rel in inside), point
@@ -833,8 +857,8 @@ async def bcr_errors(dut):
 async def restart_window_phases(dut):
     """A timeline-moving BCR in each phase flags every frame of its restart window.
 
-    With RELEASE_PHASE 9 a BCR in phase 9 keeps the schedule offset running,
-    so the halo frames of the crossing in flight leave up to 14 cycles after it.
+    With RELEASE_PHASE 9 a BCR in phase 7 keeps the schedule offset running,
+    so the halo frames of the crossing in flight leave up to 16 cycles after it.
     """
     seed = seed_of("test_lane_path", "restart_window_phases")
     plan = random_plan(seed, orbit=64, bcr_offset=5)
@@ -847,7 +871,7 @@ async def restart_window_phases(dut):
     env = run.env
 
     for phase in range(PHASES):
-        await run.bcr(run.bcr_cycles[-1] + 1 + PHASES * spacing + phase)
+        await run.bcr(run.effect() + PHASES * spacing + phase)
     await env.until(run.bcr_cycles[-1] + PHASES * 20)
     await run.finish()
 
@@ -855,12 +879,11 @@ async def restart_window_phases(dut):
     timeline = run.result.timeline
     assert len(timeline.bcr_errors) == PHASES
     for error in timeline.bcr_errors:
-        first = next(t for t in range(error + 1, len(timeline.offset)) if timeline.offset[t] == 0)
-        run.skip_windows.append((error - CRC_POSITION, first + MAIN_TO_HEADER))
+        run.skip_windows.append(restart_skip(timeline, error))
     errors = run.compare() + run.check_counters() + restart_flags(run, timeline.jumps)
     assert not errors, "\n".join(errors)
 
-    # a whole halo frame at the last cycle of its window, 14 cycles after the BCR
+    # a whole halo frame at the last cycle of its window, 16 cycles after the BCR
     def halo_at(header: int) -> bool:
         for lane in (frames.OutLane.HALO_DOWN, frames.OutLane.HALO_LEFT):
             words, present = run.out_words(int(lane), header)
@@ -869,8 +892,8 @@ async def restart_window_phases(dut):
                 return True
         return False
 
-    assert any(halo_at(jump + 14) for jump in timeline.jumps), \
-        "no halo frame 14 cycles after a timeline restart"
+    assert any(halo_at(jump + RESTART_HALO_LAST) for jump in timeline.jumps), \
+        "no halo frame 16 cycles after a timeline restart"
 
 
 @cocotb.test()
@@ -1063,14 +1086,14 @@ def test_model_release_rule():
                 timeline = Timeline(setup, cycles, [0])
                 words, valid = [0] * cycles, [0] * cycles
                 for crossing in range(6):
-                    start = 1 + PHASES * crossing + latency
+                    start = BCR_EFFECT + PHASES * crossing + latency
                     frame = build_frame((50 + crossing) % 3564, 0, 1, [crossing] * 8)
                     words[start:start + 10], valid[start:start + 10] = frame, [1] * 10
                 trace = run_receiver(timeline, words, valid, latency)
 
                 distance = align - (latency + 2 - phase) // PHASES
                 released = 1 <= distance <= 31 and PHASES * align + phase >= latency + 14
-                check = 1 + PHASES * (4 + align) + phase
+                check = BCR_EFFECT + PHASES * (4 + align) + phase
                 sample = trace.samples["main"][check]
                 seen = sample.valid and sample.tag.bx == 54
                 assert seen == released, (align, phase, latency)

@@ -12,7 +12,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import sim
 from model import frames
 from model.frames import FrameType, Mode, OutLane
-from tb.env import Delay, Env
+from tb.env import BCR_EFFECT, Delay, Env
 from tb.serializer import Fault
 
 # ----------------------------------------------------------------------------
@@ -492,11 +492,11 @@ class Bench:
             raise AssertionError(f"BCR driven in cycle {driven}, due in {cycle}")
         return driven
 
-    async def bad_bcr(self, phase: int = 4) -> int:
-        """A BCR in a phase other than 9, which the block must count as an error."""
+    async def bad_bcr(self, phase: int = 5) -> int:
+        """A BCR whose restart acts in ``phase``, not 0, which the block must count as an error."""
         env = self.env
         cycle = env.cycle + 3
-        while env.timeline.locate(cycle)[1] != phase:
+        while env.timeline.locate(cycle + BCR_EFFECT)[1] != phase:
             cycle += 1
         return await self.bcr(cycle)
 
@@ -606,7 +606,7 @@ async def synced(dut, delay: Optional[Delay] = None, orbit: Optional[int] = None
     bench = await started(dut, seed)
     await bench.setup_timing(delay, orbit, offset)
     await bench.bcr()
-    await bench.env.cycles(2)
+    await bench.env.cycles(BCR_EFFECT + 1)
     return bench
 
 
@@ -1266,7 +1266,7 @@ async def counters_and_clears(dut):
     await bench.expect(regs.REG_BCR_ERRORS, 1, what="one BCR error")
     await bench.put(regs.REG_BCR_ERRORS, 0x1234, what="clear")
     await bench.expect(regs.REG_BCR_ERRORS, 0, what="after a write")
-    await bench.bad_bcr(phase=0)
+    await bench.bad_bcr(phase=1)
     await env.cycles(2 * PHASES)
     await bench.expect(regs.REG_BCR_ERRORS, 1, what="second BCR error")
 

@@ -154,7 +154,7 @@ class SelectorPath(LanePath):
         bank = self.placed(bank)
         await self.write_bank(bank)
 
-        first = self.bcr_cycles[0] + 1 + plan.delay.phase
+        first = self.effect(0) + plan.delay.phase
         crossing = -(-(env.cycle + COMMIT_MARGIN - first) // PHASES) - plan.delay.h_left + ahead
         commit_bx = (plan.bcr_offset + crossing) % plan.orbit
         await env.write(regs.REG_COMMIT_BX, commit_bx)

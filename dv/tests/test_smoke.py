@@ -7,7 +7,7 @@ import cocotb
 import sim
 from model import frames
 from model.frames import Mode, OutLane
-from tb.env import Env
+from tb.env import BCR_EFFECT, Env
 
 # ----------------------------------------------------------------------------
 # Values from the interface specification
@@ -89,7 +89,7 @@ async def idle_frames(dut):
 
     assert await env.read(env.regs.REG_STATUS) & env.regs.STATUS_BX_SYNCED_MASK
     assert env.monitor_errors() == []
-    check_frames(env, bcr + 1 + env.delay.phase + 32 + frames.PHASES, RUN_CROSSINGS)
+    check_frames(env, bcr + BCR_EFFECT + env.delay.phase + 32 + frames.PHASES, RUN_CROSSINGS)
 
 
 @cocotb.test()
@@ -118,7 +118,7 @@ async def lanes_lock(dut):
 
     # lanes stay disabled, so the outputs are unchanged
     assert env.monitor_errors() == []
-    check_frames(env, bcr + 1 + env.delay.phase + 32 + frames.PHASES, RUN_CROSSINGS)
+    check_frames(env, bcr + BCR_EFFECT + env.delay.phase + 32 + frames.PHASES, RUN_CROSSINGS)
 
 
 # ----------------------------------------------------------------------------

@@ -13,7 +13,7 @@ from model.config import BankConfig
 from model.frames import Mode, OutLane
 from tb import spy as access
 from tb.cases import seed_of
-from tb.env import RESET_RELEASE, Env
+from tb.env import BCR_EFFECT, RESET_RELEASE, Env
 from tb.spy import CAPTURE, CAPTURING, PLAYBACK, PLAYING, TRIGGERED, WRAPPED, Pins
 
 # ----------------------------------------------------------------------------
@@ -361,9 +361,9 @@ async def inject_showers(dut):
     for monitor in env.monitors:
         monitor.clear()
 
-    # a BCR that moves the timeline by four cycles
+    # a BCR that restarts the timeline in phase 5
     crossing, _ = env.timeline.locate(env.cycle)
-    await env.until(env.timeline.start(crossing + 1) + 3)
+    await env.until(env.timeline.start(crossing + 1) + 4 - BCR_EFFECT)
     moved = await env.bcr()
     map_pattern(moved, 12)
     await env.until(moved + 50 * frames.PHASES)
