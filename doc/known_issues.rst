@@ -71,15 +71,14 @@ None at present.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN now reaches one unit, and each decode group of the
-  aligner has its own offset copy. The worst path of the design is the main tag read at a BCR. At
-  RELEASE_PHASE 0 the pin ``bcr`` reaches the tag RAM read port of every lane in its own cycle,
-  through the timer's next state and ``bxt_start_next``, which section 4.2 of the microarchitecture
-  specification gives 1,000 ps at the timer's boundary. The timer delivers it at 1,467 ps, with the
-  500 ps input delay of the pin, past that budget, so neither partition can meet it on this path as
-  budgeted. One gate in the aligner takes 789 ps to drive the read enables, which leaves the aligner
-  10.0 ps of slack. It meets, but with no margin for wires. Reading the main tag one cycle later at
-  such a BCR, or a registered copy of the strobe per lane group, would remove the path and is not
-  done. ``cfg_setup_moved`` is read by 25 units, with 1,302.7 ps of slack through it.
+  aligner has its own offset copy. The worst path of the last ``make synth`` was the main tag read
+  at a BCR, where the pin ``bcr`` reached the tag RAM read port of every lane in its own cycle (1,467
+  ps at the timer's boundary against its 1,000 ps budget, +10.0 ps in the aligner). ``bcr`` now goes
+  into a flop at the pin and the timer decodes the restart a cycle ahead, so the tag read strobe and
+  slot reach the tag RAMs from timer flops, one copy per six lanes, and the aligner's own offset copy
+  that drove the tag read decode through one gate is gone. ``make synth`` has not been run on this
+  RTL, so the new worst path of the aligner and its slack are not known. ``cfg_setup_moved`` is read
+  by 25 units, with 1,302.7 ps of slack through it in that run.
 * The receiver forms its tag write address apart from the slot masks, with a wrap test on the upper
   seven BX bits that is exact only while ORBIT_LEN is at least 63. The register refuses values below
   64, and ``a_tag_slot`` in the receiver checker compares the address with the slot on every tag
@@ -106,14 +105,17 @@ None at present.
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
+* The timer decides a release-phase wait one cycle ahead of the units' timeline, so it samples
+  RELEASE_PHASE in offset 8. A DELAY write that changes RELEASE_PHASE and completes in offset 8 or 9
+  takes effect at the end of the next schedule crossing, while the reference model takes it at the
+  end of the crossing in progress when the write completes in offset 8 or 9 (section 5.4 of the
+  interface specification). The setup traffic tests write at offset 4 and do not meet the case.
 * The bound stream checkers of the tower, cluster former and maximum finder hold their order checks
   off for 40 cycles after a stream is cut, so a fault in those cycles is not seen by them.
 * The output framer checker is bound to ``epc_top``, so a testbench of the framer alone needs its own
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* A setup write made before the first BCR marks no degraded window. The frames it discards are
-  flagged by the lane checks, but a crossing that it repeats or skips is not.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
 * Around a BCR that moves the timeline an HCAL match LUT access waits longer than the 11 wait states

@@ -47,9 +47,10 @@ Down halo      7                 8                 8             10 (``EPC_DOWN_
 =============  ================  ================  ============  =====================
 
 The cycle before offset 0 is normally offset 9, or the last cycle of a release-phase wait. At
-RELEASE_PHASE 0 a BCR that moves the timeline makes the next cycle offset 0 from any offset, and
-the main tag is then read in the cycle of the BCR in place of the left or down tag of the cut
-schedule crossing.
+RELEASE_PHASE 0 a BCR that moves the timeline makes its restart cycle offset 0 from any offset, and
+the main tag is then read in the cycle before the restart in place of the left or down tag of the
+cut schedule crossing. The timer decides this a cycle ahead (section 3.3), so the tag RAMs are still
+read from timer flops.
 
 Data row ``j`` of a slot holds payload words ``2j+1`` (bits 31:0) and ``2j+2`` (bits 63:32). The
 slot of a crossing with sequence number ``s`` occupies rows ``4s`` to ``4s+3``. The main stream
@@ -60,8 +61,8 @@ at offset 10, which is offset 0 of the next schedule crossing.
 A BCR that moves the timeline cuts a running stream at the next start offset of that stream. A
 stream that is still running when its point makes the next evaluation (offset 1 for the main stream,
 offset 2 for the left stream) is cut there instead, because the point's BX ID, epoch and degraded
-bit change after that cycle. Without this cut, a BCR in timer phase 8 at RELEASE_PHASE 0 would let
-the last main word of the old crossing arrive with the BX ID of the new one, and the HCAL combiner
+bit change after that cycle. Without this cut, a restart in place of timer phase 9 at RELEASE_PHASE 0
+(a ``bcr`` pulse in phase 6) would let the last main word of the old crossing arrive with the BX ID of the new one, and the HCAL combiner
 would file the old ECAL maxima under the new crossing.
 
 2.2 Receiver latencies
@@ -248,39 +249,58 @@ below the lane region and to the HCAL combiner otherwise. The PID and HCAL parit
 -------------------------------
 
 The timer keeps the phase, the BX counter (wrapping at ORBIT_LEN), the free-running 5-bit sequence
-counter and the schedule offset, and loads the point values on entering offset 0. The point of a
-read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 32``, where ``bx``
-and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
-schedule crossings that start after a BCR error, or after ``cfg_setup_moved`` while the timer is
-synced. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
-whose value differs from the register in any field. Each receiver registers it and in the next cycle
-clears all its slot valid and pending bits, which wins over a header accepted in that cycle.
+counter and the schedule offset in a lead timeline, which runs one cycle ahead of the timeline that
+the units see. Every output of the timer is a flop loaded from the lead registers, so the units'
+timeline is the lead one cycle later, and what a unit needs a cycle early is decoded from the lead's
+next state and registered. The point of a read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and
+sequence ``(seq - D) mod 32``, where ``bx`` and ``seq`` are the local values in the cycle at offset
+0. The points load in the cycle before offset 0, from the lead values and the setup values of that
+cycle.
+
+``bcr`` goes straight into a flop on the timer's own reset. The lead acts on the registered pulse,
+so a pulse in cycle ``t`` restarts the lead in ``t + 2`` and the units in ``t + 3``, with the
+BCR_OFFSET of cycle ``t + 1``. The lead compares BCR_OFFSET with its own successor BX ID, wrapped at
+ORBIT_LEN, and a pulse that meets the lead at phase 9 with the two equal changes nothing. The
+restart, error and synced decisions are registered twice, so ``bxt_restart``, ``bxt_bcr_error`` and
+``bxt_synced`` change in cycle ``t + 3`` with the units' phase 0.
+
+``bxt_disturbed`` is loaded in the cycle before each offset 0 and holds through the schedule
+crossing. It is set for the 32 schedule crossings that start after a BCR error takes effect, or
+after ``cfg_setup_moved`` while the timer is synced, and for every schedule crossing that starts
+while BX_SYNCED is clear, the first one out of reset included. ``epc_cfg_setup`` raises
+``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY whose value differs from the
+register in any field. Each receiver registers it and in the next cycle clears all its slot valid
+and pending bits, which wins over a header accepted in that cycle.
 
 The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
-the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
-the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
-like the offset 0 it replaces, because the left stream picks the high word of its last row on an
-even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that
-moves the timeline takes RELEASE_PHASE at once. ``bxt_start_next`` is high when the next cycle is
-offset 0 and ``bxt_main_seq_next`` is the main sequence number loaded there. Both come from the
-timer's next-state values, so they also cover the last cycle of a wait and a BCR at RELEASE_PHASE
-0, and the aligner reads the main tag with them. They are the only outputs that ``bcr`` reaches in
-its own cycle. ``bxt_select`` carries the aligner's evaluation cycles (offsets 1, 2 and 9)
-decoded from the next offset and registered, so that the failover and keep logic starts from flops.
+the two differ at the lead's offset 9, the lead holds the offset at the wait value 10 until the
+cycle before the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait
+value is even, like the offset 0 it replaces, because the left stream picks the high word of its last
+row on an even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR
+that moves the timeline takes RELEASE_PHASE at once. Because the lead decides the wait, RELEASE_PHASE
+is sampled in the units' offset 8.
 
-Every unit that reads the timeline gets its own registered copy, loaded from the same next-state
-values as the timer's own registers, so the copies hold the same values in the same cycles and no
-net that leaves the timer reaches more than one unit. The copies are listed in the following table.
-They carry a keep attribute, which ``syn/synth.tcl`` moves to their flops so that synthesis does
-not merge them.
+The aligner's cycle-ahead signals are all registered in the timer. ``bxt_select`` carries the
+evaluation cycles (offsets 1, 2 and 9). The tag RAM read strobe ``bxt_tag_re`` is high in the cycle
+before every offset 0 (the main tag, which also covers the last cycle of a wait and a restart at
+RELEASE_PHASE 0), at offset 0 (left) and at offset 7 (down), and ``bxt_tag_raddr`` holds the slot,
+the main one winning. The main slot is formed with the ALIGN value of the cycle before the point load,
+so in the cycle after a DELAY write it can be the old slot. That write discards every held frame,
+and the aligner fails a tag read from any other slot than the one it checks, so the crossing reads
+as zero either way.
+
+Every unit that reads the timeline gets its own registered copy, loaded from the lead registers in
+the same cycle, so the copies hold the same values in the same cycles and no net that leaves the
+timer reaches more than one unit. The copies are listed in the following table. They carry a keep
+attribute, which ``syn/synth.tcl`` moves to their flops so that synthesis does not merge them.
 
 =========================  ==================================================================  ======
 Consumer                   Signals                                                             Copies
 =========================  ==================================================================  ======
 Lane receiver              ``bxt_bx``, ``bxt_phase``, ``bxt_offset``, ``bxt_main_bx``,          24
                            ``bxt_main_seq``, ``bxt_main_base`` (ports ``bxt_rx_*``)
-Aligner                    ``bxt_offset``, ``bxt_select`` and the bx and seq of the three      1
-                           read points
+Aligner                    ``bxt_select`` and the bx and seq of the three read points          1
+Aligner tag RAMs           ``bxt_tag_re``, ``bxt_tag_raddr``, one copy per six lanes           4
 Aligner decode groups      ``bxt_offset`` (ports ``bxt_aln_offsets``), one copy each for the    4
                            buffer read, stream, check and left-halo decodes
 Aligner crossbar           bit 0 of ``bxt_offset`` (port ``bxt_aln_odd``)                       1
@@ -292,8 +312,8 @@ Spy                        ``bxt_bx``, ``bxt_phase``                            
 ``bxt_main_base`` is ``(bxt_main_seq - bxt_main_bx) mod 32``. The timer forms it from the same borrow
 as the main point BX, so it adds no depth to the point loads.
 
-``bxt_main_seq_next``, ``bxt_disturbed``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have
-one reader each and are not copied.
+``bxt_disturbed``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have one reader each and are
+not copied.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -671,7 +691,6 @@ the arrival times add up along the path. The three register-bus signals decoded 
 ========================================================  ===========  ==================  ============
 Signals                                                   Driver       Consumer            Arrival (ps)
 ========================================================  ===========  ==================  ============
-``bxt_main_seq_next``, ``bxt_start_next``                 BX timer     Aligner             1,000
 ``cfg_setup_moved``, ``cfg_force_hunt``,                  Config       BX timer,           1,250
 ``cfg_cnt_clear``, ``cfg_failover_clear``                              receivers, aligner
 ``apb_pslverr``                                           Config       Block pin           1,250

@@ -309,17 +309,17 @@ module epc_bx_timer #(
   // restarts the schedule it wins over the left or down tag of the crossing
   // that it cuts.
   //
-  // Its slot is taken with the ALIGN value of the cycle before the point load.
-  // The two differ only in the cycle after a DELAY write, which discards every
-  // held frame, and the aligner then fails the stale tag by its slot number.
+  // The main slot is taken with the ALIGN value of the cycle before the point
+  // load. The two differ only in the cycle after a DELAY write, which discards
+  // every held frame, and the aligner then fails the stale tag by its slot.
   wire bxt_tag_left = (bxt_offset_q == OFS_LEFT_TAG);
   wire bxt_tag_down = (bxt_offset_q == OFS_DOWN_TAG);
   wire bxt_tag_re = bxt_offset_enter | bxt_tag_left | bxt_tag_down;
   wire [EPC_SEQ_W-1:0] bxt_tag_raddr = bxt_offset_enter ? bxt_seq_d - cfg_align_i :
                                        bxt_tag_left ? bxt_left_seq_d : bxt_down_seq_q;
 
-  // The left tag is read at offset 0, so its slot is the one that the points
-  // load in the same cycle. Out of reset the timeline is at offset 0.
+  // The left tag is read at offset 0, so its slot is the left point value
+  // that loads with it. The timeline leaves reset at offset 0.
   localparam TAG_RE_RST = (OFS_LEFT_TAG == PHASE_ZERO) | (OFS_DOWN_TAG == PHASE_ZERO);
 
   genvar group;

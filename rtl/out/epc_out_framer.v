@@ -55,9 +55,11 @@ module epc_out_framer (
   // Timeline restart window
   // --------------------------------------------------------------------------
   // A BCR that moves the timeline cuts the crossings whose read had begun, so
-  // their frames are flagged. The restart pulse comes one cycle after the BCR
-  // and a header two cycles after its strobe. Halo headers are flagged up to
-  // HALO_HEADER_LAST cycles after the BCR and result headers up to EPC_K_MAIN.
+  // their frames are flagged. The restart pulse comes with the first cycle of
+  // the new timeline, three cycles after the pin, and a header two cycles
+  // after its strobe. Counted from the cycle before the pulse, halo headers
+  // are flagged up to HALO_HEADER_LAST cycles later and result headers up to
+  // EPC_K_MAIN.
   localparam integer RESTART_W = 5;
   localparam integer HALO_HEADER_LAST = 14;
   localparam integer MAIN_LAST = EPC_RES_OFS - 1;

@@ -10,9 +10,7 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
 PNR_MACROS           = fakeregfile_128x64 fakeregfile_32x46
 PNR_DIE_SIDE         = 165
 
-PNR_UNREGISTERED_IN  = bxt_main_seq_next_i*  1000 \
-                       bxt_start_next_i      1000 \
-                       cfg_cnt_clear_i*      1250 \
+PNR_UNREGISTERED_IN  = cfg_cnt_clear_i*      1250 \
                        cfg_failover_clear_i  1250 \
                        rx_buf_we_i*          1750 \
                        rx_tag_we_i*          1750 \

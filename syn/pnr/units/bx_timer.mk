@@ -7,5 +7,3 @@ PNR_MACROS           =
 PNR_DIE_SIDE         = 65
 
 PNR_UNREGISTERED_IN  = cfg_setup_moved_i     1250
-PNR_UNREGISTERED_OUT = bxt_main_seq_next_o*  1500 \
-                       bxt_start_next_o      1500
