@@ -76,9 +76,14 @@ None at present.
   ps at the timer's boundary against its 1,000 ps budget, +10.0 ps in the aligner). ``bcr`` now goes
   into a flop at the pin and the timer decodes the restart a cycle ahead, so the tag read strobe and
   slot reach the tag RAMs from timer flops, one copy per six lanes, and the aligner's own offset copy
-  that drove the tag read decode through one gate is gone. ``make synth`` has not been run on this
-  RTL, so the new worst path of the aligner and its slack are not known. ``cfg_setup_moved`` is read
-  by 25 units, with 1,302.7 ps of slack through it in that run.
+  that drove the tag read decode through one gate is gone. ``make synth`` on this RTL leaves the
+  aligner +726.9 ps and the timer +1,153.7 ps. The aligner's worst path is now the buffer read
+  enable, where one inverter in the timer drives the read offset copy across the aligner (595 ps)
+  and one gate in the aligner drives the 24 buffer RAMs (785 ps). The worst slack of the design in
+  that run is +614.7 ps in the configuration unit, on an APB address path that the change does not
+  touch. Units that the change does not touch moved by up to 180 ps between the two runs, so that
+  figure is not a result of the change. ``cfg_setup_moved`` is read by 25 units, with 1,448.9 ps of
+  slack through it.
 * The receiver forms its tag write address apart from the slot masks, with a wrap test on the upper
   seven BX bits that is exact only while ORBIT_LEN is at least 63. The register refuses values below
   64, and ``a_tag_slot`` in the receiver checker compares the address with the slot on every tag
