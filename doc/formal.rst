@@ -87,13 +87,15 @@ proof passed and the target took 135 s on the machine under load from other work
      - pass
      - 10.3 s
      - ``epc_lane_sync_checker``
-   * - Phase 0 to 9, BX below ORBIT_LEN, orbit wrap, BCR restart and BCR error, offset steps and
-       release-phase wait, evaluation strobes at offsets 1, 2 and 9, read-point BX and sequence
+   * - Phase 0 to 9, BX below ORBIT_LEN, orbit wrap, BCR restart three cycles after the pin and
+       BCR error, offset steps and release-phase wait, evaluation strobes at offsets 1, 2 and 9,
+       tag read strobe and slot, disturbed window and every crossing before the first BCR
+       disturbed, read-point BX and sequence
      - ``epc_bx_timer``
      - smtbmc yices
      - proof (k-induction, 14)
      - pass
-     - 26.3 s
+     - 3.9 s
      - ``epc_bx_timer_checker``, ``epc_bx_timer_rules_checker``
    * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
        epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, no crossing at a
@@ -171,7 +173,9 @@ basecase of depth 12 is shorter than four missed markers, and the target fails o
 undecided proof. The faults of the frame-sync, failover and monitor proofs gave the same results
 again after the reference machines were moved into ``dv/sva``. The CRC feedback tap fault now fails
 the frame-sync proof as well, which passed it before because its reference machine used
-``epc_crc16_d32``.
+``epc_crc16_d32``. After ``bcr`` was registered at the pin, the timer proof failed on three
+faults in a copy of the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term left
+out of the disturbed flag, and the disturbed count loaded a cycle early.
 
 3. Assumptions
 ==============
@@ -244,8 +248,12 @@ the unit's CRC step also fails the frame-sync proof and the checker.
 The APB proof does not show that a window access completes, because that depends on the unit
 behind the window. The specification's bound on its wait states is checked in simulation.
 
-The BX timer, failover and monitor harnesses read only the ports of their units and the rules of
-the specification. A change that keeps the ports and the rules keeps them valid. A new input port
+The failover and monitor harnesses read only the ports of their units and the rules of the
+specification. A change that keeps the ports and the rules keeps them valid. The BX timer harness
+also asserts that its reference sequence and disturbed count equal ``bxt_seq_q`` and
+``bxt_disturb_count_q`` of the timer one cycle earlier. k-induction needs them, because a release
+phase wait can keep the schedule away from offset 0 for longer than the depth, so renaming those
+registers breaks the harness. A new input port
 is left undriven by the harness and must be added to it. ``epc_ref_failover`` also encodes the
 clear rules and the drop of a moved lane's latch at a commit, with the bank and the moved lanes as
 free inputs.
