@@ -165,8 +165,17 @@ them.
        stored, and every frame against the model outside the crossings that each BCR cuts
    * - ``dv/tests/test_bcr_phase_move.py``
      - The first crossing read after a BCR that keeps the BX ID, compared with the model on the
-       maxima and unerased maxima lanes, for BCR errors in timer phases 0 to 8 and for a first BCR
-       in phase 3 with the senders running from reset
+       maxima and unerased maxima lanes, for BCR errors whose restart acts in timer phases 1 to 9
+       and for a first BCR acting in phase 4 with the senders running from reset
+   * - ``dv/tests/test_bcr_sync.py``
+     - The cycle of a BCR seen through LANE_STATUS of probe lanes whose headers reach the pins from
+       the pulse to the second crossing after it, for a first BCR in phases 4 and 8 (BX_SYNCED read
+       two and three cycles after the pulse), a natural BCR in phase 7, a BCR in phase 9 and two
+       pulses in consecutive cycles that load different BCR_OFFSET values. No lane is live, so every
+       frame before the first BCR must be degraded by the timer alone, and the natural BCR's window
+       must hold no degraded frame. DELAY (ALIGN down and up by two) and ORBIT_LEN written under
+       ECAL traffic before the first BCR, with every frame up to its restart windows degraded, the
+       skipped and repeated crossings at the main point, and every frame against the model
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
