@@ -41,7 +41,7 @@ async def first_crossing_after_move(dut):
     await run.finish()
     run.run_model()
 
-    # the crossing checked in the cycle after the BCR passed every lane and lies outside the
+    # the crossing checked in the cycle of the restart passed every lane and lies outside the
     # restart window, so only the BCR error window flags it
     errors = []
     for phase, cycle in enumerate(moves, start=1):

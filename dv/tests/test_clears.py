@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
 import sim
-from tb.env import CLOCK_PERIOD_PS, Delay
+from tb.env import BCR_EFFECT, CLOCK_PERIOD_PS, Delay
 from tb.serializer import Fault
 from test_registers import (COUNTER_CLEAR, IRQ_COMMIT, IRQ_LOCK_LOSS, IRQ_PARITY, ORBIT_MIN,
                             PARITY_INJECT, PHASES, Bench, sent_lanes, synced, tower_frame,
@@ -180,7 +180,8 @@ async def bcr_errors_saturate(dut):
     await bench.expect(regs.REG_BCR_ERRORS, 1000, what="after 1000 BCR errors")
     await bcr_train(bench, CNT_MAX - 1 - 1000)
     await bench.expect(regs.REG_BCR_ERRORS, CNT_MAX - 1, what="one below saturation")
-    await bench.bad_bcr()
+    pulse = await bench.bad_bcr()
+    await bench.env.until(pulse + BCR_EFFECT)
     await bench.expect(regs.REG_BCR_ERRORS, CNT_MAX, what="saturated")
     await bench.bad_bcr()
     await bcr_train(bench, 10)

@@ -12,7 +12,7 @@ from model import frames, showers, spy
 from model.frames import Mode, OutLane
 from tb import spy as access
 from tb.cases import seed_of
-from tb.env import Env, MAIN_TO_HEADER
+from tb.env import BCR_EFFECT, Env, MAIN_TO_HEADER
 from tb.serializer import Fault
 from tb.spy import CLEAR, SNAPSHOT, Pins
 
@@ -36,7 +36,7 @@ async def started(dut, seed: int, rng, images: dict, faults=(), zeroed=None) -> 
     await env.start()
     await env.reset()
     await env.bcr()
-    await env.cycles(4)
+    await env.cycles(BCR_EFFECT + 3)
 
     def source(lane, crossing, bx):
         if crossing not in images:
@@ -307,7 +307,7 @@ async def counted_modes(dut):
     await env.start()
     await env.reset()
     await env.bcr()
-    await env.cycles(4)
+    await env.cycles(BCR_EFFECT + 3)
     regs = env.regs
     pins = Pins(keep=False).attach(env)
     await env.write(regs.REG_MON_THRESHOLD, 0)

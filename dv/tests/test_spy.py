@@ -36,7 +36,7 @@ async def started(dut, seed: int, orbit: Optional[int] = None) -> Env:
     if orbit is not None:
         await env.set_orbit(length=orbit)
     await env.bcr()
-    await env.cycles(4)
+    await env.cycles(BCR_EFFECT + 3)
     return env
 
 

@@ -11,7 +11,7 @@ import sim
 from model import frames, spy
 from model.frames import Mode, OutLane
 from tb import spy as access
-from tb.env import Env
+from tb.env import BCR_EFFECT, Env
 from tb.spy import PLAYBACK, Pins
 from tb.cases import seed_of
 
@@ -39,7 +39,7 @@ async def started(dut, seed: int) -> Env:
     await env.start()
     await env.reset()
     await env.bcr()
-    await env.cycles(4)
+    await env.cycles(BCR_EFFECT + 3)
     return env
 
 

@@ -10,7 +10,7 @@ import sim
 from model import frames
 from model.frames import FrameType, Mode, OutLane
 from tb.cases import playback_towers, seed_of
-from tb.env import Env
+from tb.env import BCR_EFFECT, Env
 
 # ----------------------------------------------------------------------------
 # Values from the interface specification
@@ -39,7 +39,7 @@ async def started(dut, seed: int) -> Env:
     await env.start()
     await env.reset()
     await env.bcr()
-    await env.cycles(4)
+    await env.cycles(BCR_EFFECT + 3)
     return env
 
 
