@@ -56,14 +56,7 @@ None at present.
 3. Known test failures
 ======================
 
-* ``test_clears.py::bcr_errors_saturate`` reads BCR_ERRORS right after a BCR error, with its read
-  data taken two cycles after the pulse, before the BCR acts in the third (section 5.1 of the
-  interface specification). The count is visible from the fourth cycle, so the read sees the count
-  before the error. The test still expects the cycle of the pin before it was registered.
-* ``test_spy_smoke.py::reset_in_capture`` arms a capture with trigger BX ID 0 about ten cycles after
-  a BCR that loads BX ID 0. The BX ID is now 0 from the third to the twelfth cycle after the pulse,
-  so the capture triggers and stops, and the write to SPY_ADDR that the test expects to be refused
-  is accepted. The test still expects the BX ID to have moved on by then.
+None at present.
 
 4. Weaknesses
 =============
