@@ -308,7 +308,9 @@ following.
   values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose
   delay grows by ``k`` reads its last ``k`` crossings again, and a point whose delay shrinks by ``k``
   skips ``k`` crossings, which then have no frame from that point.
-* A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
+* A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress, or at the end of
+  the one after it when the write completes at offset 8 or 9, because the timer decides the wait one
+  cycle ahead of the schedule. The next schedule
   crossing starts at the first later cycle whose phase equals the new value, so
   ``(new - old) mod 10`` cycles, 1 to 9, pass between offset 9 and the next offset 0. No offset is
   repeated or skipped, and in those cycles nothing is read. Each output lane sends zero words with
