@@ -279,8 +279,9 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
 
     # coverage files are named per run, so a repeated label keeps both
     stamp = uuid.uuid4().hex[:12]
-    if model.get("coverage"):
-        run_plusargs.append(f"+verilator+coverage+file+{run_dir / f'coverage-{stamp}.dat'}")
+    coverage_file = run_dir / f"coverage-{stamp}.dat" if model.get("coverage") else None
+    if coverage_file:
+        run_plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     if os.environ.get("EPC_FCOV"):
         run_env["EPC_FCOV_FILE"] = str(Path(os.environ["EPC_FCOV"]) / f"{label}-{stamp}.json")
     results = run_dir / "results.xml"
@@ -313,6 +314,8 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
     if failures or exit_note:
         raise AssertionError(f"{label}: {len(failures)} of {tests} failed{exit_note}: "
                              + "; ".join(failures) + f"\nlog {log}:\n{tail()}")
+    if coverage_file and not coverage_file.is_file():
+        raise AssertionError(f"{label}: the coverage model wrote no {coverage_file.name}, log {log}")
     return results
 
 

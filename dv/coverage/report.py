@@ -12,7 +12,9 @@ checkers and testbench files are left out.
 from __future__ import annotations
 
 import argparse
+import json
 import re
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
@@ -32,25 +34,105 @@ BRANCH_TARGET = 90.0
 
 HEADER        = "# SystemC::Coverage"
 
-# one point of the merged file: C '<key>\x02<value>\x01...' <count>
+# one point: C '<key>\x02<value>\x01...' <count>
 POINT = re.compile(r"^C '(?P<fields>[^']*)' (?P<count>\d+)$")
 
 
+class ReportError(Exception):
+    """A check that could not be made."""
+
+
 # ----------------------------------------------------------------------------
-# Merge and parse
+# Coverage files
 # ----------------------------------------------------------------------------
-def merge(build: Path) -> Path:
-    sources = sorted((build / "run").rglob("coverage-*.dat"))
+def coverage_files(build: Path) -> list:
+    """Coverage files of the run. Fails on a run folder without one."""
+    runs = build / "run"
+    sources = sorted(runs.rglob("coverage-*.dat"))
     if not sources:
-        raise SystemExit(f"error: no coverage files under {build / 'run'}")
+        raise ReportError(f"no coverage files under {runs}")
+
+    # every simulation leaves a results file and its own coverage file
+    bare = sorted(str(results.parent.relative_to(runs)) for results in runs.rglob("results.xml")
+                  if not any(results.parent.glob("coverage-*.dat")))
+    if bare:
+        raise ReportError(f"{len(bare)} run folders hold no coverage file: " + ", ".join(bare))
+    return sources
+
+
+def span_lines(span: str) -> list:
+    lines = []
+    for item in filter(None, span.split(",")):
+        first, _, last = item.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def source_name(text: str) -> str:
+    path = Path(text)
+    if not path.is_absolute():
+        return text
+    try:
+        return str(path.resolve().relative_to(ROOT))
+    except ValueError:
+        return text
+
+
+def parse_file(path: Path, points: dict) -> None:
+    """Add the points of one coverage file to ``points``.
+
+    verilator_coverage drops a line it cannot read without a word, so every
+    file is read here first and any such line fails the report.
+    """
+    lines = path.read_text(errors="replace").splitlines()
+    if not lines or not lines[0].startswith(HEADER):
+        raise ReportError(f"{path} is not a Verilator coverage file")
+    if len(lines) == 1:
+        raise ReportError(f"{path} holds no coverage point")
+
+    for number, text in enumerate(lines[1:], 2):
+        match = POINT.match(text)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse {text[:80]!r}")
+        fields = {}
+        for item in match["fields"].split("\x01"):
+            if not item:
+                continue
+            key, separator, value = item.partition("\x02")
+            if not separator:
+                raise ReportError(f"{path}:{number}: field without a value {item[:40]!r}")
+            fields[key] = value
+        missing = [key for key in ("f", "l", "t") if key not in fields]
+        if missing:
+            raise ReportError(f"{path}:{number}: no field {', '.join(missing)}")
+        if fields["t"] not in ("line", "branch"):
+            raise ReportError(f"{path}:{number}: point type {fields['t']} is not measured")
+        try:
+            key = (int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+            span = span_lines(fields.get("S", ""))
+        except ValueError:
+            raise ReportError(f"{path}:{number}: line, column or span is not a number") from None
+
+        # an else arm without code has no span, and only counts as a branch
+        entry = points[source_name(fields["f"])].setdefault(key, [0, span])
+        entry[0] += int(match["count"])
+
+
+def read_points(sources: list) -> dict:
+    """Points per source file: {(line, column, type, comment): [count, lines]}."""
+    points = defaultdict(dict)
     for path in sources:
-        with path.open(errors="replace") as handle:
-            if not handle.readline().startswith(HEADER):
-                raise SystemExit(f"error: {path} is not a Verilator coverage file")
+        parse_file(path, points)
+    print(f"read {len(sources)} coverage files")
+    return points
+
+
+def annotate(build: Path, sources: list) -> None:
+    """Merged file and annotated sources, for finding the lines not covered."""
+    if shutil.which("verilator_coverage") is None:
+        raise ReportError("verilator_coverage is not on PATH")
     merged = build / "coverage.dat"
     merged.unlink(missing_ok=True)
-    list_file = build / "coverage-files.txt"
-    list_file.write_text("\n".join(str(path) for path in sources) + "\n")
 
     # the merge runs in batches to keep each command line short
     batch = 200
@@ -64,48 +146,9 @@ def merge(build: Path) -> Path:
                    check=True)
     for partial in partials:
         partial.unlink()
-    print(f"merged {len(sources)} coverage files into {merged}")
-
-    # annotated sources, for finding the lines not covered
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotate"),
                     "--annotate-min", "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
-    return merged
-
-
-def span_lines(span: str) -> list:
-    lines = []
-    for item in filter(None, span.split(",")):
-        first, _, last = item.partition("-")
-        lines.extend(range(int(first), int(last or first) + 1))
-    return lines
-
-
-def parse(merged: Path) -> dict:
-    """Points per source file: {(line, column, type, comment): [count, lines]}."""
-    points = defaultdict(dict)
-    for number, text in enumerate(merged.read_text().splitlines(), 1):
-        if number == 1 and text.startswith(HEADER):
-            continue
-        match = POINT.match(text)
-        if not match:
-            raise SystemExit(f"error: {merged}:{number}: cannot parse {text[:80]!r}")
-        fields = {}
-        for item in match["fields"].split("\x01"):
-            key, _, value = item.partition("\x02")
-            if key:
-                fields[key] = value
-        missing = [key for key in ("f", "l", "t") if key not in fields]
-        if missing:
-            raise SystemExit(f"error: {merged}:{number}: no field {', '.join(missing)}")
-        if fields["t"] not in ("line", "branch"):
-            raise SystemExit(f"error: {merged}:{number}: point type {fields['t']} is not measured")
-        path = Path(fields["f"])
-        name = str(path.resolve().relative_to(ROOT)) if path.is_absolute() else str(path)
-        key = (int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
-        # an else arm without code has no span, and only counts as a branch
-        entry = points[name].setdefault(key, [0, span_lines(fields.get("S", ""))])
-        entry[0] += int(match["count"])
-    return points
+    print(f"merged into {merged}, annotated sources in {build / 'annotate'}")
 
 
 # ----------------------------------------------------------------------------
@@ -115,29 +158,31 @@ def read_exclusions() -> tuple:
     """({file: {(line, arm): reason}}, {bin: reason}) from the exclusion file.
 
     A point is named by its file, its first line and optionally its arm
-    (if, else, case, cond_then and so on), as in the merged coverage file.
+    (if, else, case, cond_then and so on), as in the coverage files.
     """
     lines, bins = defaultdict(dict), {}
     if not EXCLUSIONS.is_file():
-        raise SystemExit(f"error: exclusion file {EXCLUSIONS} does not exist")
+        raise ReportError(f"exclusion file {EXCLUSIONS} does not exist")
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         parts = text.split("\t")
-        if len(parts) != 3 or not parts[2].strip():
-            raise SystemExit(f"error: {EXCLUSIONS}:{number}: expected kind, place and reason")
+        if len(parts) != 3 or not all(part.strip() for part in parts):
+            raise ReportError(f"{EXCLUSIONS}:{number}: expected kind, place and reason")
         kind, place, reason = parts
         if kind == "point":
             name, line, arm = (place.split(":") + [""])[:3]
+            if not line.isdigit():
+                raise ReportError(f"{EXCLUSIONS}:{number}: {line!r} is not a line number")
             lines[name][(int(line), arm)] = reason
         elif kind == "unit":
             lines[place][(0, "")] = reason
         elif kind == "bin":
             if place not in fcov.BINS:
-                raise SystemExit(f"error: {EXCLUSIONS}:{number}: unknown bin {place}")
+                raise ReportError(f"{EXCLUSIONS}:{number}: unknown bin {place}")
             bins[place] = reason
         else:
-            raise SystemExit(f"error: {EXCLUSIONS}:{number}: unknown kind {kind}")
+            raise ReportError(f"{EXCLUSIONS}:{number}: unknown kind {kind}")
     return lines, bins
 
 
@@ -163,6 +208,7 @@ def code_report(points: dict, excluded: dict) -> list:
         if not unit_points:
             problems.append(f"{unit}: no coverage data")
             continue
+
         line_counts = defaultdict(int)
         branches = []
         for (line, _, kind, comment), (count, lines) in unit_points.items():
@@ -179,12 +225,14 @@ def code_report(points: dict, excluded: dict) -> list:
                 problems.append(f"{unit}:{line}:{arm}: excluded point is missing or hit")
         line_hit = sum(1 for count in line_counts.values() if count)
         branch_hit = sum(1 for count in branches if count)
+        if not line_counts and not branches:
+            problems.append(f"{unit}: every point is excluded, list the unit as a whole")
         rows.append((unit, line_hit, len(line_counts), branch_hit, len(branches), len(skipped)))
 
     print()
     print(f"{'Unit':34} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6} {'Excl':>5}")
     for unit, line_hit, lines, branch_hit, branches, skipped in rows:
-        if not lines:
+        if not lines and not branches:
             print(f"{unit:34} {'no points':>13} {'':6} {'':13} {'':6} {skipped:5}")
             continue
         line_share, branch_share = percent(line_hit, lines), percent(branch_hit, branches)
@@ -210,10 +258,13 @@ def code_report(points: dict, excluded: dict) -> list:
 
 
 def bin_report(folder: Path, waived: dict) -> list:
-    files = list(folder.glob("*.json"))
+    files = sorted(folder.glob("*.json"))
     if not files:
         return [f"no functional coverage files in {folder}"]
-    counts = fcov.load(folder)
+    try:
+        counts = fcov.load(folder)
+    except (OSError, ValueError) as error:
+        return [f"functional coverage: {error}"]
     problems = []
     print()
     print(f"functional coverage from {len(files)} simulations")
@@ -238,8 +289,14 @@ def main() -> int:
     arguments = parser.parse_args()
     build = Path(arguments.build).resolve()
 
-    excluded, waived = read_exclusions()
-    points = parse(merge(build))
+    try:
+        excluded, waived = read_exclusions()
+        sources = coverage_files(build)
+        points = read_points(sources)
+        annotate(build, sources)
+    except (ReportError, OSError, subprocess.CalledProcessError) as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
     print(f"exclusions: {sum(len(points) for points in excluded.values())} points, "
           f"{len(waived)} bins")
     problems = code_report(points, excluded)

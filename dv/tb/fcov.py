@@ -108,7 +108,10 @@ def load(folder) -> dict:
     """Hit count per bin, counted in simulations, from the files in ``folder``."""
     counts = {name: 0 for name in BINS}
     for path in sorted(Path(folder).glob("*.json")):
-        for name in json.loads(path.read_text()):
+        names = json.loads(path.read_text())
+        if not isinstance(names, list):
+            raise ValueError(f"{path}: not a list of bins")
+        for name in names:
             if name not in counts:
                 raise ValueError(f"{path}: unknown coverage bin {name}")
             counts[name] += 1
