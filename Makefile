@@ -49,20 +49,24 @@ elab:
 # ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
-MODELS      := $(PYTHON) dv/sim.py --build $(BUILD) --jobs $(JOBS) top chain $(UNITS)
+SIM_MODELS  := top chain $(UNITS)
+
+# Both targets build and test through these two commands, so make coverage
+# runs and checks exactly the tests of make test.
+build_models = $(PYTHON) dv/sim.py --build $(1) --jobs $(JOBS) $(2) $(SIM_MODELS)
 # Tests go out one at a time, so the long ones that dv/conftest.py lists
 # first start on workers of their own.
-PYTEST      := cd dv && EPC_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
+run_tests    = cd dv && EPC_BUILD=$(abspath $(1)) $(2) $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
 
 models:
-	$(MODELS)
+	$(call build_models,$(BUILD))
 
 # Tests of a model that failed to build fail on their own, so pytest still
 # runs after a failed build and the target fails if either step did.
 test:
 	status=0; \
-	$(MODELS) || status=1; \
-	$(PYTEST) || status=1; \
+	$(call build_models,$(BUILD)) || status=1; \
+	( $(call run_tests,$(BUILD)) ) || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -74,22 +78,26 @@ mutants:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# The whole test run on models built with line coverage, in a build folder of
-# their own. Old run folders are removed so that only this run is merged.
+# The whole test suite on models built with line coverage, in a build folder
+# of its own. Old run folders are removed so that only this run is merged.
+# CI runs this target in place of make test, so the suite runs once. A
+# coverage model took 1.6 times the processor time of a plain one to build
+# and its tests ran 8 to 26 % slower, which puts CI at about 20 minutes,
+# while a second build and run of the suite would take it past half an hour.
+# A failed test and a failed report each fail the target.
 COV_BUILD   := $(BUILD)/cov
-COV_MODELS  := $(PYTHON) dv/sim.py --build $(COV_BUILD) --jobs $(JOBS) --coverage top chain $(UNITS)
-COV_PYTEST  := cd dv && EPC_BUILD=$(abspath $(COV_BUILD)) EPC_FCOV=$(abspath $(COV_BUILD))/fcov \
-               $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
 
 .PHONY: coverage
 
 coverage:
-	rm -rf $(COV_BUILD)/run $(COV_BUILD)/fcov $(COV_BUILD)/annotate
+	rm -rf $(COV_BUILD)/run $(COV_BUILD)/fcov $(COV_BUILD)/annotate $(COV_BUILD)/coverage.dat
 	mkdir -p $(COV_BUILD)/fcov
 	status=0; \
-	$(COV_MODELS) || status=1; \
-	( $(COV_PYTEST) ) || status=1; \
-	$(PYTHON) dv/coverage/report.py --build $(COV_BUILD) || status=1; \
+	$(call build_models,$(COV_BUILD),--coverage) || status=1; \
+	( $(call run_tests,$(COV_BUILD),EPC_FCOV=$(abspath $(COV_BUILD))/fcov) ) \
+	    || { echo "error: tests failed on the coverage models" >&2; status=1; }; \
+	$(PYTHON) dv/coverage/report.py --build $(COV_BUILD) \
+	    || { echo "error: coverage report failed" >&2; status=1; }; \
 	exit $$status
 
 # ----------------------------------------------------------------------------

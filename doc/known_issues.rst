@@ -14,8 +14,9 @@ None at present.
 2. Targets not yet measured or missed
 =====================================
 
-* ``make coverage`` is set up but is not run by ``.ci/run``, because it adds a second set of model
-  builds and a second run of the whole test suite (test plan, section 4.5).
+* ``bash .ci/run`` runs the test suite once, on the coverage models of ``make coverage``, and has
+  not been timed since. Its time on an idle eight-core machine is estimated at about 20 minutes from
+  the cost of the coverage models (test plan, section 4.5).
 * A functional coverage bin is recorded when the model computes that case for a simulation, not
   when a test compares the output it affects, and the degraded causes are told apart by the model's
   record of the frame meant for each failing lane. A test that computes a case without checking its
@@ -40,8 +41,7 @@ None at present.
   HOME, within the 20 minutes allowed but over the requirements' first aim of about ten minutes.
   ``make mutants`` runs beside ``make test`` and took 620 s of it, most of that in the eight eqy
   proofs of the waived rows (m17 alone took 613 s). ``make test`` itself took 6 min 14 s of pytest
-  after the model builds. ``make coverage`` would add a second set of model builds and a second run
-  of the suite, so it is not part of the run.
+  after the model builds. ``make coverage`` now takes the place of ``make test`` in the run.
 
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at

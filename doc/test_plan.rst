@@ -700,27 +700,49 @@ listed in the known issues.
 ---------------
 
 ``make coverage`` builds every model of ``make test`` again with Verilator line coverage
-(``dv/sim.py --coverage``) in ``build/cov``, runs the whole test suite on those models and merges
-the coverage file of every simulation with ``verilator_coverage`` into ``build/cov/coverage.dat``,
-with annotated sources in ``build/cov/annotate``. The coverage models keep the bound checkers and
-random initial state. Toggle and expression coverage are not built. ``dv/coverage/report.py`` then
-reports each source file of ``rtl/epc_top.f`` as one unit, with the points of all instances of its
-module added up. A line is covered when a point that spans it was hit. The branches are the if and
-else arms, the case items and both arms of every conditional operator. The points of the bound
-checkers, the unit testbenches and the chain wrapper are not counted.
+(``dv/sim.py --coverage``) in ``build/cov`` and runs the whole test suite on them. Both targets
+build their models and start pytest through the same two Makefile commands, with the same options
+and test list, so ``make coverage`` runs and checks exactly the tests of ``make test``. The coverage
+models keep the bound checkers, the assertions and random initial state. Toggle and expression
+coverage are not built.
 
-The target is 90 percent of the lines and 90 percent of the branches of every unit. The report fails
-when there is no coverage file, a coverage file has no Verilator header, a line of the merged file
-cannot be parsed, a unit has no point and is not listed as such, an exclusion names a point that is
-missing or hit, a unit is below the target, or a bin of section 4.4 is unhit and not listed with a
-reason.
+Every simulation of a coverage model writes its own coverage file into its run folder, and a run
+that leaves none fails its test. ``dv/coverage/report.py`` reads every coverage file, merges them
+with ``verilator_coverage`` into ``build/cov/coverage.dat`` with annotated sources in
+``build/cov/annotate``, and reports each source file of ``rtl/epc_top.f`` as one unit, with the
+points of all instances of its module added up. A line is covered when a point that spans it was
+hit. The branches are the if and else arms, the case items and both arms of every conditional
+operator. The points of the bound checkers, the unit testbenches and the chain wrapper are not
+counted.
+
+The target is 90 percent of the lines and 90 percent of the branches of every unit, and every bin
+of section 4.4 hit. The report fails in each of the following cases:
+
+* no coverage file, or a run folder with a results file and no coverage file
+* a coverage file without the Verilator header or without a point, or a line of one that cannot
+  be parsed
+* a unit without points that is not listed as such, or a unit whose every point is excluded
+* an exclusion that names a point that is missing or hit, or a file that is not a unit
+* a unit below the target
+* a bin that is unhit and not listed with a reason, a listed bin that is hit, or a bin file that
+  cannot be read
+
+``verilator_coverage`` drops a line that it cannot read without an error, so the report parses
+every coverage file itself and uses the merged file for the annotated sources only. Each case of
+the list was run on a build folder prepared for it and failed with its own message, and the same
+folder with every point and bin hit passed.
+
+``make coverage`` fails when a test fails and when the report fails, and prints which of the two
+did. CI runs it in place of ``make test`` (section 4.5), so a test that fails in ``make test`` fails
+CI whatever the coverage. ``make test`` alone still builds the plain models in ``build/sim`` and
+runs the suite without coverage.
 
 4.2 Results
 -----------
 
-The figures of the following table were measured by ``make coverage`` from a clean build folder on
-the present RTL, after the exclusions of section 4.3. Every unit reaches 100 % of its lines and
-branches, and all 55 functional bins are hit.
+The figures of the following table were measured on the present RTL by the steps of
+``make coverage`` (section 4.5), after the exclusions of section 4.3. Every unit reaches 100 % of
+its lines and branches, and all 55 functional bins are hit.
 
 .. list-table::
    :header-rows: 1
@@ -732,8 +754,8 @@ branches, and all 55 functional bins are hit.
      - Line share
      - Branch share
    * - ``common/epc_reset_sync.v``
-     - 7 of 7
-     - 2 of 2
+     - 10 of 10
+     - 4 of 4
      - 100.0 %
      - 100.0 %
    * - ``common/epc_crc16_d32.v``
@@ -757,8 +779,8 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg_setup.v``
-     - 125 of 125
-     - 42 of 42
+     - 130 of 130
+     - 44 of 44
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg_bank.v``
@@ -767,8 +789,8 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg_commit.v``
-     - 29 of 29
-     - 12 of 12
+     - 34 of 34
+     - 14 of 14
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg.v``
@@ -787,7 +809,7 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``align/epc_bx_timer.v``
-     - 111 of 111
+     - 124 of 124
      - 44 of 44
      - 100.0 %
      - 100.0 %
@@ -802,7 +824,7 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align.v``
-     - 126 of 126
+     - 131 of 131
      - 92 of 92
      - 100.0 %
      - 100.0 %
@@ -897,18 +919,15 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - Total
-     - 2,048 of 2,048
-     - 812 of 812
+     - 2,079 of 2,079
+     - 818 of 818
      - 100.0 %
      - 100.0 %
 
-Every unit is at 100 percent of its lines and branches, so no unit is below the target. Note that
-Verilator places line points in always blocks only, so a continuous assignment counts through the
-conditional operators it holds and not as a line. The run passed 607 tests and merged 173 coverage
-files of the unit, top-level and chain models. The three added tests (``test_monitor_saturation.py``,
-``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``) cover the saturation of the live
-monitor counts and three functional bins. Without them the monitor's saturation arm was the only
-point missed.
+Note that Verilator places line points in always blocks only, so a continuous assignment counts
+through the conditional operators it holds and not as a line. The run passed 628 tests, read 194
+coverage files of the unit, top-level and chain models and 140 bin files. No unit was below the
+target and no bin was unhit, so no test and no exclusion was added for this run.
 
 4.3 Exclusions
 --------------
@@ -996,66 +1015,98 @@ Every one of the 55 bins was hit by ``make coverage``. The bins of HCAL parity i
 of a played frame without a marker were first hit by the tests added for them
 (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``).
 
-4.5 Run time
-------------
+4.5 Run time and CI
+-------------------
 
-The steps of ``make coverage`` were timed on the eight-core machine while other builds,
-simulations and a layout kept its load between 17 and 33. The models were built and the tests first
-run as separate steps, and then the whole target was run with the models up to date. The figures
-are given in the following table, as wall time and as the processor time of the step.
+CI runs the test suite once, through ``make coverage``, in place of ``make test``. The requirements
+allow this when both targets run and check the same tests, which the shared Makefile commands of
+section 4.1 ensure. The choice rests on the cost of the coverage models, given in the following
+table. Each row was run side by side in both forms, at the same load, on the shared eight-core
+machine while other builds and layouts kept its load between 4 and 21. The figures therefore
+compare the two kinds of model and are not CI times.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 18 18 18
 
    * - Step
-     - Parallel jobs
+     - Plain model
+     - Coverage model
+     - Ratio
+   * - ``epc_top`` model build, one compile job, processor time
+     - 224 s
+     - 351 s
+     - 1.57
+   * - ``epc_top`` model build, one compile job, wall time
+     - 243 s
+     - 371 s
+     - 1.53
+   * - ``test_commit_traffic.py::commits_ecal``, bins recorded on the coverage model
+     - 30.6 s
+     - 38.4 s
+     - 1.26
+   * - ``test_latency.py``, without and with bins recorded
+     - 82.9 s
+     - 89.6 s and 89.6 s
+     - 1.08
+   * - ``test_clears.py::bcr_errors_saturate``, without and with bins recorded
+     - 106.9 s
+     - 129.1 s and 127.4 s
+     - 1.21 and 1.19
+
+A coverage model takes about 1.6 times the processor time of a plain one to build, and its tests run
+8 to 26 percent slower. Recording the bins costs nothing that these runs could separate from the
+noise of the load. The last CI run took 13 min 22 s on eight idle cores, of which pytest took
+6 min 14 s after the model builds. With the ratios above, one run on the coverage models comes to
+about 11 minutes of builds and 8 minutes of tests, 20 minutes in all. Two runs would add the
+coverage builds and a second pass of the suite to the 13 min 22 s, about 33 minutes, because the
+plain builds and tests already keep the eight cores busy. That is past the half hour that CI aims
+at, so CI builds only the coverage models. These are estimates from the figures above, and the CI
+run with ``make coverage`` has not been timed on an idle machine.
+
+CI does not build the plain models, so a fault that only a plain build would show is not seen
+there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
+value of each variable from its scope and name, so both kinds of model start from the same state.
+The bins are recorded by reading the design and the model only, and no check depends on them.
+
+The steps of the run of section 4.2 were timed as given in the following table. At most three
+processes of this run worked at a time, so the models were built with one compile job each and in
+groups, and ``make coverage`` itself, which builds all seven models at once with ``JOBS`` compile
+jobs each, was not run as one command. The steps overlapped and took 24 min 18 s of wall time in
+all, beside the plain model and test runs of the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Step
+     - Processes
      - Wall time
      - Processor time
+   * - Five unit coverage models, one after another
+     - 1 compile job
+     - 5 min 13 s
+     - 4 min 53 s
    * - ``epc_top`` coverage model
-     - 2 compile jobs
-     - 24 min 24 s
-     - 17 min 0 s
+     - 1 compile job
+     - 6 min 11 s
+     - 5 min 51 s
    * - Chain coverage model
-     - 2 compile jobs
-     - 37 min 10 s
-     - 16 min 57 s
-   * - Four unit coverage models, side by side
-     - 1 compile job each
-     - 16 min 40 s
-     - 8 min 9 s
-   * - Unit and top-level tests, 585 items
-     - 3 pytest workers
-     - 36 min 6 s
-     - 24 min 39 s
-   * - Chain tests
-     - 3 pytest workers
-     - 2 min 6 s
-     - 2 min 3 s
-   * - Merge, annotation and report
+     - 1 compile job
+     - 6 min 45 s
+     - 6 min 25 s
+   * - Unit and top-level tests, 618 items
+     - 2 pytest workers
+     - 13 min 35 s
+     - 19 min 19 s
+   * - Chain tests, 10 items
+     - 1 process
+     - 5 min 1 s
+     - 4 min 53 s
+   * - Report, reading and merging 194 coverage files
      - 1
-     - 8 s
-     - 3 s
-   * - Whole target from a clean build folder, on the present RTL, beside a four-thread layout
-     - 8 compile jobs, 8 pytest workers
-     - 14 min 49 s
-     - 77 min 45 s
-   * - ``make coverage`` with the models up to date, 593 tests
-     - 3 pytest workers
-     - 16 min 34 s
-     - 25 min 14 s
-
-The separate steps took about 53 minutes of processor time. The ``epc_top`` model of ``make test``,
-built afterwards under the same load, took 10 min 16 s of wall time and 10 min 24 s of processor
-time, so a coverage model costs about 1.6 times the processor time of a plain one. The simulations
-run at the speed of the plain models, because the Python testbench takes most of their time
-(``test_spy.py::inject_showers`` took 17.4 s on the coverage model and 16.4 s on the plain one, one
-after the other).
-
-A whole run from a clean build folder took 14 min 49 s with eight jobs while a four-thread layout
-ran beside it. Added to the CI run of 17 minutes it would not fit in 20 minutes, so ``.ci/run``
-does not run it. Run in place of ``make test``, with which it shares every test and checker, it
-would add the longer coverage builds to the critical path.
+     - 16 s
+     - 16 s
 
 5. Gate-Level Simulation
 ========================
@@ -1168,9 +1219,11 @@ slower. A copy of the reset testbench that never asserts ``rst_n`` fails on ever
 -----------------
 
 ``bash .ci/run`` starts ``make lint``, ``make elab``, ``make formal`` and ``make mutants`` in the
-background and then runs ``make test`` in the foreground, so the run ends with ``make test`` unless
-a background target takes longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
-clone, after the changes of section 6.2, which makes ``make test`` the critical path. It builds six models side by side and starts pytest only when the
+background and then runs ``make coverage`` in the foreground, which builds the coverage models and
+runs every test of ``make test`` on them (section 4.5). The figures of this section were measured
+while the foreground target was still ``make test``, so the run ended with ``make test`` unless a
+background target took longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
+clone, after the changes of section 6.2, which made ``make test`` the critical path. It builds six models side by side and starts pytest only when the
 last of them is done, and pytest ends when the worker with the longest list of long tests ends.
 
 Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
@@ -1188,7 +1241,7 @@ after the first, so with eight workers the old order, with the long tests next t
 five workers two long tests in a row. eqy now proves two partitions of a proof at a time. Two of
 the 45 partitions of the m17 proof, ``sel_cap_et_q`` and ``sel_spread_s1``, take more than half of
 its time, so more processes would gain little. The model figures of section 4.5 were measured with
-the model code at -O2.
+the model code at -O1.
 
 6.2 Measurements
 ----------------
