@@ -740,8 +740,8 @@ runs the suite without coverage.
 4.2 Results
 -----------
 
-The figures of the following table were measured on the present RTL by the steps of
-``make coverage`` (section 4.5), after the exclusions of section 4.3. Every unit reaches 100 % of
+The figures of the following table were measured on the present RTL by ``make coverage``
+(section 4.5), after the exclusions of section 4.3. Every unit reaches 100 % of
 its lines and branches, and all 55 functional bins are hit.
 
 .. list-table::
@@ -1071,9 +1071,11 @@ The bins are recorded by reading the design and the model only, and no check dep
 
 The steps of the run of section 4.2 were timed as given in the following table. At most three
 processes of this run worked at a time, so the models were built with one compile job each and in
-groups, and ``make coverage`` itself, which builds all seven models at once with ``JOBS`` compile
-jobs each, was not run as one command. The steps overlapped and took 24 min 18 s of wall time in
-all, beside the plain model and test runs of the table above.
+groups, not by the build step of ``make coverage``, which builds all seven models at once with
+``JOBS`` compile jobs each. The steps overlapped and took 24 min 18 s of wall time in all, beside
+the plain model and test runs of the table above. ``make coverage`` was then run as one command on
+the built models, with ``SIM_MODELS=top`` so that its build step only found the ``epc_top`` model
+up to date, and gave the same figures. It is the last row.
 
 .. list-table::
    :header-rows: 1
@@ -1107,6 +1109,10 @@ all, beside the plain model and test runs of the table above.
      - 1
      - 16 s
      - 16 s
+   * - ``make coverage`` with the models built, 628 tests, load 11 to 23
+     - 3 pytest workers
+     - 19 min 15 s
+     - 25 min 32 s
 
 5. Gate-Level Simulation
 ========================
