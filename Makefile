@@ -58,15 +58,28 @@ build_models = $(PYTHON) dv/sim.py --build $(1) --jobs $(JOBS) $(2) $(SIM_MODELS
 # first start on workers of their own.
 run_tests    = cd dv && EPC_BUILD=$(abspath $(1)) $(2) $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
 
+# COVERAGE=1 builds the models with line coverage in a folder of their own
+# and records the functional bins of every run there.
+COV_BUILD   := $(BUILD)/cov
+ifeq ($(COVERAGE),1)
+TEST_BUILD  := $(COV_BUILD)
+TEST_BUILD_ARGS := --coverage
+TEST_ENV    := EPC_FCOV=$(abspath $(COV_BUILD))/fcov
+else
+TEST_BUILD  := $(BUILD)
+TEST_BUILD_ARGS :=
+TEST_ENV    :=
+endif
+
 models:
-	$(call build_models,$(BUILD))
+	$(call build_models,$(TEST_BUILD),$(TEST_BUILD_ARGS))
 
 # Tests of a model that failed to build fail on their own, so pytest still
 # runs after a failed build and the target fails if either step did.
 test:
 	status=0; \
-	$(call build_models,$(BUILD)) || status=1; \
-	( $(call run_tests,$(BUILD)) ) || status=1; \
+	$(call build_models,$(TEST_BUILD),$(TEST_BUILD_ARGS)) || status=1; \
+	( $(call run_tests,$(TEST_BUILD),$(TEST_ENV)) ) || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -78,24 +91,21 @@ mutants:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# The whole test suite on models built with line coverage, in a build folder
-# of its own. Old run folders are removed so that only this run is merged.
-# CI runs this target in place of make test, so the suite runs once. A
-# coverage model took 1.6 times the processor time of a plain one to build
-# and its tests ran 8 to 26 % slower, which puts CI at about 20 minutes,
-# while a second build and run of the suite would take it past half an hour.
-# A failed test and a failed report each fail the target.
-COV_BUILD   := $(BUILD)/cov
-
+# make coverage is make test on the coverage models followed by the report,
+# so both run and check the same tests and CI runs the suite once. A coverage
+# model took 1.6 times the processor time of a plain one to build and its
+# tests ran 8 to 26 % slower, which puts CI at about 20 minutes, while a
+# second build and run of the suite would take it past half an hour. Old run
+# folders are removed so that only this run is merged. A failed test and a
+# failed report each fail the target.
 .PHONY: coverage
 
 coverage:
 	rm -rf $(COV_BUILD)/run $(COV_BUILD)/fcov $(COV_BUILD)/annotate $(COV_BUILD)/coverage.dat
 	mkdir -p $(COV_BUILD)/fcov
 	status=0; \
-	$(call build_models,$(COV_BUILD),--coverage) || status=1; \
-	( $(call run_tests,$(COV_BUILD),EPC_FCOV=$(abspath $(COV_BUILD))/fcov) ) \
-	    || { echo "error: tests failed on the coverage models" >&2; status=1; }; \
+	$(MAKE) --no-print-directory COVERAGE=1 test \
+	    || { echo "error: make test failed on the coverage models" >&2; status=1; }; \
 	$(PYTHON) dv/coverage/report.py --build $(COV_BUILD) \
 	    || { echo "error: coverage report failed" >&2; status=1; }; \
 	exit $$status

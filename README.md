@@ -62,15 +62,18 @@ known weaknesses are listed in `doc/known_issues.rst`.
 The test command is
 
 ```
-make lint test elab formal mutants
+make lint elab formal mutants coverage
 ```
 
-with the packages of `dv/requirements.txt` installed in the Python that runs it. The test inputs
-that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its README),
-and nothing is taken from elsewhere. `bash .ci/run`
-creates that environment in `build/venv` from a clean checkout and runs the same targets, with
-lint, elaboration, the proofs and the mutants beside the model builds and tests. The targets need Verilator 5.052, slang and Yosys
-with `read_slang` on the path. `make mutants` also needs eqy with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Single targets:
+with the packages of `dv/requirements.txt` installed in the Python that runs it. `make coverage`
+runs `make test` on models built with line coverage (`make COVERAGE=1 test`) and then the coverage
+report, so the suite runs once and a failed test fails it as well as a coverage shortfall. The test
+inputs that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its
+README), and nothing is taken from elsewhere. `bash .ci/run` creates that environment in
+`build/venv` from a clean checkout and runs the same targets, with lint, elaboration, the proofs and
+the mutants beside the model builds and tests. The targets need Verilator 5.052 with
+`verilator_coverage`, slang and Yosys with `read_slang` on the path. `make mutants` also needs eqy
+with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Single targets:
 
 | Target      | What it runs                                                                 |
 |-------------|------------------------------------------------------------------------------|
@@ -78,7 +81,7 @@ with `read_slang` on the path. `make mutants` also needs eqy with the Yices solv
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Builds one copy of the RTL per model with every deliberate fault of `dv/mutants/mutants.tsv` selectable by plusarg, runs each fault's catching test, and runs the eqy proof of each waived fault |
-| `make coverage` | Runs the whole test suite on models built with line coverage in `build/cov`, and reports line and branch coverage per unit and the functional coverage bins. Not run by CI yet |
+| `make coverage` | Runs `make test` on models built with line coverage in `build/cov`, then reports line and branch coverage per unit and the functional coverage bins. It fails on a failed test, a unit below 90 % of its lines or branches, or an unhit bin of the test plan, except for the rows of `dv/coverage/exclusions.tsv` |
 | `make formal` | Runs the SymbiYosys proofs of `dv/formal` and prints one line per proof (`doc/formal.rst`) |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
