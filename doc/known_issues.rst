@@ -108,8 +108,6 @@ None at present.
   out because a copy drives its whole unit with no buffer tree before placement, and the partition
   constraints leave out the ``rst_n`` port. Timing that port as a registered input (500 ps late,
   40 ps early) in every partition has not been tried.
-* The coverage table of the test plan was measured with a single last-stage reset flop, and
-  ``make coverage`` has not been run since the 37 copies and the later changes were added.
 * The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
   the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal

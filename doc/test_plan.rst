@@ -746,10 +746,11 @@ every coverage file itself and uses the merged file for the annotated sources on
 the list was run on a build folder prepared for it and failed with its own message, and the same
 folder with every point and bin hit passed.
 
-``make coverage`` fails when a test fails and when the report fails, and prints which of the two
-did. CI runs it in place of ``make test`` (section 4.5), so a test that fails in ``make test`` fails
-CI whatever the coverage. ``make test`` alone still builds the plain models in ``build/sim`` and
-runs the suite without coverage.
+``make coverage`` runs ``make test`` with ``COVERAGE=1``, which builds the models with line
+coverage in ``build/cov`` and records the functional bins, and then the report. It fails when the
+test run fails and when the report fails, and prints which of the two did. CI runs the suite this
+way only (section 4.5), so a test that fails in ``make test`` fails CI whatever the coverage.
+``make test`` without ``COVERAGE=1`` builds the plain models and runs the suite without coverage.
 
 4.2 Results
 -----------
@@ -1032,9 +1033,9 @@ of a played frame without a marker were first hit by the tests added for them
 4.5 Run time and CI
 -------------------
 
-CI runs the test suite once, through ``make coverage``, in place of ``make test``. The requirements
-allow this when both targets run and check the same tests, which the shared Makefile commands of
-section 4.1 ensure. The choice rests on the cost of the coverage models, given in the following
+CI runs the test suite once, as ``make coverage``, which runs ``make test`` on the coverage models.
+The requirements allow this when both targets run and check the same tests, which holds because
+one target runs the other. The choice rests on the cost of the coverage models, given in the following
 table. Each row was run side by side in both forms, at the same load, on the shared eight-core
 machine while other builds and layouts kept its load between 4 and 21. The figures therefore
 compare the two kinds of model and are not CI times.
