@@ -195,7 +195,8 @@ against the specification. Each is kept with its fix and the test that covers it
        releases an old frame without a flag.
      - High
      - A write to ORBIT_LEN or DELAY that changes a field discards every buffered frame.
-     - ``test_setup_traffic.py::delay_under_traffic``, ``orbit_under_traffic``
+     - ``test_setup_traffic.py::delay_under_traffic``, ``orbit_under_traffic``,
+       ``test_silent_frames.py::delays_every_offset``, ``orbit_before_halo_checks``
    * - 21
      - A DELAY write that changes H_LEFT makes the points read stale epoch ring entries, so a
        crossing can be computed with a bank that software is writing.

@@ -55,11 +55,6 @@ None at present.
 3. Known test failures
 ======================
 
-* A DELAY or ORBIT_LEN write that completes in the cycle before a halo point's check does not
-  discard the frame that the point reads there (schedule offset 0 for the left halo point, 7 for
-  the down halo point), which section 5.4 of the interface specification requires. The halo frame
-  leaves clean and holds the crossing's own data, so no frame is wrong, but it differs from the
-  model. ``test_silent_frames.py`` fails on it in three tests.
 * In selector mode a first BCR that starts the next crossing nine cycles after the last fires the
   output framer checker (lanes 0 and 3, header not two cycles after its strobe). The frames at the
   pins match the model, and a BCR error in the same phase does not fire it. It is not known yet

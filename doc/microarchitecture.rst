@@ -270,7 +270,12 @@ after ``cfg_setup_moved`` while the timer is synced, and for every schedule cros
 while BX_SYNCED is clear, the first one out of reset included. ``epc_cfg_setup`` raises
 ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY whose value differs from the
 register in any field. Each receiver registers it and in the next cycle clears all its slot valid
-and pending bits, which wins over a header accepted in that cycle.
+and pending bits, which wins over a header accepted in that cycle. The cleared bits are first seen
+by a valid sample two cycles after the write, so the timer also registers ``cfg_setup_moved`` into
+``bxt_discard``, which is high in the cycle after the write and makes the aligner fail every check
+made in that cycle (section 3.5). This covers a write at offset 0, 7 or 9, whose next cycle holds
+the left, down or main check. The flop keeps the 1,250 ps boundary of ``cfg_setup_moved``
+(section 4.2) away from the valid bits and the aligner.
 
 The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
 the two differ at the lead's offset 9, the lead holds the offset at the wait value 10 until the
@@ -312,8 +317,8 @@ Spy                        ``bxt_bx``, ``bxt_phase``                            
 ``bxt_main_base`` is ``(bxt_main_seq - bxt_main_bx) mod 32``. The timer forms it from the same borrow
 as the main point BX, so it adds no depth to the point loads.
 
-``bxt_disturbed``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have one reader each and are
-not copied.
+``bxt_disturbed``, ``bxt_discard``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have one
+reader each and are not copied.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -366,7 +371,9 @@ of a failed check or a set sender's degraded bit, ORed with ``bxt_disturbed``. T
 logical lane 0 and the down point logical lanes 0 to 15 and 17. Disabled or unused lanes read zero.
 
 The physical lane checks are made once per point, in the check cycle, for all lanes at once and
-registered. The check of the spare lane of the point's bank is taken from them in the same cycle and
+registered. A check passes only if the tag read in the cycle before was of the slot checked and
+``bxt_discard`` is low, so no lane passes at any point in the cycle after a setup write that moves
+the timeline. The check of the spare lane of the point's bank is taken from them in the same cycle and
 registered separately, so the evaluation cycle compares only its lane ID and type against each
 logical lane. In the evaluation cycle each logical lane ``l`` forms three terms from the registered
 checks: ``primary_pass``, ``spare_pass`` and the point's latch ``latched[l]``. The lane reads the spare

@@ -132,6 +132,7 @@ module epc_top (
   wire [             3:0] bxt_tag_re;
   wire [            19:0] bxt_tag_raddr;
   wire                    bxt_disturbed;
+  wire                    bxt_discard;
   wire                    bxt_restart;
   wire                    bxt_bcr_error;
   wire                    bxt_synced;
@@ -189,6 +190,7 @@ module epc_top (
       .bxt_rx_main_seq_o  (bxt_rx_main_seq),
       .bxt_rx_main_base_o (bxt_rx_main_base),
       .bxt_disturbed_o    (bxt_disturbed),
+      .bxt_discard_o      (bxt_discard),
       .bxt_restart_o      (bxt_restart),
       .bxt_bcr_error_o    (bxt_bcr_error),
       .bxt_synced_o       (bxt_synced)
@@ -301,6 +303,7 @@ module epc_top (
       .bxt_tag_re_i        (bxt_tag_re),
       .bxt_tag_raddr_i     (bxt_tag_raddr),
       .bxt_disturbed_i     (bxt_disturbed),
+      .bxt_discard_i       (bxt_discard),
       .cfg_left_epoch_i    (cfg_left_epoch),
       .cfg_down_epoch_i    (cfg_down_epoch),
       .cfg_main_epoch_i    (cfg_main_epoch),

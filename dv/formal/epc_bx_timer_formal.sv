@@ -57,6 +57,7 @@ module epc_bx_timer_formal (
   logic [19:0] tag_raddr;
   logic [ 3:0] offset;
   logic        disturbed;
+  logic        discard;
   logic        restart;
   logic        bcr_error;
   logic        synced;
@@ -99,6 +100,7 @@ module epc_bx_timer_formal (
       .bxt_rx_main_seq_o  (),
       .bxt_rx_main_base_o (),
       .bxt_disturbed_o    (disturbed),
+      .bxt_discard_o      (discard),
       .bxt_restart_o      (restart),
       .bxt_bcr_error_o    (bcr_error),
       .bxt_synced_o       (synced)
@@ -171,6 +173,7 @@ module epc_bx_timer_formal (
   logic [ 3:0] past2_release_q;
   logic        past_synced_q;
   logic        past_disturbed_q;
+  logic        past_moved_q;
   logic        past_tag_re_q;
   logic [ 4:0] past_tag_raddr_q;
   logic [11:0] past_left_bx_q;
@@ -201,6 +204,7 @@ module epc_bx_timer_formal (
     past2_release_q  <= past_release_q;
     past_synced_q    <= synced;
     past_disturbed_q <= disturbed;
+    past_moved_q     <= cfg_setup_moved_i;
     past_tag_re_q    <= tag_re[0];
     past_tag_raddr_q <= tag_raddr[4:0];
     past_left_bx_q   <= left_bx;
@@ -278,6 +282,9 @@ module epc_bx_timer_formal (
         a_disturbed_hold : assert (disturbed == past_disturbed_q);
       end
 
+      // discard in the cycle after a moving setup write
+      a_discard : assert (discard == past_moved_q);
+
       // read points
       if (offset == 4'd0) begin
         a_left_point : assert (left_bx == point_bx(bx, h_left) && left_seq == seq_q - h_left);
@@ -294,6 +301,7 @@ module epc_bx_timer_formal (
     // the first schedule crossing out of reset is flagged
     if (rst_n && !past_valid_q) begin
       a_disturbed_reset : assert (disturbed);
+      a_discard_reset : assert (!discard);
     end
   end
 

@@ -2,31 +2,36 @@
 // epc_align_checker.sv : release schedule and halo strobe assertions
 // ============================================================================
 
-module epc_align_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] offset,
-    input logic [15:0] offset_copies,
-    input logic        offset_odd,
-    input logic [ 4:0] left_seq,
-    input logic [ 4:0] down_seq,
-    input logic [ 4:0] main_seq,
-    input logic        buf_re,
-    input logic [ 6:0] buf_raddr,
-    input logic        tag_re,
-    input logic [ 4:0] tag_raddr,
-    input logic        tag_fresh,
-    input logic        main_valid,
-    input logic [ 2:0] main_idx,
-    input logic [11:0] main_bx,
-    input logic [ 3:0] main_epoch,
-    input logic        main_degraded,
-    input logic        left_valid,
-    input logic [ 2:0] left_idx,
-    input logic [11:0] left_bx,
-    input logic [ 3:0] left_epoch,
-    input logic        left_degraded,
-    input logic        down_valid
+module epc_align_checker #(
+    parameter int LANES = 24
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [      3:0] offset,
+    input logic [     15:0] offset_copies,
+    input logic             offset_odd,
+    input logic [      4:0] left_seq,
+    input logic [      4:0] down_seq,
+    input logic [      4:0] main_seq,
+    input logic             buf_re,
+    input logic [      6:0] buf_raddr,
+    input logic             tag_re,
+    input logic [      4:0] tag_raddr,
+    input logic             tag_fresh,
+    input logic             main_valid,
+    input logic [      2:0] main_idx,
+    input logic [     11:0] main_bx,
+    input logic [      3:0] main_epoch,
+    input logic             main_degraded,
+    input logic             left_valid,
+    input logic [      2:0] left_idx,
+    input logic [     11:0] left_bx,
+    input logic [      3:0] left_epoch,
+    input logic             left_degraded,
+    input logic             down_valid,
+    input logic             discard,
+    input logic [LANES-1:0] primary_pass,
+    input logic [LANES-1:0] spare_pass
 );
 
   default clocking cb @(posedge clk);
@@ -231,6 +236,15 @@ module epc_align_checker (
 
   a_down_offset :
   assert property (@(posedge clk) disable iff (!rst_n) steady |-> down_valid == (offset == 4'd0));
+
+  // --------------------------------------------------------------------------
+  // Discard after a setup write
+  // --------------------------------------------------------------------------
+  // The checks made in the cycle after a write that moves the timeline find
+  // every slot discarded, at every point and for every source.
+  a_discard_fails_checks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard |=> primary_pass == '0 && spare_pass == '0);
 
 endmodule
 
@@ -509,7 +523,9 @@ module epc_halo_tx_checker (
 endmodule
 /* verilator lint_on DECLFILENAME */
 
-bind epc_align epc_align_checker u_align_checker (
+bind epc_align epc_align_checker #(
+    .LANES(LANES)
+) u_align_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .offset       (bxt_offsets_i[3:0]),
@@ -533,7 +549,10 @@ bind epc_align epc_align_checker u_align_checker (
     .left_bx      (aln_left_bx_o),
     .left_epoch   (aln_left_epoch_o),
     .left_degraded(aln_left_degraded_o),
-    .down_valid   (aln_down_valid_o)
+    .down_valid   (aln_down_valid_o),
+    .discard      (bxt_discard_i),
+    .primary_pass (aln_primary_pass),
+    .spare_pass   (aln_spare_pass)
 );
 
 bind epc_align_failover epc_align_failover_checker #(

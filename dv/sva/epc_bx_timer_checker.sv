@@ -27,6 +27,7 @@ module epc_bx_timer_checker (
     input logic [11:0] main_bx,
     input logic [ 4:0] main_seq,
     input logic        disturbed,
+    input logic        discard,
     input logic        restart,
     input logic        bcr_error,
     input logic        synced
@@ -312,6 +313,11 @@ module epc_bx_timer_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       offset == 4'd0 && setup_window_due_q |-> disturbed);
 
+  // the discard strobe follows every moving write, synced or not
+  a_discard_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> discard == $past(cfg_setup_moved_i));
+
 endmodule
 
 bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
@@ -339,6 +345,7 @@ bind epc_bx_timer epc_bx_timer_checker u_bx_timer_checker (
     .main_bx            (bxt_main_bx_o),
     .main_seq           (bxt_main_seq_o),
     .disturbed          (bxt_disturbed_o),
+    .discard            (bxt_discard_o),
     .restart            (bxt_restart_o),
     .bcr_error          (bxt_bcr_error_o),
     .synced             (bxt_synced_o)

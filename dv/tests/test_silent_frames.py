@@ -32,7 +32,6 @@ DEATH        = 16
 BACK         = 30
 MODULE       = "test_silent_frames"
 
-HALO_DISCARD     = "A DELAY or ORBIT_LEN write that completes in the cycle before a halo point's check"
 SELECTOR_CHECKER = "In selector mode a first BCR that starts the next crossing nine cycles after the last"
 ORBIT_BELOW      = "An ORBIT_LEN write below the present BX ID makes the block step the BX ID to 0"
 
@@ -675,9 +674,6 @@ TESTS = [
     "selector_restart_gap9",
 ]
 KNOWN = {
-    "release_phase_every_offset": sim.known_issue(HALO_DISCARD),
-    "delays_every_offset":        sim.known_issue(HALO_DISCARD),
-    "orbit_before_halo_checks":   sim.known_issue(HALO_DISCARD),
     "orbit_below_bx":             sim.known_issue(ORBIT_BELOW),
     "selector_restart_gap9":      sim.known_issue(SELECTOR_CHECKER),
 }

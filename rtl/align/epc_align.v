@@ -28,6 +28,7 @@ module epc_align #(
     input  wire [          3:0] bxt_tag_re_i,
     input  wire [         19:0] bxt_tag_raddr_i,
     input  wire                 bxt_disturbed_i,
+    input  wire                 bxt_discard_i,
     // configuration
     input  wire [          3:0] cfg_left_epoch_i,
     input  wire [          3:0] cfg_down_epoch_i,
@@ -216,6 +217,10 @@ module epc_align #(
   // so a tag read from any other slot than the one checked never passes.
   wire aln_tag_fresh = aln_tag_re_q & (aln_tag_raddr_q == aln_check_seq);
 
+  // The receivers clear their slots a cycle after a setup write that moves the
+  // timeline, so the checks of the cycle after the write are failed here.
+  wire aln_check_live = aln_tag_fresh & ~bxt_discard_i;
+
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_chk
       wire [EPC_SLOTS-1:0] slots = rx_slot_valid_i[lane*EPC_SLOTS+:EPC_SLOTS];
@@ -223,7 +228,7 @@ module epc_align #(
       wire                 bx_match = (tag[EPC_TAG_BX_LSB+:EPC_BX_W] == aln_check_bx);
 
       assign aln_chk[lane*CHK_W+:CHK_W] = {
-        slots[aln_check_seq] & aln_tag_fresh & bx_match,
+        slots[aln_check_seq] & aln_check_live & bx_match,
         tag[EPC_TAG_LANE_LSB+:SEL_W],
         tag[EPC_TAG_TYPE_LSB+:EPC_HDR_TYPE_W],
         tag[EPC_TAG_DEGR_BIT]

@@ -47,6 +47,7 @@ module epc_bx_timer #(
     output wire [ RX_COPIES*5-1:0] bxt_rx_main_base_o,
     // status
     output wire                    bxt_disturbed_o,
+    output wire                    bxt_discard_o,
     output wire                    bxt_restart_o,
     output wire                    bxt_bcr_error_o,
     output wire                    bxt_synced_o
@@ -240,6 +241,22 @@ module epc_bx_timer #(
       bxt_disturb_count_q <= bxt_disturb_count - {{(DISTURB_W - 1) {1'b0}}, bxt_disturb_pending};
     end else begin
       bxt_disturb_count_q <= bxt_disturb_count;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Discard after a setup write
+  // --------------------------------------------------------------------------
+  // The receivers clear their slots on the edge that ends the cycle after a
+  // write that moves the timeline, so a check in that cycle still finds the
+  // old valid bits. This flop makes the aligner fail every check there.
+  reg bxt_discard_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bxt_discard_q <= 1'b0;
+    end else begin
+      bxt_discard_q <= cfg_setup_moved_i;
     end
   end
 
@@ -467,6 +484,7 @@ module epc_bx_timer #(
   assign bxt_aln_odd_o = bxt_aln_odd_q;
 
   assign bxt_disturbed_o = bxt_disturbed_q;
+  assign bxt_discard_o = bxt_discard_q;
   assign bxt_restart_o = bxt_restart_out_q;
   assign bxt_bcr_error_o = bxt_bcr_error_out_q;
   assign bxt_synced_o = bxt_synced_out_q;
