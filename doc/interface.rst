@@ -375,7 +375,8 @@ A locked lane checks the header of every frame with a good marker against two ru
   BX ID ``(x - q - (f < r ? 1 : 0)) mod ORBIT_LEN``. LANE_STATUS shows, for the last header seen
   while confirming or locked, the local phase ``f`` and the distance ``(x - BX ID) mod ORBIT_LEN``.
   Its bits 31:16 have the layout of LANE_LATENCY with a 12-bit crossing field, so software can copy
-  them into LANE_LATENCY when the distance is below 64.
+  them into LANE_LATENCY when the distance is below 64. A header BX ID of ORBIT_LEN or more always
+  fails the check, and the distance shown for it is not specified.
 * Window. Two cycles after the header reaches the pins, the distance ``d = (BX ID - m) mod ORBIT_LEN``
   from the crossing ``m`` that the main release point is reading in that cycle's schedule crossing
   must be 1 to 31. A frame outside this window is too late for its release or too early for the

@@ -264,7 +264,8 @@ async def bx_latency_check(dut):
         starts = bench.stream(first, 14)
         good = starts[3:]
         for start, delta in ((starts[4], 1), (starts[6], -1), (starts[8], 2)):
-            bench.put(start, with_bx(bench.frame(start), bench.expected_bx(start) + delta))
+            wrong = (bench.expected_bx(start) + delta) % orbit
+            bench.put(start, with_bx(bench.frame(start), wrong))
             good.remove(start)
         await bench.run()
         trace = bench.check()
