@@ -308,7 +308,8 @@ async def first_bcr_cycle(dut):
 async def bcr_after_sync(dut):
     """A natural BCR in phase 7, a BCR in phase 9 and two BCRs in consecutive cycles.
 
-    BCR_OFFSET changes in the cycle between the two pulses, so each loads its own.
+    BCR_OFFSET changes in the cycle of the second of the two pulses, so each
+    loads its own, and then in the cycle of a last pulse, which loads it.
     """
     seed = seed_of("test_bcr_sync", "bcr_after_sync")
     rng = random.Random(seed)
@@ -379,12 +380,28 @@ async def bcr_after_sync(dut):
                       f"{access.last} with PSLVERR {int(access.error)}, both due in {first + 1}")
     run.offset_writes.append((access.last, new_offset))
     await env.cycles(40 * PHASES)
+
+    # a BCR_OFFSET write completing in the cycle of the pulse is loaded by it
+    edge = run.cycle_in_phase(2, 3 * PHASES)
+    last_offset = (new_offset + 9) % orbit
+    lane = probe_steps(lane, edge, (2, 3))
+    fixed[edge + 3] = (0, last_offset)
+    write = cocotb.start_soon(run.apb.transfer(True, regs.REG_BCR_OFFSET, last_offset,
+                                               setup=edge - 2))
+    env.timeline.offset = last_offset
+    await run.bcr(edge)
+    access = await write
+    if access.last != edge or access.error:
+        errors.append(f"BCR_OFFSET write completed in cycle {access.last} with PSLVERR "
+                      f"{int(access.error)}, due with the pulse in {edge}")
+    run.offset_writes.append((access.last, last_offset))
+    await env.cycles(40 * PHASES)
     await run.finish()
 
     run.run_model()
     run.skip_restarts()
     timeline = run.result.timeline
-    moved = [run.model_cycle(cycle) for cycle in (pulse, late, first, second)]
+    moved = [run.model_cycle(cycle) for cycle in (pulse, late, first, second, edge)]
     if timeline.jumps != moved or timeline.bcr_errors != moved[1:]:
         errors.append(f"model restarts {timeline.jumps} and BCR errors {timeline.bcr_errors}, "
                       f"pulses that move the timeline {moved}")
@@ -474,7 +491,7 @@ async def setup_writes_before_sync(dut):
         errors.append("no crossing read after the writes passed every lane")
 
     # every frame up to the restart windows of the first BCR is flagged
-    count, problems = unflagged(run, run.model_cycle(sent), run.model_cycle(pulse))
+    count, problems = unflagged(run, 0, run.model_cycle(pulse))
     errors += problems[:12]
     first_clean = min((rel.check_cycle for rel in clean), default=None)
     dut._log.info(f"writes in cycles {shortened}, {orbit_write} and {lengthened}, "
