@@ -170,10 +170,11 @@ them.
    * - ``dv/tests/test_bcr_sync.py``
      - The cycle of a BCR seen through LANE_STATUS of probe lanes whose headers reach the pins from
        the pulse to the second crossing after it, for a first BCR in phases 4 and 8 (BX_SYNCED read
-       two and three cycles after the pulse), a natural BCR in phase 7, a BCR in phase 9 and two
-       pulses in consecutive cycles that load different BCR_OFFSET values. No lane is live, so every
-       frame before the first BCR must be degraded by the timer alone, and the natural BCR's window
-       must hold no degraded frame. DELAY (ALIGN down and up by two) and ORBIT_LEN written under
+       two and three cycles after the pulse), a natural BCR in phase 7, a BCR in phase 9, two
+       pulses in consecutive cycles that load different BCR_OFFSET values and a BCR_OFFSET write
+       that completes in the cycle of a pulse. No lane is live, so every frame before the first BCR
+       must be degraded by the timer alone, and the natural BCR's window must hold no degraded
+       frame. DELAY (ALIGN down and up by two) and ORBIT_LEN written under
        ECAL traffic before the first BCR, with every frame up to its restart windows degraded, the
        skipped and repeated crossings at the main point, and every frame against the model
    * - ``dv/tests/test_selector.py``
