@@ -214,6 +214,7 @@ class Timeline:
         pending_orbit = []
         pending_delay = []
         pending_phase = None
+        pending_phase_late = False
         waiting = False
         last_offset: Optional[int] = None
         sampled_offset: Dict[int, int] = {}
@@ -231,7 +232,9 @@ class Timeline:
             # step, then the restart of a pulse BCR_EFFECT cycles back
             if t > 0:
                 if phase == PHASES - 1:
-                    phase, bx, seq = 0, (bx + 1) % wrap_orbit, (seq + 1) % SLOTS
+                    # a BX ID at or above a new, shorter orbit steps to 0 (section 5.4)
+                    bx = 0 if bx + 1 >= wrap_orbit else bx + 1
+                    phase, seq = 0, (seq + 1) % SLOTS
                 else:
                     phase += 1
             pulse = t - BCR_EFFECT
@@ -245,7 +248,7 @@ class Timeline:
                     if pending_phase is not None or waiting:
                         release_phase = pending_phase if pending_phase is not None \
                             else release_phase
-                        pending_phase, waiting = None, False
+                        pending_phase, pending_phase_late, waiting = None, False, False
                 if self.synced_at is None:
                     self.synced_at = pulse
                 elif not natural:
@@ -253,8 +256,12 @@ class Timeline:
                     disturb_left = BCR_DISTURB
 
             # a new release phase waits for the end of the schedule crossing in progress
+            # and a write completed at offset 8 or 9 waits one schedule crossing more
             if pending_phase is not None and last_offset == PHASES - 1:
-                release_phase, pending_phase, waiting = pending_phase, None, True
+                if pending_phase_late:
+                    pending_phase_late = False
+                else:
+                    release_phase, pending_phase, waiting = pending_phase, None, True
             if waiting and phase == release_phase:
                 waiting = False
             offset = None if waiting else (phase - release_phase) % PHASES
@@ -297,6 +304,7 @@ class Timeline:
                         pending_delay.append((t + 2, tuple(write.delay[:3])))
                     if write.delay[3] != old[3]:
                         pending_phase = write.delay[3]
+                        pending_phase_late = offset is not None and offset >= PHASES - 2
                     moved = True
                 if moved:
                     self.moves.append(t)
