@@ -131,19 +131,20 @@ None at present.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* Around a BCR that moves the timeline an HCAL match LUT access waits longer than the 11 wait states
-  of section 12.6, which the section allows without giving a figure. ``test_hcal_lut_bcr.py``
-  measured up to 16 wait states at BCRs in timer phases 0 to 8 that keep the BX ID running, and
-  checks them against 19, the bound when the lookups of two crossings (16 cycles) run together.
-  Each BCR meets one stream of accesses, so not every alignment of an access with the lookups is
-  tried.
+* Around a BCR that moves the timeline an HCAL match LUT access can wait longer than the 11 wait
+  states of section 12.6, which the section allows without giving a figure. ``test_hcal_lut_bcr.py``
+  checks the wait states at BCRs that keep the BX ID running and cut a crossing after phases 0 to 8
+  against 19, the bound when the lookups of two crossings (16 cycles) run together. Its last run on
+  the registered ``bcr`` pin measured at most 10 near a BCR and 11 elsewhere, where the run before
+  the pin flop measured up to 16. Each BCR meets one stream of accesses, so not every alignment of
+  an access with the lookups is tried.
 * A lane moved straight back from the spare to its primary costs every crossing until
   FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
   links until the clear moves it back without loss, and the failover tests use that procedure.
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
 * A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once between
-  the left point's latch and the main point's with a standby spare and a BCR in phase 9, and once
+  the left point's latch and the main point's with a standby spare and a BCR whose restart lands where phase 0 would follow phase 9, and once
   while a spare in hunt confirms its second frame. No BCR is aimed at the evaluation cycle that sets
   a latch. A FAILOVER_CLEAR in an evaluation cycle is run once per point and chip mode (main for a
   new latch in ECAL mode, each point for a drop in HCAL mode), and at the down point only for a
