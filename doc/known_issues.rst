@@ -144,7 +144,7 @@ None at present.
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
 * A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once between
-  the left point's latch and the main point's with a standby spare and a BCR whose restart lands where phase 0 would follow phase 9, and once
+  the left point's latch and the main point's with a standby spare and a BCR in phase 7, whose restart falls on the natural phase 0, and once
   while a spare in hunt confirms its second frame. No BCR is aimed at the evaluation cycle that sets
   a latch. A FAILOVER_CLEAR in an evaluation cycle is run once per point and chip mode (main for a
   new latch in ECAL mode, each point for a drop in HCAL mode), and at the down point only for a
