@@ -143,12 +143,12 @@ None at present.
   links until the clear moves it back without loss, and the failover tests use that procedure.
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
-* A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once between
-  the left point's latch and the main point's with a standby spare and a BCR in phase 7, whose restart falls on the natural phase 0, and once
-  while a spare in hunt confirms its second frame. No BCR is aimed at the evaluation cycle that sets
-  a latch. A FAILOVER_CLEAR in an evaluation cycle is run once per point and chip mode (main for a
-  new latch in ECAL mode, each point for a drop in HCAL mode), and at the down point only for a
-  drop by REMAP.
+* A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once
+  between the left point's latch and the main point's with a standby spare and a BCR in phase 7,
+  whose restart falls on the natural phase 0, and once while a spare in hunt confirms its second
+  frame. No BCR is aimed at the evaluation cycle that sets a latch. A FAILOVER_CLEAR in an
+  evaluation cycle is run once per point and chip mode (main for a new latch in ECAL mode, each
+  point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case each, in ECAL and selector mode. A commit while a spare is in hunt is run
   for a commit that moves no lane (ECAL mode) and for one that moves SPARE away from the hunting
