@@ -60,6 +60,16 @@ lines.append(f"nets read by three or more units: {len(shared)}, not timed: {', '
 if timed:
     worst, net, readers = timed[0]
     lines.append(f"worst slack through a shared net: {worst:.1f} ps on {net} ({readers} readers)")
+
+# ----------------------------------------------------------------------------
+# Nets between units below the margin
+# ----------------------------------------------------------------------------
+if not any(line.startswith("edge ") and line.split()[1] == "net" for line in timing):
+    sys.exit(f"error: no table of nets between units in {folder / 'timing.rpt'}")
+edges = [line.split() for line in timing if line.startswith("edge ")][1:]
+lines.append(f"nets between units below the margin: {len(edges)}")
+for fields in edges:
+    lines.append(f"  {fields[1]:32} {float(fields[3]):8.1f} ps  from {fields[2]}  to {fields[4]}")
 text = "\n".join(lines) + "\n"
 (folder / "summary.txt").write_text(text)
 print(text, end="")

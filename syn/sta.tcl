@@ -117,3 +117,102 @@ puts [format "%-5s %-32s %8s %12s" kind net readers "slack (ps)"]
 foreach item [lsort -index 1 -integer -decreasing $shared] {
     puts [format "%-5s %-32s %8d %12s" net {*}$item]
 }
+
+# ----------------------------------------------------------------------------
+# Nets between units below the margin
+# ----------------------------------------------------------------------------
+# Every net that leaves a unit is timed here with no wire and no buffer, so a
+# net between units must keep this much slack for the layout flow to spend.
+# Each one below it is listed with its driver and the slack at each reader.
+set net_margin_ps 300.0
+
+proc leaf_pins {net} {
+    set pins {}
+    set iterator [$net connected_pin_iterator]
+    while {[$iterator has_next]} {
+        set pin [$iterator next]
+        if {![$pin is_hierarchical] && ![$pin is_top_level_port]} {
+            lappend pins $pin
+        }
+    }
+    $iterator finish
+    return $pins
+}
+
+proc unit_name {pin_name} {
+    set parts [split $pin_name /]
+    if {[llength $parts] < 3} {
+        return top
+    }
+    return [lindex $parts 0]
+}
+
+proc slack_of {object} {
+    set slack [get_property $object slack_max]
+    if {$slack eq "" || $slack eq "INF"} {
+        return 1e30
+    }
+    return $slack
+}
+
+# the clock is not timed before placement
+set clock_ports {}
+foreach source [get_property [get_clocks clk] sources] {
+    lappend clock_ports [get_full_name $source]
+}
+
+set tight {}
+foreach net [get_nets *] {
+    set ports  [get_ports -quiet -of_objects $net]
+    if {[llength $ports] > 0 && [lsearch -exact $clock_ports [get_full_name [lindex $ports 0]]] >= 0} {
+        continue
+    }
+    set driver {}
+    set loads  {}
+    foreach pin [leaf_pins $net] {
+        switch [get_property $pin direction] {
+            output  { set driver [get_full_name $pin] }
+            input   { lappend loads $pin }
+        }
+    }
+    set from port
+    if {$driver ne ""} {
+        set from [unit_name $driver]
+    } elseif {[llength $ports] > 0} {
+        set driver [get_full_name [lindex $ports 0]]
+    }
+
+    # worst slack per reading unit, output pins counted as one reader
+    array unset reader_slack
+    foreach pin $loads {
+        set unit [unit_name [get_full_name $pin]]
+        if {$unit eq $from} {
+            continue
+        }
+        set slack [slack_of $pin]
+        if {![info exists reader_slack($unit)] || $slack < $reader_slack($unit)} {
+            set reader_slack($unit) $slack
+        }
+    }
+    foreach port $ports {
+        if {$from ne "port" && [get_property $port direction] eq "output"} {
+            set reader_slack(port) [slack_of $port]
+        }
+    }
+
+    set net_worst 1e30
+    set readers {}
+    foreach unit [lsort [array names reader_slack]] {
+        set net_worst [expr {min($net_worst, $reader_slack($unit))}]
+        lappend readers [format "%s:%.1f" $unit $reader_slack($unit)]
+    }
+    if {$net_worst < $net_margin_ps} {
+        lappend tight [list [get_full_name $net] $driver [format "%.1f" $net_worst] [join $readers ,]]
+    }
+}
+
+puts ""
+puts [format "%-5s %-32s %-36s %12s %s" edge net driver "slack (ps)" "readers (ps)"]
+foreach item [lsort -index 2 -real $tight] {
+    puts [format "%-5s %-32s %-36s %12s %s" edge {*}$item]
+}
