@@ -693,3 +693,15 @@ Each partition's file in ``syn/pnr/units`` names its own unregistered ports with
 (``PNR_UNREGISTERED_IN`` as input delay, ``PNR_UNREGISTERED_OUT`` as the period minus the arrival),
 and ``syn/pnr/constraint.sdc`` applies them. The search is repeated by ``make pnr-boundary`` after
 a change to a unit's outputs.
+
+4.3 Nets between units before placement
+---------------------------------------
+
+``make synth`` times the whole ``epc_top`` before placement, with no wire load and no buffer on
+the nets between units, so each such net is timed with the single gate that drives it. Every net
+between units, and every net between a unit and a block pin, must keep at least 300 ps of slack
+there, which is left for the buffers and routes that layout adds. ``syn/sta.tcl`` lists each net
+below that margin with its driver and the worst slack at each reading unit, and ``syn/report.py``
+prints the list after the unit table without failing the target. A net that falls below it gets
+a copy of its driving register for each reading unit, kept apart by the keep attribute, or a flop
+where the interface specification allows the extra cycle.
