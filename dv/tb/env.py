@@ -85,8 +85,13 @@ class Timeline:
         return first
 
     def set_orbit(self, orbit: int, crossing: int):
-        """New orbit length from ``crossing`` on, with the BX IDs before it kept."""
-        bx = self.bx(crossing)
+        """New orbit length from ``crossing`` on, with the BX IDs before it kept.
+
+        The step into ``crossing`` already wraps at the new length, and a BX ID at
+        or above it steps to 0 (section 5.4).
+        """
+        previous = self.bx(crossing - 1)
+        bx = 0 if previous + 1 >= orbit else previous + 1
         start = self.start(crossing)
         self.segments = [segment for segment in self.segments if segment[0] < crossing]
         self.segments.append((crossing, start, bx))

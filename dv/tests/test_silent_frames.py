@@ -93,6 +93,16 @@ def as_sent(run: TrafficRun, lane: int, item) -> Optional[List[int]]:
     return build_frame(frame.bx, bank.out_lane_id[lane], kind, payload, degraded, frame.epoch)
 
 
+def step_bx(bx: int, orbit: int) -> int:
+    """BX ID after one step, where a BX ID at or above a shorter orbit steps to 0 (5.4)."""
+    return 0 if bx + 1 >= orbit else bx + 1
+
+
+def bx_distance(start: int, end: int, orbit: int) -> int:
+    """Steps from BX ID ``start`` to ``end`` under an orbit length."""
+    return (end - start) % orbit if start < orbit else end + 1
+
+
 def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] = None) -> Verdict:
     """Every frame from ``settle`` on must equal the model or carry its degraded bit.
 
@@ -145,7 +155,7 @@ def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] =
             # order against the frame before it and the last clean one
             if previous is not None and item.cycle - previous.cycle <= NEIGHBOUR:
                 verdict.pairs += 1
-                steps = {(previous.frame.bx + 1) % orbit for orbit in orbits(item.cycle)}
+                steps = {step_bx(previous.frame.bx, orbit) for orbit in orbits(item.cycle)}
                 if frame.bx not in steps:
                     kind = "repeated" if frame.bx == previous.frame.bx else "out of order"
                     verdict.problems.append(
@@ -153,7 +163,8 @@ def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] =
                         f"BX {previous.frame.bx}, a crossing {kind} or skipped unflagged")
             elif last_clean is not None:
                 slots = -(-(item.cycle - last_clean.cycle) // PHASES) + 1
-                moves = [(frame.bx - last_clean.frame.bx) % orbit for orbit in orbits(item.cycle)]
+                moves = [bx_distance(last_clean.frame.bx, frame.bx, orbit)
+                         for orbit in orbits(item.cycle)]
                 if not any(1 <= move <= slots + MAX_SKIP for move in moves):
                     verdict.problems.append(
                         f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} after clean BX "
