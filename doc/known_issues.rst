@@ -60,10 +60,6 @@ None at present.
   the down halo point), which section 5.4 of the interface specification requires. The halo frame
   leaves clean and holds the crossing's own data, so no frame is wrong, but it differs from the
   model. ``test_silent_frames.py`` fails on it in three tests.
-* In selector mode a first BCR that starts the next crossing nine cycles after the last fires the
-  output framer checker (lanes 0 and 3, header not two cycles after its strobe). The frames at the
-  pins match the model, and a BCR error in the same phase does not fire it. It is not known yet
-  whether the checker or the framer is at fault.
 * An ORBIT_LEN write below the present BX ID makes the block step the BX ID to 0 and the model to
   (BX ID + 1) mod ORBIT_LEN. With senders that count like the model, every later crossing fails its
   BX check and is flagged until a BCR, so ``test_silent_frames.py::orbit_below_bx`` finds no clean
@@ -164,12 +160,23 @@ None at present.
   has a source-count parameter for a reduced-size layout, which has not been run.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
-  moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
-  falls inside the flagged restart window, but the selector itself does not detect the overlap.
+  moves the timeline, a crossing started sooner spoils the candidates of the one in flight, and the
+  last threshold stages of that crossing read the bank of the next one. That frame falls inside the
+  flagged restart window and keeps its own header, but the selector itself does not detect the
+  overlap.
+* In ECAL and HCAL mode the maxima and candidate frames of a crossing cut by a BCR that starts the
+  next crossing fewer than nine cycles after it can carry the BX ID, epoch and degraded bit of the
+  next crossing, where section 2.1 of the interface specification gives the crossing's own. The
+  particle ID result register is loaded by the last block pair of a crossing, and the next
+  crossing's last pair can arrive before the cut crossing's strobe. The frame is flagged and cut
+  short by the next header, so a receiving chip drops it. The particle ID result was seen with the
+  next crossing's header at gaps of 3 and 6 cycles and with its own at 9, in selector mode, where
+  it is not sent. No test checks the header of a cut crossing in ECAL or HCAL mode.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
-* The top-n selector checker holds its result checks off for 37 cycles after a cut stream or an
-  early crossing, so a fault in those crossings is not seen by it.
+* The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an
+  early crossing, so a fault in the candidates of those crossings is not seen by it. The result
+  header is checked at every strobe.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
 * A PID and an HCAL parity error never reach the status in the same cycle at a plain mode change

@@ -553,6 +553,12 @@ particle ID result strobe. Crossings may start every ten cycles or later, and no
 from one crossing to the next. SOURCE_KIND and SEL_SLOT of the crossing's bank (bit 0 of its epoch)
 must hold from the index-0 word to the strobe, which the commit rules guarantee at the top level.
 
+After a timeline restart the next crossing can start fewer than ten cycles after the last. The
+capture and the held bank bits of the crossing in flight are then overwritten and its candidates are
+spoiled, but its header is not. The BX ID, epoch and degraded bit shift down a chain of 27 entries
+every cycle, so the strobe of every crossing carries the header of its own index-0 word. The bank bits
+of cycles 9 and 19 are loaded from that chain.
+
 The pipeline is counted in cycles from the index-0 word (cycle 0), and each signal's stage suffix
 names the cycle in which it is present. The steps are given in the following table.
 
@@ -617,8 +623,8 @@ Snapshot planes (ET, address)           2,048
 Search stages (2 x 128 x 10 x 3)        7,680
 Selection, ranks and picks              1,920
 Extracted words and result              660
-Age chain, headers and input control    99
-Total                                   15,127
+Age chain, headers and input control    493
+Total                                   15,521
 ======================================  ======
 
 3.14 Spy and inject (``epc_spy``)

@@ -107,7 +107,8 @@ them.
      - DELAY and ORBIT_LEN writes at every schedule offset, below the BX ID and while the old bank
        is in use, PID and HCAL parity errors across chip mode changes, a lane moved straight back
        from the spare, and selector crossings restarted early by the first BCR. Every clean frame
-       must equal the model, and no crossing may be repeated or skipped between clean frames
+       must equal the model, and no crossing may be repeated or skipped between clean frames. The
+       header of the selector crossing cut by the BCR must equal the model's
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,

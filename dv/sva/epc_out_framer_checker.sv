@@ -12,8 +12,14 @@ module epc_out_framer_checker (
     input logic         bcr_i,
     input logic         synced_i,
     input logic [330:0] timeline_i,
-    input logic [  3:0] frm_start,
-    input logic [ 47:0] frm_bx,
+    input logic [  3:0] chip_mode_i,
+    input logic         pid_bank_i,
+    input logic         pid_valid_i,
+    input logic [ 11:0] pid_bx_i,
+    input logic         sel_valid_i,
+    input logic [ 11:0] sel_bx_i,
+    input logic [  1:0] halo_start_i,
+    input logic [ 23:0] halo_bx_i,
     input logic [127:0] out_data_o,
     input logic [  3:0] out_valid_o
 );
@@ -23,6 +29,20 @@ module epc_out_framer_checker (
   localparam int START_TO_HEADER = 2;
   localparam int SETTLE = 4 * FRAME_WORDS;
   localparam logic [6:0] MARKER = 7'h59;
+  localparam logic [1:0] MODE_SEL = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Frame sources
+  // --------------------------------------------------------------------------
+  // The maxima and candidate lanes send the particle ID result, or in
+  // selector mode the selector result. Both are strobed in the same cycle,
+  // but after an early restart their BX IDs can differ, so the header is
+  // compared with the one that the crossing's mode sends.
+  wire          selector = chip_mode_i[pid_bank_i*2+:2] == MODE_SEL;
+  wire          result_start = selector ? sel_valid_i : pid_valid_i;
+  wire  [ 11:0] result_bx = selector ? sel_bx_i : pid_bx_i;
+  wire  [  3:0] frm_start = {result_start, halo_start_i, result_start};
+  wire  [ 47:0] frm_bx = {result_bx, halo_bx_i, result_bx};
 
   // --------------------------------------------------------------------------
   // Steady timeline
@@ -126,17 +146,22 @@ module epc_out_framer_checker (
 
 endmodule
 
-// Lane strobes in output lane order: maxima, halo down, halo left, candidates.
 bind epc_top epc_out_framer_checker u_out_framer_checker (
-    .clk        (clk),
-    .rst_n      (rst_out_framer_n),
-    .bcr_i      (bcr),
-    .synced_i   (bxt_synced),
-    .timeline_i ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies}),
-    .frm_start  ({pid_valid, hal_left_valid, hal_down_valid, pid_valid}),
-    .frm_bx     ({pid_bx, hal_left_bx, hal_down_bx, pid_bx}),
-    .out_data_o (out_data),
-    .out_valid_o(out_valid)
+    .clk         (clk),
+    .rst_n       (rst_out_framer_n),
+    .bcr_i       (bcr),
+    .synced_i    (bxt_synced),
+    .timeline_i  ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies}),
+    .chip_mode_i (cfg_chip_mode),
+    .pid_bank_i  (pid_epoch[0]),
+    .pid_valid_i (pid_valid),
+    .pid_bx_i    (pid_bx),
+    .sel_valid_i (sel_valid),
+    .sel_bx_i    (sel_bx),
+    .halo_start_i({hal_left_valid, hal_down_valid}),
+    .halo_bx_i   ({hal_left_bx, hal_down_bx}),
+    .out_data_o  (out_data),
+    .out_valid_o (out_valid)
 );
 
 /* verilator lint_on SYNCASYNCNET */

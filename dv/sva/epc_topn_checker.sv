@@ -96,6 +96,27 @@ module epc_topn_checker #(
   else $error("topn: two result strobes less than %0d cycles apart", PERIOD);
 
   // --------------------------------------------------------------------------
+  // Result header
+  // --------------------------------------------------------------------------
+  // The header of every result, also one that an early crossing spoils, is
+  // that of the index-0 word of its own crossing.
+  logic [16:0] header_history_q[LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < LATENCY; stage++) header_history_q[stage] <= '0;
+    end else begin
+      header_history_q[0] <= {sel_in_bx_i, sel_in_epoch_i, sel_in_degraded_i};
+      for (int stage = 1; stage < LATENCY; stage++)
+      header_history_q[stage] <= header_history_q[stage-1];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid_o |-> {sel_bx_o, sel_epoch_o, sel_degraded_o} == header_history_q[LATENCY-1])
+  else $error("topn: result header is not that of its own crossing");
+
+  // --------------------------------------------------------------------------
   // Inputs held per crossing
   // --------------------------------------------------------------------------
   // Bits 17:0 of input 8 * source + block are kept per entry.

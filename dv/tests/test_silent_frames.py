@@ -33,7 +33,6 @@ BACK         = 30
 MODULE       = "test_silent_frames"
 
 HALO_DISCARD     = "A DELAY or ORBIT_LEN write that completes in the cycle before a halo point's check"
-SELECTOR_CHECKER = "In selector mode a first BCR that starts the next crossing nine cycles after the last"
 ORBIT_BELOW      = "An ORBIT_LEN write below the present BX ID makes the block step the BX ID to 0"
 
 
@@ -561,7 +560,8 @@ async def selector_restart(dut, gap: int):
 
     The crossing in flight at the BCR is cut and the next one starts ``gap``
     cycles after it. That next crossing passes every lane and has no window
-    of its own, so it must leave clean and right.
+    of its own, so it must leave clean and right. The frame of the cut
+    crossing is flagged and cut short, and its header still names it.
     """
     seed = seed_of(MODULE, "selector_restart") + gap
     plan = failover_plan(seed, mode=Mode.SELECTOR, crossings=60, failover_en=0,
@@ -586,7 +586,7 @@ async def selector_restart(dut, gap: int):
     assert 0 <= phase < PHASES - 1, f"no BCR phase gives a gap of {gap} cycles"
     cycle = start + phase
     await at_cycle(env, cycle - 20)
-    await run.set_offset_for(cycle)
+    await run.set_offset_for(cycle + bcr_lead(env, cycle))
     await run.bcr(cycle)
     await env.until(cycle + PHASES * 20)
     await run.finish()
@@ -620,6 +620,12 @@ async def selector_restart(dut, gap: int):
                               f"the model, degraded there {int(frame.degraded)}")
             else:
                 clean += 1
+        cut = run.result.frame_at(lane, before.check_cycle + MAIN_TO_HEADER)
+        words, _ = run.out_words(lane, cut.header_cycle)
+        if words[0] != cut.words[0] or not cut.degraded:
+            errors.append(f"lane {lane}: the header of the crossing cut by the BCR is "
+                          f"{hex(words[0])}, model {hex(cut.words[0])}, degraded there "
+                          f"{int(cut.degraded)}")
         first = run.result.frame_at(lane, after.check_cycle + MAIN_TO_HEADER)
         words, present = run.out_words(lane, first.header_cycle)
         if words != first.words or not all(present):
@@ -679,7 +685,6 @@ KNOWN = {
     "delays_every_offset":        sim.known_issue(HALO_DISCARD),
     "orbit_before_halo_checks":   sim.known_issue(HALO_DISCARD),
     "orbit_below_bx":             sim.known_issue(ORBIT_BELOW),
-    "selector_restart_gap9":      sim.known_issue(SELECTOR_CHECKER),
 }
 
 

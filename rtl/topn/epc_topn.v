@@ -75,35 +75,41 @@ module epc_topn #(
   // --------------------------------------------------------------------------
   // Crossing header
   // --------------------------------------------------------------------------
-  // The header moves to a new register before the next crossing can replace
-  // the one before it.
-  reg [META_W-1:0] sel_meta_s1;
-  reg [META_W-1:0] sel_meta_s9;
-  reg [META_W-1:0] sel_meta_s19;
-  reg [META_W-1:0] sel_meta_s23;
+  // After a timeline restart the next crossing can start fewer than ten cycles
+  // after this one and would overwrite a held header before the result is
+  // strobed. The header therefore shifts down a chain every cycle, and entry
+  // c - 1 holds it in cycle c of its crossing. The bank bits are held from
+  // the chain for the stages that read configuration over several cycles.
+  localparam integer HDR_DEPTH = EPC_SEL_LAT;
+
+  reg [HDR_DEPTH*META_W-1:0] sel_header_q;
+  reg                        sel_bank_s1;
+  reg                        sel_bank_s9;
+  reg                        sel_bank_s19;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_meta_s1  <= {META_W{1'b0}};
-      sel_meta_s9  <= {META_W{1'b0}};
-      sel_meta_s19 <= {META_W{1'b0}};
-      sel_meta_s23 <= {META_W{1'b0}};
+      sel_header_q <= {HDR_DEPTH * META_W{1'b0}};
+      sel_bank_s1  <= 1'b0;
+      sel_bank_s9  <= 1'b0;
+      sel_bank_s19 <= 1'b0;
     end else begin
-      if (sel_first) sel_meta_s1 <= {sel_in_bx_i, sel_in_epoch_i, sel_in_degraded_i};
-      if (sel_age_q[CYC_CAPTURE-1]) sel_meta_s9 <= sel_meta_s1;
-      if (sel_age_q[CYC_SELECT-2]) sel_meta_s19 <= sel_meta_s9;
-      if (sel_age_q[CYC_RESULT-1]) sel_meta_s23 <= sel_meta_s19;
+      sel_header_q <= {
+        sel_header_q[0+:(HDR_DEPTH-1)*META_W], sel_in_bx_i, sel_in_epoch_i, sel_in_degraded_i
+      };
+      if (sel_first) sel_bank_s1 <= sel_in_epoch_i[0];
+      if (sel_age_q[CYC_CAPTURE-1]) sel_bank_s9 <= sel_header_q[(CYC_CAPTURE-1)*META_W+1];
+      if (sel_age_q[CYC_SELECT-2]) sel_bank_s19 <= sel_header_q[(CYC_SELECT-2)*META_W+1];
     end
   end
 
-  wire [EPC_CAND_BX_W-1:0] sel_cand_bx_s19 = sel_meta_s19[1+EPC_EPOCH_W+:EPC_CAND_BX_W];
-  wire sel_bank_s1 = sel_meta_s1[1];
-  wire sel_bank_s9 = sel_meta_s9[1];
-  wire sel_bank_s19 = sel_meta_s19[1];
+  wire [EPC_CAND_BX_W-1:0] sel_cand_bx_s22 =
+      sel_header_q[(CYC_RESULT-1)*META_W+1+EPC_EPOCH_W+:EPC_CAND_BX_W];
+  wire [META_W-1:0] sel_header_s27 = sel_header_q[(HDR_DEPTH-1)*META_W+:META_W];
 
-  assign sel_bx_o       = sel_meta_s23[META_W-1-:EPC_BX_W];
-  assign sel_epoch_o    = sel_meta_s23[1+:EPC_EPOCH_W];
-  assign sel_degraded_o = sel_meta_s23[0];
+  assign sel_bx_o       = sel_header_s27[META_W-1-:EPC_BX_W];
+  assign sel_epoch_o    = sel_header_s27[1+:EPC_EPOCH_W];
+  assign sel_degraded_o = sel_header_s27[0];
 
   // --------------------------------------------------------------------------
   // Input words
@@ -275,7 +281,7 @@ module epc_topn #(
             sel_slot_type_s22,
             sel_index_s22[(slot*WORDS+word)*IDX_W+:IDX_W],
             sel_addr_s22[(slot*WORDS+word)*ADDR_W+:ADDR_W],
-            sel_cand_bx_s19
+            sel_cand_bx_s22
           };
       end
     end
