@@ -13,7 +13,10 @@ module epc_out_framer_checker (
     input logic         synced_i,
     input logic [330:0] timeline_i,
     input logic [  3:0] chip_mode_i,
-    input logic         pid_bank_i,
+    // bit 0 of the epoch is the bank select
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [  3:0] pid_epoch_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         pid_valid_i,
     input logic [ 11:0] pid_bx_i,
     input logic         sel_valid_i,
@@ -38,7 +41,7 @@ module epc_out_framer_checker (
   // selector mode the selector result. Both are strobed in the same cycle,
   // but after an early restart their BX IDs can differ, so the header is
   // compared with the one that the crossing's mode sends.
-  wire          selector = chip_mode_i[pid_bank_i*2+:2] == MODE_SEL;
+  wire          selector = chip_mode_i[pid_epoch_i[0]*2+:2] == MODE_SEL;
   wire          result_start = selector ? sel_valid_i : pid_valid_i;
   wire  [ 11:0] result_bx = selector ? sel_bx_i : pid_bx_i;
   wire  [  3:0] frm_start = {result_start, halo_start_i, result_start};
@@ -153,7 +156,7 @@ bind epc_top epc_out_framer_checker u_out_framer_checker (
     .synced_i    (bxt_synced),
     .timeline_i  ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies}),
     .chip_mode_i (cfg_chip_mode),
-    .pid_bank_i  (pid_epoch[0]),
+    .pid_epoch_i (pid_epoch),
     .pid_valid_i (pid_valid),
     .pid_bx_i    (pid_bx),
     .sel_valid_i (sel_valid),
