@@ -32,8 +32,6 @@ DEATH        = 16
 BACK         = 30
 MODULE       = "test_silent_frames"
 
-SELECTOR_CHECKER = "In selector mode a first BCR that starts the next crossing nine cycles after the last"
-ORBIT_BELOW      = "An ORBIT_LEN write below the present BX ID makes the block step the BX ID to 0"
 
 
 # ----------------------------------------------------------------------------
@@ -571,7 +569,8 @@ async def selector_restart(dut, gap: int):
 
     The crossing in flight at the BCR is cut and the next one starts ``gap``
     cycles after it. That next crossing passes every lane and has no window
-    of its own, so it must leave clean and right.
+    of its own, so it must leave clean and right. The frame of the cut
+    crossing is flagged and cut short, and its header still names it.
     """
     seed = seed_of(MODULE, "selector_restart") + gap
     plan = failover_plan(seed, mode=Mode.SELECTOR, crossings=60, failover_en=0,
@@ -596,7 +595,7 @@ async def selector_restart(dut, gap: int):
     assert 0 <= phase < PHASES - 1, f"no BCR phase gives a gap of {gap} cycles"
     cycle = start + phase
     await at_cycle(env, cycle - 20)
-    await run.set_offset_for(cycle)
+    await run.set_offset_for(cycle + bcr_lead(env, cycle))
     await run.bcr(cycle)
     await env.until(cycle + PHASES * 20)
     await run.finish()
@@ -630,6 +629,12 @@ async def selector_restart(dut, gap: int):
                               f"the model, degraded there {int(frame.degraded)}")
             else:
                 clean += 1
+        cut = run.result.frame_at(lane, before.check_cycle + MAIN_TO_HEADER)
+        words, _ = run.out_words(lane, cut.header_cycle)
+        if words[0] != cut.words[0] or not cut.degraded:
+            errors.append(f"lane {lane}: the header of the crossing cut by the BCR is "
+                          f"{hex(words[0])}, model {hex(cut.words[0])}, degraded there "
+                          f"{int(cut.degraded)}")
         first = run.result.frame_at(lane, after.check_cycle + MAIN_TO_HEADER)
         words, present = run.out_words(lane, first.header_cycle)
         if words != first.words or not all(present):
@@ -684,10 +689,7 @@ TESTS = [
     "selector_restart_gap6",
     "selector_restart_gap9",
 ]
-KNOWN = {
-    "orbit_below_bx":             sim.known_issue(ORBIT_BELOW),
-    "selector_restart_gap9":      sim.known_issue(SELECTOR_CHECKER),
-}
+KNOWN: dict = {}
 
 
 @pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
