@@ -91,31 +91,25 @@ None at present.
   first cycle after its valid bit rises also sees the first frame's tag, where the model holds the
   second frame's. ``a_tag_slot_stays_invalid`` fails in that case. It has not fired in the lane
   receiver, lane path, setup traffic and BCR tests.
-* Each unit and each lane receiver takes its reset from its own copy of the last synchronizer
-  stage, but recovery and removal from the copies are still not timed. ``make synth`` leaves them
-  out because a copy drives its whole unit with no buffer tree before placement, and the partition
-  constraints leave out the ``rst_n`` port. Timing that port as a registered input (500 ps late,
-  40 ps early) in every partition has not been tried.
+* Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
+  taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
+  not been laid out whole. ``make synth`` leaves reset untimed before placement.
 * The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
   the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
   with ``-fno-tree-vectorize`` to avoid it.
-* The registered-boundary budget gives every partition input an early arrival of 40 ps against the
-  ideal clock at the pin, while the partition's own clock tree is propagated. Every input-to-flop
-  path then needs the tree's insertion delay in hold buffers (816 in the monitor partition, more
-  than the flow allows in the halo transmitter and the output framer, 1,726 buffers and still
-  -153.2 ps in the latter). The neighbour's launch flop sits on a tree of its
-  own, so the early arrival should include its insertion delay, for example by timing the input
-  delays against a clock pin of the partition (``set_input_delay -reference_pin``).
+* The partition constraints take every boundary delay against the clock arrival at one flop of
+  the partition (``-reference_pin``), which stands for the neighbour's flop on a tree of the same
+  depth. OpenSTA keeps one reference pin per port for the minimum and the maximum delay, so an
+  output's required time moves out by the insertion delay as well as an input's early arrival, and
+  an input's late arrival moves out by the same amount. Summed over a boundary the budget is
+  unchanged, but an output alone is timed with that much more room than the ideal-clock budget gave
+  it. A skew between the chosen flop and the launching or capturing flop of the neighbour beyond the
+  20 ps of clock uncertainty is not modelled.
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
-* The timer decides a release-phase wait one cycle ahead of the units' timeline, so it samples
-  RELEASE_PHASE in offset 8. A DELAY write that changes RELEASE_PHASE and completes in offset 8 or 9
-  takes effect at the end of the next schedule crossing, while the reference model takes it at the
-  end of the crossing in progress when the write completes in offset 8 or 9 (section 5.4 of the
-  interface specification). The setup traffic tests write at offset 4 and do not meet the case.
 * The bound stream checkers of the tower, cluster former and maximum finder hold their order checks
   off for 40 cycles after a stream is cut, so a fault in those cycles is not seen by them.
 * The output framer checker is bound to ``epc_top``, so a testbench of the framer alone needs its own
