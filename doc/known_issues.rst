@@ -263,3 +263,28 @@ None at present.
 * Icarus compiles the netlist without its nodangle pass, which did not finish in 18 minutes on the
   55,000 flops (test plan, section 5). The compile depends on the layout of the Icarus installation
   that ``iverilog-vpi --install-dir`` reports.
+* The BX timer proof reads two internal registers of ``epc_bx_timer`` (``bxt_seq_q`` and
+  ``bxt_disturb_count_q``), which its k-induction needs, so renaming them breaks it.
+* In the cycle after a DELAY write the main tag slot is still formed with the old ALIGN. The aligner
+  fails that tag, and the write has already discarded every held frame, so the crossing reads as
+  zero either way. The checkers allow exactly that case.
+* After a setup write that moves the timeline, the receivers' slot valid bits stay set for one
+  cycle, and only the aligner's check masks them (``bxt_discard``). A later reader of the valid bits
+  would not be masked. The discard flop and the receivers' flush must keep the same latency, which
+  ``a_discard_fails_checks`` and the receiver's ``a_flush_clears`` check only together with the
+  setup-write tests.
+* Mutant row m42 is reported as a gone line by ``make mutants``, because the aligner's tag read
+  decode that it changed was removed when the tag read strobe moved into the timer. It leaves the
+  active rows, and no row was drawn in its place.
+* STATUS.BX_SYNCED is read in the cycles around the first BCR only (``test_bcr_sync.py``), one read
+  per phase, because an APB read takes three cycles. The check that a natural BCR flags nothing sees
+  8 frames of a chip with no live lane. Natural BCRs under traffic are run by the random commit
+  tests. ``first_bcr_cycle`` needs 16 frames before the first BCR and its phase-4 case has exactly
+  16, so a longer reset or start-up would need a later BCR there.
+* ``make synth`` lists every net between units with less than 300 ps of slack (``syn/sta.tcl``)
+  but does not fail on one. The slack is that of the netlist before placement, with no wire load,
+  so the margin after layout is smaller. Identical RTL gives identical figures, but a change in one
+  unit moved the figures of others by up to 180 ps between runs.
+* CI builds only the coverage models, so a fault that only a plain build would show is not seen
+  there. The two builds differ only in line coverage, and the random initial state is seeded per
+  variable name, so both start from the same state.
