@@ -58,10 +58,12 @@ build_models = $(PYTHON) dv/sim.py --build $(1) --jobs $(JOBS) $(2) $(SIM_MODELS
 # first start on workers of their own.
 run_tests    = cd dv && EPC_BUILD=$(abspath $(1)) $(2) $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
 
-# COVERAGE=1 builds the models with line coverage in a folder of their own
-# and records the functional bins of every run there.
+# LINE_COVERAGE=1 builds the models with line coverage in a folder of their own
+# and records the functional bins of every run there. The name keeps clear of
+# COVERAGE, which cocotb reads from the environment as a request to measure
+# its own Python code.
 COV_BUILD   := $(BUILD)/cov
-ifeq ($(COVERAGE),1)
+ifeq ($(LINE_COVERAGE),1)
 TEST_BUILD  := $(COV_BUILD)
 TEST_BUILD_ARGS := --coverage
 TEST_ENV    := EPC_FCOV=$(abspath $(COV_BUILD))/fcov
@@ -104,7 +106,7 @@ coverage:
 	rm -rf $(COV_BUILD)/run $(COV_BUILD)/fcov $(COV_BUILD)/annotate $(COV_BUILD)/coverage.dat
 	mkdir -p $(COV_BUILD)/fcov
 	status=0; \
-	$(MAKE) --no-print-directory COVERAGE=1 test \
+	$(MAKE) --no-print-directory LINE_COVERAGE=1 test \
 	    || { echo "error: make test failed on the coverage models" >&2; status=1; }; \
 	$(PYTHON) dv/coverage/report.py --build $(COV_BUILD) \
 	    || { echo "error: coverage report failed" >&2; status=1; }; \

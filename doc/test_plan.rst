@@ -748,11 +748,11 @@ every coverage file itself and uses the merged file for the annotated sources on
 the list was run on a build folder prepared for it and failed with its own message, and the same
 folder with every point and bin hit passed.
 
-``make coverage`` runs ``make test`` with ``COVERAGE=1``, which builds the models with line
+``make coverage`` runs ``make test`` with ``LINE_COVERAGE=1``, which builds the models with line
 coverage in ``build/cov`` and records the functional bins, and then the report. It fails when the
 test run fails and when the report fails, and prints which of the two did. CI runs the suite this
 way only (section 4.5), so a test that fails in ``make test`` fails CI whatever the coverage.
-``make test`` without ``COVERAGE=1`` builds the plain models and runs the suite without coverage.
+``make test`` without ``LINE_COVERAGE=1`` builds the plain models and runs the suite without coverage.
 
 4.2 Results
 -----------

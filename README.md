@@ -66,7 +66,7 @@ make lint elab formal mutants coverage
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. `make coverage`
-runs `make test` on models built with line coverage (`make COVERAGE=1 test`) and then the coverage
+runs `make test` on models built with line coverage (`make LINE_COVERAGE=1 test`) and then the coverage
 report, so the suite runs once and a failed test fails it as well as a coverage shortfall. The test
 inputs that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its
 README), and nothing is taken from elsewhere. `bash .ci/run` creates that environment in
