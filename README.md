@@ -118,14 +118,14 @@ partition are given after them.
 | Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
 | Commits under shower traffic along the chain, every chip armed for the same BX ID | 52 commits, 0 mixed crossings in 1,549, every frame of a crossing on all six chips with its epoch | no mixed crossing | `make test` (`test_chain_more.py::commits_along_chain`) |
 | CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
-| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines (2,048) and branches (812) in every unit, 55 of 55 functional bins hit, measured before the epoch ring fill, the reset copies and the timer copies were added and not run since | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
+| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines (2,109) and branches (820) in every unit, 55 of 55 functional bins hit, on the present RTL | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
-| Worst setup slack at 400 MHz, slow corner, before placement | +10.0 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` | 391,946 cells, 54,873 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | +726.9 ps in `u_align`, every unit meets with no buffering of the nets between units, and no net between units has less than 300 ps | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` | 394,366 cells, 55,390 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
 | Netlist started from X in Icarus, held in reset for four cycles and released with the inputs idle | every output known from the first reset cycle to 400 cycles after the release (`apb_pready`, `apb_pslverr`, `out_valid`, `irq`, `apb_prdata`, `out_data`) | every control output known after reset | `make gatesim` (test plan, section 5) |
 | One top-level test on the netlist in Icarus, `test_cluster_path.py::latency_ecal` | passed, 40 crossings equal to the model, latency 38 cycles, 600 cycles in 136 s, netlist of the present RTL | the test passes | `make gatesim` |
 | Peak memory and run time of `make gatesim` | 5.52 GB resident, 8 min 51 s on a shared machine | none | `/usr/bin/time -v make gatesim` |
-| Peak memory and run time of `make synth`, full-size `epc_top` | 1.91 GB resident, 24 min 28 s on a shared machine | none | `/usr/bin/time -v make synth` |
+| Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 29 min 28 s on a shared machine | none | `/usr/bin/time -v make synth` |
 | Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 11 of 11 passed in 200 s with 3 jobs beside the model builds of `bash .ci/run` | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 620 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
 | Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 13 min 22 s on 8 cores from a fresh clone with an empty HOME, 628 tests passed, 11 proofs, 39 mutant rows (31 killed, 8 proved) | within 20 minutes | `bash .ci/run` |
@@ -134,22 +134,23 @@ The cells, area and worst slack of each unit from `make synth` are given below. 
 receivers are counted together, and macro area is not included. No net between units is buffered
 before placement, so every path that crosses a unit boundary is timed with the single gate that
 drives it. The timing report also lists every net read by three or more units with the worst
-slack through it.
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,237.5 ps), and every
+net between units with less than 300 ps of slack (none).
 
 | Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 |------|------:|-----------:|----------------------:|-----------------:|
-| Top-n selector (`u_topn`) | 119,069 | 16,188.4 | 5,514.3 | +1,489.6 |
-| Cluster former (`u_cluster`) | 58,639 | 8,208.3 | 2,436.3 | +1,162.3 |
-| Lane receivers (`u_lane_rx`, 24) | 43,869 | 6,533.6 | 2,856.4 | +1,200.4 |
-| Configuration (`u_cfg`) | 38,465 | 5,213.9 | 2,478.4 | +795.6 |
-| Aligner and failover (`u_align`) | 34,313 | 4,624.1 | 1,161.9 | +10.0 |
-| Spy (`u_spy`) | 26,691 | 4,036.4 | 1,484.4 | +831.4 |
-| HCAL combiner (`u_hcal_comb`) | 19,864 | 2,720.7 | 1,190.7 | +1,579.9 |
-| Tower image (`u_tower`) | 17,405 | 2,711.7 | 1,537.8 | +1,888.2 |
-| Particle ID (`u_pid`) | 13,425 | 1,489.6 | 244.0 | +1,605.0 |
-| Output framer (`u_out_framer`) | 4,869 | 877.1 | 506.7 | +1,631.1 |
-| BX timer (`u_bx_timer`) | 3,756 | 653.3 | 448.1 | +960.3 |
-| Monitor (`u_monitor`) | 4,030 | 597.6 | 251.7 | +1,261.5 |
+| Top-n selector (`u_topn`) | 121,002 | 16,528.6 | 5,663.6 | +1,526.0 |
+| Cluster former (`u_cluster`) | 58,816 | 8,210.0 | 2,436.3 | +1,211.7 |
+| Lane receivers (`u_lane_rx`, 24) | 44,177 | 6,709.7 | 3,084.2 | +1,134.2 |
+| Configuration (`u_cfg`) | 38,370 | 5,196.1 | 2,478.4 | +753.2 |
+| Aligner and failover (`u_align`) | 34,634 | 4,656.7 | 1,161.9 | +726.9 |
+| Spy (`u_spy`) | 26,413 | 4,018.9 | 1,484.4 | +832.1 |
+| HCAL combiner (`u_hcal_comb`) | 19,741 | 2,716.6 | 1,190.7 | +1,576.9 |
+| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,889.9 |
+| Particle ID (`u_pid`) | 13,523 | 1,498.3 | 244.0 | +1,557.7 |
+| Output framer (`u_out_framer`) | 4,868 | 877.0 | 506.7 | +1,636.2 |
+| BX timer (`u_bx_timer`) | 3,761 | 643.5 | 453.4 | +1,182.9 |
+| Monitor (`u_monitor`) | 4,038 | 599.4 | 251.7 | +1,260.4 |
 | Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,059.5 |
 | Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,988.4 |
 | Reset synchronizer (`u_reset_sync`) | 77 | 16.1 | 14.4 | +2,215.2 |
