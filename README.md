@@ -111,9 +111,9 @@ partition are given after them.
 | Latency in selector mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_in_selector_mode`) |
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
 | Fully occupied crossings in a row in selector mode, every input nonzero | 2,011 | 2,000 with no dead time | `make test` (`test_selector.py::no_dead_time`) |
-| Random commits under shower traffic, ECAL mode | 200 commits, 0 mixed crossings in 1,788 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_ecal`) |
-| Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 200 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
-| Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 200 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
+| Random commits under shower traffic, ECAL mode | 201 commits, 0 mixed crossings in 1,787 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_ecal`) |
+| Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 201 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
+| Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 201 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
 | Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
 | Commits under shower traffic along the chain, every chip armed for the same BX ID | 52 commits, 0 mixed crossings in 1,549, every frame of a crossing on all six chips with its epoch | no mixed crossing | `make test` (`test_chain_more.py::commits_along_chain`) |
