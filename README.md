@@ -123,8 +123,8 @@ partition are given after them.
 | Worst setup slack at 400 MHz, slow corner, before placement | +726.9 ps in `u_align`, every unit meets with no buffering of the nets between units, and no net between units has less than 300 ps | no negative slack | `make synth` |
 | Standard cells, full-size `epc_top` | 394,366 cells, 55,390 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
 | Netlist started from X in Icarus, held in reset for four cycles and released with the inputs idle | every output known from the first reset cycle to 400 cycles after the release (`apb_pready`, `apb_pslverr`, `out_valid`, `irq`, `apb_prdata`, `out_data`) | every control output known after reset | `make gatesim` (test plan, section 5) |
-| One top-level test on the netlist in Icarus, `test_cluster_path.py::latency_ecal` | passed, 40 crossings equal to the model, latency 38 cycles, 600 cycles in 136 s, netlist of the present RTL | the test passes | `make gatesim` |
-| Peak memory and run time of `make gatesim` | 5.52 GB resident, 8 min 51 s on a shared machine | none | `/usr/bin/time -v make gatesim` |
+| One top-level test on the netlist in Icarus, `test_cluster_path.py::latency_ecal` | passed, 40 crossings equal to the model, latency 38 cycles, in 109 s, netlist of the present RTL | the test passes | `make gatesim` |
+| Peak memory and run time of `make gatesim` | 5.57 GB resident, 5 min 19 s on a shared machine | none | `/usr/bin/time -v make gatesim` |
 | Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 29 min 28 s on a shared machine | none | `/usr/bin/time -v make synth` |
 | Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 11 of 11 passed in 200 s with 3 jobs beside the model builds of `bash .ci/run` | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 620 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
