@@ -273,9 +273,6 @@ None at present.
   would not be masked. The discard flop and the receivers' flush must keep the same latency, which
   ``a_discard_fails_checks`` and the receiver's ``a_flush_clears`` check only together with the
   setup-write tests.
-* Mutant row m42 is reported as a gone line by ``make mutants``, because the aligner's tag read
-  decode that it changed was removed when the tag read strobe moved into the timer. It leaves the
-  active rows, and no row was drawn in its place.
 * STATUS.BX_SYNCED is read in the cycles around the first BCR only (``test_bcr_sync.py``), one read
   per phase, because an APB read takes three cycles. The check that a natural BCR flags nothing sees
   8 frames of a chip with no live lane. Natural BCRs under traffic are run by the random commit

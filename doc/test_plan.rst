@@ -271,7 +271,8 @@ brought every unit of the requirements to at least two rows. A later draw only a
 leaves the table only when its line is gone or its mutant does not build. Rows m22 (the spy's
 played valid bit) and m27 (the down-point failover latch) left when the playback multiplexer moved
 behind the receiver's input register and the failover latches took the drop rule at a commit, and
-a second top-up draw then gave the aligner row m42.
+a second top-up draw then gave the aligner row m42. Row m42 (the aligner's tag read decode) left
+when the tag read strobe moved into the BX timer, and a third top-up draw gave the aligner row m43.
 
 3.1 Draw
 --------
@@ -644,10 +645,10 @@ the test drawn for its unit was given the test named in its result.
      - Invert condition
      - ``test_monitor.py::counts_over_random_crossings``
      - Killed
-   * - m42
+   * - m43
      - Aligner
      - Data
-     - Swap and/or
+     - Change compare
      - ``test_lane_path.py::lane_errors``
      - Killed
 
