@@ -4,7 +4,14 @@
 export DESIGN_NAME   = epc_pid
 export VERILOG_FILES = $(REPO_HOME)/rtl/pid/epc_pid.v
 PNR_MACROS           =
-PNR_DIE_SIDE         = 90
+
+# The die is sized for the 3,410 pins, not for the cells. A 90 um die left
+# about 0.1 um of edge per pin, the IO placer's minimum, and detailed routing
+# could not escape the crowded edges. 215 um gives the 0.25 um per pin of the
+# partitions that route clean. Grouping does not help, because the widest bus
+# (cfg_pid_lut_i, 1,536 bits) comes from the configuration partition, which
+# has 8,701 pins of its own.
+PNR_DIE_SIDE         = 215
 
 # main_first_i is decoded in epc_top, pid_max_payload_o is masked after its
 # flops and goes on through the HCAL combiner
