@@ -34,7 +34,9 @@ foreach corner $::env(CORNERS) {
         if {[llength $paths] == 0} {
             error "no $check check at $corner, rst_n reaches no flop"
         }
-        set worst [sta::format_time [get_property [lindex $paths 0] slack] 2]
+        # The path property is already in ps, so it must not go through
+        # format_time, which would scale it a second time.
+        set worst [format "%.2f" [get_property [lindex $paths 0] slack]]
         puts $report [format "%-4s %-8s worst_slack %10s" $corner $check $worst]
     }
 }
