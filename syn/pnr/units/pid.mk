@@ -6,9 +6,9 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/pid/epc_pid.v
 PNR_MACROS           =
 
 # The die is sized for the 3,410 pins, not for the cells. A 90 um die left
-# about 0.1 um of edge per pin, the IO placer's minimum, and detailed routing
-# could not escape the crowded edges. 215 um gives the 0.25 um per pin of the
-# partitions that route clean. Grouping does not help, because the widest bus
+# about 0.1 um of edge per pin, the IO placer's minimum, and the first pass of
+# detailed routing ended with 6,349 violations. 215 um gives 0.25 um per pin,
+# as most partitions have. Grouping does not help, because the widest bus
 # (cfg_pid_lut_i, 1,536 bits) comes from the configuration partition, which
 # has 8,701 pins of its own.
 PNR_DIE_SIDE         = 215
