@@ -49,20 +49,39 @@ elab:
 # ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
-MODELS      := $(PYTHON) dv/sim.py --build $(BUILD) --jobs $(JOBS) top chain $(UNITS)
+SIM_MODELS  := top chain $(UNITS)
+
+# Both targets build and test through these two commands, so make coverage
+# runs and checks exactly the tests of make test.
+build_models = $(PYTHON) dv/sim.py --build $(1) --jobs $(JOBS) $(2) $(SIM_MODELS)
 # Tests go out one at a time, so the long ones that dv/conftest.py lists
 # first start on workers of their own.
-PYTEST      := cd dv && EPC_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
+run_tests    = cd dv && EPC_BUILD=$(abspath $(1)) $(2) $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
+
+# LINE_COVERAGE=1 builds the models with line coverage in a folder of their own
+# and records the functional bins of every run there. The name keeps clear of
+# COVERAGE, which cocotb reads from the environment as a request to measure
+# its own Python code.
+COV_BUILD   := $(BUILD)/cov
+ifeq ($(LINE_COVERAGE),1)
+TEST_BUILD  := $(COV_BUILD)
+TEST_BUILD_ARGS := --coverage
+TEST_ENV    := EPC_FCOV=$(abspath $(COV_BUILD))/fcov
+else
+TEST_BUILD  := $(BUILD)
+TEST_BUILD_ARGS :=
+TEST_ENV    :=
+endif
 
 models:
-	$(MODELS)
+	$(call build_models,$(TEST_BUILD),$(TEST_BUILD_ARGS))
 
 # Tests of a model that failed to build fail on their own, so pytest still
 # runs after a failed build and the target fails if either step did.
 test:
 	status=0; \
-	$(MODELS) || status=1; \
-	$(PYTEST) || status=1; \
+	$(call build_models,$(TEST_BUILD),$(TEST_BUILD_ARGS)) || status=1; \
+	( $(call run_tests,$(TEST_BUILD),$(TEST_ENV)) ) || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -74,22 +93,23 @@ mutants:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# The whole test run on models built with line coverage, in a build folder of
-# their own. Old run folders are removed so that only this run is merged.
-COV_BUILD   := $(BUILD)/cov
-COV_MODELS  := $(PYTHON) dv/sim.py --build $(COV_BUILD) --jobs $(JOBS) --coverage top chain $(UNITS)
-COV_PYTEST  := cd dv && EPC_BUILD=$(abspath $(COV_BUILD)) EPC_FCOV=$(abspath $(COV_BUILD))/fcov \
-               $(PYTHON) -m pytest $(WORKERS) --maxschedchunk=1
-
+# make coverage is make test on the coverage models followed by the report,
+# so both run and check the same tests and CI runs the suite once. A coverage
+# model took 1.6 times the processor time of a plain one to build and its
+# tests ran 8 to 26 % slower, which puts CI at about 20 minutes, while a
+# second build and run of the suite would take it past half an hour. Old run
+# folders are removed so that only this run is merged. A failed test and a
+# failed report each fail the target.
 .PHONY: coverage
 
 coverage:
-	rm -rf $(COV_BUILD)/run $(COV_BUILD)/fcov $(COV_BUILD)/annotate
+	rm -rf $(COV_BUILD)/run $(COV_BUILD)/fcov $(COV_BUILD)/annotate $(COV_BUILD)/coverage.dat
 	mkdir -p $(COV_BUILD)/fcov
 	status=0; \
-	$(COV_MODELS) || status=1; \
-	( $(COV_PYTEST) ) || status=1; \
-	$(PYTHON) dv/coverage/report.py --build $(COV_BUILD) || status=1; \
+	$(MAKE) --no-print-directory LINE_COVERAGE=1 test \
+	    || { echo "error: make test failed on the coverage models" >&2; status=1; }; \
+	$(PYTHON) dv/coverage/report.py --build $(COV_BUILD) \
+	    || { echo "error: coverage report failed" >&2; status=1; }; \
 	exit $$status
 
 # ----------------------------------------------------------------------------

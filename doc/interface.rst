@@ -303,11 +303,14 @@ following.
   crossing is affected.
 * ORBIT_LEN and the delays H_LEFT, H_DOWN and ALIGN apply at once. The receivers check headers that
   reach the pins in cycle ``w`` or later against the new orbit length, the BX ID wraps at the new
-  orbit length from its first step in cycle ``w + 2`` or later, and the read points take the new
+  orbit length from its first step in cycle ``w + 2`` or later (a BX ID at or above the new
+  ORBIT_LEN - 1 steps to 0), and the read points take the new
   values from the first schedule crossing that starts in cycle ``w + 2`` or later. A point whose
   delay grows by ``k`` reads its last ``k`` crossings again, and a point whose delay shrinks by ``k``
   skips ``k`` crossings, which then have no frame from that point.
-* A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress. The next schedule
+* A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress, or at the end of
+  the one after it when the write completes at offset 8 or 9, because the timer decides the wait one
+  cycle ahead of the schedule. The next schedule
   crossing starts at the first later cycle whose phase equals the new value, so
   ``(new - old) mod 10`` cycles, 1 to 9, pass between offset 9 and the next offset 0. No offset is
   repeated or skipped, and in those cycles nothing is read. Each output lane sends zero words with
@@ -372,7 +375,8 @@ A locked lane checks the header of every frame with a good marker against two ru
   BX ID ``(x - q - (f < r ? 1 : 0)) mod ORBIT_LEN``. LANE_STATUS shows, for the last header seen
   while confirming or locked, the local phase ``f`` and the distance ``(x - BX ID) mod ORBIT_LEN``.
   Its bits 31:16 have the layout of LANE_LATENCY with a 12-bit crossing field, so software can copy
-  them into LANE_LATENCY when the distance is below 64.
+  them into LANE_LATENCY when the distance is below 64. A header BX ID of ORBIT_LEN or more always
+  fails the check, and the distance shown for it is not specified.
 * Window. Two cycles after the header reaches the pins, the distance ``d = (BX ID - m) mod ORBIT_LEN``
   from the crossing ``m`` that the main release point is reading in that cycle's schedule crossing
   must be 1 to 31. A frame outside this window is too late for its release or too early for the

@@ -14,8 +14,9 @@ None at present.
 2. Targets not yet measured or missed
 =====================================
 
-* ``make coverage`` is set up but is not run by ``.ci/run``, because it adds a second set of model
-  builds and a second run of the whole test suite (test plan, section 4.5).
+* ``bash .ci/run`` runs the test suite once, on the coverage models of ``make coverage``, and has
+  not been timed since. Its time on an idle eight-core machine is estimated at about 20 minutes from
+  the cost of the coverage models (test plan, section 4.5).
 * A functional coverage bin is recorded when the model computes that case for a simulation, not
   when a test compares the output it affects, and the degraded causes are told apart by the model's
   record of the frame meant for each failing lane. A test that computes a case without checking its
@@ -25,10 +26,9 @@ None at present.
 * ``make pnr`` has taken five partitions through every layout target: the occupancy monitor, the
   maximum finder, the HCAL combiner with its SRAMs and one lane receiver from the present RTL, and
   the BX timer from the RTL before its receiver and aligner copies were added. The receiver meets
-  with 0.8 ps of setup slack at the slow corner on its unregistered tag write address from
-  ``bxt_main_bx_i``, which section 4.2 of the microarchitecture specification gives 500 ps, so that
-  path has no margin. The particle ID partition was stopped in detailed routing after its first pass
-  (6,349 DRC violations after 39 min on a shared machine). The halo transmitter misses hold after
+  with 135.3 ps of setup slack at the slow corner, its tag write port now registered. The particle
+  ID partition was stopped in detailed routing after its first pass (6,349 DRC violations after 39
+  min on a shared machine). The halo transmitter misses hold after
   two attempts. The first stopped in clock tree synthesis, whose hold repair reached the flow's
   buffer limit with -46.5 ps left on its input-to-flop paths. The second, routed with no hold
   repair, has +183.1 ps of setup slack and no DRC violation, and misses hold at the fast corner by
@@ -40,8 +40,7 @@ None at present.
   HOME, within the 20 minutes allowed but over the requirements' first aim of about ten minutes.
   ``make mutants`` runs beside ``make test`` and took 620 s of it, most of that in the eight eqy
   proofs of the waived rows (m17 alone took 613 s). ``make test`` itself took 6 min 14 s of pytest
-  after the model builds. ``make coverage`` would add a second set of model builds and a second run
-  of the suite, so it is not part of the run.
+  after the model builds. ``make coverage`` now takes the place of ``make test`` in the run.
 
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at
@@ -71,38 +70,43 @@ None at present.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN now reaches one unit, and each decode group of the
-  aligner has its own offset copy. The worst path of the design is the main tag read at a BCR. At
-  RELEASE_PHASE 0 the pin ``bcr`` reaches the tag RAM read port of every lane in its own cycle,
-  through the timer's next state and ``bxt_start_next``, which section 4.2 of the microarchitecture
-  specification gives 1,000 ps at the timer's boundary. The timer delivers it at 1,467 ps, with the
-  500 ps input delay of the pin, past that budget, so neither partition can meet it on this path as
-  budgeted. One gate in the aligner takes 789 ps to drive the read enables, which leaves the aligner
-  10.0 ps of slack. It meets, but with no margin for wires. Reading the main tag one cycle later at
-  such a BCR, or a registered copy of the strobe per lane group, would remove the path and is not
-  done. ``cfg_setup_moved`` is read by 25 units, with 1,302.7 ps of slack through it.
-* The receiver forms its tag write address apart from the slot masks, with a wrap test on the upper
-  seven BX bits that is exact only while ORBIT_LEN is at least 63. The register refuses values below
-  64, and ``a_tag_slot`` in the receiver checker compares the address with the slot on every tag
-  write. A unit bench that drives ``cfg_orbit_len_i`` below 63 would see wrong tag addresses.
-* Each unit and each lane receiver takes its reset from its own copy of the last synchronizer
-  stage, but recovery and removal from the copies are still not timed. ``make synth`` leaves them
-  out because a copy drives its whole unit with no buffer tree before placement, and the partition
-  constraints leave out the ``rst_n`` port. Timing that port as a registered input (500 ps late,
-  40 ps early) in every partition has not been tried.
-* The coverage table of the test plan was measured with a single last-stage reset flop, and
-  ``make coverage`` has not been run since the 37 copies and the later changes were added.
+  aligner has its own offset copy. The worst path of the last ``make synth`` was the main tag read
+  at a BCR, where the pin ``bcr`` reached the tag RAM read port of every lane in its own cycle (1,467
+  ps at the timer's boundary against its 1,000 ps budget, +10.0 ps in the aligner). ``bcr`` now goes
+  into a flop at the pin and the timer decodes the restart a cycle ahead, so the tag read strobe and
+  slot reach the tag RAMs from timer flops, one copy per six lanes, and the aligner's own offset copy
+  that drove the tag read decode through one gate is gone. ``make synth`` on this RTL leaves the
+  aligner +726.9 ps and the timer +1,153.7 ps. The aligner's worst path is now the buffer read
+  enable, where one inverter in the timer drives the read offset copy across the aligner (595 ps)
+  and one gate in the aligner drives the 24 buffer RAMs (785 ps). The worst slack of the design in
+  that run is +614.7 ps in the configuration unit, on an APB address path that the change does not
+  touch. Units that the change does not touch moved by up to 180 ps between the two runs, so that
+  figure is not a result of the change. ``cfg_setup_moved`` is read by 25 units, with 1,448.9 ps of
+  slack through it.
+* A BCR that moves the timeline can put two consecutive accepted frames of a lane into one slot.
+  The CRC result of the first then sets the slot's valid bit after the second has been accepted and
+  while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
+  against section 6.3 of the interface specification. The crossing is one that the BCR marks as
+  degraded. Because the tag row is written one cycle after acceptance, a check of that slot in the
+  first cycle after its valid bit rises also sees the first frame's tag, where the model holds the
+  second frame's. ``a_tag_slot_stays_invalid`` fails in that case. It has not fired in the lane
+  receiver, lane path, setup traffic and BCR tests.
+* Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
+  taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
+  not been laid out whole. ``make synth`` leaves reset untimed before placement.
 * The unit bench of the lane receiver ties the playback inputs low, so the playback select behind
   the input register is exercised only by the top-level spy tests.
 * gcc 12 stores a wide signal of the Verilator model with an aligned vector store where the signal
   is only 8-byte aligned, which crashes the model at its first evaluation. The models are built
   with ``-fno-tree-vectorize`` to avoid it.
-* The registered-boundary budget gives every partition input an early arrival of 40 ps against the
-  ideal clock at the pin, while the partition's own clock tree is propagated. Every input-to-flop
-  path then needs the tree's insertion delay in hold buffers (816 in the monitor partition, more
-  than the flow allows in the halo transmitter and the output framer, 1,726 buffers and still
-  -153.2 ps in the latter). The neighbour's launch flop sits on a tree of its
-  own, so the early arrival should include its insertion delay, for example by timing the input
-  delays against a clock pin of the partition (``set_input_delay -reference_pin``).
+* The partition constraints take every boundary delay against the clock arrival at one flop of
+  the partition (``-reference_pin``), which stands for the neighbour's flop on a tree of the same
+  depth. OpenSTA keeps one reference pin per port for the minimum and the maximum delay, so an
+  output's required time moves out by the insertion delay as well as an input's early arrival, and
+  an input's late arrival moves out by the same amount. Summed over a boundary the budget is
+  unchanged, but an output alone is timed with that much more room than the ideal-clock budget gave
+  it. A skew between the chosen flop and the launching or capturing flop of the neighbour beyond the
+  20 ps of clock uncertainty is not modelled.
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
@@ -112,27 +116,26 @@ None at present.
   bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
-* A setup write made before the first BCR marks no degraded window. The frames it discards are
-  flagged by the lane checks, but a crossing that it repeats or skips is not.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
-* Around a BCR that moves the timeline an HCAL match LUT access waits longer than the 11 wait states
-  of section 12.6, which the section allows without giving a figure. ``test_hcal_lut_bcr.py``
-  measured up to 16 wait states at BCRs in timer phases 0 to 8 that keep the BX ID running, and
-  checks them against 19, the bound when the lookups of two crossings (16 cycles) run together.
-  Each BCR meets one stream of accesses, so not every alignment of an access with the lookups is
-  tried.
+* Around a BCR that moves the timeline an HCAL match LUT access can wait longer than the 11 wait
+  states of section 12.6, which the section allows without giving a figure. ``test_hcal_lut_bcr.py``
+  checks the wait states at BCRs that keep the BX ID running and cut a crossing after phases 0 to 8
+  against 19, the bound when the lookups of two crossings (16 cycles) run together. Its last run on
+  the registered ``bcr`` pin measured at most 10 near a BCR and 11 elsewhere, where the run before
+  the pin flop measured up to 16. Each BCR meets one stream of accesses, so not every alignment of
+  an access with the lookups is tried.
 * A lane moved straight back from the spare to its primary costs every crossing until
   FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
   links until the clear moves it back without loss, and the failover tests use that procedure.
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
-* A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once between
-  the left point's latch and the main point's with a standby spare and a BCR in phase 9, and once
-  while a spare in hunt confirms its second frame. No BCR is aimed at the evaluation cycle that sets
-  a latch. A FAILOVER_CLEAR in an evaluation cycle is run once per point and chip mode (main for a
-  new latch in ECAL mode, each point for a drop in HCAL mode), and at the down point only for a
-  drop by REMAP.
+* A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once
+  between the left point's latch and the main point's with a standby spare and a BCR in phase 7,
+  whose restart falls on the natural phase 0, and once while a spare in hunt confirms its second
+  frame. No BCR is aimed at the evaluation cycle that sets a latch. A FAILOVER_CLEAR in an
+  evaluation cycle is run once per point and chip mode (main for a new latch in ECAL mode, each
+  point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case each, in ECAL and selector mode. A commit while a spare is in hunt is run
   for a commit that moves no lane (ECAL mode) and for one that moves SPARE away from the hunting
@@ -142,16 +145,28 @@ None at present.
   has a source-count parameter for a reduced-size layout, which has not been run.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
-  moves the timeline, a crossing started sooner spoils the result of the one in flight. That frame
-  falls inside the flagged restart window, but the selector itself does not detect the overlap.
+  moves the timeline, a crossing started sooner spoils the candidates of the one in flight, and the
+  last threshold stages of that crossing read the bank of the next one. That frame falls inside the
+  flagged restart window and keeps its own header, but the selector itself does not detect the
+  overlap.
+* In ECAL and HCAL mode the maxima and candidate frames of a crossing cut by a BCR that starts the
+  next crossing fewer than nine cycles after it can carry the BX ID, epoch and degraded bit of the
+  next crossing, where section 2.1 of the interface specification gives the crossing's own. The
+  particle ID result register is loaded by the last block pair of a crossing, and the next
+  crossing's last pair can arrive before the cut crossing's strobe. The frame is flagged and cut
+  short by the next header, so a receiving chip drops it. The particle ID result was seen with the
+  next crossing's header at gaps of 3 and 6 cycles and with its own at 9, in selector mode, where
+  it is not sent. No test checks the header of a cut crossing in ECAL or HCAL mode.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
-* The top-n selector checker holds its result checks off for 37 cycles after a cut stream or an
-  early crossing, so a fault in those crossings is not seen by it.
+* The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an
+  early crossing, so a fault in the candidates of those crossings is not seen by it. The result
+  header is checked at every strobe.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
-* No test lets a PID and an HCAL parity error meet in one cycle, which needs a mode change at a
-  commit with both LUTs holding bad parity.
+* A PID and an HCAL parity error never reach the status in the same cycle at a plain mode change
+  (``test_silent_frames.py::parity_at_mode_change``, one cycle apart one way and six the other).
+  Only a BCR restart could make them meet, and no test tries it.
 * The chain tests run every tower joined (ADJ at its reset value). The commits along the chain
   (``test_chain_more.py::commits_along_chain``) change CLUSTER_3X3, FRACTION, ERASE, SEL_SLOT and
   SOURCE_KIND only, so a commit that changes the PID LUT, ADJ, REMAP, LANE_ENABLE, ROUTE or the
@@ -210,9 +225,10 @@ None at present.
   crossing computed with the old bank under the new epoch would not be seen.
 * A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
   happens for few of the rows that the random commits change.
-* The setup-write tests complete every write at schedule offset 4 and change ORBIT_LEN only while
-  the BX ID is below 40. A RELEASE_PHASE write in the last cycles of a schedule crossing and an
-  ORBIT_LEN below the present BX ID are not tried, and the specification does not settle either.
+* ``test_setup_traffic.py`` completes every write at schedule offset 4. Writes at every offset,
+  RELEASE_PHASE writes in the last cycles of a schedule crossing and an ORBIT_LEN below the present
+  BX ID are run by ``test_silent_frames.py``, which checks that every clean frame is right and that
+  no crossing is repeated or skipped unflagged.
 * The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
@@ -247,3 +263,28 @@ None at present.
 * Icarus compiles the netlist without its nodangle pass, which did not finish in 18 minutes on the
   55,000 flops (test plan, section 5). The compile depends on the layout of the Icarus installation
   that ``iverilog-vpi --install-dir`` reports.
+* The BX timer proof reads two internal registers of ``epc_bx_timer`` (``bxt_seq_q`` and
+  ``bxt_disturb_count_q``), which its k-induction needs, so renaming them breaks it.
+* In the cycle after a DELAY write the main tag slot is still formed with the old ALIGN. The aligner
+  fails that tag, and the write has already discarded every held frame, so the crossing reads as
+  zero either way. The checkers allow exactly that case.
+* After a setup write that moves the timeline, the receivers' slot valid bits stay set for one
+  cycle, and only the aligner's check masks them (``bxt_discard``). A later reader of the valid bits
+  would not be masked. The discard flop and the receivers' flush must keep the same latency, which
+  ``a_discard_fails_checks`` and the receiver's ``a_flush_clears`` check only together with the
+  setup-write tests.
+* Mutant row m42 is reported as a gone line by ``make mutants``, because the aligner's tag read
+  decode that it changed was removed when the tag read strobe moved into the timer. It leaves the
+  active rows, and no row was drawn in its place.
+* STATUS.BX_SYNCED is read in the cycles around the first BCR only (``test_bcr_sync.py``), one read
+  per phase, because an APB read takes three cycles. The check that a natural BCR flags nothing sees
+  8 frames of a chip with no live lane. Natural BCRs under traffic are run by the random commit
+  tests. ``first_bcr_cycle`` needs 16 frames before the first BCR and its phase-4 case has exactly
+  16, so a longer reset or start-up would need a later BCR there.
+* ``make synth`` lists every net between units with less than 300 ps of slack (``syn/sta.tcl``)
+  but does not fail on one. The slack is that of the netlist before placement, with no wire load,
+  so the margin after layout is smaller. Identical RTL gives identical figures, but a change in one
+  unit moved the figures of others by up to 180 ps between runs.
+* CI builds only the coverage models, so a fault that only a plain build would show is not seen
+  there. The two builds differ only in line coverage, and the random initial state is seeded per
+  variable name, so both start from the same state.

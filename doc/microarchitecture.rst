@@ -47,9 +47,10 @@ Down halo      7                 8                 8             10 (``EPC_DOWN_
 =============  ================  ================  ============  =====================
 
 The cycle before offset 0 is normally offset 9, or the last cycle of a release-phase wait. At
-RELEASE_PHASE 0 a BCR that moves the timeline makes the next cycle offset 0 from any offset, and
-the main tag is then read in the cycle of the BCR in place of the left or down tag of the cut
-schedule crossing.
+RELEASE_PHASE 0 a BCR that moves the timeline makes its restart cycle offset 0 from any offset, and
+the main tag is then read in the cycle before the restart in place of the left or down tag of the
+cut schedule crossing. The timer decides this a cycle ahead (section 3.3), so the tag RAMs are still
+read from timer flops.
 
 Data row ``j`` of a slot holds payload words ``2j+1`` (bits 31:0) and ``2j+2`` (bits 63:32). The
 slot of a crossing with sequence number ``s`` occupies rows ``4s`` to ``4s+3``. The main stream
@@ -60,8 +61,8 @@ at offset 10, which is offset 0 of the next schedule crossing.
 A BCR that moves the timeline cuts a running stream at the next start offset of that stream. A
 stream that is still running when its point makes the next evaluation (offset 1 for the main stream,
 offset 2 for the left stream) is cut there instead, because the point's BX ID, epoch and degraded
-bit change after that cycle. Without this cut, a BCR in timer phase 8 at RELEASE_PHASE 0 would let
-the last main word of the old crossing arrive with the BX ID of the new one, and the HCAL combiner
+bit change after that cycle. Without this cut, a restart in place of timer phase 9 at RELEASE_PHASE 0
+(a ``bcr`` pulse in phase 6) would let the last main word of the old crossing arrive with the BX ID of the new one, and the HCAL combiner
 would file the old ECAL maxima under the new crossing.
 
 2.2 Receiver latencies
@@ -248,39 +249,63 @@ below the lane region and to the HCAL combiner otherwise. The PID and HCAL parit
 -------------------------------
 
 The timer keeps the phase, the BX counter (wrapping at ORBIT_LEN), the free-running 5-bit sequence
-counter and the schedule offset, and loads the point values on entering offset 0. The point of a
-read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and sequence ``(seq - D) mod 32``, where ``bx``
-and ``seq`` are the local values in the cycle at offset 0. ``bxt_disturbed`` is set for the 32
-schedule crossings that start after a BCR error, or after ``cfg_setup_moved`` while the timer is
-synced. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
-whose value differs from the register in any field. Each receiver registers it and in the next cycle
-clears all its slot valid and pending bits, which wins over a header accepted in that cycle.
+counter and the schedule offset in a lead timeline, which runs one cycle ahead of the timeline that
+the units see. Every output of the timer is a flop loaded from the lead registers, so the units'
+timeline is the lead one cycle later, and what a unit needs a cycle early is decoded from the lead's
+next state and registered. The point of a read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and
+sequence ``(seq - D) mod 32``, where ``bx`` and ``seq`` are the local values in the cycle at offset
+0. The points load in the cycle before offset 0, from the lead values and the setup values of that
+cycle.
+
+``bcr`` goes straight into a flop on the timer's own reset. The lead acts on the registered pulse,
+so a pulse in cycle ``t`` restarts the lead in ``t + 2`` and the units in ``t + 3``, with the
+BCR_OFFSET of cycle ``t + 1``. The lead compares BCR_OFFSET with its own successor BX ID, wrapped at
+ORBIT_LEN, and a pulse that meets the lead at phase 9 with the two equal changes nothing. The
+restart, error and synced decisions are registered twice, so ``bxt_restart``, ``bxt_bcr_error`` and
+``bxt_synced`` change in cycle ``t + 3`` with the units' phase 0.
+
+``bxt_disturbed`` is loaded in the cycle before each offset 0 and holds through the schedule
+crossing. It is set for the 32 schedule crossings that start after a BCR error takes effect, or
+after ``cfg_setup_moved`` while the timer is synced, and for every schedule crossing that starts
+while BX_SYNCED is clear, the first one out of reset included. ``epc_cfg_setup`` raises
+``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY whose value differs from the
+register in any field. Each receiver registers it and in the next cycle clears all its slot valid
+and pending bits, which wins over a header accepted in that cycle. The cleared bits are first seen
+by a valid sample two cycles after the write, so the timer also registers ``cfg_setup_moved`` into
+``bxt_discard``, which is high in the cycle after the write and makes the aligner fail every check
+made in that cycle (section 3.5). This covers a write at offset 0, 7 or 9, whose next cycle holds
+the left, down or main check. The flop keeps the 1,250 ps boundary of ``cfg_setup_moved``
+(section 4.2) away from the valid bits and the aligner.
 
 The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
-the two differ at offset 9, the timer holds the offset at the wait value 10 until the cycle before
-the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait value is even,
-like the offset 0 it replaces, because the left stream picks the high word of its last row on an
-even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR that
-moves the timeline takes RELEASE_PHASE at once. ``bxt_start_next`` is high when the next cycle is
-offset 0 and ``bxt_main_seq_next`` is the main sequence number loaded there. Both come from the
-timer's next-state values, so they also cover the last cycle of a wait and a BCR at RELEASE_PHASE
-0, and the aligner reads the main tag with them. They are the only outputs that ``bcr`` reaches in
-its own cycle. ``bxt_select`` carries the aligner's evaluation cycles (offsets 1, 2 and 9)
-decoded from the next offset and registered, so that the failover and keep logic starts from flops.
+the two differ at the lead's offset 9, the lead holds the offset at the wait value 10 until the
+cycle before the phase equals RELEASE_PHASE, then enters offset 0 and takes the new value. The wait
+value is even, like the offset 0 it replaces, because the left stream picks the high word of its last
+row on an even offset. No unit acts on it, and the left row load is limited to offsets 2 to 8. A BCR
+that moves the timeline takes RELEASE_PHASE at once. Because the lead decides the wait, RELEASE_PHASE
+is sampled in the units' offset 8.
 
-Every unit that reads the timeline gets its own registered copy, loaded from the same next-state
-values as the timer's own registers, so the copies hold the same values in the same cycles and no
-net that leaves the timer reaches more than one unit. The copies are listed in the following table.
-They carry a keep attribute, which ``syn/synth.tcl`` moves to their flops so that synthesis does
-not merge them.
+The aligner's cycle-ahead signals are all registered in the timer. ``bxt_select`` carries the
+evaluation cycles (offsets 1, 2 and 9). The tag RAM read strobe ``bxt_tag_re`` is high in the cycle
+before every offset 0 (the main tag, which also covers the last cycle of a wait and a restart at
+RELEASE_PHASE 0), at offset 0 (left) and at offset 7 (down), and ``bxt_tag_raddr`` holds the slot,
+the main one winning. The main slot is formed with the ALIGN value of the cycle before the point load,
+so in the cycle after a DELAY write it can be the old slot. That write discards every held frame,
+and the aligner fails a tag read from any other slot than the one it checks, so the crossing reads
+as zero either way.
+
+Every unit that reads the timeline gets its own registered copy, loaded from the lead registers in
+the same cycle, so the copies hold the same values in the same cycles and no net that leaves the
+timer reaches more than one unit. The copies are listed in the following table. They carry a keep
+attribute, which ``syn/synth.tcl`` moves to their flops so that synthesis does not merge them.
 
 =========================  ==================================================================  ======
 Consumer                   Signals                                                             Copies
 =========================  ==================================================================  ======
 Lane receiver              ``bxt_bx``, ``bxt_phase``, ``bxt_offset``, ``bxt_main_bx``,          24
                            ``bxt_main_seq``, ``bxt_main_base`` (ports ``bxt_rx_*``)
-Aligner                    ``bxt_offset``, ``bxt_select`` and the bx and seq of the three      1
-                           read points
+Aligner                    ``bxt_select`` and the bx and seq of the three read points          1
+Aligner tag RAMs           ``bxt_tag_re``, ``bxt_tag_raddr``, one copy per six lanes           4
 Aligner decode groups      ``bxt_offset`` (ports ``bxt_aln_offsets``), one copy each for the    4
                            buffer read, stream, check and left-halo decodes
 Aligner crossbar           bit 0 of ``bxt_offset`` (port ``bxt_aln_odd``)                       1
@@ -292,8 +317,8 @@ Spy                        ``bxt_bx``, ``bxt_phase``                            
 ``bxt_main_base`` is ``(bxt_main_seq - bxt_main_bx) mod 32``. The timer forms it from the same borrow
 as the main point BX, so it adds no depth to the point loads.
 
-``bxt_main_seq_next``, ``bxt_disturbed``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have
-one reader each and are not copied.
+``bxt_disturbed``, ``bxt_discard``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have one
+reader each and are not copied.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------
@@ -307,8 +332,8 @@ word, valid bit and select come from spy flops one cycle behind the pins, and a 
 behind the input register picks them when the select is set, so the stage 1 logic sees a played
 word in the same cycle as it would see the PHY word it replaces.
 
-* On header acceptance (cycle ``t + 2``) the tag RAM row of the slot is written with the header
-  fields, the slot's valid bit is cleared and its pending bit is set.
+* On header acceptance (cycle ``t + 2``) the slot's valid bit is cleared and its pending bit is
+  set. The tag RAM row of the slot is written with the header fields in cycle ``t + 3``.
 * When the CRC word passes, the valid bit is set only if the pending bit is still set. The pending
   bit is cleared with it in every case.
 * In the cycle at offset 0 (``EPC_OFS_MAIN_CHECK``) the valid and pending bits of slot
@@ -319,11 +344,19 @@ The tag word holds the BX ID in bits 11:0, the lane ID in bits 16:12, the frame 
 19:17, the sender's degraded bit in bit 20 and the sender's epoch in bits 24:21.
 
 The slot of an accepted header is ``(bxt_main_seq + d) mod 32``, with the window distance ``d`` of
-the interface specification. The slot masks take it from the full distance. The tag write address
-is formed apart from them, because it leaves the unit unregistered. It is ``bxt_main_base`` plus
-bits 4:0 of the header BX ID, or of the header BX ID plus ORBIT_LEN when bits 11:5 of the header BX
-ID are below those of ``bxt_main_bx``. The two agree for every accepted header as long as ORBIT_LEN
-is at least 63, which the register guarantees, and the address is used only with the write enable.
+the interface specification, from the timer values of the acceptance cycle. It comes from the full
+distance, so it is exact at every orbit length. The slot masks use it in that cycle. It is also
+held in the slot register, which drives the tag write address in the next cycle, while a register
+of the header fields drives the write data, so the tag write port leaves the receiver from flops. A
+BCR or a setup write that moves the timeline in the write cycle therefore changes neither the
+address nor the row, which are those of the acceptance cycle.
+
+The late write is not seen by a read point because the slot's valid bit is clear from the
+acceptance edge until its CRC word passes. A read of the row in the write cycle returns the old
+row, and the valid sample that follows it is still clear. The only edge that can set the valid bit
+of that slot in the write cycle is the CRC result of the previous frame, when both frames were
+accepted into the same slot, which needs a BCR between their headers. ``a_tag_slot_stays_invalid``
+in the receiver checker fails in that case.
 
 3.5 Delay buffers, remap and release (``epc_align``)
 ----------------------------------------------------
@@ -338,7 +371,9 @@ of a failed check or a set sender's degraded bit, ORed with ``bxt_disturbed``. T
 logical lane 0 and the down point logical lanes 0 to 15 and 17. Disabled or unused lanes read zero.
 
 The physical lane checks are made once per point, in the check cycle, for all lanes at once and
-registered. The check of the spare lane of the point's bank is taken from them in the same cycle and
+registered. A check passes only if the tag read in the cycle before was of the slot checked and
+``bxt_discard`` is low, so no lane passes at any point in the cycle after a setup write that moves
+the timeline. The check of the spare lane of the point's bank is taken from them in the same cycle and
 registered separately, so the evaluation cycle compares only its lane ID and type against each
 logical lane. In the evaluation cycle each logical lane ``l`` forms three terms from the registered
 checks: ``primary_pass``, ``spare_pass`` and the point's latch ``latched[l]``. The lane reads the spare
@@ -525,6 +560,12 @@ particle ID result strobe. Crossings may start every ten cycles or later, and no
 from one crossing to the next. SOURCE_KIND and SEL_SLOT of the crossing's bank (bit 0 of its epoch)
 must hold from the index-0 word to the strobe, which the commit rules guarantee at the top level.
 
+After a timeline restart the next crossing can start fewer than ten cycles after the last. The
+capture and the held bank bits of the crossing in flight are then overwritten and its candidates are
+spoiled, but its header is not. The BX ID, epoch and degraded bit shift down a chain of 27 entries
+every cycle, so the strobe of every crossing carries the header of its own index-0 word. The bank bits
+of cycles 9 and 19 are loaded from that chain.
+
 The pipeline is counted in cycles from the index-0 word (cycle 0), and each signal's stage suffix
 names the cycle in which it is present. The steps are given in the following table.
 
@@ -589,8 +630,8 @@ Snapshot planes (ET, address)           2,048
 Search stages (2 x 128 x 10 x 3)        7,680
 Selection, ranks and picks              1,920
 Extracted words and result              660
-Age chain, headers and input control    99
-Total                                   15,127
+Age chain, headers and input control    493
+Total                                   15,521
 ======================================  ======
 
 3.14 Spy and inject (``epc_spy``)
@@ -649,12 +690,24 @@ clear on the same edge wins over the add.
 
 Every unit of ``epc_top`` is laid out as a partition of its own, so each unit boundary gets a fixed
 share of the 2,500 ps clock period. An output driven straight from a flop (or from a RAM macro's
-output) is a registered boundary. Its launch, clock-to-Q and the route to the neighbouring unit
-are given 500 ps, which leaves the consumer 2,000 ps. A partition therefore sees every registered
-input arrive 500 ps after the clock edge and must deliver every registered output by 500 ps. The
-early arrival for hold is 40 ps on every input. The ``rst_n`` input of a partition is driven by
-its own copy flop in ``epc_reset_sync`` and reaches no other partition. Recovery and removal
-against it are not timed inside a partition.
+output) is a registered boundary. Its clock-to-Q and the route to the neighbouring unit are given
+500 ps, which leaves the consumer 2,000 ps. The early arrival for hold is 40 ps on every input, the
+fastest clock-to-Q and route of the launching flop.
+
+Both times are counted from the clock arrival at one flop of the partition (the first by name),
+which stands for the launching or capturing flop of the neighbour. That flop sits on a clock tree
+of its own, which the top level balances with the partition's, so an early arrival taken against
+the ideal clock would ask every input-to-flop path for the whole insertion delay in hold buffers.
+A partition therefore sees every registered input arrive between 40 ps and 500 ps after its clock
+leaf and must deliver every registered output 500 ps after it. The constraint file holds one
+reference pin per port for the minimum and the maximum delay alike, so an input's late arrival
+moves out by the insertion delay as well, and an output's required time moves out by the same
+amount. A path across the boundary keeps its 2,500 ps.
+
+The ``rst_n`` input of a partition is driven by its own copy flop in ``epc_reset_sync`` and reaches
+no other partition. It is timed as a registered input, 500 ps late and 40 ps early, and the flow
+reports recovery and removal against it at both corners after routing. ``make synth`` still leaves
+reset untimed, because before placement a copy drives its whole unit with no buffer tree.
 
 4.2 Unregistered boundaries
 ---------------------------
@@ -671,7 +724,6 @@ the arrival times add up along the path. The three register-bus signals decoded 
 ========================================================  ===========  ==================  ============
 Signals                                                   Driver       Consumer            Arrival (ps)
 ========================================================  ===========  ==================  ============
-``bxt_main_seq_next``, ``bxt_start_next``                 BX timer     Aligner             1,000
 ``cfg_setup_moved``, ``cfg_force_hunt``,                  Config       BX timer,           1,250
 ``cfg_cnt_clear``, ``cfg_failover_clear``                              receivers, aligner
 ``apb_pslverr``                                           Config       Block pin           1,250
@@ -682,14 +734,27 @@ Signals                                                   Driver       Consumer 
 ``spy_ext_ready``, ``spy_ext_rdata``, ``spy_ext_err``     Spy          Config (bus mux)    1,400
 Register-bus multiplexer in ``epc_top``                   Top          Config              1,500
 ``mon_snapshot``, ``mon_clear``                           Spy          Monitor             1,250
-``rx_buf_waddr``, ``rx_tag_waddr``, ``rx_buf_wdata``      Receivers    Aligner             1,000
-``rx_buf_we``, ``rx_tag_we``                              Receivers    Aligner (RAMs)      1,750
+``rx_buf_waddr``, ``rx_buf_wdata``                        Receivers    Aligner             1,000
+``rx_buf_we``                                             Receivers    Aligner (RAMs)      1,750
 ========================================================  ===========  ==================  ============
 
-The tag write address passes a 5-bit add and a 7-bit compare of registered inputs of the receiver
-(section 3.4), and no subtraction from the main BX ID.
+The receiver's tag write port is registered (section 3.4). ``syn/pnr/units/align.mk`` still gives
+``rx_tag_we`` and ``rx_tag_waddr`` their former arrival times at the aligner (1,750 ps and
+1,000 ps), which is later than the 500 ps of a registered boundary.
 
 Each partition's file in ``syn/pnr/units`` names its own unregistered ports with these times
 (``PNR_UNREGISTERED_IN`` as input delay, ``PNR_UNREGISTERED_OUT`` as the period minus the arrival),
 and ``syn/pnr/constraint.sdc`` applies them. The search is repeated by ``make pnr-boundary`` after
 a change to a unit's outputs.
+
+4.3 Nets between units before placement
+---------------------------------------
+
+``make synth`` times the whole ``epc_top`` before placement, with no wire load and no buffer on
+the nets between units, so each such net is timed with the single gate that drives it. Every net
+between units, and every net between a unit and a block pin, must keep at least 300 ps of slack
+there, which is left for the buffers and routes that layout adds. ``syn/sta.tcl`` lists each net
+below that margin with its driver and the worst slack at each reading unit, and ``syn/report.py``
+prints the list after the unit table without failing the target. A net that falls below it gets
+a copy of its driving register for each reading unit, kept apart by the keep attribute, or a flop
+where the interface specification allows the extra cycle.

@@ -42,8 +42,8 @@ them.
        over a 5 to 10 percent background
    * - ``dv/unit/lane_rx``
      - Receiver unit: sync, loss of sync, CRC errors at every word, marker errors, ``phy_valid``
-       drops, every counter with saturation and clear, BX latency and window checks, slot valid and
-       pending rules
+       drops, every counter with saturation and clear, BX latency and window checks at orbit lengths
+       from 40 to 3564, slot valid and pending rules, tag rows one cycle after acceptance
    * - ``dv/unit/cluster``
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes
@@ -103,6 +103,12 @@ them.
    * - ``dv/tests/test_setup_traffic.py``
      - BCR_OFFSET, LANE_LATENCY, ORBIT_LEN and DELAY written under traffic, compared with the model
        of section 5.4 frame by frame
+   * - ``dv/tests/test_silent_frames.py``
+     - DELAY and ORBIT_LEN writes at every schedule offset, below the BX ID and while the old bank
+       is in use, PID and HCAL parity errors across chip mode changes, a lane moved straight back
+       from the spare, and selector crossings restarted early by the first BCR. Every clean frame
+       must equal the model, and no crossing may be repeated or skipped between clean frames. The
+       header of the selector crossing cut by the BCR must equal the model's
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
@@ -165,8 +171,18 @@ them.
        stored, and every frame against the model outside the crossings that each BCR cuts
    * - ``dv/tests/test_bcr_phase_move.py``
      - The first crossing read after a BCR that keeps the BX ID, compared with the model on the
-       maxima and unerased maxima lanes, for BCR errors in timer phases 0 to 8 and for a first BCR
-       in phase 3 with the senders running from reset
+       maxima and unerased maxima lanes, for BCR errors whose restart acts in timer phases 1 to 9
+       and for a first BCR acting in phase 4 with the senders running from reset
+   * - ``dv/tests/test_bcr_sync.py``
+     - The cycle of a BCR seen through LANE_STATUS of probe lanes whose headers reach the pins from
+       the pulse to the second crossing after it, for a first BCR in phases 4 and 8 (BX_SYNCED read
+       two and three cycles after the pulse), a natural BCR in phase 7, a BCR in phase 9, two
+       pulses in consecutive cycles that load different BCR_OFFSET values and a BCR_OFFSET write
+       that completes in the cycle of a pulse. No lane is live, so every frame before the first BCR
+       must be degraded by the timer alone, and the natural BCR's window must hold no degraded
+       frame. DELAY (ALIGN down and up by two) and ORBIT_LEN written under
+       ECAL traffic before the first BCR, with every frame up to its restart windows degraded, the
+       skipped and repeated crossings at the main point, and every frame against the model
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
@@ -700,27 +716,50 @@ listed in the known issues.
 ---------------
 
 ``make coverage`` builds every model of ``make test`` again with Verilator line coverage
-(``dv/sim.py --coverage``) in ``build/cov``, runs the whole test suite on those models and merges
-the coverage file of every simulation with ``verilator_coverage`` into ``build/cov/coverage.dat``,
-with annotated sources in ``build/cov/annotate``. The coverage models keep the bound checkers and
-random initial state. Toggle and expression coverage are not built. ``dv/coverage/report.py`` then
-reports each source file of ``rtl/epc_top.f`` as one unit, with the points of all instances of its
-module added up. A line is covered when a point that spans it was hit. The branches are the if and
-else arms, the case items and both arms of every conditional operator. The points of the bound
-checkers, the unit testbenches and the chain wrapper are not counted.
+(``dv/sim.py --coverage``) in ``build/cov`` and runs the whole test suite on them. Both targets
+build their models and start pytest through the same two Makefile commands, with the same options
+and test list, so ``make coverage`` runs and checks exactly the tests of ``make test``. The coverage
+models keep the bound checkers, the assertions and random initial state. Toggle and expression
+coverage are not built.
 
-The target is 90 percent of the lines and 90 percent of the branches of every unit. The report fails
-when there is no coverage file, a coverage file has no Verilator header, a line of the merged file
-cannot be parsed, a unit has no point and is not listed as such, an exclusion names a point that is
-missing or hit, a unit is below the target, or a bin of section 4.4 is unhit and not listed with a
-reason.
+Every simulation of a coverage model writes its own coverage file into its run folder, and a run
+that leaves none fails its test. ``dv/coverage/report.py`` reads every coverage file, merges them
+with ``verilator_coverage`` into ``build/cov/coverage.dat`` with annotated sources in
+``build/cov/annotate``, and reports each source file of ``rtl/epc_top.f`` as one unit, with the
+points of all instances of its module added up. A line is covered when a point that spans it was
+hit. The branches are the if and else arms, the case items and both arms of every conditional
+operator. The points of the bound checkers, the unit testbenches and the chain wrapper are not
+counted.
+
+The target is 90 percent of the lines and 90 percent of the branches of every unit, and every bin
+of section 4.4 hit. The report fails in each of the following cases:
+
+* no coverage file, or a run folder with a results file and no coverage file
+* a coverage file without the Verilator header or without a point, or a line of one that cannot
+  be parsed
+* a unit without points that is not listed as such, or a unit whose every point is excluded
+* an exclusion that names a point that is missing or hit, or a file that is not a unit
+* a unit below the target
+* a bin that is unhit and not listed with a reason, a listed bin that is hit, or a bin file that
+  cannot be read
+
+``verilator_coverage`` drops a line that it cannot read without an error, so the report parses
+every coverage file itself and uses the merged file for the annotated sources only. Each case of
+the list was run on a build folder prepared for it and failed with its own message, and the same
+folder with every point and bin hit passed.
+
+``make coverage`` runs ``make test`` with ``LINE_COVERAGE=1``, which builds the models with line
+coverage in ``build/cov`` and records the functional bins, and then the report. It fails when the
+test run fails and when the report fails, and prints which of the two did. CI runs the suite this
+way only (section 4.5), so a test that fails in ``make test`` fails CI whatever the coverage.
+``make test`` without ``LINE_COVERAGE=1`` builds the plain models and runs the suite without coverage.
 
 4.2 Results
 -----------
 
-The figures of the following table were measured by ``make coverage`` from a clean build folder on
-the present RTL, after the exclusions of section 4.3. Every unit reaches 100 % of its lines and
-branches, and all 55 functional bins are hit.
+The figures of the following table were measured on the present RTL by ``make coverage``
+(section 4.5), after the exclusions of section 4.3. Every unit reaches 100 % of
+its lines and branches, and all 55 functional bins are hit.
 
 .. list-table::
    :header-rows: 1
@@ -732,8 +771,8 @@ branches, and all 55 functional bins are hit.
      - Line share
      - Branch share
    * - ``common/epc_reset_sync.v``
-     - 7 of 7
-     - 2 of 2
+     - 10 of 10
+     - 4 of 4
      - 100.0 %
      - 100.0 %
    * - ``common/epc_crc16_d32.v``
@@ -757,8 +796,8 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg_setup.v``
-     - 125 of 125
-     - 42 of 42
+     - 130 of 130
+     - 44 of 44
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg_bank.v``
@@ -767,8 +806,8 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg_commit.v``
-     - 29 of 29
-     - 12 of 12
+     - 34 of 34
+     - 14 of 14
      - 100.0 %
      - 100.0 %
    * - ``cfg/epc_cfg.v``
@@ -787,7 +826,7 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``align/epc_bx_timer.v``
-     - 111 of 111
+     - 124 of 124
      - 44 of 44
      - 100.0 %
      - 100.0 %
@@ -802,7 +841,7 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align.v``
-     - 126 of 126
+     - 131 of 131
      - 92 of 92
      - 100.0 %
      - 100.0 %
@@ -897,18 +936,15 @@ branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - Total
-     - 2,048 of 2,048
-     - 812 of 812
+     - 2,079 of 2,079
+     - 818 of 818
      - 100.0 %
      - 100.0 %
 
-Every unit is at 100 percent of its lines and branches, so no unit is below the target. Note that
-Verilator places line points in always blocks only, so a continuous assignment counts through the
-conditional operators it holds and not as a line. The run passed 607 tests and merged 173 coverage
-files of the unit, top-level and chain models. The three added tests (``test_monitor_saturation.py``,
-``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``) cover the saturation of the live
-monitor counts and three functional bins. Without them the monitor's saturation arm was the only
-point missed.
+Note that Verilator places line points in always blocks only, so a continuous assignment counts
+through the conditional operators it holds and not as a line. The run passed 628 tests, read 194
+coverage files of the unit, top-level and chain models and 140 bin files. No unit was below the
+target and no bin was unhit, so no test and no exclusion was added for this run.
 
 4.3 Exclusions
 --------------
@@ -996,66 +1032,104 @@ Every one of the 55 bins was hit by ``make coverage``. The bins of HCAL parity i
 of a played frame without a marker were first hit by the tests added for them
 (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``).
 
-4.5 Run time
-------------
+4.5 Run time and CI
+-------------------
 
-The steps of ``make coverage`` were timed on the eight-core machine while other builds,
-simulations and a layout kept its load between 17 and 33. The models were built and the tests first
-run as separate steps, and then the whole target was run with the models up to date. The figures
-are given in the following table, as wall time and as the processor time of the step.
+CI runs the test suite once, as ``make coverage``, which runs ``make test`` on the coverage models.
+The requirements allow this when both targets run and check the same tests, which holds because
+one target runs the other. The choice rests on the cost of the coverage models, given in the following
+table. Each row was run side by side in both forms, at the same load, on the shared eight-core
+machine while other builds and layouts kept its load between 4 and 21. The figures therefore
+compare the two kinds of model and are not CI times.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 18 18 18
 
    * - Step
-     - Parallel jobs
+     - Plain model
+     - Coverage model
+     - Ratio
+   * - ``epc_top`` model build, one compile job, processor time
+     - 224 s
+     - 351 s
+     - 1.57
+   * - ``epc_top`` model build, one compile job, wall time
+     - 243 s
+     - 371 s
+     - 1.53
+   * - ``test_commit_traffic.py::commits_ecal``, bins recorded on the coverage model
+     - 30.6 s
+     - 38.4 s
+     - 1.26
+   * - ``test_latency.py``, without and with bins recorded
+     - 82.9 s
+     - 89.6 s and 89.6 s
+     - 1.08
+   * - ``test_clears.py::bcr_errors_saturate``, without and with bins recorded
+     - 106.9 s
+     - 129.1 s and 127.4 s
+     - 1.21 and 1.19
+
+A coverage model takes about 1.6 times the processor time of a plain one to build, and its tests run
+8 to 26 percent slower. Recording the bins costs nothing that these runs could separate from the
+noise of the load. The last CI run took 13 min 22 s on eight idle cores, of which pytest took
+6 min 14 s after the model builds. With the ratios above, one run on the coverage models comes to
+about 11 minutes of builds and 8 minutes of tests, 20 minutes in all. Two runs would add the
+coverage builds and a second pass of the suite to the 13 min 22 s, about 33 minutes, because the
+plain builds and tests already keep the eight cores busy. That is past the half hour that CI aims
+at, so CI builds only the coverage models. These are estimates from the figures above, and the CI
+run with ``make coverage`` has not been timed on an idle machine.
+
+CI does not build the plain models, so a fault that only a plain build would show is not seen
+there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
+value of each variable from its scope and name, so both kinds of model start from the same state.
+The bins are recorded by reading the design and the model only, and no check depends on them.
+
+The steps of the run of section 4.2 were timed as given in the following table. At most three
+processes of this run worked at a time, so the models were built with one compile job each and in
+groups, not by the build step of ``make coverage``, which builds all seven models at once with
+``JOBS`` compile jobs each. The steps overlapped and took 24 min 18 s of wall time in all, beside
+the plain model and test runs of the table above. ``make coverage`` was then run as one command on
+the built models, with ``SIM_MODELS=top`` so that its build step only found the ``epc_top`` model
+up to date, and gave the same figures. It is the last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Step
+     - Processes
      - Wall time
      - Processor time
+   * - Five unit coverage models, one after another
+     - 1 compile job
+     - 5 min 13 s
+     - 4 min 53 s
    * - ``epc_top`` coverage model
-     - 2 compile jobs
-     - 24 min 24 s
-     - 17 min 0 s
+     - 1 compile job
+     - 6 min 11 s
+     - 5 min 51 s
    * - Chain coverage model
-     - 2 compile jobs
-     - 37 min 10 s
-     - 16 min 57 s
-   * - Four unit coverage models, side by side
-     - 1 compile job each
-     - 16 min 40 s
-     - 8 min 9 s
-   * - Unit and top-level tests, 585 items
-     - 3 pytest workers
-     - 36 min 6 s
-     - 24 min 39 s
-   * - Chain tests
-     - 3 pytest workers
-     - 2 min 6 s
-     - 2 min 3 s
-   * - Merge, annotation and report
+     - 1 compile job
+     - 6 min 45 s
+     - 6 min 25 s
+   * - Unit and top-level tests, 618 items
+     - 2 pytest workers
+     - 13 min 35 s
+     - 19 min 19 s
+   * - Chain tests, 10 items
+     - 1 process
+     - 5 min 1 s
+     - 4 min 53 s
+   * - Report, reading and merging 194 coverage files
      - 1
-     - 8 s
-     - 3 s
-   * - Whole target from a clean build folder, on the present RTL, beside a four-thread layout
-     - 8 compile jobs, 8 pytest workers
-     - 14 min 49 s
-     - 77 min 45 s
-   * - ``make coverage`` with the models up to date, 593 tests
+     - 16 s
+     - 16 s
+   * - ``make coverage`` with the models built, 628 tests, load 11 to 23
      - 3 pytest workers
-     - 16 min 34 s
-     - 25 min 14 s
-
-The separate steps took about 53 minutes of processor time. The ``epc_top`` model of ``make test``,
-built afterwards under the same load, took 10 min 16 s of wall time and 10 min 24 s of processor
-time, so a coverage model costs about 1.6 times the processor time of a plain one. The simulations
-run at the speed of the plain models, because the Python testbench takes most of their time
-(``test_spy.py::inject_showers`` took 17.4 s on the coverage model and 16.4 s on the plain one, one
-after the other).
-
-A whole run from a clean build folder took 14 min 49 s with eight jobs while a four-thread layout
-ran beside it. Added to the CI run of 17 minutes it would not fit in 20 minutes, so ``.ci/run``
-does not run it. Run in place of ``make test``, with which it shares every test and checker, it
-would add the longer coverage builds to the critical path.
+     - 19 min 15 s
+     - 25 min 32 s
 
 5. Gate-Level Simulation
 ========================
@@ -1168,9 +1242,11 @@ slower. A copy of the reset testbench that never asserts ``rst_n`` fails on ever
 -----------------
 
 ``bash .ci/run`` starts ``make lint``, ``make elab``, ``make formal`` and ``make mutants`` in the
-background and then runs ``make test`` in the foreground, so the run ends with ``make test`` unless
-a background target takes longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
-clone, after the changes of section 6.2, which makes ``make test`` the critical path. It builds six models side by side and starts pytest only when the
+background and then runs ``make coverage`` in the foreground, which builds the coverage models and
+runs every test of ``make test`` on them (section 4.5). The figures of this section were measured
+while the foreground target was still ``make test``, so the run ended with ``make test`` unless a
+background target took longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
+clone, after the changes of section 6.2, which made ``make test`` the critical path. It builds six models side by side and starts pytest only when the
 last of them is done, and pytest ends when the worker with the longest list of long tests ends.
 
 Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
@@ -1188,7 +1264,7 @@ after the first, so with eight workers the old order, with the long tests next t
 five workers two long tests in a row. eqy now proves two partitions of a proof at a time. Two of
 the 45 partitions of the m17 proof, ``sel_cap_et_q`` and ``sel_spread_s1``, take more than half of
 its time, so more processes would gain little. The model figures of section 4.5 were measured with
-the model code at -O2.
+the model code at -O1.
 
 6.2 Measurements
 ----------------

@@ -12,8 +12,17 @@ module epc_out_framer_checker (
     input logic         bcr_i,
     input logic         synced_i,
     input logic [330:0] timeline_i,
-    input logic [  3:0] frm_start,
-    input logic [ 47:0] frm_bx,
+    input logic [  3:0] chip_mode_i,
+    // bit 0 of the epoch is the bank select
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [  3:0] pid_epoch_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         pid_valid_i,
+    input logic [ 11:0] pid_bx_i,
+    input logic         sel_valid_i,
+    input logic [ 11:0] sel_bx_i,
+    input logic [  1:0] halo_start_i,
+    input logic [ 23:0] halo_bx_i,
     input logic [127:0] out_data_o,
     input logic [  3:0] out_valid_o
 );
@@ -23,6 +32,20 @@ module epc_out_framer_checker (
   localparam int START_TO_HEADER = 2;
   localparam int SETTLE = 4 * FRAME_WORDS;
   localparam logic [6:0] MARKER = 7'h59;
+  localparam logic [1:0] MODE_SEL = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Frame sources
+  // --------------------------------------------------------------------------
+  // The maxima and candidate lanes send the particle ID result, or in
+  // selector mode the selector result. Both are strobed in the same cycle,
+  // but after an early restart their BX IDs can differ, so the header is
+  // compared with the one that the crossing's mode sends.
+  wire          selector = chip_mode_i[pid_epoch_i[0]*2+:2] == MODE_SEL;
+  wire          result_start = selector ? sel_valid_i : pid_valid_i;
+  wire  [ 11:0] result_bx = selector ? sel_bx_i : pid_bx_i;
+  wire  [  3:0] frm_start = {result_start, halo_start_i, result_start};
+  wire  [ 47:0] frm_bx = {result_bx, halo_bx_i, result_bx};
 
   // --------------------------------------------------------------------------
   // Steady timeline
@@ -30,18 +53,22 @@ module epc_out_framer_checker (
   // A BCR, a new delay, release phase or orbit length moves the timeline, and
   // frames already in flight still leave on the old one. Spacing and BX order
   // are checked once the BX counter is synced and four crossings have passed
-  // without such an event.
+  // without such an event. A BCR moves the timeline three cycles after the
+  // pin, so it counts as an event two cycles after the pin.
   logic [330:0] timeline_q;
   logic [ 5:0] settle_q;
-  wire         timeline_event = bcr_i || timeline_i != timeline_q || !synced_i;
+  logic [ 1:0] bcr_pipe_q;
+  wire         timeline_event = bcr_pipe_q[1] || timeline_i != timeline_q || !synced_i;
   wire         steady = settle_q == 6'(SETTLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeline_q <= '0;
       settle_q   <= '0;
+      bcr_pipe_q <= '0;
     end else begin
       timeline_q <= timeline_i;
+      bcr_pipe_q <= {bcr_pipe_q[0], bcr_i};
       if (timeline_event) settle_q <= '0;
       else if (!steady) settle_q <= settle_q + 6'd1;
     end
@@ -122,17 +149,22 @@ module epc_out_framer_checker (
 
 endmodule
 
-// Lane strobes in output lane order: maxima, halo down, halo left, candidates.
 bind epc_top epc_out_framer_checker u_out_framer_checker (
-    .clk        (clk),
-    .rst_n      (rst_out_framer_n),
-    .bcr_i      (bcr),
-    .synced_i   (bxt_synced),
-    .timeline_i ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies}),
-    .frm_start  ({pid_valid, hal_left_valid, hal_down_valid, pid_valid}),
-    .frm_bx     ({pid_bx, hal_left_bx, hal_down_bx, pid_bx}),
-    .out_data_o (out_data),
-    .out_valid_o(out_valid)
+    .clk         (clk),
+    .rst_n       (rst_out_framer_n),
+    .bcr_i       (bcr),
+    .synced_i    (bxt_synced),
+    .timeline_i  ({cfg_release_phase, cfg_h_left, cfg_h_down, cfg_align, cfg_orbit_copies}),
+    .chip_mode_i (cfg_chip_mode),
+    .pid_epoch_i (pid_epoch),
+    .pid_valid_i (pid_valid),
+    .pid_bx_i    (pid_bx),
+    .sel_valid_i (sel_valid),
+    .sel_bx_i    (sel_bx),
+    .halo_start_i({hal_left_valid, hal_down_valid}),
+    .halo_bx_i   ({hal_left_bx, hal_down_bx}),
+    .out_data_o  (out_data),
+    .out_valid_o (out_valid)
 );
 
 /* verilator lint_on SYNCASYNCNET */

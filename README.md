@@ -62,15 +62,18 @@ known weaknesses are listed in `doc/known_issues.rst`.
 The test command is
 
 ```
-make lint test elab formal mutants
+make lint elab formal mutants coverage
 ```
 
-with the packages of `dv/requirements.txt` installed in the Python that runs it. The test inputs
-that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its README),
-and nothing is taken from elsewhere. `bash .ci/run`
-creates that environment in `build/venv` from a clean checkout and runs the same targets, with
-lint, elaboration, the proofs and the mutants beside the model builds and tests. The targets need Verilator 5.052, slang and Yosys
-with `read_slang` on the path. `make mutants` also needs eqy with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Single targets:
+with the packages of `dv/requirements.txt` installed in the Python that runs it. `make coverage`
+runs `make test` on models built with line coverage (`make LINE_COVERAGE=1 test`) and then the coverage
+report, so the suite runs once and a failed test fails it as well as a coverage shortfall. The test
+inputs that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its
+README), and nothing is taken from elsewhere. `bash .ci/run` creates that environment in
+`build/venv` from a clean checkout and runs the same targets, with lint, elaboration, the proofs and
+the mutants beside the model builds and tests. The targets need Verilator 5.052 with
+`verilator_coverage`, slang and Yosys with `read_slang` on the path. `make mutants` also needs eqy
+with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Single targets:
 
 | Target      | What it runs                                                                 |
 |-------------|------------------------------------------------------------------------------|
@@ -78,13 +81,15 @@ with `read_slang` on the path. `make mutants` also needs eqy with the Yices solv
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Builds one copy of the RTL per model with every deliberate fault of `dv/mutants/mutants.tsv` selectable by plusarg, runs each fault's catching test, and runs the eqy proof of each waived fault |
-| `make coverage` | Runs the whole test suite on models built with line coverage in `build/cov`, and reports line and branch coverage per unit and the functional coverage bins. Not run by CI yet |
+| `make coverage` | Runs `make test` on models built with line coverage in `build/cov`, then reports line and branch coverage per unit and the functional coverage bins. It fails on a failed test, a unit below 90 % of its lines or branches, or an unhit bin of the test plan, except for the rows of `dv/coverage/exclusions.tsv` |
 | `make formal` | Runs the SymbiYosys proofs of `dv/formal` and prints one line per proof (`doc/formal.rst`) |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
 corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
 It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it reads, and
-writes the netlist, the timing report and a per-unit summary to `build/syn/`.
+writes the netlist, the timing report and a per-unit summary to `build/syn/`. It leaves reset
+untimed: before placement each reset copy drives its whole unit with no buffer tree, so recovery
+and removal are checked per partition after routing by `make pnr` instead.
 
 `make gatesim` runs outside CI on that netlist and needs Icarus Verilog and Yosys. It refuses a
 netlist that is missing or older than the RTL. Yosys writes Icarus models of the ASAP7 cells from
@@ -106,21 +111,21 @@ partition are given after them.
 | Latency in selector mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_in_selector_mode`) |
 | Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
 | Fully occupied crossings in a row in selector mode, every input nonzero | 2,011 | 2,000 with no dead time | `make test` (`test_selector.py::no_dead_time`) |
-| Random commits under shower traffic, ECAL mode | 200 commits, 0 mixed crossings in 1,788 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_ecal`) |
-| Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 200 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
-| Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 200 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
+| Random commits under shower traffic, ECAL mode | 201 commits, 0 mixed crossings in 1,787 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_ecal`) |
+| Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 201 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
+| Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 201 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
 | Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
 | Commits under shower traffic along the chain, every chip armed for the same BX ID | 52 commits, 0 mixed crossings in 1,549, every frame of a crossing on all six chips with its epoch | no mixed crossing | `make test` (`test_chain_more.py::commits_along_chain`) |
 | CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
-| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines (2,048) and branches (812) in every unit, 55 of 55 functional bins hit, measured before the epoch ring fill, the reset copies and the timer copies were added and not run since | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
+| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines (2,109) and branches (820) in every unit, 55 of 55 functional bins hit, on the present RTL | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
 | Lint and elaboration findings | none | none | `make lint`, `make elab` |
-| Worst setup slack at 400 MHz, slow corner, before placement | +10.0 ps in `u_align`, every unit meets with no buffering of the nets between units | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` | 391,946 cells, 54,873 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | +726.9 ps in `u_align`, every unit meets with no buffering of the nets between units, and no net between units has less than 300 ps | no negative slack | `make synth` |
+| Standard cells, full-size `epc_top` | 394,366 cells, 55,390 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
 | Netlist started from X in Icarus, held in reset for four cycles and released with the inputs idle | every output known from the first reset cycle to 400 cycles after the release (`apb_pready`, `apb_pslverr`, `out_valid`, `irq`, `apb_prdata`, `out_data`) | every control output known after reset | `make gatesim` (test plan, section 5) |
 | One top-level test on the netlist in Icarus, `test_cluster_path.py::latency_ecal` | passed, 40 crossings equal to the model, latency 38 cycles, 600 cycles in 136 s, netlist of the present RTL | the test passes | `make gatesim` |
 | Peak memory and run time of `make gatesim` | 5.52 GB resident, 8 min 51 s on a shared machine | none | `/usr/bin/time -v make gatesim` |
-| Peak memory and run time of `make synth`, full-size `epc_top` | 1.91 GB resident, 24 min 28 s on a shared machine | none | `/usr/bin/time -v make synth` |
+| Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 29 min 28 s on a shared machine | none | `/usr/bin/time -v make synth` |
 | Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 11 of 11 passed in 200 s with 3 jobs beside the model builds of `bash .ci/run` | every proof complete, no bounded check called a proof | `make formal` |
 | Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 620 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
 | Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 13 min 22 s on 8 cores from a fresh clone with an empty HOME, 628 tests passed, 11 proofs, 39 mutant rows (31 killed, 8 proved) | within 20 minutes | `bash .ci/run` |
@@ -129,22 +134,23 @@ The cells, area and worst slack of each unit from `make synth` are given below. 
 receivers are counted together, and macro area is not included. No net between units is buffered
 before placement, so every path that crosses a unit boundary is timed with the single gate that
 drives it. The timing report also lists every net read by three or more units with the worst
-slack through it.
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,237.5 ps), and every
+net between units with less than 300 ps of slack (none).
 
 | Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 |------|------:|-----------:|----------------------:|-----------------:|
-| Top-n selector (`u_topn`) | 119,069 | 16,188.4 | 5,514.3 | +1,489.6 |
-| Cluster former (`u_cluster`) | 58,639 | 8,208.3 | 2,436.3 | +1,162.3 |
-| Lane receivers (`u_lane_rx`, 24) | 43,869 | 6,533.6 | 2,856.4 | +1,200.4 |
-| Configuration (`u_cfg`) | 38,465 | 5,213.9 | 2,478.4 | +795.6 |
-| Aligner and failover (`u_align`) | 34,313 | 4,624.1 | 1,161.9 | +10.0 |
-| Spy (`u_spy`) | 26,691 | 4,036.4 | 1,484.4 | +831.4 |
-| HCAL combiner (`u_hcal_comb`) | 19,864 | 2,720.7 | 1,190.7 | +1,579.9 |
-| Tower image (`u_tower`) | 17,405 | 2,711.7 | 1,537.8 | +1,888.2 |
-| Particle ID (`u_pid`) | 13,425 | 1,489.6 | 244.0 | +1,605.0 |
-| Output framer (`u_out_framer`) | 4,869 | 877.1 | 506.7 | +1,631.1 |
-| BX timer (`u_bx_timer`) | 3,756 | 653.3 | 448.1 | +960.3 |
-| Monitor (`u_monitor`) | 4,030 | 597.6 | 251.7 | +1,261.5 |
+| Top-n selector (`u_topn`) | 121,002 | 16,528.6 | 5,663.6 | +1,526.0 |
+| Cluster former (`u_cluster`) | 58,816 | 8,210.0 | 2,436.3 | +1,211.7 |
+| Lane receivers (`u_lane_rx`, 24) | 44,177 | 6,709.7 | 3,084.2 | +1,134.2 |
+| Configuration (`u_cfg`) | 38,370 | 5,196.1 | 2,478.4 | +753.2 |
+| Aligner and failover (`u_align`) | 34,634 | 4,656.7 | 1,161.9 | +726.9 |
+| Spy (`u_spy`) | 26,413 | 4,018.9 | 1,484.4 | +832.1 |
+| HCAL combiner (`u_hcal_comb`) | 19,741 | 2,716.6 | 1,190.7 | +1,576.9 |
+| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,889.9 |
+| Particle ID (`u_pid`) | 13,523 | 1,498.3 | 244.0 | +1,557.7 |
+| Output framer (`u_out_framer`) | 4,868 | 877.0 | 506.7 | +1,636.2 |
+| BX timer (`u_bx_timer`) | 3,761 | 643.5 | 453.4 | +1,182.9 |
+| Monitor (`u_monitor`) | 4,038 | 599.4 | 251.7 | +1,260.4 |
 | Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,059.5 |
 | Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,988.4 |
 | Reset synchronizer (`u_reset_sync`) | 77 | 16.1 | 14.4 | +2,215.2 |
@@ -167,7 +173,7 @@ no negative hold slack at the fast corner (BC) and no routing DRC violation.
 |-----------|-----|---------------------------:|--------------------:|------------:|---------|
 | `monitor` | present | +195.8 / 0 | +11.1 | 0 | met |
 | `bx_timer` | before the receiver base and aligner offset copies | +39.5 / 0 | +10.0 | 0 | met |
-| `lane_rx` | present, third attempt | +0.8 / 0 | +5.8 | 0 | met, with no margin on the tag write address |
+| `lane_rx` | present, fourth attempt | +135.3 / 0 | +5.6 | 0 | met |
 | `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
 | `halo_tx` | present, first attempt | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
 | `halo_tx` | present, second attempt, no hold repair | +183.1 / 0 | -47.6 | 0 | missed after two attempts, hold only |
