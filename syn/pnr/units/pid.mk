@@ -7,10 +7,10 @@ PNR_MACROS           =
 
 # The die is sized for the 3,410 pins, not for the cells. A 90 um die left
 # about 0.1 um of edge per pin, the IO placer's minimum, and the first pass of
-# detailed routing ended with 6,349 violations. A 215 um die (0.25 um per pin)
-# drew the pin nets out so far that detailed routing passed 15 GB at a fifth
-# of its first pass. 120 um gives 0.14 um per pin, more than the 135 um tower
-# die, which routes clean at 0.1 um per pin. Grouping does not help, because
+# detailed routing ended with 6,349 violations. In a 215 um die (0.25 um per
+# pin) detailed routing passed 15 GB at a fifth of its first pass. 120 um gives
+# 0.14 um per pin, more than the 135 um tower die, which routes clean at 0.1 um
+# per pin. Grouping does not help, because
 # the widest bus (cfg_pid_lut_i, 1,536 bits) comes from the configuration
 # partition, which has 8,701 pins of its own.
 PNR_DIE_SIDE         = 120
