@@ -116,10 +116,9 @@ The findings of both readings are listed in the following table.
        at reduced size.
      - ``make synth`` (391,946 cells, the top-n selector at 119,069 and the cluster former at
        58,639 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
-       ``UNIT=maxfind``, ``UNIT=hcal_comb``, ``UNIT=pid``, ``UNIT=halo_tx`` and
-       ``UNIT=out_framer`` (``syn/pnr/README.rst``). The tower image, top-n selector,
-       configuration, aligner, spy and cluster former (8 of 16 columns) partitions have not been
-       laid out
+       ``UNIT=maxfind``, ``UNIT=hcal_comb``, ``UNIT=pid``, ``UNIT=halo_tx``, ``UNIT=out_framer``
+       and ``UNIT=tower`` (``syn/pnr/README.rst``). The top-n selector, configuration, aligner,
+       spy and cluster former (8 of 16 columns) partitions have not been laid out
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,

@@ -23,19 +23,13 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken five partitions through every layout target: the occupancy monitor, the
-  maximum finder, the HCAL combiner with its SRAMs and one lane receiver from the present RTL, and
-  the BX timer from the RTL before its receiver and aligner copies were added. The receiver meets
-  with 135.3 ps of setup slack at the slow corner, its tag write port now registered. The particle
-  ID partition was stopped in detailed routing after its first pass (6,349 DRC violations after 39
-  min on a shared machine). The halo transmitter misses hold after
-  two attempts. The first stopped in clock tree synthesis, whose hold repair reached the flow's
-  buffer limit with -46.5 ps left on its input-to-flop paths. The second, routed with no hold
-  repair, has +183.1 ps of setup slack and no DRC violation, and misses hold at the fast corner by
-  47.6 ps. The output framer stopped the same way in its first attempt (-153.2 ps after 1,726
-  buffers) and has not had its second. Both come from the input hold budget described below. The
-  tower image, top-n selector, configuration, aligner, spy and cluster former (8 of 16 columns)
-  partitions have not been run. ``syn/pnr/README.rst`` gives the figures.
+* ``make pnr`` has taken eight partitions through every layout target under the present
+  constraints: the halo transmitter, output framer, tower image, monitor, lane receiver, maximum
+  finder, BX timer and particle ID. The particle ID needed a second attempt in a 120 um die, after
+  the first, in a 215 um die, ran the router past 15 GB. The tower image meets hold at the fast
+  corner by 2.8 ps. The HCAL combiner has been laid out under the earlier constraints only, with no
+  recovery or removal check. The top-n selector, configuration, aligner, spy and cluster former (8
+  of 16 columns) partitions have not been run. ``syn/pnr/README.rst`` gives the figures.
 * ``bash .ci/run`` took 13 min 22 s on an idle eight-core machine from a fresh clone with an empty
   HOME, within the 20 minutes allowed but over the requirements' first aim of about ten minutes.
   ``make mutants`` runs beside ``make test`` and took 620 s of it, most of that in the eight eqy

@@ -166,26 +166,27 @@ not been laid out as one block. The top-n selector is laid out at 4 of its 16 so
 (`NUM_COLS`).
 
 The partitions run so far are listed below, each measured by `make pnr UNIT=<partition>` with
-four to eight threads, mostly on a shared machine. The targets are no negative setup slack at the slow corner (WC),
-no negative hold slack at the fast corner (BC) and no routing DRC violation.
+two to six threads on a shared machine. The targets are every net routed, no routing DRC
+violation, no negative setup slack at the slow corner (WC), no negative hold slack at the fast
+corner (BC) and no negative recovery or removal slack at either corner. Every row but the HCAL
+combiner's was run under the present constraints, which time `rst_n` as a registered input and take
+every boundary delay against a clock leaf of the partition.
 
-| Partition | RTL | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Routing DRC | Outcome |
-|-----------|-----|---------------------------:|--------------------:|------------:|---------|
-| `monitor` | present | +195.8 / 0 | +11.1 | 0 | met |
-| `bx_timer` | before the receiver base and aligner offset copies | +39.5 / 0 | +10.0 | 0 | met |
-| `lane_rx` | present, fourth attempt | +135.3 / 0 | +5.6 | 0 | met |
-| `pid` | present | not routed | not routed | 6,349 after the first pass | stopped in detailed routing |
-| `halo_tx` | present, first attempt | not routed | -46.5 in clock tree synthesis | not routed | stopped in clock tree synthesis |
-| `halo_tx` | present, second attempt, no hold repair | +183.1 / 0 | -47.6 | 0 | missed after two attempts, hold only |
-| `maxfind` | present | +224.8 / 0 | +12.6 | 0 | met |
-| `hcal_comb` (4 SRAMs) | present | +20.8 / 0 | +12.5 | 0 | met |
-| `out_framer` | present | not routed | -153.2 in clock tree synthesis | not routed | stopped in clock tree synthesis, first attempt |
+| Partition | Attempt | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
+|-----------|---------|---------------------------:|--------------------:|------------------------:|------------:|---------|
+| `halo_tx` | first | +318.9 / 0 | +20.6 | +1,709.3 / +20.6 | 0 | met |
+| `out_framer` | first | +335.1 / 0 | +7.8 | +1,703.1 / +7.8 | 0 | met |
+| `tower` | first | +259.9 / 0 | +2.8 | +1,737.5 / +48.6 | 0 | met |
+| `monitor` | first | +328.5 / 0 | +11.7 | +1,465.5 / +10.6 | 0 | met |
+| `lane_rx` | first | +135.3 / 0 | +5.6 | +1,696.7 / +24.2 | 0 | met |
+| `maxfind` | first | +338.6 / 0 | +21.4 | +1,750.9 / +22.5 | 0 | met |
+| `bx_timer` | first | +187.3 / 0 | +10.9 | +1,710.9 / +13.2 | 0 | met |
+| `pid` | second, 120 um die | +276.8 / 0 | +5.7 | +1,568.7 / +16.9 | 0 | met |
+| `hcal_comb` (4 SRAMs) | earlier constraints | +20.8 / 0 | +12.5 | not checked | 0 | met under the earlier constraints |
 
-The tower image, top-n selector, configuration, aligner, spy and cluster former partitions have
-their settings but have not been run. The halo transmitter and the output framer stop on hold at
-their inputs, because the registered-input budget times the early arrival against an ideal clock
-while the partition's own clock tree is propagated (`syn/pnr/README.rst`, section 3). `syn/pnr/README.rst` gives
-cells, areas, utilization, macros, run times and memory.
+The top-n selector, configuration, aligner, spy and cluster former partitions have their settings
+but have not been run, and the HCAL combiner has not been run under the present constraints.
+`syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory.
 
 ## Known issues
 
