@@ -159,7 +159,7 @@ net between units with less than 300 ps of slack (none).
 
 Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
 ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
-budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 391,000 cells with
+budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 394,000 cells with
 56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it has
 not been laid out as one block. The top-n selector is laid out at 4 of its 16 sources
 (`NUM_SOURCES`), the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns
