@@ -114,8 +114,8 @@ The findings of both readings are listed in the following table.
      - Medium
      - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
        at reduced size.
-     - ``make synth`` (391,946 cells, the top-n selector at 119,069 and the cluster former at
-       58,639 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
+     - ``make synth`` (394,366 cells, the top-n selector at 121,002 and the cluster former at
+       58,816 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
        ``UNIT=maxfind``, ``UNIT=hcal_comb``, ``UNIT=pid``, ``UNIT=halo_tx``, ``UNIT=out_framer``
        and ``UNIT=tower`` (``syn/pnr/README.rst``). The top-n selector, configuration, aligner,
        spy and cluster former (8 of 16 columns) partitions have not been laid out
