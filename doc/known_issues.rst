@@ -63,20 +63,14 @@ None at present.
   placement.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
-  timeline net and every copy of ORBIT_LEN now reaches one unit, and each decode group of the
-  aligner has its own offset copy. The worst path of the last ``make synth`` was the main tag read
-  at a BCR, where the pin ``bcr`` reached the tag RAM read port of every lane in its own cycle (1,467
-  ps at the timer's boundary against its 1,000 ps budget, +10.0 ps in the aligner). ``bcr`` now goes
-  into a flop at the pin and the timer decodes the restart a cycle ahead, so the tag read strobe and
-  slot reach the tag RAMs from timer flops, one copy per six lanes, and the aligner's own offset copy
-  that drove the tag read decode through one gate is gone. ``make synth`` on this RTL leaves the
-  aligner +726.9 ps and the timer +1,153.7 ps. The aligner's worst path is now the buffer read
-  enable, where one inverter in the timer drives the read offset copy across the aligner (595 ps)
-  and one gate in the aligner drives the 24 buffer RAMs (785 ps). The worst slack of the design in
-  that run is +614.7 ps in the configuration unit, on an APB address path that the change does not
-  touch. Units that the change does not touch moved by up to 180 ps between the two runs, so that
-  figure is not a result of the change. ``cfg_setup_moved`` is read by 25 units, with 1,448.9 ps of
-  slack through it.
+  timeline net and every copy of ORBIT_LEN reaches one unit, and the BX timer sends the tag read
+  strobe and slot from flops, one copy per six lanes, since ``bcr`` goes into a flop at the pin.
+  The last ``make synth`` leaves every unit at +726.9 ps or more, and no net between units under
+  300 ps. The worst path is now the aligner's buffer read enable, where one inverter in the timer
+  drives the read offset copy across the aligner (595 ps) and one gate in the aligner drives the 24
+  buffer RAMs (785 ps). It meets with margin but has the one-gate shape of the tag read path that
+  was fixed, so wires after placement will cost more than this netlist shows. ``cfg_setup_moved``
+  is read by 25 units, with 1,237.5 ps of slack through it.
 * A BCR that moves the timeline can put two consecutive accepted frames of a lane into one slot.
   The CRC result of the first then sets the slot's valid bit after the second has been accepted and
   while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
