@@ -653,9 +653,9 @@ the test drawn for its unit was given the test named in its result.
      - Killed
 
 The last run of the whole table was the one in ``bash .ci/run`` from a clean checkout on an idle
-eight-core machine, where ``make mutants`` runs beside ``make test``. It took 720 s of wall time and
-2,727 s of processor time, killed all 31 active rows, and all eight proofs of the waived rows
-passed, the longest (m17) in 654 s. Most of the processor time goes to the eqy proofs and the
+eight-core machine, where ``make mutants`` runs beside ``make coverage``. It took 453 s of wall time
+and 1,750 s of processor time, killed all 31 active rows, and all eight proofs of the waived rows
+passed. Most of the processor time goes to the eqy proofs and the
 ``epc_top`` build, while a mutant run takes 2 to 20 s, because a killed mutant fails early.
 
 3.4 Equivalent rows
@@ -822,13 +822,13 @@ its lines and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``rx/epc_lane_rx.v``
-     - 156 of 156
+     - 163 of 163
      - 61 of 61
      - 100.0 %
      - 100.0 %
    * - ``align/epc_bx_timer.v``
-     - 124 of 124
-     - 44 of 44
+     - 149 of 149
+     - 52 of 52
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align_xbar.v``
@@ -842,8 +842,8 @@ its lines and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align.v``
-     - 131 of 131
-     - 92 of 92
+     - 128 of 128
+     - 88 of 88
      - 100.0 %
      - 100.0 %
    * - ``align/epc_halo_tx.v``
@@ -892,8 +892,8 @@ its lines and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``topn/epc_topn.v``
-     - 85 of 85
-     - 24 of 24
+     - 86 of 86
+     - 22 of 22
      - 100.0 %
      - 100.0 %
    * - ``hcal/epc_hcal_lut.v``
@@ -937,15 +937,17 @@ its lines and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - Total
-     - 2,079 of 2,079
-     - 818 of 818
+     - 2,109 of 2,109
+     - 820 of 820
      - 100.0 %
      - 100.0 %
 
 Note that Verilator places line points in always blocks only, so a continuous assignment counts
-through the conditional operators it holds and not as a line. The run passed 628 tests, read 194
-coverage files of the unit, top-level and chain models and 140 bin files. No unit was below the
-target and no bin was unhit, so no test and no exclusion was added for this run.
+through the conditional operators it holds and not as a line. The run, in ``bash .ci/run`` from a
+fresh clone, passed 642 tests and read 208 coverage files of the unit, top-level and chain models
+and the bin files of 154 simulations. No unit was below the target and no bin was unhit, so no
+test was added, and the one exclusion of the output framer was moved to the line its point now
+starts on.
 
 4.3 Exclusions
 --------------
@@ -1079,8 +1081,9 @@ noise of the load. The last CI run took 13 min 22 s on eight idle cores, of whic
 about 11 minutes of builds and 8 minutes of tests, 20 minutes in all. Two runs would add the
 coverage builds and a second pass of the suite to the 13 min 22 s, about 33 minutes, because the
 plain builds and tests already keep the eight cores busy. That is past the half hour that CI aims
-at, so CI builds only the coverage models. These are estimates from the figures above, and the CI
-run with ``make coverage`` has not been timed on an idle machine.
+at, so CI builds only the coverage models. The first CI run in this form, from a fresh clone on
+eight idle cores, took 10 min 54 s in all, of which pytest on the coverage models took 4 min 47 s,
+well inside the estimate.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
 there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
@@ -1247,7 +1250,8 @@ background and then runs ``make coverage`` in the foreground, which builds the c
 runs every test of ``make test`` on them (section 4.5). The figures of this section were measured
 while the foreground target was still ``make test``, so the run ended with ``make test`` unless a
 background target took longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
-clone, after the changes of section 6.2, which made ``make test`` the critical path. It builds six models side by side and starts pytest only when the
+clone, after the changes of section 6.2, which made ``make test`` the critical path. In the first
+run with ``make coverage`` in the foreground (10 min 54 s) it took 453 s. It builds six models side by side and starts pytest only when the
 last of them is done, and pytest ends when the worker with the longest list of long tests ends.
 
 Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model

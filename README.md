@@ -126,9 +126,9 @@ partition are given after them.
 | One top-level test on the netlist in Icarus, `test_cluster_path.py::latency_ecal` | passed, 40 crossings equal to the model, latency 38 cycles, in 109 s, netlist of the present RTL | the test passes | `make gatesim` |
 | Peak memory and run time of `make gatesim` | 5.57 GB resident, 5 min 19 s on a shared machine | none | `/usr/bin/time -v make gatesim` |
 | Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 29 min 28 s on a shared machine | none | `/usr/bin/time -v make synth` |
-| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 11 of 11 passed in 200 s with 3 jobs beside the model builds of `bash .ci/run` | every proof complete, no bounded check called a proof | `make formal` |
-| Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 620 s on 8 cores beside `make test` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
-| Continuous integration, lint, test, elaboration, proofs and mutants from a clean checkout | 13 min 22 s on 8 cores from a fresh clone with an empty HOME, 628 tests passed, 11 proofs, 39 mutant rows (31 killed, 8 proved) | within 20 minutes | `bash .ci/run` |
+| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 11 of 11 passed in 136 s with 3 jobs beside the model builds of `bash .ci/run` | every proof complete, no bounded check called a proof | `make formal` |
+| Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 453 s on 8 cores beside `make coverage` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
+| Continuous integration, lint, test with coverage, elaboration, proofs and mutants from a clean checkout | 10 min 54 s on 8 idle cores from a fresh clone with an empty HOME, 642 tests passed on the coverage models, 100 % line and branch coverage, 11 proofs, 39 mutant rows (31 killed, 8 proved) | within 30 minutes | `bash .ci/run` |
 
 The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
 receivers are counted together, and macro area is not included. No net between units is buffered
