@@ -29,7 +29,8 @@ The findings of both readings are listed in the following table.
      - Slots and the epoch ring are indexed by a free-running crossing sequence number. The slot
        tag holds the full BX ID, and a read passes only on an exact match.
      - ``test_lane_path.py::long_orbit_wraps``, ``test_lane_path.py::short_orbit``,
-       ``test_commit.py::commit_ring_across_wrap`` (commit at BX 0 with ALIGN - H_LEFT of 19 and 31)
+       ``test_commit.py::commit_ring_across_wrap`` and ``commit_ring_full_depth`` (commit at BX 0
+       with ALIGN - H_LEFT of 19 and 31)
    * - 2
      - A header with a bit error reads BX 100 while crossing 100 waits in the buffer. Its payload
        overwrites the pending slot, and the CRC fails only after the release has read mixed rows.
@@ -195,7 +196,9 @@ against the specification. Each is kept with its fix and the test that covers it
      - High
      - A write to ORBIT_LEN or DELAY that changes a field discards every buffered frame.
      - ``test_setup_traffic.py::delay_under_traffic``, ``orbit_under_traffic``,
-       ``test_silent_frames.py::delays_every_offset``, ``orbit_before_halo_checks``
+       ``test_silent_frames.py::delays_every_offset``, ``orbit_before_halo_checks`` (writes that
+       lower ALIGN under live traffic, every frame against the model). No test lets a lane die
+       after such a write, so the release of an old frame from a dead lane is not run.
    * - 21
      - A DELAY write that changes H_LEFT makes the points read stale epoch ring entries, so a
        crossing can be computed with a bank that software is writing.

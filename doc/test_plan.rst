@@ -969,7 +969,7 @@ line and, where the line holds several points, by its arm.
      - Body and loop of the constant function ``levels_for``, evaluated at elaboration only
    * - ``epc_topn_slot.v`` lines 162, 168 and 169
      - Body and loops of the constant function ``index_planes``, evaluated at elaboration only
-   * - ``epc_out_framer.v`` line 122, else arm
+   * - ``epc_out_framer.v`` line 124, else arm
      - Chip mode 3 is refused by every MODE write and both banks reset to mode 0, so a crossing
        outside selector mode is always in ECAL or HCAL mode.
    * - ``epc_hcal_lut.v`` line 125, else arm
@@ -1004,7 +1004,7 @@ consumes fails for that reason, found from the receiver's record of the frame me
      - CRC error, BX ID mismatch, lane ID mismatch, lane in realignment, lane failing with
        failover enabled, sender's degraded bit, PID LUT parity, HCAL match LUT parity, setup write
        under traffic, BCR that moves the timeline
-     - Lane path and chip model
+     - Lane path, chip and cluster model
    * - Failover
      - Latch set at the main, left halo and down halo read points, FAILOVER_CLEAR
      - Lane path model, environment
@@ -1012,8 +1012,8 @@ consumes fails for that reason, found from the receiver's record of the frame me
      - PID LUT read and HCAL match LUT lookups of slots 0 to 3 with a parity error, PARITY_INJECT
      - Cluster model, environment
    * - Selector
-     - COUNT 0 to 4 with the slot filled, more eligible inputs than COUNT, equal ET on both sides
-       of the COUNT cut, an input with ET equal to MIN_ET
+     - COUNT 0 with an eligible input, COUNT 1 to 4 with the slot filled, more eligible inputs
+       than COUNT, equal ET on both sides of the COUNT cut, an input with ET equal to MIN_ET
      - Selector model
    * - Masks
      - Join-right of column 15 cut (halo column split), join-up of row 31 cut (halo row split), a
@@ -1090,13 +1090,14 @@ there. The two builds differ in ``--coverage-line`` alone, and Verilator draws t
 value of each variable from its scope and name, so both kinds of model start from the same state.
 The bins are recorded by reading the design and the model only, and no check depends on them.
 
-The steps of the run of section 4.2 were timed as given in the following table. At most three
-processes of this run worked at a time, so the models were built with one compile job each and in
-groups, not by the build step of ``make coverage``, which builds all seven models at once with
-``JOBS`` compile jobs each. The steps overlapped and took 24 min 18 s of wall time in all, beside
-the plain model and test runs of the table above. ``make coverage`` was then run as one command on
-the built models, with ``SIM_MODELS=top`` so that its build step only found the ``epc_top`` model
-up to date, and gave the same figures. It is the last row.
+The steps of an earlier run of ``make coverage``, which passed 628 tests and read 194 coverage
+files, were timed as given in the following table. At most three processes of this run worked at a
+time, so the models were built with one compile job each and in groups, not by the build step of
+``make coverage``, which builds all seven models at once with ``JOBS`` compile jobs each. The steps
+overlapped and took 24 min 18 s of wall time in all, beside the plain model and test runs of the
+table above. ``make coverage`` was then run as one command on the built models, with
+``SIM_MODELS=top`` so that its build step only found the ``epc_top`` model up to date, and gave the
+same figures. It is the last row.
 
 .. list-table::
    :header-rows: 1
@@ -1209,9 +1210,11 @@ the netlist, because the signals they name do not survive synthesis.
 5.3 Results
 -----------
 
-``make gatesim`` passed on the netlist of the present RTL (391,946 cells and 56 macros). The whole
-target took 8 min 51 s on the eight-core machine, shared with a layout run, with a peak of 5.52 GB
-in the Icarus compiles. The steps are given in the following table.
+``make gatesim`` passed on the netlist of the present RTL (394,366 cells and 56 macros) in
+5 min 19 s on a shared machine, with a peak of 5.57 GB, and ``latency_ecal`` passed in 109 s. The
+steps were timed in the run before, on the netlist of an earlier RTL (391,946 cells and 56 macros),
+which took 8 min 51 s on the eight-core machine, shared with a layout run, with a peak of 5.52 GB
+in the Icarus compiles. They are given in the following table.
 
 .. list-table::
    :header-rows: 1
