@@ -13,6 +13,5 @@ PNR_DIE_SIDE         = 165
 PNR_UNREGISTERED_IN  = cfg_cnt_clear_i*      1250 \
                        cfg_failover_clear_i  1250 \
                        rx_buf_we_i*          1750 \
-                       rx_tag_we_i*          1750 \
                        rx_buf_waddr_i*       1000 \
-                       rx_tag_waddr_i*       1000
+                       rx_buf_wdata_i*       1000
