@@ -72,10 +72,15 @@ playback (section 15.3) replaces a lane's words behind that register.
 
 The APB slave follows AMBA APB4. Every access outside the HCAL match LUT window and the spy and
 monitor registers has exactly one wait state, so ``apb_pready`` is low in the first cycle of the
-access phase and high in the second. An access to one of the spy and monitor registers of section
-12.2 has exactly two wait states, except a write to a read-only one, which is refused after one. Its
-write takes effect and its read data are taken in the second access cycle. An access to the window waits longer (section 12.6). A write takes effect at the end of the
-second access cycle. Read data are taken in the first access cycle and presented in the second.
+access phase and high in the second. Its write takes effect at the end of the second access cycle,
+and its read data are taken in the first access cycle and presented in the second.
+
+An access to one of the spy and monitor registers of section 12.2 (0x040 to 0x0BC) has exactly two
+wait states. Its write takes effect and its read data are taken in the second access cycle. A write
+to a read-only one is refused after one wait state, and an unmapped address between them is
+answered after one. An access to the HCAL match LUT window waits for a free RAM cycle, as given in
+section 12.6.
+
 ``apb_pslverr`` is valid with ``apb_pready`` high. A refused write (section 12.5) completes with
 ``apb_pslverr`` high and changes nothing. A read of an unmapped address, or a write to a read-only
 register, also completes with ``apb_pslverr`` high and reads zero. Bytes whose strobe is low keep

@@ -35,8 +35,10 @@ them.
      - CRC-16 against an independent implementation and the specified check value, header and payload
        layouts of the frame model
    * - ``dv/tests/test_regs_header.py``
-     - Register names, addresses and reset values agree between ``sw/epc_regs.h``,
-       ``rtl/include/epc_regs.vh`` and the specification
+     - Register names, addresses, reset values, every field of the register tables (position,
+       width and listed values) and the field widths of the RTL include files agree between
+       ``sw/epc_regs.h``, ``rtl/include/epc_regs.vh``, ``rtl/include/epc_defs.vh`` and the
+       specification. A header mask with no field in the tables fails
    * - ``dv/tests/test_cluster_model.py``
      - The model's 2x2 and 3x3 sums, local maxima and block maxima against SciPy ``ndimage`` on showers
        over a 5 to 10 percent background
@@ -69,7 +71,8 @@ them.
        bank in use), byte strobes, wait states, pulse and clear
        registers, interrupts, reset under traffic and an access in the first cycle after reset, the
        HCAL match LUT window (views, strobes, refusals, wait states against lookups, a write waiting
-       across a commit) and an HCAL lookup parity error
+       across a commit), an HCAL lookup parity error, and the width of every stored field with
+       every bit outside the header's fields written as 1
    * - ``dv/tests/test_reset_release.py``
      - The reset input of every unit and lane receiver, released in the same cycle as the others
        for an early, a middle and a late rise of ``rst_n``, and cleared at once by a fall of

@@ -1673,6 +1673,100 @@ async def access_after_reset(dut):
 
 
 # ----------------------------------------------------------------------------
+# Field widths
+# ----------------------------------------------------------------------------
+def stored_fields(regs) -> List[tuple]:
+    """(name, address, written, expected) for every register that stores its fields.
+
+    Each value sets every field to a value the refusal rules accept and every
+    bit outside the header's fields to 1, and the read must return exactly the
+    fields.
+    """
+    orbit_max = regs.ORBIT_LEN_MASK
+    delay_fields = (regs.DELAY_H_LEFT_MASK | regs.DELAY_H_DOWN_MASK | regs.DELAY_ALIGN_MASK
+                    | regs.DELAY_RELEASE_PHASE_MASK)
+    delay = (29 << regs.DELAY_H_LEFT_SHIFT | 30 << regs.DELAY_H_DOWN_SHIFT
+             | 31 << regs.DELAY_ALIGN_SHIFT | (PHASES - 1) << regs.DELAY_RELEASE_PHASE_SHIFT)
+    latency = regs.LANE_LATENCY_CROSSINGS_MASK | (PHASES - 1) << regs.LANE_LATENCY_CYCLES_SHIFT
+    latency_fields = regs.LANE_LATENCY_CROSSINGS_MASK | regs.LANE_LATENCY_CYCLES_MASK
+    entries = [
+        ("ORBIT_LEN", regs.REG_ORBIT_LEN, WORD, orbit_max),
+        ("COMMIT_BX", regs.REG_COMMIT_BX, WORD ^ 1, orbit_max - 1),
+        ("BCR_OFFSET", regs.REG_BCR_OFFSET, WORD ^ 1, orbit_max - 1),
+        ("DELAY", regs.REG_DELAY, delay | (WORD & ~delay_fields), delay),
+        ("IRQ_ENABLE", regs.REG_IRQ_ENABLE, WORD, regs.IRQ_ENABLE_MASK),
+        ("SPY_TRIGGER_BX", regs.REG_SPY_TRIGGER_BX, WORD, regs.SPY_TRIGGER_BX_MASK),
+        ("SPY_POST", regs.REG_SPY_POST, WORD, regs.SPY_POST_MASK),
+        ("SPY_INJECT", regs.REG_SPY_INJECT, WORD, regs.SPY_INJECT_MASK),
+        ("SPY_ADDR", regs.REG_SPY_ADDR, WORD, regs.SPY_ADDR_ROW_MASK | regs.SPY_ADDR_RAM_MASK),
+        ("SPY_CRC_KEEP", regs.REG_SPY_CRC_KEEP, WORD, regs.SPY_CRC_KEEP_MASK),
+        ("SPY_GAP", regs.REG_SPY_GAP, WORD, regs.SPY_GAP_FIRST_MASK | regs.SPY_GAP_LAST_MASK
+         | regs.SPY_GAP_LANE_MASK | regs.SPY_GAP_ENABLE_MASK),
+        ("MON_THRESHOLD", regs.REG_MON_THRESHOLD, WORD, regs.MON_THRESHOLD_MASK),
+    ]
+    for index in range(regs.SPY_DATA_WORDS):
+        entries.append((f"SPY_DATA{index}", regs.REG_SPY_DATA0 + 4 * index, WORD, WORD))
+    lane_base = regs.REG_LANE_BASE + regs.LANE_LATENCY
+    for lane in range(NUM_LANES):
+        entries.append((f"LANE_LATENCY[{lane}]", lane_base + regs.REG_LANE_STRIDE * lane,
+                        latency | (WORD & ~latency_fields), latency))
+
+    mode_flags = (regs.BK_MODE_CLUSTER_3X3_MASK | regs.BK_MODE_ERASE_MASK
+                  | regs.BK_MODE_MAGNET_POLARITY_MASK | regs.BK_MODE_FAILOVER_EN_MASK)
+    mode = regs.CHIP_MODE_SELECTOR << regs.BK_MODE_CHIP_SHIFT | mode_flags
+    mode_fields = regs.BK_MODE_CHIP_MASK | mode_flags
+    spare = (NUM_LANES - 1) << regs.BK_SPARE_LANE_SHIFT | regs.BK_SPARE_EN_MASK
+    spare_fields = regs.BK_SPARE_LANE_MASK | regs.BK_SPARE_EN_MASK
+    out_ids = (regs.BK_OUT_LANE_ID_MAXIMA_MASK | regs.BK_OUT_LANE_ID_HALO_DOWN_MASK
+               | regs.BK_OUT_LANE_ID_HALO_LEFT_MASK | regs.BK_OUT_LANE_ID_CANDIDATES_MASK)
+    slot = (regs.BK_SEL_SLOT_MIN_ET_MASK | regs.TYPE_HADRON << regs.BK_SEL_SLOT_TYPE_SHIFT
+            | regs.SEL_SLOT_COUNT_MAX << regs.BK_SEL_SLOT_COUNT_SHIFT)
+    slot_fields = (regs.BK_SEL_SLOT_MIN_ET_MASK | regs.BK_SEL_SLOT_TYPE_MASK
+                   | regs.BK_SEL_SLOT_COUNT_MASK)
+    route_entry = regs.BK_ROUTE_VALID_MASK | regs.BK_ROUTE_INDEX_MASK
+    route = sum(route_entry << (regs.BK_ROUTE_SLOT_BITS * index) for index in range(HLUT_SLOTS))
+    remap = NUM_LANES - 1
+    bank = [
+        ("MODE", regs.BK_MODE, mode | (WORD & ~mode_fields), mode),
+        ("FRACTION", regs.BK_FRACTION, WORD, regs.BK_FRACTION_MASK),
+        ("LANE_ENABLE", regs.BK_LANE_ENABLE, WORD, regs.BK_LANE_ENABLE_MASK),
+        ("SPARE", regs.BK_SPARE, spare | (WORD & ~spare_fields), spare),
+        ("OUT_LANE_ID", regs.BK_OUT_LANE_ID, WORD, out_ids),
+        ("SOURCE_KIND", regs.BK_SOURCE_KIND, WORD, regs.BK_SOURCE_KIND_MASK),
+    ]
+    bank += [(f"SEL_SLOT{index}", regs.BK_SEL_SLOT0 + 4 * index, slot | (WORD & ~slot_fields),
+              slot) for index in range(SEL_SLOTS)]
+    bank += [(f"REMAP{index}", regs.BK_REMAP0 + 4 * index,
+              remap | (WORD & ~regs.BK_REMAP_LANE_MASK), remap) for index in range(NUM_LANES)]
+    bank += [(f"ROUTE{index}", regs.BK_ROUTE0 + 4 * index, WORD, route)
+             for index in range(ROUTE_WORDS)]
+    bank += [(f"ADJ{index}", regs.BK_ADJ0 + 4 * index, WORD, regs.BK_ADJ_JOIN_RIGHT_MASK
+              | regs.BK_ADJ_JOIN_UP_MASK) for index in range(ADJ_WORDS)]
+    bank += [(f"PID_LUT{index}", regs.BK_PID_LUT0 + 4 * index, WORD, WORD)
+             for index in range(PID_WORDS)]
+    entries += [(f"shadow {name}", regs.BANK_SHADOW_BASE + offset, written, expected)
+                for name, offset, written, expected in bank]
+    return entries
+
+
+@cocotb.test()
+async def field_widths(dut):
+    """Every stored field holds the width of the header, and no other bit is stored."""
+    bench = await synced(dut)
+    regs = bench.regs
+    entries = stored_fields(regs)
+    for name, address, written, expected in entries:
+        await bench.put(address, written, what=f"{name}, reserved bits set")
+        await bench.expect(address, expected, what=f"{name}, fields only")
+
+    # the active bank is untouched until a commit
+    for register in bench.map.bank:
+        await bench.expect(bench.map.active(register.address), register.reset,
+                           what="active view after shadow writes")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [
@@ -1694,6 +1788,7 @@ TESTS = [
     "hcal_lut_parity",
     "reset_mid_traffic",
     "access_after_reset",
+    "field_widths",
 ]
 
 

@@ -455,3 +455,327 @@ def test_regions():
             if name in names and names[name] != value:
                 problems.append(f"{source} {name} should be {value:#x}, is {names[name]:#x}")
     assert not problems, "\n".join(problems)
+
+
+# ----------------------------------------------------------------------------
+# Every field of the register tables
+# ----------------------------------------------------------------------------
+# Fields that the tables describe in words, by register and the first word of
+# the description. A name ending in _MASK is a whole-register field with no
+# shift define, so its least significant bit must be 0.
+WORDED_FIELDS = {
+    "COMMIT_BX": {"BX": "EPC_COMMIT_BX_MASK"},
+    "ORBIT_LEN": {"orbit": "EPC_ORBIT_LEN_MASK"},
+    "BCR_OFFSET": {"BX": "EPC_BCR_OFFSET_MASK"},
+    "IRQ_ENABLE": {"enables": "EPC_IRQ_ENABLE_MASK"},
+    "PARITY_STATUS": {"bank": "EPC_PARITY_STATUS_BANK", "address.": "EPC_PARITY_STATUS_ADDR"},
+    "BCR_ERRORS": {"BCR": "EPC_BCR_ERRORS_MASK"},
+    "SPY_TRIGGER_BX": {"trigger": "EPC_SPY_TRIGGER_BX_MASK"},
+    "SPY_POST": {"cycles": "EPC_SPY_POST_MASK"},
+    "SPY_INJECT": {"physical": "EPC_SPY_INJECT_MASK"},
+    "SPY_CRC_KEEP": {"played": "EPC_SPY_CRC_KEEP_MASK"},
+    "MON_THRESHOLD": {"lowest": "EPC_MON_THRESHOLD_MASK"},
+    "LANE_LATENCY": {"cycles": "EPC_LANE_LATENCY_CYCLES", "crossings": "EPC_LANE_LATENCY_CROSSINGS"},
+    "LANE_STATUS": {"sync": "EPC_LANE_STATUS_SYNC", "observed phase": "EPC_LANE_STATUS_PHASE",
+                    "observed distance": "EPC_LANE_STATUS_DISTANCE"},
+    "CNT_CRC": {"CRC": "EPC_LANE_CNT_MASK"},
+    "CNT_BX": {"BX": "EPC_LANE_CNT_MASK"},
+    "CNT_LOCK_LOSS": {"losses": "EPC_LANE_CNT_MASK"},
+    "CNT_FAILOVER": {"failovers": "EPC_LANE_CNT_MASK"},
+    "MODE": {"chip": "EPC_BK_MODE_CHIP"},
+    "FRACTION": {"3x3": "EPC_BK_FRACTION_MASK"},
+    "LANE_ENABLE": {"one": "EPC_BK_LANE_ENABLE_MASK"},
+    "SPARE": {"physical": "EPC_BK_SPARE_LANE"},
+    "OUT_LANE_ID": {"maxima": "EPC_BK_OUT_LANE_ID_MAXIMA",
+                    "halo down": "EPC_BK_OUT_LANE_ID_HALO_DOWN",
+                    "halo left": "EPC_BK_OUT_LANE_ID_HALO_LEFT",
+                    "candidates": "EPC_BK_OUT_LANE_ID_CANDIDATES"},
+    "SOURCE_KIND": {"selector": "EPC_BK_SOURCE_KIND_MASK"},
+    "SEL_SLOT": {"type": "EPC_BK_SEL_SLOT_TYPE"},
+    "REMAP": {"physical": "EPC_BK_REMAP_LANE_MASK"},
+    "ROUTE": {"valid": "EPC_BK_ROUTE_VALID", "ECAL": "EPC_BK_ROUTE_INDEX"},
+    "ADJ": {"join-right": "EPC_BK_ADJ_JOIN_RIGHT", "join-up": "EPC_BK_ADJ_JOIN_UP"},
+}
+
+# upper-case fields whose header name does not follow the register prefix
+NAMED_FIELDS = {
+    ("SPARE", "SPARE_EN"): "EPC_BK_SPARE_EN",
+    ("STATUS", "PARITY_INJECT"): "EPC_STATUS_PARITY_INJECT",
+}
+
+# value lists in the tables, by register, field and word
+ENUMERATIONS = {
+    ("MODE", "EPC_BK_MODE_CHIP"): {"ECAL": "EPC_CHIP_MODE_ECAL", "HCAL": "EPC_CHIP_MODE_HCAL",
+                                   "selector": "EPC_CHIP_MODE_SELECTOR"},
+    ("SEL_SLOT", "EPC_BK_SEL_SLOT_TYPE"): {"photon": "EPC_TYPE_PHOTON",
+                                           "electron": "EPC_TYPE_ELECTRON",
+                                           "hadron": "EPC_TYPE_HADRON"},
+    ("SOURCE_KIND", "EPC_BK_SOURCE_KIND_MASK"): {"ECAL": "EPC_SOURCE_ECAL",
+                                                 "HCAL": "EPC_SOURCE_HCAL"},
+    ("LANE_STATUS", "EPC_LANE_STATUS_SYNC"): {"hunt": "EPC_SYNC_HUNT",
+                                              "confirm": "EPC_SYNC_CONFIRM",
+                                              "locked": "EPC_SYNC_LOCKED"},
+    ("PARITY_STATUS", "EPC_PARITY_STATUS_LUT"): {"PID": "EPC_LUT_PID", "HCAL": "EPC_LUT_HCAL0"},
+    # the input RAMs have no define of their own, EPC_SPY_RAM_OUTPUT follows them
+    ("SPY_ADDR", "EPC_SPY_ADDR_RAM"): {"input": None, "output": "EPC_SPY_RAM_OUTPUT"},
+}
+
+# value ranges in the tables and the header limits they fix
+RANGES = {
+    ("ORBIT_LEN", "EPC_ORBIT_LEN_MASK"): ("EPC_ORBIT_LEN_MIN", "EPC_ORBIT_LEN_MAX"),
+    ("SEL_SLOT", "EPC_BK_SEL_SLOT_COUNT"): (None, "EPC_SEL_SLOT_COUNT_MAX"),
+}
+
+# header masks that describe values rather than register fields
+VALUE_MASKS = {"EPC_BK_PID_PHOTON_MASK", "EPC_BK_PID_ELECTRON_MASK"}
+
+
+def table_fields(row):
+    """Every bit field of a table row as (msb, lsb, description)."""
+    found = []
+    for item in top_level_items(row["Fields"]):
+        for part in re.split(r":\s+(?=\d)", item):
+            match = re.match(r"(\d+)(?::(\d+))?\s+(?!to\b)(\S.*)", part)
+            if match:
+                msb = int(match.group(1))
+                lsb = int(match.group(2)) if match.group(2) else msb
+                found.append((msb, lsb, match.group(3)))
+            elif found:
+                # a value range such as "64 to 4095" belongs to the field before it
+                msb, lsb, description = found[-1]
+                found[-1] = (msb, lsb, f"{description}, {part}")
+    return found
+
+
+def field_header_name(kind, stem, description):
+    named = re.match(r"([A-Z][A-Z0-9_]*)(?=\s|$|\()", description)
+    if named and (stem, named.group(1)) in NAMED_FIELDS:
+        return NAMED_FIELDS[(stem, named.group(1))]
+    for start, name in WORDED_FIELDS.get(stem, {}).items():
+        if description.startswith(start):
+            return name
+    if named and len(named.group(1)) > 1:
+        field = named.group(1)
+        if field.startswith(stem + "_"):
+            field = field[len(stem) + 1:]
+        return f"{field_prefix(kind, stem)}_{field}"
+    return None
+
+
+def table_field_names():
+    """(register, header base name, msb, lsb, description) for every field of 12.2 to 12.4."""
+    entries = []
+    for kind, row, stem, _, _, _ in all_registers():
+        for msb, lsb, description in table_fields(row):
+            entries.append((kind, row["Name"], stem, field_header_name(kind, stem, description),
+                            msb, lsb, description))
+    return entries
+
+
+def test_every_table_field_in_header():
+    header = header_defines()
+    problems = []
+    entries = table_field_names()
+    for _, register, _, name, msb, lsb, description in entries:
+        mask = ((1 << (msb - lsb + 1)) - 1) << lsb
+        if name is None:
+            problems.append(f"{register} {msb}:{lsb} {description!r} has no header name")
+        elif name.endswith("_MASK"):
+            if lsb != 0 or header.get(name) != mask:
+                problems.append(f"{register} {msb}:{lsb}: {name} should be {mask:#010x}, "
+                                f"is {header.get(name)}")
+        else:
+            for suffix, value in (("_SHIFT", lsb), ("_MASK", mask)):
+                if header.get(name + suffix) != value:
+                    problems.append(f"{register} {msb}:{lsb}: {name}{suffix} should be "
+                                    f"{value:#x}, is {header.get(name + suffix)}")
+    assert len(entries) >= 70, f"only {len(entries)} fields found in the register tables"
+    assert not problems, "\n".join(problems)
+
+
+def test_every_header_mask_in_tables():
+    header = header_defines()
+    claimed = {name if name.endswith("_MASK") else name + "_MASK"
+               for _, _, _, name, _, _, _ in table_field_names() if name}
+    extra = sorted(name for name in header
+                   if name.endswith("_MASK") and name not in claimed and name not in VALUE_MASKS)
+    assert not extra, f"header masks with no field in the register tables: {extra}"
+
+
+def test_fields_of_a_register_do_not_overlap():
+    problems = []
+    by_register = {}
+    for _, register, _, _, msb, lsb, _ in table_field_names():
+        mask = ((1 << (msb - lsb + 1)) - 1) << lsb
+        if msb > 31:
+            problems.append(f"{register} field {msb}:{lsb} beyond bit 31")
+        if by_register.get(register, 0) & mask:
+            problems.append(f"{register} field {msb}:{lsb} overlaps another field")
+        by_register[register] = by_register.get(register, 0) | mask
+    assert not problems, "\n".join(problems)
+
+
+def test_table_values_in_header():
+    header = header_defines()
+    problems = []
+    seen = set()
+    for _, register, stem, name, msb, lsb, description in table_field_names():
+        values = re.search(r"\(([^)]*)\)", description)
+        if (stem, name) in ENUMERATIONS:
+            seen.add((stem, name))
+            words = ENUMERATIONS[(stem, name)]
+            pairs = re.findall(r"(\d+)(?: to \d+)? (?!to\b)([A-Za-z]+)",
+                               values.group(1) if values else "")
+            found = {word for _, word in pairs}
+            if found != set(words):
+                problems.append(f"{register}.{name}: values {sorted(found)}, expected "
+                                f"{sorted(words)}")
+            for value, word in pairs:
+                if words.get(word) and header.get(words[word]) != int(value):
+                    problems.append(f"{register}: {words[word]} should be {value}, is "
+                                    f"{header.get(words[word])}")
+        if (stem, name) in RANGES:
+            seen.add((stem, name))
+            bounds = re.search(r"(\d+) to (\d+)", description)
+            low_name, high_name = RANGES[(stem, name)]
+            if not bounds:
+                problems.append(f"{register}.{name}: no value range in {description!r}")
+                continue
+            low, high = int(bounds.group(1)), int(bounds.group(2))
+            if low_name and header.get(low_name) != low:
+                problems.append(f"{register}: {low_name} should be {low}")
+            if header.get(high_name) != high:
+                problems.append(f"{register}: {high_name} should be {high}")
+            if high >= 1 << (msb - lsb + 1):
+                problems.append(f"{register}: {high} does not fit in {msb}:{lsb}")
+    missing = sorted(key for key in set(ENUMERATIONS) | set(RANGES) if key not in seen)
+    assert not missing, f"value lists not found in the register tables: {missing}"
+    assert not problems, "\n".join(problems)
+
+
+def test_irq_enable_follows_irq_status():
+    header = header_defines()
+    status = sum(value for name, value in header.items()
+                 if name.startswith("EPC_IRQ_STATUS_") and name.endswith("_MASK"))
+    assert header["EPC_IRQ_ENABLE_MASK"] == status
+
+
+def test_packed_tables():
+    """ROUTE bytes and PID_LUT entries as the banked register table gives them."""
+    header = header_defines()
+    text = {row["Name"]: row["Fields"] for row in register_table("12.4")}
+    route = re.search(r"byte ``s`` for slot ``s``", text["ROUTE0-31"])
+    assert route, "ROUTE byte rule not found"
+    assert header["EPC_BK_ROUTE_SLOT_BITS"] == 8
+    assert header["EPC_BK_ROUTE_VALID_MASK"] | header["EPC_BK_ROUTE_INDEX_MASK"] < 1 << 8
+
+    pid = re.search(r"Entries ``(\d+)i`` to ``\d+i\+(\d+)``, entry ``\d+i \+ j`` in bits "
+                    r"``(\d+)j\+1:\d+j`` \(bit ``\d+j`` (\w+)\)", text["PID_LUT0-15"])
+    assert pid, "PID_LUT entry rule not found"
+    per_word, last, bits, low_flag = (int(pid.group(1)), int(pid.group(2)), int(pid.group(3)),
+                                      pid.group(4))
+    assert last == per_word - 1
+    assert header["EPC_BK_PID_ENTRIES_PER_WORD"] == per_word
+    assert header["EPC_BK_PID_ENTRY_BITS"] == bits
+    assert per_word * header["EPC_NUM_PID_WORDS"] == header["EPC_PID_ENTRIES"]
+    assert low_flag == "photon"
+    assert header["EPC_BK_PID_PHOTON_MASK"] == 1 and header["EPC_BK_PID_ELECTRON_MASK"] == 2
+
+
+def test_spy_limits():
+    header = header_defines()
+    sections = spec_sections()
+    rows = re.search(r"holds four single-port RAMs of (\d+) rows", sections["15.1"])
+    played = re.search(r"replay rows 0 to (\d+) in\s+a loop", sections["15.3"])
+    assert rows and played, "spy RAM size or playback rows not found"
+    assert header["EPC_SPY_ROWS"] == int(rows.group(1))
+    assert header["EPC_SPY_PLAY_ROWS"] == int(played.group(1)) + 1
+    assert header["EPC_SPY_ADDR_ROW_MASK"] == header["EPC_SPY_ROWS"] - 1
+
+
+# ----------------------------------------------------------------------------
+# Field widths of the RTL include files
+# ----------------------------------------------------------------------------
+def field_width(header, name):
+    mask = header[name + "_MASK"] if name + "_MASK" in header else header[name]
+    mask >>= header.get(name + "_SHIFT", 0)
+    assert mask and mask & (mask + 1) == 0, f"{name} is not one contiguous field"
+    return mask.bit_length()
+
+
+# RTL width or count and the header fields that must have it
+RTL_WIDTHS = {
+    "EPC_BX_W": ["EPC_COMMIT_BX", "EPC_ORBIT_LEN", "EPC_BCR_OFFSET", "EPC_SPY_TRIGGER_BX",
+                 "EPC_LANE_STATUS_DISTANCE"],
+    "EPC_CNT_W": ["EPC_LANE_CNT", "EPC_BCR_ERRORS"],
+    "EPC_DELAY_W": ["EPC_DELAY_H_LEFT", "EPC_DELAY_H_DOWN", "EPC_DELAY_ALIGN"],
+    "EPC_PHASE_W": ["EPC_DELAY_RELEASE_PHASE", "EPC_LANE_LATENCY_CYCLES",
+                    "EPC_LANE_STATUS_PHASE"],
+    "EPC_LAT_CROSS_W": ["EPC_LANE_LATENCY_CROSSINGS"],
+    "EPC_EPOCH_W": ["EPC_STATUS_EPOCH", "EPC_STATUS_OUT_EPOCH"],
+    "EPC_IRQ_W": ["EPC_IRQ_ENABLE"],
+    "EPC_FRAC_W": ["EPC_BK_FRACTION"],
+    "EPC_NUM_LANES": ["EPC_BK_LANE_ENABLE", "EPC_SPY_INJECT", "EPC_SPY_CRC_KEEP"],
+    "EPC_LANE_IDX_W": ["EPC_BK_SPARE_LANE", "EPC_BK_REMAP_LANE", "EPC_BK_OUT_LANE_ID_MAXIMA",
+                       "EPC_BK_OUT_LANE_ID_HALO_DOWN", "EPC_BK_OUT_LANE_ID_HALO_LEFT",
+                       "EPC_BK_OUT_LANE_ID_CANDIDATES", "EPC_SPY_GAP_LANE"],
+    "EPC_NUM_SOURCES": ["EPC_BK_SOURCE_KIND"],
+    "EPC_SUM_W": ["EPC_BK_SEL_SLOT_MIN_ET"],
+    "EPC_SEL_TYPE_W": ["EPC_BK_SEL_SLOT_TYPE"],
+    "EPC_SEL_COUNT_W": ["EPC_BK_SEL_SLOT_COUNT"],
+    "EPC_SPY_ADDR_W": ["EPC_SPY_ADDR_ROW", "EPC_SPY_STATUS_START", "EPC_SPY_STATUS_END",
+                       "EPC_SPY_GAP_FIRST", "EPC_SPY_GAP_LAST"],
+    "EPC_ET_W": ["EPC_MON_THRESHOLD"],
+    "EPC_COLS": ["EPC_BK_ADJ_JOIN_RIGHT", "EPC_BK_ADJ_JOIN_UP"],
+}
+
+# RTL value and the header value that must equal it
+RTL_VALUES = {
+    "EPC_ORBIT_MIN": "EPC_ORBIT_LEN_MIN",
+    "EPC_SEL_COUNT_MAX": "EPC_SEL_SLOT_COUNT_MAX",
+    "EPC_SEL_SLOTS": "EPC_NUM_SEL_SLOTS",
+    "EPC_HC_SLOTS": "EPC_HLUT_SLOTS",
+    "EPC_SPY_DEPTH": "EPC_SPY_ROWS",
+    "EPC_SPY_IN_RAMS": "EPC_SPY_RAM_OUTPUT",
+    "EPC_NUM_BLOCKS": "EPC_MON_COUNT_WORDS",
+    "EPC_ROWS": "EPC_NUM_ADJ_WORDS",
+    "EPC_NUM_OUT_LANES": "EPC_HLUT_SLOTS",
+    "EPC_MODE_SEL": "EPC_CHIP_MODE_SELECTOR",
+}
+
+
+def test_rtl_widths_match_header():
+    header = header_defines()
+    rtl = {**vh_localparams(DEFS_VH), **vh_localparams(REGS_VH)}
+    problems = []
+    for rtl_name, names in RTL_WIDTHS.items():
+        for name in names:
+            if field_width(header, name) != rtl[rtl_name]:
+                problems.append(f"{name} is {field_width(header, name)} bits, "
+                                f"{rtl_name} = {rtl[rtl_name]}")
+    for rtl_name, name in RTL_VALUES.items():
+        if header.get(name) != rtl[rtl_name]:
+            problems.append(f"{name} = {header.get(name)}, {rtl_name} = {rtl[rtl_name]}")
+
+    # derived sizes
+    derived = {
+        "EPC_ORBIT_LEN_MAX": (1 << rtl["EPC_BX_W"]) - 1,
+        "EPC_NUM_REMAP_WORDS": rtl["EPC_NUM_LANES"],
+        "EPC_NUM_ROUTE_WORDS": rtl["EPC_NUM_BLOCKS"] * (1 << rtl["EPC_QUAD_W"]),
+        "EPC_HLUT_ROWS": rtl["EPC_HLUT_DEPTH"] // 2,
+        "EPC_SPY_DATA_WORDS": rtl["EPC_SPY_IN_W"] // rtl["EPC_WORD_W"],
+        "EPC_BK_ROUTE_VALID_SHIFT": rtl["EPC_HC_ROUTE_W"] - 1,
+        "EPC_BK_PID_PHOTON_MASK": 1 << rtl["EPC_FLAG_PHOTON"],
+        "EPC_BK_PID_ELECTRON_MASK": 1 << rtl["EPC_FLAG_ELECTRON"],
+    }
+    for name, value in derived.items():
+        if header.get(name) != value:
+            problems.append(f"{name} = {header.get(name)}, RTL gives {value}")
+    if (header["EPC_HLUT_SLOT_STRIDE"] // 4) != header["EPC_HLUT_ROWS"]:
+        problems.append("HCAL LUT slot stride does not hold exactly its rows")
+    if rtl["EPC_LSTAT_LAT_LSB"] + rtl["EPC_LAT_W"] != 32:
+        problems.append("LANE_STATUS latency field does not end at bit 31")
+    if (field_width(header, "EPC_LANE_STATUS_PHASE") + field_width(header, "EPC_LANE_STATUS_DISTANCE")
+            != rtl["EPC_LAT_W"]):
+        problems.append("LANE_STATUS phase and distance do not fill EPC_LAT_W")
+    assert not problems, "\n".join(problems)
