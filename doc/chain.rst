@@ -5,10 +5,10 @@ Epicenter-L0CALO Chain Testbench
 The chain testbench joins six ``epc_top`` instances as they sit in the crates: four ECAL chips in a
 2 x 2 arrangement, one HCAL chip and one selector. The wrapper ``epc_chain`` (``dv/chain``) connects
 their output lanes to the input lanes of the receiving chips through link models, whose delays the
-testbench sets before reset, and every lane that no chip feeds is a PHY port driven from Python. The six chips share the clock,
-``rst_n`` and ``bcr``, so they run on one crossing timeline. They are configured over one APB bus,
-on which ``apb_chip`` selects the chip that gets ``psel`` and ``penable`` and whose read data, ready
-and error are returned.
+testbench sets before reset, and every lane that no chip feeds is a PHY port driven from Python. The
+six chips share the clock, ``rst_n`` and ``bcr``, so they run on one crossing timeline. They are
+configured over one APB bus, on which ``apb_chip`` selects the chip that gets ``psel`` and
+``penable`` and whose read data, ready and error are returned.
 
 The chain model is built by ``make models`` with ``epc_top`` verilated once as a hierarchy block
 (``dv/chain/hier.vlt``), because Verilator otherwise writes the code of every instance on its own.
@@ -95,8 +95,8 @@ SEL     1       1       20     3
 
 H_DOWN of the ECAL chips is set so that C's down halo point finds D's left halo, which carries the
 corner that C relays. The Python lanes arrive 0 to 9 cycles after the start of their crossing. The
-latency and the margin to the latest check that consumes each linked lane are given in the following
-table.
+latency and the margin to the earliest check that consumes each linked lane are given in the
+following table.
 
 =================  =======  ==================  ======
 Receiver and lane  Latency  LANE_LATENCY        Margin

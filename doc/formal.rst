@@ -8,7 +8,8 @@ the top-n population counts for every input, the APB handshake and the monitor s
 proof has one harness module in ``dv/formal`` that instantiates the unit unchanged, leaves its
 inputs free except for the assumptions of section 3, and holds reset low in the first cycle only.
 A harness states its properties from the interface specification and reads the unit's ports. The
-frame-sync and commit harnesses also read internal registers, as lemmas for k-induction (section 4).
+frame-sync, BX timer and commit harnesses also read internal registers, as lemmas for k-induction
+(section 4).
 
 Every property is also written as concurrent SVA in a checker of ``dv/sva``, bound to the unit in
 the same way as the other checkers, so it runs in every Verilator simulation with assertions on.
@@ -48,7 +49,9 @@ Verilator.
 target fails if any proof fails, is undecided, crashes or runs past 600 s. A proof is complete when
 PDR (``abc pdr``) or k-induction (``smtbmc``, basecase and induction both passing) finishes. A
 cover run shows that a state is reachable and proves nothing by itself. No bounded check is part
-of the target.
+of the target. The target runs the ten proofs and the one cover run listed in ``run.py``. The
+``lanes24`` task of ``epc_failover.sby`` and the ``width128`` task of ``epc_topn_count.sby`` are
+not part of it (section 4).
 
 2. Results
 ==========
@@ -90,8 +93,8 @@ proof passed and the target took 135 s on the machine under load from other work
    * - Phase 0 to 9, BX below ORBIT_LEN, orbit wrap, BCR restart three cycles after the pin and
        BCR error, offset steps and release-phase wait, evaluation strobes at offsets 1, 2 and 9,
        tag read strobe and slot, disturbed window and every crossing before the first BCR
-       disturbed, read-point BX and sequence
-     - ``epc_bx_timer``
+       disturbed, ``bxt_discard`` one cycle after a setup move, read-point BX and sequence
+     - ``epc_bx_timer`` (RX_COPIES=1)
      - smtbmc yices
      - proof (k-induction, 14)
      - pass
@@ -193,8 +196,8 @@ assumptions are listed in the following table.
      - None beyond reset in the first cycle
    * - BX timer
      - ORBIT_LEN (64 to 4095), BCR_OFFSET (below ORBIT_LEN) and the delays
-       (H_LEFT <= H_DOWN < ALIGN) are constant at any legal value. RELEASE_PHASE (0 to 9) and BCR
-       are free in every cycle
+       (H_LEFT <= H_DOWN < ALIGN) are constant at any legal value. RELEASE_PHASE (0 to 9), BCR and
+       ``cfg_setup_moved`` are free in every cycle
    * - Commit
      - The timeline steps the phase 0 to 9 with the delays of the task, and a free BCR in any cycle
        starts a crossing with a new release phase (0 to 9). Each crossing leaves the framer three

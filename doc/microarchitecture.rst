@@ -23,7 +23,9 @@ of a 16 x 32 table is item ``r*16 + c``.
 -------------------
 
 ``epc_bx_timer`` counts the crossing phase (0 to 9) and the schedule offset
-``bxt_offset = (phase - RELEASE_PHASE) mod 10``. A schedule crossing runs from offset 0 to offset 9.
+``bxt_offset = (phase - bxt_release_q) mod 10``, where ``bxt_release_q`` is the release phase in
+use (section 3.3). A schedule crossing runs from offset 0 to offset 9, and the offset holds at 10
+while a new RELEASE_PHASE waits for its first cycle.
 The BX ID and sequence number of each read point (``bxt_left_*``, ``bxt_down_*``, ``bxt_main_*``)
 change on the clock edge that enters offset 0 and hold through offset 9. Every unit derives its
 timing from ``bxt_offset`` or from the valid strobes of its input stream.
@@ -61,9 +63,10 @@ at offset 10, which is offset 0 of the next schedule crossing.
 A BCR that moves the timeline cuts a running stream at the next start offset of that stream. A
 stream that is still running when its point makes the next evaluation (offset 1 for the main stream,
 offset 2 for the left stream) is cut there instead, because the point's BX ID, epoch and degraded
-bit change after that cycle. Without this cut, a restart in place of timer phase 9 at RELEASE_PHASE 0
-(a ``bcr`` pulse in phase 6) would let the last main word of the old crossing arrive with the BX ID of the new one, and the HCAL combiner
-would file the old ECAL maxima under the new crossing.
+bit change after that cycle. Without this cut, a restart in place of timer phase 9 at
+RELEASE_PHASE 0 (a ``bcr`` pulse in phase 6) would let the last main word of the old crossing arrive
+with the BX ID of the new one, and the HCAL combiner would file the old ECAL maxima under the new
+crossing.
 
 2.2 Receiver latencies
 ----------------------
@@ -140,7 +143,7 @@ parameters that change their size are listed in the following table, with the va
      -
    * - Cluster former
      - ``epc_cluster``
-     -
+     - ``NUM_COLS`` = 16
    * - Maximum finder
      - ``epc_maxfind``
      -
@@ -303,7 +306,7 @@ attribute, which ``syn/synth.tcl`` moves to their flops so that synthesis does n
 Consumer                   Signals                                                             Copies
 =========================  ==================================================================  ======
 Lane receiver              ``bxt_bx``, ``bxt_phase``, ``bxt_offset``, ``bxt_main_bx``,          24
-                           ``bxt_main_seq``, ``bxt_main_base`` (ports ``bxt_rx_*``)
+                           ``bxt_main_seq`` (ports ``bxt_rx_*``)
 Aligner                    ``bxt_select`` and the bx and seq of the three read points          1
 Aligner tag RAMs           ``bxt_tag_re``, ``bxt_tag_raddr``, one copy per six lanes           4
 Aligner decode groups      ``bxt_offset`` (ports ``bxt_aln_offsets``), one copy each for the    4
@@ -314,8 +317,10 @@ Configuration unit         ``bxt_offset``, ``bxt_left_bx`` and the seq of the th
 Spy                        ``bxt_bx``, ``bxt_phase``                                           1
 =========================  ==================================================================  ======
 
-``bxt_main_base`` is ``(bxt_main_seq - bxt_main_bx) mod 32``. The timer forms it from the same borrow
-as the main point BX, so it adds no depth to the point loads.
+The timer also keeps 24 copies of ``(bxt_main_seq - bxt_main_bx) mod 32`` on ``bxt_rx_main_base``.
+No receiver reads them, because the tag write address comes from the receiver's own slot register
+(section 3.4), and ``epc_top`` leaves the port unconnected. The copies carry the keep attribute
+and the timer keeps its own module in synthesis, so their 120 flops stay in the netlist.
 
 ``bxt_disturbed``, ``bxt_discard``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have one
 reader each and are not copied.
@@ -373,14 +378,15 @@ logical lane 0 and the down point logical lanes 0 to 15 and 17. Disabled or unus
 The physical lane checks are made once per point, in the check cycle, for all lanes at once and
 registered. A check passes only if the tag read in the cycle before was of the slot checked and
 ``bxt_discard`` is low, so no lane passes at any point in the cycle after a setup write that moves
-the timeline. The check of the spare lane of the point's bank is taken from them in the same cycle and
-registered separately, so the evaluation cycle compares only its lane ID and type against each
-logical lane. In the evaluation cycle each logical lane ``l`` forms three terms from the registered
-checks: ``primary_pass``, ``spare_pass`` and the point's latch ``latched[l]``. The lane reads the spare
-when failover is enabled and either ``latched[l]`` is set or the latch sets in that cycle, which is
-``~|latched & ~primary_pass & spare_pass``. The data path keeps the remap crossbar as it is and adds
-one spare row taken by the spare lane number, and a two-way select per logical lane picks between
-them after the crossbar. This keeps the latch decision off the crossbar select lines.
+the timeline. In the evaluation cycle the remap crossbar takes the registered check of each logical
+lane's physical lane, and a one-lane crossbar beside it takes the check of the spare lane of the
+point's bank. Each logical lane ``l`` then forms three terms: ``primary_pass``, ``spare_pass`` (the
+spare's check with lane ID ``l`` and the type expected for ``l``) and the point's latch
+``latched[l]``. The lane reads the spare when failover is enabled and either ``latched[l]`` is set
+or the latch sets in that cycle, which is ``~|latched & ~primary_pass & spare_pass``. The data path
+keeps the remap crossbar as it is and adds one spare row taken by the spare lane number, and a
+two-way select per logical lane picks between them after the crossbar. This keeps the latch decision
+off the crossbar select lines.
 
 The latch logic sees only the lanes whose data the point uses (all for the main release, lane 0 for
 the left halo, lanes 0 to 15 and 17 for the down halo, none at the halo points in selector mode).
@@ -441,11 +447,11 @@ the highest of the four 2x2 clusters containing the center (0 for ``(c-1, r-1)``
 ``(c, r-1)``, 2 for ``(c-1, r)``, 3 for ``(c, r)``, ties to the lower code).
 
 The number of own columns is the parameter ``NUM_COLS``, 16 by default. ``epc_top`` uses the
-default, and the maximum finder is built for 16 columns only. A smaller value gives the cluster former of a chip with
-``NUM_COLS`` columns and 32 rows. Column ``NUM_COLS`` takes the place of the halo column, column 0
-is still never a 3x3 center, and the row group stream and its timing are unchanged. The layout
-partition uses ``NUM_COLS`` = 8. The ports that scale with the parameter are given in the
-following table, with ``n`` for ``NUM_COLS``.
+default, and the maximum finder is built for 16 columns only. A smaller value gives the cluster
+former of a chip with ``NUM_COLS`` columns and 32 rows. Column ``NUM_COLS`` takes the place of the
+halo column, column 0 is still never a 3x3 center, and the row group stream and its timing are
+unchanged. The layout partition uses ``NUM_COLS`` = 8. The ports that scale with the parameter are
+given in the following table, with ``n`` for ``NUM_COLS``.
 
 =======================================  ===========  ======================================================
 Port                                     Width        Layout
@@ -527,6 +533,11 @@ first frame of each lane is due. In selector mode the maxima and candidate lanes
 BX ID, epoch and degraded bit of the selector result, which is strobed in the same cycle as the
 particle ID result. ``frm_out_epoch`` is the epoch of the last maxima-lane frame whose CRC word has
 been sent.
+
+A timeline restart cuts the reads of the crossings in progress, so the framer sets the degraded bit
+of every frame that is not idle whose strobe comes in the cycle of ``bxt_restart`` or in the
+following 29 cycles (maxima and candidate lanes) or 11 cycles (halo lanes). An idle frame always
+carries a clear degraded bit and a zero payload.
 
 3.13 Top-n selector (``epc_topn``)
 ----------------------------------
@@ -740,7 +751,9 @@ Register-bus multiplexer in ``epc_top``                   Top          Config   
 
 The receiver's tag write port is registered (section 3.4). ``syn/pnr/units/align.mk`` still gives
 ``rx_tag_we`` and ``rx_tag_waddr`` their former arrival times at the aligner (1,750 ps and
-1,000 ps), which is later than the 500 ps of a registered boundary.
+1,000 ps), which is later than the 500 ps of a registered boundary. The same file leaves out
+``rx_buf_wdata``, so the aligner partition times it as a registered input (500 ps) although the
+receiver partition delivers it at 1,000 ps.
 
 Each partition's file in ``syn/pnr/units`` names its own unregistered ports with these times
 (``PNR_UNREGISTERED_IN`` as input delay, ``PNR_UNREGISTERED_OUT`` as the period minus the arrival),
