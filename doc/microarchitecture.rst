@@ -317,11 +317,6 @@ Configuration unit         ``bxt_offset``, ``bxt_left_bx`` and the seq of the th
 Spy                        ``bxt_bx``, ``bxt_phase``                                           1
 =========================  ==================================================================  ======
 
-The timer also keeps 24 copies of ``(bxt_main_seq - bxt_main_bx) mod 32`` on ``bxt_rx_main_base``.
-No receiver reads them, because the tag write address comes from the receiver's own slot register
-(section 3.4), and ``epc_top`` leaves the port unconnected. The copies carry the keep attribute
-and the timer keeps its own module in synthesis, so their 120 flops stay in the netlist.
-
 ``bxt_disturbed``, ``bxt_discard``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have one
 reader each and are not copied.
 

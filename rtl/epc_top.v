@@ -148,9 +148,6 @@ module epc_top (
   wire [        NL*5-1:0] bxt_rx_main_seq;
   // The timer's main base copies have no reader, because every receiver
   // takes its tag write address from its own slot register.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [        NL*5-1:0] bxt_rx_main_base;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   epc_bx_timer #(
       .RX_COPIES(NL)
@@ -188,7 +185,6 @@ module epc_top (
       .bxt_rx_offset_o    (bxt_rx_offset),
       .bxt_rx_main_bx_o   (bxt_rx_main_bx),
       .bxt_rx_main_seq_o  (bxt_rx_main_seq),
-      .bxt_rx_main_base_o (bxt_rx_main_base),
       .bxt_disturbed_o    (bxt_disturbed),
       .bxt_discard_o      (bxt_discard),
       .bxt_restart_o      (bxt_restart),

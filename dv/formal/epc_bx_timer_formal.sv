@@ -98,7 +98,6 @@ module epc_bx_timer_formal (
       .bxt_rx_offset_o    (),
       .bxt_rx_main_bx_o   (),
       .bxt_rx_main_seq_o  (),
-      .bxt_rx_main_base_o (),
       .bxt_disturbed_o    (disturbed),
       .bxt_discard_o      (discard),
       .bxt_restart_o      (restart),

@@ -44,7 +44,6 @@ module epc_bx_timer #(
     output wire [ RX_COPIES*4-1:0] bxt_rx_offset_o,
     output wire [RX_COPIES*12-1:0] bxt_rx_main_bx_o,
     output wire [ RX_COPIES*5-1:0] bxt_rx_main_seq_o,
-    output wire [ RX_COPIES*5-1:0] bxt_rx_main_base_o,
     // status
     output wire                    bxt_disturbed_o,
     output wire                    bxt_discard_o,
@@ -291,14 +290,6 @@ module epc_bx_timer #(
   wire [EPC_SEQ_W-1:0] bxt_down_seq_d = bxt_seq_q - cfg_h_down_i;
   wire [EPC_SEQ_W-1:0] bxt_main_seq_d = bxt_seq_q - cfg_align_i;
 
-  // Main sequence less main BX, modulo 32, for the receivers' slot address.
-  // It is formed beside the point subtraction from the same borrow, so it
-  // adds no depth to the point loads.
-  wire [BXE_W-1:0] bxt_main_diff = {1'b0, bxt_bx_q} - {{(BXE_W - EPC_DELAY_W) {1'b0}}, cfg_align_i};
-  wire [EPC_SEQ_W-1:0] bxt_base_run = bxt_seq_q - bxt_bx_q[EPC_SEQ_W-1:0];
-  wire [EPC_SEQ_W-1:0] bxt_main_base_d = bxt_main_diff[EPC_BX_W] ?
-      bxt_base_run - cfg_orbit_len_i[EPC_SEQ_W-1:0] : bxt_base_run;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bxt_left_bx_q  <= {EPC_BX_W{1'b0}};
@@ -426,7 +417,6 @@ module epc_bx_timer #(
       (* keep *) reg [EPC_PHASE_W-1:0] offset_q;
       (* keep *) reg [EPC_BX_W-1:0] main_bx_q;
       (* keep *) reg [EPC_SEQ_W-1:0] main_seq_q;
-      (* keep *) reg [EPC_SEQ_W-1:0] main_base_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -442,13 +432,11 @@ module epc_bx_timer #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          main_bx_q   <= {EPC_BX_W{1'b0}};
-          main_seq_q  <= {EPC_SEQ_W{1'b0}};
-          main_base_q <= {EPC_SEQ_W{1'b0}};
+          main_bx_q  <= {EPC_BX_W{1'b0}};
+          main_seq_q <= {EPC_SEQ_W{1'b0}};
         end else if (bxt_start_q) begin
-          main_bx_q   <= bxt_main_bx_d;
-          main_seq_q  <= bxt_main_seq_d;
-          main_base_q <= bxt_main_base_d;
+          main_bx_q  <= bxt_main_bx_d;
+          main_seq_q <= bxt_main_seq_d;
         end
       end
 
@@ -457,7 +445,6 @@ module epc_bx_timer #(
       assign bxt_rx_offset_o[lane*EPC_PHASE_W+:EPC_PHASE_W] = offset_q;
       assign bxt_rx_main_bx_o[lane*EPC_BX_W+:EPC_BX_W]      = main_bx_q;
       assign bxt_rx_main_seq_o[lane*EPC_SEQ_W+:EPC_SEQ_W]   = main_seq_q;
-      assign bxt_rx_main_base_o[lane*EPC_SEQ_W+:EPC_SEQ_W]  = main_base_q;
     end
   endgenerate
 
