@@ -194,7 +194,12 @@ against the specification. Each is kept with its fix and the test that covers it
        releases an old frame without a flag.
      - High
      - A write to ORBIT_LEN or DELAY that changes a field discards every buffered frame.
-     - ``test_setup_traffic.py::delay_under_traffic``, ``orbit_under_traffic``,
+     - ``test_delay_dead_lane.py`` (orbit 64, ALIGN lowered by one, by three to seven and to
+       H_DOWN + 1, and ORBIT_LEN moved between 64 and 96, with a lane silent or sending bad CRC
+       words from 0 to 14 crossings after the write, in ECAL, HCAL and selector mode).
+       ``align_lowered_twice`` lowers ALIGN twice at offset 9 so that only the discard clears a
+       dead lane's slot before its BX ID is read again.
+       ``test_setup_traffic.py::delay_under_traffic``, ``orbit_under_traffic``,
        ``test_silent_frames.py::delays_every_offset``, ``orbit_before_halo_checks``
    * - 21
      - A DELAY write that changes H_LEFT makes the points read stale epoch ring entries, so a
