@@ -235,7 +235,9 @@ cycle ``t + 3`` is then phase 0 with that BX ID anyway. BCR_OFFSET is sampled in
 Any other BCR moves the timeline and cuts the crossings whose read has begun, so the block marks as
 degraded every maxima and candidate frame whose header leaves in cycles ``t + 5`` to ``t + 34`` and
 every halo frame whose header leaves in cycles ``t + 5`` to ``t + 16``, idle frames excepted. Frames
-in flight on the output lanes at that moment may be cut short. Pulses in consecutive cycles act one
+in flight on the output lanes at that moment may be cut short. The header of a cut crossing's frame
+still carries that crossing's own BX ID and epoch (section 2.1), even when the next crossing starts
+fewer than ten cycles after it, but its payload is not defined. Pulses in consecutive cycles act one
 after the other, each as a BCR of its own.
 
 The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED, set from cycle ``t + 3``). A BCR

@@ -129,14 +129,14 @@ None at present.
   last threshold stages of that crossing read the bank of the next one. That frame falls inside the
   flagged restart window and keeps its own header, but the selector itself does not detect the
   overlap.
-* In ECAL and HCAL mode the maxima and candidate frames of a crossing cut by a BCR that starts the
-  next crossing fewer than nine cycles after it can carry the BX ID, epoch and degraded bit of the
-  next crossing, where section 2.1 of the interface specification gives the crossing's own. The
-  particle ID result register is loaded by the last block pair of a crossing, and the next
-  crossing's last pair can arrive before the cut crossing's strobe. The frame is flagged and cut
-  short by the next header, so a receiving chip drops it. The particle ID result was seen with the
-  next crossing's header at gaps of 3 and 6 cycles and with its own at 9, in selector mode, where
-  it is not sent. No test checks the header of a cut crossing in ECAL or HCAL mode.
+* In ECAL and HCAL mode the payload of the maxima and candidate frames of a crossing cut by a BCR
+  that starts the next crossing fewer than nine cycles after it can be that of another crossing.
+  The particle ID and HCAL crossing registers are loaded by a crossing's last block pair or block,
+  which the cut crossing may not have, and the next crossing's can arrive before the cut crossing's
+  strobe. The header keeps the crossing's own BX ID, epoch and degraded bit, and the frame is
+  flagged and cut short by the next header, so a receiving chip drops it. A parity error in a pair
+  or block that is mixed from two crossings by the cut is charged to the crossing whose timing the
+  pair or block keeps.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
 * The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an

@@ -481,6 +481,15 @@ pairs of the crossing pass its first stage, two to eight cycles after the crossi
 ``twr_ps_valid`` pulse, and the next image is loaded ten cycles after that pulse. A change that
 delays the maxima by two cycles or more must bring the copy back.
 
+The result header does not come from the block pairs, because after a timeline restart the next
+crossing can start fewer than ten cycles after the last. The last pair of the next crossing then
+reaches the completed register before the strobe of the cut one, or the cut crossing has no last
+pair at all. The BX ID, epoch and degraded bit of the main stream's index-0 word instead shift down
+a chain of 26 entries every cycle, so the strobe takes the header of its own crossing. Pair ``p``
+leaves stage 2 at offset ``14 + 2p`` and ORs its degraded bit and parity errors into the entry that
+holds its crossing in that cycle. The chain adds 442 flops. The payload of a cut crossing is still
+taken from the completed register and can belong to another crossing.
+
 3.11 HCAL combiner (``epc_hcal_comb``)
 --------------------------------------
 
@@ -507,6 +516,11 @@ at offset 30. The block pairs may therefore come up to five cycles later than th
 combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the
 combiner passes the PID payload through, or in HCAL mode replaces it with its own words and ORs its
 parity errors into the degraded bit, so the framer and the latency are the same in every mode.
+
+The parity errors of a crossing do not go through the crossing register, which the next crossing
+can replace before the strobe after a timeline restart. A flag per crossing shifts down a chain of
+13 flops from offset 18 to the strobe, and block ``b`` ORs its parity errors into entry ``b`` at
+offset ``17 + b``, where the flag of its own crossing is then.
 
 The match LUT sits in ``epc_hcal_lut`` as four ``epc_ram_1rw`` of 256 x 34, one per slot, with
 the row address ``{bank, HCAL address, ECAL address[5]}`` and the two parity bits in bits 33:32.

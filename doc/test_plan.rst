@@ -109,6 +109,11 @@ them.
        from the spare, and selector crossings restarted early by the first BCR. Every clean frame
        must equal the model, and no crossing may be repeated or skipped between clean frames. The
        header of the selector crossing cut by the BCR must equal the model's
+   * - ``dv/tests/test_cut_header_pid.py``
+     - ECAL and HCAL crossings with showers cut by the first BCR, which starts the next crossing 3,
+       6, 8 or 9 cycles later under the next epoch. Every maxima and candidate header around the
+       BCR, the cut crossing's included, must equal the model's, and the first crossing after it
+       must be whole and right
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,

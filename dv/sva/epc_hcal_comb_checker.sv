@@ -27,6 +27,10 @@ module epc_hcal_comb_checker (
     input logic [ 9:0] hcb_best_h6,
     input logic [ 9:0] hcb_comb_et_h6,
     input logic        hcb_added_h6,
+    input logic [ 2:0] hcb_block_h6,
+    input logic        hcb_par_err_h6,
+    input logic        pid_degraded_i,
+    input logic        hcb_degraded_o,
     input logic        pid_valid_i,
     input logic [11:0] pid_bx_i,
     input logic        hcb_hcal_out,
@@ -38,6 +42,8 @@ module epc_hcal_comb_checker (
   localparam int REGULAR_RUNS = 5;
   localparam int SLOTS = 4;
   localparam logic [9:0] ET_SAT = 10'd1023;
+  localparam int BLOCK0_CYCLE = 14;
+  localparam int STROBE_CYCLE = 27;
 
   // --------------------------------------------------------------------------
   // Regular crossings
@@ -140,6 +146,51 @@ module epc_hcal_comb_checker (
       hcb_valid_h6 && hcb_added_h6 && sum_h6 > 11'(ET_SAT));
   cover property (@(posedge clk) disable iff (!rst_n) hcb_parity_err_o);
 
+  // --------------------------------------------------------------------------
+  // Degraded bit of the crossing at its strobe
+  // --------------------------------------------------------------------------
+  // Block b is in stage h6 exactly BLOCK0_CYCLE + b cycles after its index-0
+  // word, also in a crossing cut short by a restart, which is what ties each
+  // parity error to its own crossing. In HCAL mode a regular crossing is sent
+  // degraded exactly when the particle ID result is or one of its blocks met a
+  // parity error.
+  logic [STROBE_CYCLE-1:0] first_history_q;
+  logic                    parity_work_q;
+  logic                    parity_done_q;
+  wire                     parity_next = hcb_par_err_h6 ||
+      (parity_work_q && hcb_block_h6 != 3'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_history_q <= '0;
+      parity_work_q   <= 1'b0;
+      parity_done_q   <= 1'b0;
+    end else begin
+      first_history_q <= {first_history_q[STROBE_CYCLE-2:0], main_first};
+      if (hcb_valid_h6) parity_work_q <= parity_next;
+      if (hcb_valid_h6 && hcb_block_h6 == 3'd7) parity_done_q <= parity_next;
+    end
+  end
+
+  a_block_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hcb_valid_h6 |-> first_history_q[BLOCK0_CYCLE+int'(hcb_block_h6)-1])
+  else $error("hcal: block %0d not in its fixed cycle after an index-0 word", hcb_block_h6);
+
+  a_strobe_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pid_valid_i |-> first_history_q[STROBE_CYCLE-1])
+  else $error("hcal: result strobe not %0d cycles after an index-0 word", STROBE_CYCLE);
+
+  a_result_degraded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && pid_valid_i && hcb_hcal_out |-> hcb_degraded_o == (pid_degraded_i || parity_done_q))
+  else $error("hcal: degraded bit %0d of a regular crossing", hcb_degraded_o);
+
+  a_degraded_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pid_degraded_i |-> hcb_degraded_o)
+  else $error("hcal: degraded particle ID result sent clean");
+
 endmodule
 
 bind epc_hcal_comb epc_hcal_comb_checker u_hcal_comb_checker (
@@ -163,6 +214,10 @@ bind epc_hcal_comb epc_hcal_comb_checker u_hcal_comb_checker (
     .hcb_best_h6      (hcb_best_h6),
     .hcb_comb_et_h6   (hcb_comb_et_h6),
     .hcb_added_h6     (hcb_added_h6),
+    .hcb_block_h6     (hcb_block_h6),
+    .hcb_par_err_h6   (hcb_par_err_h6),
+    .pid_degraded_i   (pid_degraded_i),
+    .hcb_degraded_o   (hcb_degraded_o),
     .pid_valid_i      (pid_valid_i),
     .pid_bx_i         (pid_bx_i),
     .hcb_hcal_out     (hcb_hcal_out),

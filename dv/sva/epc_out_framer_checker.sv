@@ -13,16 +13,15 @@ module epc_out_framer_checker (
     input logic         synced_i,
     input logic [330:0] timeline_i,
     input logic [  3:0] chip_mode_i,
-    // bit 0 of the epoch is the bank select
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [  3:0] pid_epoch_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic         pid_valid_i,
     input logic [ 11:0] pid_bx_i,
     input logic         sel_valid_i,
     input logic [ 11:0] sel_bx_i,
+    input logic [  3:0] sel_epoch_i,
     input logic [  1:0] halo_start_i,
     input logic [ 23:0] halo_bx_i,
+    input logic [  7:0] halo_epoch_i,
     input logic [127:0] out_data_o,
     input logic [  3:0] out_valid_o
 );
@@ -39,13 +38,14 @@ module epc_out_framer_checker (
   // --------------------------------------------------------------------------
   // The maxima and candidate lanes send the particle ID result, or in
   // selector mode the selector result. Both are strobed in the same cycle,
-  // but after an early restart their BX IDs can differ, so the header is
-  // compared with the one that the crossing's mode sends.
+  // and the header is compared with the one that the crossing's mode sends.
   wire          selector = chip_mode_i[pid_epoch_i[0]*2+:2] == MODE_SEL;
   wire          result_start = selector ? sel_valid_i : pid_valid_i;
   wire  [ 11:0] result_bx = selector ? sel_bx_i : pid_bx_i;
+  wire  [  3:0] result_epoch = selector ? sel_epoch_i : pid_epoch_i;
   wire  [  3:0] frm_start = {result_start, halo_start_i, result_start};
   wire  [ 47:0] frm_bx = {result_bx, halo_bx_i, result_bx};
+  wire  [ 15:0] frm_epoch = {result_epoch, halo_epoch_i, result_epoch};
 
   // --------------------------------------------------------------------------
   // Steady timeline
@@ -115,6 +115,8 @@ module epc_out_framer_checker (
         frm_start[lane] |-> ##START_TO_HEADER out_valid_o[lane] && word[31:25] == MARKER &&
         word[24:13] == $past(
         frm_bx[lane*12+:12], START_TO_HEADER
+    ) && word[3:0] == $past(
+        frm_epoch[lane*4+:4], START_TO_HEADER
     ))
     else $error("framer: lane %0d header not two cycles after its strobe", lane);
 
@@ -161,8 +163,10 @@ bind epc_top epc_out_framer_checker u_out_framer_checker (
     .pid_bx_i    (pid_bx),
     .sel_valid_i (sel_valid),
     .sel_bx_i    (sel_bx),
+    .sel_epoch_i (sel_epoch),
     .halo_start_i({hal_left_valid, hal_down_valid}),
     .halo_bx_i   ({hal_left_bx, hal_down_bx}),
+    .halo_epoch_i({hal_left_epoch, hal_down_epoch}),
     .out_data_o  (out_data),
     .out_valid_o (out_valid)
 );

@@ -20,7 +20,15 @@ module epc_pid_checker (
     input logic [11:0] pid_bx_s2,
     input logic        pid_strobe_next,
     input logic        main_first_i,
+    input logic [11:0] main_bx_i,
+    input logic [ 3:0] main_epoch_i,
+    input logic        main_degraded_i,
+    input logic        pid_degraded_s2,
+    input logic [ 1:0] pid_par_err_s2,
     input logic        pid_valid_o,
+    input logic [11:0] pid_bx_o,
+    input logic [ 3:0] pid_epoch_o,
+    input logic        pid_degraded_o,
     input logic        pid_parity_err_o
 );
 
@@ -28,6 +36,7 @@ module epc_pid_checker (
   localparam int STROBE_DELAY = 27;
   localparam int PERIOD = 10;
   localparam int REGULAR_RUNS = 5;
+  localparam int PAIR0_CYCLE = 11;
 
   // --------------------------------------------------------------------------
   // Regular crossings
@@ -137,7 +146,55 @@ module epc_pid_checker (
       pid_valid_o == first_history_q[STROBE_DELAY-1])
   else $error("pid: result strobe not exactly %0d cycles after the main stream", STROBE_DELAY);
 
+  // --------------------------------------------------------------------------
+  // Result header
+  // --------------------------------------------------------------------------
+  // Every pair reaches stage 2 in its fixed cycle after an index-0 word, also
+  // in a crossing cut short by a restart. The BX ID and epoch of every result,
+  // a cut crossing's included, are those of its own index-0 word, and so is
+  // its degraded bit unless a pair of the crossing was degraded or met a
+  // parity error. In a regular crossing that is exactly the OR of the four.
+  logic [16:0] header_history_q[STROBE_DELAY];
+  logic        bad_work_q;
+  logic        bad_done_q;
+  wire         pair_bad = pid_degraded_s2 || pid_par_err_s2 != 2'd0;
+  wire         bad_next = pair_bad || (bad_work_q && pid_pair_s2 != 2'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < STROBE_DELAY; stage++) header_history_q[stage] <= '0;
+      bad_work_q <= 1'b0;
+      bad_done_q <= 1'b0;
+    end else begin
+      header_history_q[0] <= {main_bx_i, main_epoch_i, main_degraded_i};
+      for (int stage = 1; stage < STROBE_DELAY; stage++)
+      header_history_q[stage] <= header_history_q[stage-1];
+      if (pid_valid_s2) bad_work_q <= bad_next;
+      if (pid_valid_s2 && pid_pair_s2 == 2'd3) bad_done_q <= bad_next;
+    end
+  end
+
+  wire [16:0] own_header = header_history_q[STROBE_DELAY-1];
+
+  a_pair_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pid_valid_s2 |-> first_history_q[PAIR0_CYCLE+2*pid_pair_s2-1])
+  else $error("pid: pair %0d not in its fixed cycle after an index-0 word", pid_pair_s2);
+
+  a_result_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pid_valid_o |-> {pid_bx_o, pid_epoch_o} == own_header[16:1] &&
+      (pid_degraded_o || !own_header[0]))
+  else $error("pid: result header BX %0d epoch %0d, its crossing has BX %0d epoch %0d",
+              pid_bx_o, pid_epoch_o, own_header[16:5], own_header[4:1]);
+
+  a_result_degraded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && pid_valid_o |-> pid_degraded_o == (own_header[0] || bad_done_q))
+  else $error("pid: degraded bit %0d of a regular crossing", pid_degraded_o);
+
   cover property (@(posedge clk) disable iff (!rst_n) pid_parity_err_o);
+  cover property (@(posedge clk) disable iff (!rst_n) pid_valid_o && !regular);
 
 endmodule
 
@@ -155,7 +212,15 @@ bind epc_pid epc_pid_checker u_pid_checker (
     .pid_bx_s2       (pid_bx_s2),
     .pid_strobe_next (pid_strobe_next),
     .main_first_i    (main_first_i),
+    .main_bx_i       (main_bx_i),
+    .main_epoch_i    (main_epoch_i),
+    .main_degraded_i (main_degraded_i),
+    .pid_degraded_s2 (pid_degraded_s2),
+    .pid_par_err_s2  (pid_par_err_s2),
     .pid_valid_o     (pid_valid_o),
+    .pid_bx_o        (pid_bx_o),
+    .pid_epoch_o     (pid_epoch_o),
+    .pid_degraded_o  (pid_degraded_o),
     .pid_parity_err_o(pid_parity_err_o)
 );
 

@@ -71,6 +71,8 @@ module epc_hcal_comb (
   localparam [2:0] LAST_BLOCK = 3'd7;
   localparam integer STAGED_BLOCKS = EPC_NUM_BLOCKS - 1;
   localparam integer STAGED = LANES * STAGED_BLOCKS;
+  // block 0 is in stage h6 five cycles after its pair leaves the maximum finder
+  localparam integer PARITY_DEPTH = EPC_RES_OFS - (EPC_MXF_PAIR0_OFS + 5);
 
   integer                     lane;
   integer                     blk;
@@ -457,12 +459,7 @@ module epc_hcal_comb (
 
   reg [EPC_NUM_BLOCKS*EPC_MAX_WORD_W-1:0] hcb_work_q;
   reg [EPC_NUM_BLOCKS*EPC_MAX_WORD_W-1:0] hcb_work_next_h6;
-  reg hcb_work_degraded_q;
-  wire hcb_work_degraded_next_h6;
   wire hcb_last_h6 = hcb_valid_h6 && hcb_block_h6 == LAST_BLOCK;
-
-  assign hcb_work_degraded_next_h6 = hcb_par_err_h6 |
-      (hcb_work_degraded_q & (hcb_block_h6 != 3'd0));
 
   always @(*) begin
     hcb_work_next_h6 = hcb_work_q;
@@ -471,17 +468,11 @@ module epc_hcal_comb (
     };
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hcb_work_degraded_q <= 1'b0;
-    else if (hcb_valid_h6) hcb_work_degraded_q <= hcb_work_degraded_next_h6;
-  end
-
   always @(posedge clk) begin
     if (hcb_valid_h6) hcb_work_q <= hcb_work_next_h6;
   end
 
   reg [EPC_NUM_BLOCKS*EPC_MAX_WORD_W-1:0] hcb_done_q;
-  reg                                     hcb_done_degraded_q;
   // The crossing BX is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [                     EPC_BX_W-1:0] hcb_done_bx_q;
@@ -489,14 +480,33 @@ module epc_hcal_comb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hcb_done_q          <= {EPC_NUM_BLOCKS * EPC_MAX_WORD_W{1'b0}};
-      hcb_done_bx_q       <= {EPC_BX_W{1'b0}};
-      hcb_done_degraded_q <= 1'b0;
+      hcb_done_q    <= {EPC_NUM_BLOCKS * EPC_MAX_WORD_W{1'b0}};
+      hcb_done_bx_q <= {EPC_BX_W{1'b0}};
     end else if (hcb_last_h6) begin
-      hcb_done_q          <= hcb_work_next_h6;
-      hcb_done_bx_q       <= hcb_bx_h6;
-      hcb_done_degraded_q <= hcb_work_degraded_next_h6;
+      hcb_done_q    <= hcb_work_next_h6;
+      hcb_done_bx_q <= hcb_bx_h6;
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Parity flag of each crossing
+  // --------------------------------------------------------------------------
+  // A crossing cut by a timeline restart can lose its last blocks, and the
+  // next crossing's last block can then replace the completed register before
+  // this crossing's strobe. Its parity flag therefore shifts down a chain of
+  // its own, one entry per cycle from block 0 on, and block b ORs its errors
+  // into entry b, which is where the flag of its crossing is in that cycle.
+  reg [PARITY_DEPTH-1:0] hcb_parity_q;
+  reg [PARITY_DEPTH-1:0] hcb_parity_next;
+
+  always @(*) begin
+    hcb_parity_next = {hcb_parity_q[PARITY_DEPTH-2:0], 1'b0};
+    if (hcb_valid_h6 && hcb_par_err_h6) hcb_parity_next[{1'b0, hcb_block_h6}] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hcb_parity_q <= {PARITY_DEPTH{1'b0}};
+    else hcb_parity_q <= hcb_parity_next;
   end
 
   // --------------------------------------------------------------------------
@@ -521,6 +531,6 @@ module epc_hcal_comb (
   end
 
   assign hcb_max_payload_o = hcb_payload;
-  assign hcb_degraded_o = pid_degraded_i | (hcb_hcal_out & hcb_done_degraded_q);
+  assign hcb_degraded_o = pid_degraded_i | (hcb_hcal_out & hcb_parity_q[PARITY_DEPTH-1]);
 
 endmodule

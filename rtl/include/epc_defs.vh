@@ -203,6 +203,7 @@ localparam integer EPC_RX_WINDOW_LAT  = 2;
 localparam integer EPC_MAIN_W1_OFS    = 3;
 localparam integer EPC_LEFT_W1_OFS    = 4;
 localparam integer EPC_DOWN_W1_OFS    = 10;
+localparam integer EPC_MXF_PAIR0_OFS  = 12;
 localparam integer EPC_RES_OFS        = 30;
 localparam integer EPC_K_MAIN         = 32;
 // aligner decode groups, each with its own registered offset copy

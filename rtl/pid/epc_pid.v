@@ -6,13 +6,20 @@ module epc_pid (
     input  wire          clk,
     input  wire          rst_n,
     input  wire          main_first_i,
+    input  wire [  11:0] main_bx_i,
+    input  wire [   3:0] main_epoch_i,
+    input  wire          main_degraded_i,
     input  wire          mxf_valid_i,
     input  wire [   1:0] mxf_pair_i,
     input  wire [  19:0] mxf_et_i,
     input  wire [  11:0] mxf_addr_i,
     input  wire [   3:0] mxf_quad_i,
     input  wire [  11:0] mxf_bx_i,
+    // Only the bank bit of a pair's epoch is read, because the header comes
+    // from the main stream.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   3:0] mxf_epoch_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire          mxf_degraded_i,
     // The image strobe and BX are checked against the lookups by the bound
     // checker only.
@@ -60,10 +67,16 @@ module epc_pid (
   // result strobe, main stream word 1 to the result
   localparam integer STROBE_DELAY = EPC_RES_OFS - EPC_MAIN_W1_OFS;
 
+  // crossing header {BX, epoch, degraded}, and the cycle of pair 0 in stage 2
+  localparam integer HDR_W = EPC_BX_W + EPC_EPOCH_W + 1;
+  localparam integer HDR_DEPTH = STROBE_DELAY - 1;
+  localparam integer PAIR0_CYCLE = EPC_MXF_PAIR0_OFS + 2 - EPC_MAIN_W1_OFS;
+
   integer                              blk;
   integer                              row;
   integer                              col;
   integer                              pos;
+  integer                              pair;
 
   // --------------------------------------------------------------------------
   // Stage 1: block pair in
@@ -74,7 +87,7 @@ module epc_pid (
   reg     [PAIR_BLOCKS*EPC_ADDR_W-1:0] pid_addr_s1;
   reg     [PAIR_BLOCKS*EPC_QUAD_W-1:0] pid_quad_s1;
   reg     [              EPC_BX_W-1:0] pid_bx_s1;
-  reg     [           EPC_EPOCH_W-1:0] pid_epoch_s1;
+  reg                                  pid_bank_s1;
   reg                                  pid_degraded_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -93,7 +106,7 @@ module epc_pid (
       pid_addr_s1     <= mxf_addr_i;
       pid_quad_s1     <= mxf_quad_i;
       pid_bx_s1       <= mxf_bx_i;
-      pid_epoch_s1    <= mxf_epoch_i;
+      pid_bank_s1     <= mxf_epoch_i[0];
       pid_degraded_s1 <= mxf_degraded_i;
     end
   end
@@ -105,7 +118,6 @@ module epc_pid (
   // next crossing's last word. The block pairs are read in the second to the
   // eighth cycle after the image is loaded, and the next image is loaded in
   // the tenth, so the gather must not move later.
-  wire                              pid_bank_s1 = pid_epoch_s1[0];
   wire [                       1:0] pid_mode_s1 = cfg_chip_mode_i[pid_bank_s1*2+:2];
   wire                              pid_bend_left_s1 = cfg_polarity_i[pid_bank_s1];
 
@@ -183,8 +195,11 @@ module epc_pid (
   reg [PAIR_BLOCKS*EPC_ADDR_W-1:0] pid_addr_s2;
   reg [PAIR_BLOCKS*LUT_ADDR_W-1:0] pid_lut_addr_s2;
   reg [           PAIR_BLOCKS-1:0] pid_lookup_s2;
+  // The pair BX is checked by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [              EPC_BX_W-1:0] pid_bx_s2;
-  reg [           EPC_EPOCH_W-1:0] pid_epoch_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                              pid_bank_s2;
   reg                              pid_degraded_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -207,12 +222,11 @@ module epc_pid (
       pid_addr_s2     <= pid_addr_s1;
       pid_lut_addr_s2 <= pid_lut_addr_s1;
       pid_bx_s2       <= pid_bx_s1;
-      pid_epoch_s2    <= pid_epoch_s1;
+      pid_bank_s2     <= pid_bank_s1;
       pid_degraded_s2 <= pid_degraded_s1;
     end
   end
 
-  wire                         pid_bank_s2 = pid_epoch_s2[0];
   wire                         pid_ecal_s2 = cfg_chip_mode_i[pid_bank_s2*2+:2] == EPC_MODE_ECAL;
   wire                         pid_erase_en_s2 = pid_ecal_s2 & cfg_erase_i[pid_bank_s2];
 
@@ -258,27 +272,48 @@ module epc_pid (
   end
 
   // --------------------------------------------------------------------------
+  // Crossing header
+  // --------------------------------------------------------------------------
+  // After a timeline restart the next crossing can start fewer than ten cycles
+  // after this one, and its last pair then lands before this crossing's
+  // strobe, or this crossing has no last pair at all. The header of the
+  // index-0 word therefore shifts down a chain every cycle, and entry c - 1
+  // holds it in cycle c of its crossing. Pairs come at a fixed cycle of their
+  // own crossing, so each ORs its degraded bit and parity errors into the
+  // entry that its crossing holds then.
+  reg  [HDR_DEPTH*HDR_W-1:0] pid_header_q;
+  reg  [HDR_DEPTH*HDR_W-1:0] pid_header_next;
+  wire                       pid_pair_bad_s2 = pid_degraded_s2 | (|pid_par_err_s2);
+
+  always @* begin
+    pid_header_next = {
+      pid_header_q[0+:(HDR_DEPTH-1)*HDR_W], main_bx_i, main_epoch_i, main_degraded_i
+    };
+    for (pair = 0; pair < EPC_NUM_BLOCKS / PAIR_BLOCKS; pair = pair + 1) begin
+      if (pid_valid_s2 && pid_pair_s2 == pair[1:0] && pid_pair_bad_s2)
+        pid_header_next[(PAIR0_CYCLE+2*pair)*HDR_W] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pid_header_q <= {HDR_DEPTH * HDR_W{1'b0}};
+    else pid_header_q <= pid_header_next;
+  end
+
+  wire [               HDR_W-1:0] pid_header_s26 = pid_header_q[(HDR_DEPTH-1)*HDR_W+:HDR_W];
+
+  // --------------------------------------------------------------------------
   // Crossing assembly
   // --------------------------------------------------------------------------
   // The next crossing's first pairs arrive before this crossing's strobe, so
   // the last pair moves the whole crossing into its own completed register.
   reg  [EPC_NUM_BLOCKS*RES_W-1:0] pid_work_q;
   reg  [EPC_NUM_BLOCKS*RES_W-1:0] pid_work_next_s2;
-  reg                             pid_work_degraded_q;
-  wire                            pid_work_degraded_next_s2;
   wire                            pid_last_pair_s2 = pid_valid_s2 && pid_pair_s2 == 2'd3;
-
-  assign pid_work_degraded_next_s2 = pid_degraded_s2 | (|pid_par_err_s2) |
-      (pid_work_degraded_q & (pid_pair_s2 != 2'd0));
 
   always @* begin
     pid_work_next_s2 = pid_work_q;
     pid_work_next_s2[pid_pair_s2*PAIR_BLOCKS*RES_W+:PAIR_BLOCKS*RES_W] = pid_res_s2;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pid_work_degraded_q <= 1'b0;
-    else if (pid_valid_s2) pid_work_degraded_q <= pid_work_degraded_next_s2;
   end
 
   always @(posedge clk) begin
@@ -286,22 +321,10 @@ module epc_pid (
   end
 
   reg [EPC_NUM_BLOCKS*RES_W-1:0] pid_done_q;
-  reg [            EPC_BX_W-1:0] pid_done_bx_q;
-  reg [         EPC_EPOCH_W-1:0] pid_done_epoch_q;
-  reg                            pid_done_degraded_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pid_done_q          <= {EPC_NUM_BLOCKS * RES_W{1'b0}};
-      pid_done_bx_q       <= {EPC_BX_W{1'b0}};
-      pid_done_epoch_q    <= {EPC_EPOCH_W{1'b0}};
-      pid_done_degraded_q <= 1'b0;
-    end else if (pid_last_pair_s2) begin
-      pid_done_q          <= pid_work_next_s2;
-      pid_done_bx_q       <= pid_bx_s2;
-      pid_done_epoch_q    <= pid_epoch_s2;
-      pid_done_degraded_q <= pid_work_degraded_next_s2;
-    end
+    if (!rst_n) pid_done_q <= {EPC_NUM_BLOCKS * RES_W{1'b0}};
+    else if (pid_last_pair_s2) pid_done_q <= pid_work_next_s2;
   end
 
   // --------------------------------------------------------------------------
@@ -327,10 +350,8 @@ module epc_pid (
     end else begin
       pid_valid_o <= pid_strobe_next;
       if (pid_strobe_next) begin
-        pid_out_q      <= pid_done_q;
-        pid_bx_o       <= pid_done_bx_q;
-        pid_epoch_o    <= pid_done_epoch_q;
-        pid_degraded_o <= pid_done_degraded_q;
+        pid_out_q <= pid_done_q;
+        {pid_bx_o, pid_epoch_o, pid_degraded_o} <= pid_header_s26;
       end
     end
   end

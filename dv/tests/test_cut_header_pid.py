@@ -1,0 +1,233 @@
+# ============================================================================
+# test_cut_header_pid.py : header of a cluster crossing cut by a BCR
+# ============================================================================
+from typing import List
+
+import cocotb
+import pytest
+
+import sim
+from model.chip import OUT_CAND, OUT_MAXIMA, ChipModel, Commit
+from model.config import BankConfig
+from model.frames import Header, Mode
+from model.lanepath import NUM_LANES, SetupWrite
+from tb.cases import seed_of
+from test_failover import failover_plan
+from test_hcal_lut_bcr import PhaseMoveRun, shadow_free
+from test_lane_path import RESET_SYNC, at_cycle, delays_for
+from test_registers import MAIN_TO_HEADER, PHASES
+from test_silent_frames import bcr_lead
+
+MODULE       = "test_cut_header_pid"
+FIRST_COMMIT = 8
+CUT_AFTER    = 40
+AROUND       = 4
+
+
+# ----------------------------------------------------------------------------
+# Run with a second commit between the cut crossing and the next
+# ----------------------------------------------------------------------------
+class CutRun(PhaseMoveRun):
+    """First BCR moves the phase only, and a second commit fires at the crossing after the cut."""
+
+    def __init__(self, dut, plan):
+        super().__init__(dut, plan)
+        self.second_arm = None
+        self.second_bx = None
+
+    def run_model(self):
+        self.origin = self.find_origin()
+        first, last = self.origin, max(self.pins)
+        words, valid, bcr = [], [], []
+        for cycle in range(first, last + 1):
+            data, lanes, pulse = self.pins[cycle][:3]
+            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
+            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
+            if pulse:
+                bcr.append(cycle - first)
+        commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle), commit_bx=self.commit_bx),
+                   Commit(arm_cycle=self.model_cycle(self.second_arm), commit_bx=self.second_bx)]
+        banks = {0: BankConfig(), 1: self.bank(), 2: self.bank()}
+        model = ChipModel(self.setup_config(), banks, commits)
+        writes = [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=value)
+                  for cycle, value in self.offset_writes]
+        self.result = model.run(words, valid, bcr, setup_writes=writes)
+        return self.result
+
+
+def header_fields(word: int) -> str:
+    header = Header.unpack(word)
+    return f"BX {header.bx}, epoch {header.epoch}, degraded {int(header.degraded)}"
+
+
+# ----------------------------------------------------------------------------
+# Test body
+# ----------------------------------------------------------------------------
+async def cut_crossing(dut, mode: int, gap: int):
+    """Senders follow the timer from reset, and the first BCR moves only its phase.
+
+    The crossing read by the main point at the BCR is cut and the next one
+    starts ``gap`` cycles after it, with the next BX ID and under the next
+    epoch. The maxima and candidate headers of every crossing around the BCR,
+    the cut one included, must carry the crossing's own BX ID, epoch and
+    degraded bit as the model gives them.
+    """
+    name = "cut_ecal" if mode == Mode.ECAL else "cut_hcal"
+    seed = seed_of(MODULE, name) + gap
+    plan = failover_plan(seed, mode=mode, crossings=80, failover_en=0)
+    plan.delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
+    run = CutRun(dut, plan)
+    await run.start()
+    env, regs = run.env, run.regs
+
+    # the timer from reset is the first segment of the bench timeline
+    origin = run.last_reset() + 1 + RESET_SYNC
+    env.timeline.segments = [(0, origin, 0)]
+    now, _ = env.timeline.locate(env.cycle)
+    run.commit_bx = now + FIRST_COMMIT
+    await env.write(regs.REG_COMMIT_BX, run.commit_bx)
+    await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+    run.arm_cycle = env.cycle
+
+    # the same settings again under the next epoch
+    await shadow_free(run)
+    await run.write_bank(run.bank(), BankConfig())
+    now, _ = env.timeline.locate(env.cycle)
+    env.serializer.start(now + 2)
+
+    # the main point reads crossing BX - ALIGN, so the commit names the crossing after the cut
+    cut = now + CUT_AFTER
+    run.second_bx = (env.timeline.bx(cut) + 1 - plan.delay.align) % plan.orbit
+    await env.write(regs.REG_COMMIT_BX, run.second_bx)
+    await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+    run.second_arm = env.cycle
+
+    start = origin + PHASES * cut
+    phase = gap - bcr_lead(env, start)
+    assert 0 <= phase < PHASES - 1, f"no BCR phase gives a gap of {gap} cycles"
+    cycle = start + phase
+    await at_cycle(env, cycle - 20)
+    await run.set_offset_for(cycle + bcr_lead(env, cycle))
+    await run.bcr(cycle)
+    await env.until(cycle + PHASES * 20)
+    await run.finish()
+    run.run_model()
+    assert not run.result.timeline.bcr_errors, run.result.timeline.bcr_errors
+
+    # the crossing cut by the BCR and the first one after it
+    bcr = run.model_cycle(cycle)
+    releases = run.result.releases["main"]
+    after = min((rel for rel in releases if rel.check_cycle > bcr), key=lambda rel: rel.check_cycle)
+    before = max((rel for rel in releases if rel.check_cycle <= bcr),
+                 key=lambda rel: rel.check_cycle)
+    seen_gap = after.check_cycle - before.check_cycle
+    assert seen_gap == gap, f"the crossing after the BCR starts {seen_gap} cycles after the last"
+    assert before.bx != after.bx and before.epoch != after.epoch, \
+        f"the model gives the cut crossing BX {before.bx}, epoch {before.epoch} and the next " \
+        f"BX {after.bx}, epoch {after.epoch}, so a swapped header would not show"
+    assert not after.degraded, "the first crossing after the BCR is degraded in the model"
+
+    errors: List[str] = []
+    headers = 0
+    for lane in (OUT_MAXIMA, OUT_CAND):
+        # every header around the BCR, the cut crossing's included
+        for rel in releases:
+            if not before.check_cycle - AROUND * PHASES <= rel.check_cycle \
+                    <= after.check_cycle + AROUND * PHASES:
+                continue
+            want = run.result.frame_at(lane, rel.check_cycle + MAIN_TO_HEADER)
+            assert want is not None, f"lane {lane}: no model frame for BX {rel.bx}"
+            words, present = run.out_words(lane, want.header_cycle)
+            headers += 1
+            if not present[0] or words[0] != want.words[0]:
+                label = "cut crossing" if rel is before else "crossing"
+                errors.append(f"lane {lane}, {label} BX {rel.bx}: header "
+                              f"{hex(words[0])} ({header_fields(words[0])}), model "
+                              f"{hex(want.words[0])} ({header_fields(want.words[0])})")
+
+        # the first crossing after the BCR is whole and right
+        first = run.result.frame_at(lane, after.check_cycle + MAIN_TO_HEADER)
+        words, present = run.out_words(lane, first.header_cycle)
+        if words != first.words or not all(present):
+            errors.append(f"lane {lane}: the first crossing after the BCR is "
+                          f"{[hex(word) for word in words[:9]]}, model "
+                          f"{[hex(word) for word in first.words[:9]]}")
+
+    maxima = run.result.frame_at(OUT_MAXIMA, after.check_cycle + MAIN_TO_HEADER).words[1:9]
+    showers = sum(1 for word in maxima if word & 0x3FF)
+    dut._log.info(f"BCR in phase {phase}: crossings {gap} cycles apart, cut crossing BX "
+                  f"{before.bx} epoch {before.epoch}, next BX {after.bx} epoch {after.epoch}, "
+                  f"{headers} headers checked, {showers} blocks with a maximum after the BCR")
+    assert showers, "the first crossing after the BCR has no cluster"
+    assert not errors, "\n".join(errors[:8])
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def cut_ecal_gap3(dut):
+    """ECAL mode, the next crossing starts three cycles after the cut one."""
+    await cut_crossing(dut, Mode.ECAL, 3)
+
+
+@cocotb.test()
+async def cut_ecal_gap6(dut):
+    """ECAL mode, the next crossing starts six cycles after the cut one."""
+    await cut_crossing(dut, Mode.ECAL, 6)
+
+
+@cocotb.test()
+async def cut_ecal_gap8(dut):
+    """ECAL mode, the next crossing starts eight cycles after the cut one."""
+    await cut_crossing(dut, Mode.ECAL, 8)
+
+
+@cocotb.test()
+async def cut_ecal_gap9(dut):
+    """ECAL mode, the next crossing starts nine cycles after the cut one."""
+    await cut_crossing(dut, Mode.ECAL, 9)
+
+
+@cocotb.test()
+async def cut_hcal_gap3(dut):
+    """HCAL mode, the next crossing starts three cycles after the cut one."""
+    await cut_crossing(dut, Mode.HCAL, 3)
+
+
+@cocotb.test()
+async def cut_hcal_gap6(dut):
+    """HCAL mode, the next crossing starts six cycles after the cut one."""
+    await cut_crossing(dut, Mode.HCAL, 6)
+
+
+@cocotb.test()
+async def cut_hcal_gap8(dut):
+    """HCAL mode, the next crossing starts eight cycles after the cut one."""
+    await cut_crossing(dut, Mode.HCAL, 8)
+
+
+@cocotb.test()
+async def cut_hcal_gap9(dut):
+    """HCAL mode, the next crossing starts nine cycles after the cut one."""
+    await cut_crossing(dut, Mode.HCAL, 9)
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "cut_ecal_gap3",
+    "cut_ecal_gap6",
+    "cut_ecal_gap8",
+    "cut_ecal_gap9",
+    "cut_hcal_gap3",
+    "cut_hcal_gap6",
+    "cut_hcal_gap8",
+    "cut_hcal_gap9",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_cut_header_pid(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)
