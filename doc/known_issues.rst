@@ -41,7 +41,9 @@ None at present.
 3. Known test failures
 ======================
 
-None at present.
+* Every case of ``test_cut_crossing_header.py`` fails and is marked as an expected failure.
+  The frames of a crossing cut by a BCR are wrong in every chip mode, as the two cut crossing
+  weaknesses of section 4 describe.
 
 4. Weaknesses
 =============
@@ -136,7 +138,19 @@ None at present.
   crossing's last pair can arrive before the cut crossing's strobe. The frame is flagged and cut
   short by the next header, so a receiving chip drops it. The particle ID result was seen with the
   next crossing's header at gaps of 3 and 6 cycles and with its own at 9, in selector mode, where
-  it is not sent. No test checks the header of a cut crossing in ECAL or HCAL mode.
+  it is not sent. ``test_cut_crossing_header.py`` shows the next crossing's BX ID and epoch in both
+  modes at every gap of 3 to 8 cycles where the restart comes at least three cycles after the main
+  release check of the cut crossing, and none at a gap of 9.
+* A BCR that cuts a crossing can also lose or repeat output frames, in every chip mode. When the
+  restart comes one or two cycles after the main release check of the cut crossing, a zero word
+  with ``out_valid`` high leaves where the header of its maxima and candidate frames is due. At
+  RELEASE_PHASE 8 and a restart one cycle after that check, the frame of the crossing before is
+  cut after nine words and sent again from its header instead. A zero word also takes the place of
+  the halo left header of a schedule crossing whose left check came before the restart, and of the
+  halo down header when the restart comes nine cycles after offset 0. Near the restart the halo
+  lanes send headers that leave at no cycle 14 after an offset 0, which cut short frames that the
+  model sends whole, and a restart one cycle after offset 0 gives one halo down frame an older
+  epoch than its crossing's own. ``test_cut_crossing_header.py`` shows all of these.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
 * The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an

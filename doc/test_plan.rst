@@ -173,7 +173,14 @@ them.
      - The first crossing read after a BCR that keeps the BX ID, compared with the model on the
        maxima and unerased maxima lanes, for BCR errors whose restart acts in timer phases 1 to 9
        and for a first BCR acting in phase 4 with the senders running from reset
-   * - ``dv/tests/test_bcr_sync.py``
+   * - ``dv/tests/test_cut_crossing_header.py``
+     - A first BCR that cuts a crossing and starts the next one 1 to 9 cycles after its main
+       release check, at every release phase below that gap, in ECAL, HCAL and selector mode, with
+       the senders running from reset and a second commit landing on the crossing after the cut.
+       Every header on the four output lanes must carry the BX ID, epoch, degraded bit, type and
+       lane ID of the model's frame, ``out_valid`` must stay high, and every frame that is not cut
+       must equal the model, apart from one in flight between the pulse and the restart. One case
+       per mode and gap, with a reset before each release phase
      - The cycle of a BCR seen through LANE_STATUS of probe lanes whose headers reach the pins from
        the pulse to the second crossing after it, for a first BCR in phases 4 and 8 (BX_SYNCED read
        two and three cycles after the pulse), a natural BCR in phase 7, a BCR in phase 9, two
