@@ -240,10 +240,18 @@ cycle ``t + 3`` is then phase 0 with that BX ID anyway. BCR_OFFSET is sampled in
 Any other BCR moves the timeline and cuts the crossings whose read has begun, so the block marks as
 degraded every maxima and candidate frame whose header leaves in cycles ``t + 5`` to ``t + 34`` and
 every halo frame whose header leaves in cycles ``t + 5`` to ``t + 16``, idle frames excepted. Frames
-in flight on the output lanes at that moment may be cut short. The header of a cut crossing's frame
-still carries that crossing's own BX ID and epoch (section 2.1), even when the next crossing starts
-fewer than ten cycles after it, but its payload is not defined. Pulses in consecutive cycles act one
+in flight on the output lanes at that moment may be cut short. Pulses in consecutive cycles act one
 after the other, each as a BCR of its own.
+
+Inside these windows the block guarantees the degraded bit, the lane ID and the frame type of every
+header, and nothing else of a cut crossing. A maxima or candidate header still carries its own
+crossing's BX ID and epoch (section 2.1), even when the next crossing starts fewer than ten cycles
+after it, but the payload behind it is not defined. A cut crossing's frame can also be left out, with
+zero words in its place, or be cut short and sent again from its header, and then the frame of the
+following schedule crossing can be left out. A halo header in its window can leave at a cycle other
+than that of section 10.2 and carry the epoch of the crossing before its own. A receiving chip sees
+every such frame as degraded or missing, so none of them is taken as a clean crossing. Every frame
+whose header leaves after the windows follows sections 2 and 10 again.
 
 The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED, set from cycle ``t + 3``). A BCR
 that moves the timeline after that is a BCR error. It increments BCR_ERRORS, sets
