@@ -265,3 +265,8 @@ None at present.
 * CI builds only the coverage models, so a fault that only a plain build would show is not seen
   there. The two builds differ only in line coverage, and the random initial state is seeded per
   variable name, so both start from the same state.
+* Some testbench code is still repeated between tests. Every failover test lists the kills and
+  moves of its run in full, ``test_cluster_path.py`` and ``test_hcal.py`` each keep their own frame
+  check, ``test_commit.py`` writes a subset of the banked registers that ``test_commit_traffic.py``
+  writes, ``test_cluster_path.py`` and ``test_registers.py`` type their own register fields, and
+  every test module has its own pytest entry.

@@ -56,6 +56,27 @@ class Delay:
 
 
 # ----------------------------------------------------------------------------
+# Recorded input pins
+# ----------------------------------------------------------------------------
+def model_inputs(pins: dict, first: int, last: int, idle: tuple | None = None) -> tuple:
+    """Lane words, valid bits and BCR cycles of the recorded input pins from ``first`` on.
+
+    ``pins`` maps a cycle to (phy_data, phy_valid, bcr, ...), and BCR cycles
+    count from ``first``. A cycle missing from the record reads as ``idle``,
+    or fails when ``idle`` is None.
+    """
+    words, valid, bcr = [], [], []
+    for cycle in range(first, last + 1):
+        record = pins[cycle] if idle is None else pins.get(cycle, idle)
+        data, lanes, pulse = record[:3]
+        words.append([(data >> (32 * lane)) & frames.WORD_MASK for lane in range(frames.NUM_LANES)])
+        valid.append([(lanes >> lane) & 1 for lane in range(frames.NUM_LANES)])
+        if pulse:
+            bcr.append(cycle - first)
+    return words, valid, bcr
+
+
+# ----------------------------------------------------------------------------
 # Crossing timeline
 # ----------------------------------------------------------------------------
 class Timeline:
@@ -390,6 +411,34 @@ class Env:
             await self.write(self.regs.REG_BCR_OFFSET, offset)
             self.timeline.offset = offset
 
+    def follow_delay(self, delay: Delay):
+        """Expected output timing after a DELAY write that took effect.
+
+        A new RELEASE_PHASE leaves one gap of zero words on every output lane.
+        """
+        if delay.phase != self.delay.phase:
+            for monitor in self.monitors:
+                monitor.allow_gap((delay.phase - self.delay.phase) % PHASES)
+        self.delay = delay
+
+    async def start_from_reset(self, origin: int) -> tuple:
+        """Senders and a first commit on the timer as it runs from reset, before any BCR.
+
+        The timeline starts at the first BCR, so the timer from reset (phase 0
+        and BX ID 0 in ``origin``, after the reset synchronizer) is given to it
+        as its first segment. The senders start two crossings on and the commit
+        is armed for BX ID eight crossings on. Returns the present crossing,
+        the commit BX ID and the cycle of the arming write.
+        """
+        regs = self.regs
+        self.timeline.segments = [(0, origin, 0)]
+        now, _ = self.timeline.locate(self.cycle)
+        self.serializer.start(now + 2)
+        commit_bx = now + 8
+        await self.write(regs.REG_COMMIT_BX, commit_bx)
+        await self.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+        return now, commit_bx, self.cycle
+
     def lane_address(self, lane: int, offset: int) -> int:
         """Address of a per-lane register of physical lane ``lane``."""
         return self.regs.REG_LANE_BASE + self.regs.REG_LANE_STRIDE * lane + offset
@@ -426,6 +475,17 @@ class Env:
         if phase:
             raise ValueError(f"no header is due on lane {out_lane} in cycle {header_cycle}")
         return crossing - self.read_delay(out_lane)
+
+    def schedule_offset(self, cycle: int) -> int:
+        """Offset of ``cycle`` within its schedule crossing, which lags by RELEASE_PHASE."""
+        return (self.timeline.locate(cycle)[1] - self.delay.phase) % PHASES
+
+    def next_cycle(self, accept, lead: int) -> int:
+        """First cycle ``lead`` or more cycles away for which ``accept(cycle)`` holds."""
+        cycle = self.cycle + lead
+        while not accept(cycle):
+            cycle += 1
+        return cycle
 
     def monitor_errors(self) -> list:
         return [error for monitor in self.monitors for error in monitor.errors]

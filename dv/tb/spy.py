@@ -2,13 +2,15 @@
 # spy.py : spy and monitor register access for tests
 # ============================================================================
 from dataclasses import dataclass, field
-from typing import Dict, List
+from typing import Dict, List, Optional
 
+import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
 from model import frames
 from model.spy import RAM_LANES
+from tb.env import BCR_EFFECT, Env
 
 # ----------------------------------------------------------------------------
 # Fields of the spy and monitor registers
@@ -24,6 +26,35 @@ CLEAR      = 1 << 1
 ROW_WORDS  = 8
 
 
+# ----------------------------------------------------------------------------
+# Start and local timer
+# ----------------------------------------------------------------------------
+async def started(dut, seed: int, orbit: Optional[int] = None) -> Env:
+    """Environment out of reset and a few cycles past its first BCR.
+
+    ``orbit`` is written to ORBIT_LEN before the BCR.
+    """
+    env = Env(dut, seed=seed)
+    await env.start()
+    await env.reset()
+    if orbit is not None:
+        await env.set_orbit(length=orbit)
+    await env.bcr()
+    await env.cycles(BCR_EFFECT + 3)
+    return env
+
+
+def local_bx(env):
+    return lambda cycle: env.timeline.bx(env.timeline.locate(cycle)[0])
+
+
+def local_phase(env):
+    return lambda cycle: env.timeline.locate(cycle)[1]
+
+
+# ----------------------------------------------------------------------------
+# Pins and register access
+# ----------------------------------------------------------------------------
 @dataclass
 class Pins:
     """PHY and output words per cycle, and the cycles in which APB writes complete."""
@@ -74,6 +105,24 @@ async def drive_random(env, rng):
         words = rng.integers(0, 1 << 32, size=frames.NUM_LANES, dtype=np.uint64)
         dut.phy_data.value = sum(int(word) << (32 * lane) for lane, word in enumerate(words))
         dut.phy_valid.value = int(rng.integers(0, 1 << frames.NUM_LANES))
+
+
+async def recorded(dut, seed: int, orbit: Optional[int] = None, keep: bool = True):
+    """Started environment with a record of the pins.
+
+    Returns the environment, a random generator on the same seed and the pin record.
+    """
+    env = await started(dut, seed, orbit)
+    rng = np.random.default_rng(seed)
+    pins = Pins(keep=keep).attach(env)
+    return env, rng, pins
+
+
+async def random_capture(dut, seed: int, orbit: Optional[int] = None, keep: bool = True):
+    """Started environment with random PHY words on every lane and a record of the pins."""
+    env, rng, pins = await recorded(dut, seed, orbit, keep)
+    cocotb.start_soon(drive_random(env, rng))
+    return env, rng, pins
 
 
 async def read_row(env, ram: int, row: int) -> int:

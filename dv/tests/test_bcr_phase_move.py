@@ -12,7 +12,7 @@ from model.lanepath import BCR_EFFECT, PHASES, consumed_lanes
 from tb.cases import seed_of
 from test_failover import failover_plan
 from test_hcal_lut_bcr import SPACING, PhaseMoveRun
-from test_lane_path import MAIN_TO_HEADER, RESET_SYNC, at_cycle, delays_for
+from test_lane_path import MAIN_TO_HEADER, at_cycle, delays_for
 
 FIRST_RESTART_PHASE = 4
 
@@ -70,19 +70,8 @@ async def first_bcr_keeps_bx(dut):
     plan = failover_plan(seed, mode=Mode.ECAL, crossings=60, failover_en=0)
     plan.delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
     run = PhaseMoveRun(dut, plan)
-    await run.start()
-    env, regs = run.env, run.regs
-
-    # The bench timeline starts at the first BCR, so the timer from reset (phase 0 and BX ID 0
-    # after the reset synchronizer) is given to it as its first segment.
-    origin = run.last_reset() + 1 + RESET_SYNC
-    env.timeline.segments = [(0, origin, 0)]
-    now, _ = env.timeline.locate(env.cycle)
-    env.serializer.start(now + 2)
-    run.commit_bx = now + 8
-    await env.write(regs.REG_COMMIT_BX, run.commit_bx)
-    await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
-    run.arm_cycle = env.cycle
+    origin, now = await run.start_from_reset()
+    env = run.env
 
     effect = origin + PHASES * (now + 30) + FIRST_RESTART_PHASE
     await at_cycle(env, effect - 20 - BCR_EFFECT)

@@ -12,10 +12,10 @@ from model import frames
 from model.chip import RESTART_FIRST, RESTART_HALO_LAST, RESTART_MAIN_LAST, ChipModel, Commit
 from model.config import BankConfig
 from model.frames import FrameType, Mode, OutLane
-from model.lanepath import (BCR_EFFECT, FT_IDLE, NUM_LANES, PHASES, SetupWrite, build_frame,
+from model.lanepath import (BCR_EFFECT, FT_IDLE, PHASES, SetupWrite, build_frame,
                             consumed_lanes, status_value)
 from tb.cases import seed_of
-from tb.env import BCR_PHASE, Delay
+from tb.env import BCR_PHASE, Delay, model_inputs
 from test_failover import failover_plan
 from test_hcal_lut_bcr import PhaseMoveRun, shadow_free
 from test_lane_path import (MAIN_TO_HEADER, RESET_SYNC, LanePath, Plan, at_cycle, delays_for,
@@ -149,20 +149,12 @@ class SyncRun(LanePath):
         env.timeline.segments = [(0, self.origin, 0)]
 
     def cycle_in_phase(self, phase: int, lead: int) -> int:
-        cycle = self.env.cycle + lead
-        while self.env.timeline.locate(cycle)[1] != phase:
-            cycle += 1
-        return cycle
+        timeline = self.env.timeline
+        return self.env.next_cycle(lambda cycle: timeline.locate(cycle)[1] == phase, lead)
 
     def run_model(self):
         self.origin = self.find_origin()
-        words, valid, bcr = [], [], []
-        for cycle in range(self.origin, max(self.pins) + 1):
-            data, lanes, pulse = self.pins[cycle][:3]
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - self.origin)
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         writes = [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=value)
                   for cycle, value in self.offset_writes]
         model = ChipModel(self.setup_config(), {0: BankConfig()})
@@ -185,13 +177,7 @@ class WriteRun(PhaseMoveRun):
 
     def run_model(self):
         self.origin = self.find_origin()
-        words, valid, bcr = [], [], []
-        for cycle in range(self.origin, max(self.pins) + 1):
-            data, lanes, pulse = self.pins[cycle][:3]
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - self.origin)
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle), commit_bx=self.commit_bx)]
         writes = [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=value)
                   for cycle, value in self.offset_writes]
@@ -204,9 +190,7 @@ class WriteRun(PhaseMoveRun):
     async def setup_write(self, address: int, value: int, write: SetupWrite) -> int:
         """One write completing at schedule offset WRITE_OFFSET. Returns its cycle."""
         env = self.env
-        cycle = env.cycle + 4
-        while (env.timeline.locate(cycle)[1] - env.delay.phase) % PHASES != WRITE_OFFSET:
-            cycle += 1
+        cycle = env.next_cycle(lambda cycle: env.schedule_offset(cycle) == WRITE_OFFSET, 4)
         access = await self.apb.transfer(True, address, value, setup=cycle - 2)
         assert not access.error and access.last == cycle, \
             f"write 0x{value:08x} to 0x{address:03x}: PSLVERR {int(access.error)}, " \
@@ -242,12 +226,8 @@ async def first_bcr_cycle(dut):
         delay = Delay(h_left=1, h_down=2, align=rng.randrange(3, 12), phase=rng.randrange(PHASES))
         plan = Plan(seed=seed + phase, orbit=3564, bcr_offset=rng.randrange(100, 3000),
                     delay=delay)
-        if previous is None:
-            run = SyncRun(dut, plan)
-            await run.start()
-        else:
-            run = SyncRun(dut, plan, previous.env)
-            await run.follow(previous)
+        run = SyncRun(dut, plan, previous.env if previous else None)
+        await run.start_after(previous)
         previous = run
         env, regs = run.env, run.regs
         label = f"BCR in phase {phase}"
@@ -436,20 +416,12 @@ async def setup_writes_before_sync(dut):
     plan.delay = Delay(base.h_left, base.h_down, max(base.align, base.h_down + 1) + 2, 0)
     short = Delay(plan.delay.h_left, plan.delay.h_down, plan.delay.align - 2, 0)
     run = WriteRun(dut, plan)
-    await run.start()
-    env, regs = run.env, run.regs
-    run.apb = Apb(env)
 
     # senders follow the timer from reset, and a commit enables the lanes
-    origin = run.last_reset() + 1 + RESET_SYNC
-    env.timeline.segments = [(0, origin, 0)]
-    now, _ = env.timeline.locate(env.cycle)
-    env.serializer.start(now + 2)
+    _, now = await run.start_from_reset()
+    env, regs = run.env, run.regs
+    run.apb = Apb(env)
     sent = env.timeline.start(now + 2)
-    run.commit_bx = now + 8
-    await env.write(regs.REG_COMMIT_BX, run.commit_bx)
-    await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
-    run.arm_cycle = env.cycle
     await shadow_free(run)
 
     # skip two crossings, a new orbit length, then read two again

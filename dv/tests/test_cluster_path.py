@@ -2,7 +2,7 @@
 # test_cluster_path.py : cluster path at the pins on clean lanes
 # ============================================================================
 from dataclasses import dataclass, field, replace
-from typing import Dict, List, Optional
+from typing import Dict, List, Optional, Tuple
 
 import cocotb
 import numpy as np
@@ -171,6 +171,12 @@ class Outcome:
     def epoch(self, crossing: int) -> int:
         return sum(1 for first in self.commits if first <= crossing)
 
+    def crossings(self, plan: Plan):
+        """(crossing, lane payloads, epoch, bank) of every crossing of a plan."""
+        for crossing, lanes in enumerate(plan.lanes):
+            epoch = self.epoch(crossing)
+            yield crossing, lanes, epoch, self.expected_banks[epoch]
+
 
 def released(lanes, bank: BankConfig, mode: int):
     used = set(used_lanes(mode))
@@ -216,32 +222,38 @@ async def wait_shadow_free(env: Env):
     raise AssertionError("shadow bank never became free")
 
 
-async def execute(dut, plan: Plan) -> Outcome:
+async def plan_env(dut, plan: Plan) -> Env:
+    """Environment out of reset with the DELAY, lane latencies and chip mode of a plan."""
     env = Env(dut, seed=cocotb.RANDOM_SEED)
     await env.start()
     await env.reset()
     if plan.delay != env.delay:
         await env.set_delay(plan.delay)
 
-    # serializers
     latencies = plan.latencies or [(3 * lane) % 8 for lane in range(frames.NUM_LANES)]
     env.serializer.setup_mode(plan.mode)
     for lane in used_lanes(plan.mode):
         await env.set_lane_latency(lane, latencies[lane])
-    for lane in plan.silent_lanes:
-        env.serializer.setup(lane, active=False)
-    for crossing, lanes in enumerate(plan.lanes):
-        for lane in used_lanes(plan.mode):
-            env.serializer.set_payload(lane, crossing, lanes[lane])
+    return env
 
-    irq_samples = {}
-    env.add_sampler(lambda cycle: irq_samples.__setitem__(cycle, int(dut.irq.value)))
+
+async def irq_record(env: Env, plan: Plan) -> Dict[int, int]:
+    """The irq pin per cycle from now on, with IRQ_ENABLE written from the plan."""
+    samples = {}
+    env.add_sampler(lambda cycle: samples.__setitem__(cycle, int(env.dut.irq.value)))
     if plan.irq_enable:
         await env.write(REG_IRQ_ENABLE, plan.irq_enable)
+    return samples
 
-    # first bank before the timeline starts, later ones once the shadow is free
+
+async def commit_banks(env: Env, plan: Plan, write_bank) -> Tuple[int, List[int]]:
+    """The first bank before the BCR, then a commit per bank once the shadow is free.
+
+    ``write_bank(known, bank, index)`` programs the shadow bank. Returns the
+    BCR cycle and the first crossing of every commit.
+    """
     known = [dict(RESET_BANK_WORDS), dict(RESET_BANK_WORDS)]
-    await program(env, known[1], plan.banks[0], plan.parity_words.get(0, ()))
+    await write_bank(known[1], plan.banks[0], 0)
     bcr_cycle = await env.bcr()
     env.serializer.start(0, last=len(plan.lanes) - 1)
 
@@ -250,13 +262,34 @@ async def execute(dut, plan: Plan) -> Outcome:
         if index:
             await wait_shadow_free(env)
             await env.cycles(plan.commit_gap * frames.PHASES)
-            await program(env, known[(index + 1) & 1], bank, plan.parity_words.get(index, ()))
+            await write_bank(known[(index + 1) & 1], bank, index)
         commits.append(await commit(env, index + 1))
+    return bcr_cycle, commits
 
+
+async def outcome_at_end(env: Env, plan: Plan, commits: List[int], irq_samples: Dict[int, int],
+                         bcr_cycle: int) -> Outcome:
+    """Wait for the maxima frame of the last crossing."""
     last = len(plan.lanes) - 1
     await env.until(env.header_cycle(OutLane.MAXIMA, last) + 2 * frames.PHASES)
     banks = [BankConfig()] + list(plan.banks)
     return Outcome(env, commits, banks, irq_samples, bcr_cycle)
+
+
+async def execute(dut, plan: Plan) -> Outcome:
+    env = await plan_env(dut, plan)
+    for lane in plan.silent_lanes:
+        env.serializer.setup(lane, active=False)
+    for crossing, lanes in enumerate(plan.lanes):
+        for lane in used_lanes(plan.mode):
+            env.serializer.set_payload(lane, crossing, lanes[lane])
+    irq_samples = await irq_record(env, plan)
+
+    async def write_bank(known: Dict[int, int], bank: BankConfig, index: int):
+        await program(env, known, bank, plan.parity_words.get(index, ()))
+
+    bcr_cycle, commits = await commit_banks(env, plan, write_bank)
+    return await outcome_at_end(env, plan, commits, irq_samples, bcr_cycle)
 
 
 # ----------------------------------------------------------------------------
@@ -265,9 +298,7 @@ async def execute(dut, plan: Plan) -> Outcome:
 def expected_results(plan: Plan, outcome: Outcome):
     """Model result and bank of every crossing."""
     results = []
-    for crossing, lanes in enumerate(plan.lanes):
-        epoch = outcome.epoch(crossing)
-        bank = outcome.expected_banks[epoch]
+    for _, lanes, epoch, bank in outcome.crossings(plan):
         mode = bank.chip_mode
         results.append((epoch, bank, cluster.crossing_result(released(lanes, bank, mode), bank)))
     return results

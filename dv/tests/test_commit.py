@@ -15,7 +15,7 @@ from model.chip import ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Mode, OutLane
 from model.lanepath import latency_register
-from tb.env import BCR_EFFECT, Delay
+from tb.env import BCR_EFFECT, Delay, model_inputs
 from test_registers import (ACTIVE_BANK, ARM, ARMED, DISARM, EPOCH_SHIFT, IRQ_COMMIT,
                             MAIN_TO_HEADER, NUM_LANES, ORBIT_MIN, ORBIT_RESET, OUT_EPOCH_SHIFT,
                             OUT_TYPES, PHASES, SHADOW_FREE, Access, Bench, started, status_word)
@@ -490,16 +490,6 @@ class Pins:
         self.cycles[cycle] = (dut.phy_data.value.to_unsigned(), dut.phy_valid.value.to_unsigned(),
                               int(dut.bcr.value))
 
-    def model_inputs(self, origin: int, last: int):
-        words, valid, bcr = [], [], []
-        for cycle in range(origin, last + 1):
-            data, lanes, pulse = self.cycles.get(cycle, (0, 0, 0))
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - origin)
-        return words, valid, bcr
-
 
 def bank_register_words(bench: Bench, bank: BankConfig) -> Dict[int, int]:
     """Banked register values that set up ``bank``."""
@@ -600,7 +590,7 @@ async def mode_change_under_traffic(dut):
                         h_down=delay.h_down, align=delay.align, release_phase=delay.phase,
                         lane_latency=list(latencies))
     model = ChipModel(setup, {epoch + 1: bank for epoch, bank in enumerate(banks)}, commits)
-    words, valid, bcr = pins.model_inputs(origin, env.cycle)
+    words, valid, bcr = model_inputs(pins.cycles, origin, env.cycle, idle=(0, 0, 0))
     result = model.run(words, valid, bcr)
 
     first = history.changes[1][0]

@@ -17,7 +17,7 @@ from model.chip import ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Frame, Mode, OutLane
 from model.lanepath import latency_register
-from tb.env import BCR_EFFECT, Delay
+from tb.env import BCR_EFFECT, Delay, model_inputs
 from tb.serializer import Fault
 from test_lane_path import delays_for
 from test_registers import (ARM, ARMED, EPOCH_SHIFT, MAIN_TO_HEADER, NUM_LANES, OUT_EPOCH_SHIFT,
@@ -412,13 +412,7 @@ class TrafficRun:
                             h_left=self.delay.h_left, h_down=self.delay.h_down,
                             align=self.delay.align, release_phase=self.delay.phase,
                             lane_latency=list(self.latencies))
-        words, valid, bcr = [], [], []
-        for cycle in range(self.origin, env.cycle):
-            data, lanes, pulse = self.pins.get(cycle, (0, 0, 0))
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - self.origin)
+        words, valid, bcr = model_inputs(self.pins, self.origin, env.cycle - 1, idle=(0, 0, 0))
         self.model = ChipModel(setup, dict(enumerate(self.banks)), self.commits)
         force_hunt = {lane: [cycle - self.origin for cycle in cycles]
                       for lane, cycles in self.force_hunt.items()}

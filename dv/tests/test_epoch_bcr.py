@@ -16,7 +16,7 @@ from model.frames import Mode, OutLane
 from model.lanepath import (BCR_EFFECT, CHECK_OFFSET, NUM_LANES, OUT_AFTER_CHECK, PHASES, SLOTS,
                             SetupWrite)
 from tb.cases import seed_of
-from tb.env import Delay
+from tb.env import Delay, model_inputs
 from test_lane_path import ECAL_LANES, LanePath, Plan, delays_for, restart_skip
 from test_registers import ARM, ARMED, EPOCH_SHIFT, SHADOW_FREE
 
@@ -112,13 +112,7 @@ class EpochRun(LanePath):
     # ------------------------------------------------------------------------
     def run_epoch_model(self):
         self.origin = self.find_origin()
-        words, valid, bcr = [], [], []
-        for cycle in range(self.origin, max(self.pins) + 1):
-            data, lanes, pulse = self.pins[cycle][:3]
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - self.origin)
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         commits = [Commit(arm_cycle=self.model_cycle(commit.arm_cycle),
                           commit_bx=commit.commit_bx) for commit in self.commits]
         writes = [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=offset)

@@ -17,7 +17,7 @@ from model.config import BankConfig
 from model.frames import Frame, FrameType, Mode, OutLane
 from model.lanepath import BCR_EFFECT, NUM_LANES, OUT_AFTER_CHECK, PHASES, expected_types
 from tb.cases import seed_of
-from tb.env import BCR_PHASE, Delay
+from tb.env import BCR_PHASE, Delay, model_inputs
 from tb.serializer import Fault
 from test_lane_path import LanePath, Plan, at_cycle, delays_for, restart_skip, schedule_starts
 
@@ -286,6 +286,23 @@ class FailoverRun(LanePath):
             "second commit armed too late"
         self.commits.append((env.cycle, commit_bx, bank))
 
+    async def commit_after_sync(self, crossing: int, remap: Optional[Dict[int, int]] = None,
+                                **fields) -> BankConfig:
+        """Start, synchronize and commit a second bank for ``crossing``. Returns that bank.
+
+        It is the first bank with the REMAP entries of ``remap`` (logical lane to
+        physical lane) and the named fields replaced.
+        """
+        await self.start()
+        await self.sync()
+        second = self.bank()
+        for logical, physical in (remap or {}).items():
+            second.remap[logical] = physical
+        for name, value in fields.items():
+            setattr(second, name, value)
+        await self.commit(second, crossing)
+        return second
+
     async def finish(self):
         await super().finish()
         offset = self.regs.LANE_CNT_FAILOVER
@@ -297,14 +314,7 @@ class FailoverRun(LanePath):
     # ------------------------------------------------------------------------
     def run_model(self):
         self.origin = self.find_origin()
-        first, last = self.origin, max(self.pins)
-        words, valid, bcr = [], [], []
-        for cycle in range(first, last + 1):
-            data, lanes, pulse = self.pins[cycle][:3]
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - first)
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         plan = self.plan
         commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle),
                           commit_bx=(plan.bcr_offset + self.commit_crossing) % plan.orbit)]
@@ -460,10 +470,7 @@ async def spare_disabled(dut):
         run = FailoverRun(dut, plan, previous.env if previous else None)
         run.kill(5, DEATH)
         run.move(5, DEATH)
-        if previous is None:
-            await run.start()
-        else:
-            await run.follow(previous)
+        await run.start_after(previous)
         previous = run
         await run.sync()
         await finished(run)
@@ -662,11 +669,7 @@ async def spare_changed_by_commit(dut):
     run.move(5, DEATH, change + 2)
     run.move(5, change - 2, physical=other)
     run.standby.add(other)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.spare_lane = other
-    await run.commit(second, change)
+    await run.commit_after_sync(change, spare_lane=other)
     await finished(run)
 
     # the old spare stops after the commit, so reading it would degrade the crossings

@@ -72,11 +72,7 @@ async def spare_moved_away(dut):
     run.move(0, DEATH, CHANGE + 2)
     run.move(9, CHANGE - 2, physical=other)
     run.standby.add(other)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.spare_lane = other
-    await run.commit(second, CHANGE)
+    await run.commit_after_sync(CHANGE, spare_lane=other)
     await finished(run)
 
     first, last = check_clean(run)
@@ -106,11 +102,7 @@ async def spare_brought_to_failed_lane(dut):
     run.kill(5, failed)
     run.move(5, CHANGE - 2, physical=other)
     run.standby.add(other)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.spare_lane = other
-    await run.commit(second, CHANGE)
+    await run.commit_after_sync(CHANGE, spare_lane=other)
     await finished(run)
 
     # no FAILOVER_CLEAR is written: the commit alone returns lane 0 and frees the latch
@@ -144,11 +136,7 @@ async def remap_moves_lane_away(dut):
     run.standby.add(spare_for_0)
     run.kill(9, later)
     run.move(9, later)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.remap[0], second.remap[HCAL_UNUSED] = spare_for_0, plan.remap[0]
-    await run.commit(second, CHANGE)
+    await run.commit_after_sync(CHANGE, remap={0: spare_for_0, HCAL_UNUSED: plan.remap[0]})
     await finished(run)
 
     first, last = check_clean(run)
@@ -171,12 +159,7 @@ async def remap_brings_spare(dut):
     dead = plan.remap[0]
     run.kill(0, DEATH)
     run.move(0, DEATH)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.remap[0], second.remap[SPARE] = SPARE, dead
-    second.spare_lane = dead
-    await run.commit(second, CHANGE)
+    await run.commit_after_sync(CHANGE, remap={0: SPARE, SPARE: dead}, spare_lane=dead)
     await finished(run)
 
     # the old latch would now read the dead link named by the new SPARE

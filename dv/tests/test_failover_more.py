@@ -91,11 +91,7 @@ async def clear_at_spare_move(dut, point: str):
     run.move(0, DEATH, CHANGE + 2)
     run.move(0, CHANGE - 2, physical=other)
     run.standby.add(other)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.spare_lane = other
-    await run.commit(second, CHANGE)
+    await run.commit_after_sync(CHANGE, spare_lane=other)
     clear = evaluation_cycle(run, point, CHANGE)
     await run.failover_clear_at(clear)
     await finished(run)
@@ -146,11 +142,7 @@ async def clear_meets_drop_down(dut):
     run.standby.add(other)
     run.kill(9, CHANGE)
     run.move(9, CHANGE)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.remap[0], second.remap[HCAL_UNUSED] = other, plan.remap[0]
-    await run.commit(second, CHANGE)
+    await run.commit_after_sync(CHANGE, remap={0: other, HCAL_UNUSED: plan.remap[0]})
     clear = evaluation_cycle(run, "down", CHANGE)
     await run.failover_clear_at(clear)
     await finished(run)
@@ -211,12 +203,8 @@ async def selector_drop(dut):
     run.standby.add(other)
     run.kill(11, later)
     run.move(11, later)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.remap[6], second.remap[SELECTOR_UNUSED] = other, plan.remap[6]
-    second.sel_slots = [(40, 0, 3), (10, 1, 4), (5, 2, 2)]
-    await run.commit(second, CHANGE)
+    second = await run.commit_after_sync(CHANGE, remap={6: other, SELECTOR_UNUSED: plan.remap[6]},
+                                         sel_slots=[(40, 0, 3), (10, 1, 4), (5, 2, 2)])
     await finished(run)
 
     first, last = checked_range(run)
@@ -289,11 +277,7 @@ async def spare_moved_while_hunting(dut):
     run.move(0, death + 1)
     run.move(0, death + 1, physical=other)
     run.standby.add(other)
-    await run.start()
-    await run.sync()
-    second = run.bank()
-    second.spare_lane = other
-    await run.commit(second, CHANGE)
+    await run.commit_after_sync(CHANGE, spare_lane=other)
     await finished(run)
 
     # the old spare writes its first frame for the commit crossing, which the new bank reads

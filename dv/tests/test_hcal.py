@@ -16,11 +16,11 @@ from tb.cases import hcal_case_tables, hcal_directed, seed_of
 from tb.env import Env
 from tb.serializer import Fault
 from test_cluster_path import (CTRL_ARM, IRQ_PARITY, PARITY_VALID, REG_COMMIT_BX, REG_CONTROL,
-                               REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS,
-                               RESET_BANK_WORDS, SHADOW, STAT_ARMED, STAT_PARITY_INJ,
-                               STAT_SHADOW_FREE, Outcome, Plan,
-                               bank_for, commit, describe, finish, program, used_lanes,
-                               wait_shadow_free, with_masks)
+                               REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS, RESET_BANK_WORDS,
+                               SHADOW, STAT_ARMED, STAT_PARITY_INJ, STAT_SHADOW_FREE, Outcome,
+                               Plan, bank_for, commit_banks, describe, finish, irq_record,
+                               outcome_at_end, plan_env, program, used_lanes, wait_shadow_free,
+                               with_masks)
 
 BK_ROUTE0      = 0x100
 HLUT_SHADOW    = 0x4000
@@ -102,16 +102,7 @@ class HcalPlan(Plan):
 
 async def execute(dut, plan: HcalPlan, during=None) -> Outcome:
     """Run the crossings with a commit per bank, then ``during(env)`` under the traffic."""
-    env = Env(dut, seed=cocotb.RANDOM_SEED)
-    await env.start()
-    await env.reset()
-    if plan.delay != env.delay:
-        await env.set_delay(plan.delay)
-
-    latencies = plan.latencies or [(3 * lane) % 8 for lane in range(frames.NUM_LANES)]
-    env.serializer.setup_mode(plan.mode)
-    for lane in used_lanes(plan.mode):
-        await env.set_lane_latency(lane, latencies[lane])
+    env = await plan_env(dut, plan)
     for crossing, lanes in enumerate(plan.lanes):
         for lane in used_lanes(plan.mode):
             fields = {"degraded": 1} if (lane, crossing) in plan.sender_degraded else {}
@@ -119,41 +110,24 @@ async def execute(dut, plan: HcalPlan, during=None) -> Outcome:
     for (lane, crossing), faults in plan.faults.items():
         env.serializer.inject(lane, crossing, *faults)
 
-    irq_samples = {}
-    env.add_sampler(lambda cycle: irq_samples.__setitem__(cycle, int(dut.irq.value)))
-    if plan.irq_enable:
-        await env.write(REG_IRQ_ENABLE, plan.irq_enable)
+    irq_samples = await irq_record(env, plan)
 
-    known = [dict(RESET_BANK_WORDS), dict(RESET_BANK_WORDS)]
-    await program(env, known[1], plan.banks[0])
-    await program_tables(env, known[1], plan.banks[0], plan.inject.get(0, set()))
-    bcr_cycle = await env.bcr()
-    env.serializer.start(0, last=len(plan.lanes) - 1)
+    async def write_bank(known: Dict, bank: BankConfig, index: int):
+        await program(env, known, bank)
+        await program_tables(env, known, bank, plan.inject.get(index, set()))
 
-    commits = []
-    for index, bank in enumerate(plan.banks):
-        if index:
-            await wait_shadow_free(env)
-            await env.cycles(plan.commit_gap * frames.PHASES)
-            await program(env, known[(index + 1) & 1], bank)
-            await program_tables(env, known[(index + 1) & 1], bank, plan.inject.get(index, set()))
-        commits.append(await commit(env, index + 1))
+    bcr_cycle, commits = await commit_banks(env, plan, write_bank)
 
     # the APB is free once the commits are done
     if during is not None:
         await during(env)
-    last = len(plan.lanes) - 1
-    await env.until(env.header_cycle(OutLane.MAXIMA, last) + 2 * frames.PHASES)
-    banks = [BankConfig()] + list(plan.banks)
-    return Outcome(env, commits, banks, irq_samples, bcr_cycle)
+    return await outcome_at_end(env, plan, commits, irq_samples, bcr_cycle)
 
 
 def expected_results(plan: HcalPlan, outcome: Outcome):
     """(epoch, bank, model result, degraded) of every crossing."""
     results = []
-    for crossing, lanes in enumerate(plan.lanes):
-        epoch = outcome.epoch(crossing)
-        bank = outcome.expected_banks[epoch]
+    for crossing, lanes, epoch, bank in outcome.crossings(plan):
         enabled = [lane for lane in used_lanes(bank.chip_mode) if bank.lane_enable >> lane & 1]
         zeroed = {lane for (lane, at) in plan.faults if at == crossing}
         released = [lanes[lane] if lane in enabled and lane not in zeroed else [0] * 8
@@ -303,16 +277,11 @@ async def degraded_ecal_lane(dut):
         assert lost, f"crossing {crossing}: lane {lane} carries no ECAL energy"
 
 
-@cocotb.test()
-async def parity_error_in_active_bank(dut):
-    """Two LUT rows with inverted parity: no match from their slots, degraded, the lower slot
-    in PARITY_STATUS, irq."""
-    rng = np.random.default_rng(seed_of("test_hcal", "parity_error_in_active_bank"))
-    hit = 18
-    crossings = directed_cases()
+async def parity_run(dut, rng: np.random.Generator, case, slots, hit: int):
+    """Random showers with ``case`` in crossing ``hit``, whose LUT rows in ``slots`` carry
+    inverted parity. Returns the outcome and the expected results."""
     route, lut = hcal_case_tables("directed")
-    case = crossings[0][2]
-    rows = {(slot, hcal.lut_row(case.address, case.ecal[case.routes[slot]][1])) for slot in (2, 1)}
+    rows = {(slot, hcal.lut_row(case.address, case.ecal[case.routes[slot]][1])) for slot in slots}
     lanes = []
     for crossing in range(30):
         if crossing == hit:
@@ -323,7 +292,28 @@ async def parity_error_in_active_bank(dut):
     bank = replace(hcal_bank(route, lut), hcal_parity_bad=bad)
     plan = HcalPlan(Mode.HCAL, [bank], lanes, inject={0: rows}, irq_enable=IRQ_PARITY)
     outcome = await execute(dut, plan)
-    results = expected_results(plan, outcome)
+    return outcome, expected_results(plan, outcome)
+
+
+async def check_parity_report(outcome: Outcome, error, epoch: int):
+    """PARITY_STATUS names ``error`` in ``epoch``, and IRQ_STATUS.PARITY is set."""
+    env = outcome.env
+    want = hcal.parity_status(error, epoch)
+    status = await env.read(REG_PARITY_STATUS)
+    if status != want:
+        outcome.report(f"PARITY_STATUS 0x{status:08x}, expected 0x{want:08x}")
+    if not await env.read(REG_IRQ_STATUS) & IRQ_PARITY:
+        outcome.report("IRQ_STATUS.PARITY not set")
+
+
+@cocotb.test()
+async def parity_error_in_active_bank(dut):
+    """Two LUT rows with inverted parity: no match from their slots, degraded, the lower slot
+    in PARITY_STATUS, irq."""
+    rng = np.random.default_rng(seed_of("test_hcal", "parity_error_in_active_bank"))
+    hit = 18
+    case = directed_cases()[0][2]
+    outcome, results = await parity_run(dut, rng, case, (2, 1), hit)
     env = outcome.env
 
     reads = [crossing for crossing, (_, _, result, _) in enumerate(results) if result.parity_error]
@@ -334,12 +324,7 @@ async def parity_error_in_active_bank(dut):
 
     error = hcal.first_parity_error(results[hit][2].combined)
     assert error.slot == 1
-    want = hcal.parity_status(error, results[hit][0])
-    status = await env.read(REG_PARITY_STATUS)
-    if status != want:
-        outcome.report(f"PARITY_STATUS 0x{status:08x}, expected 0x{want:08x}")
-    if not await env.read(REG_IRQ_STATUS) & IRQ_PARITY:
-        outcome.report("IRQ_STATUS.PARITY not set")
+    await check_parity_report(outcome, error, results[hit][0])
     if not int(dut.irq.value):
         outcome.report("irq low after the parity error")
     await env.write(REG_PARITY_STATUS, PARITY_VALID)

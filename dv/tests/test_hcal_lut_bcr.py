@@ -13,11 +13,12 @@ from model import hcal
 from model.chip import ChipModel, Commit
 from model.config import BankConfig
 from model.frames import Mode
-from model.lanepath import BCR_EFFECT, NUM_LANES, PHASES, SetupWrite
+from model.lanepath import BCR_EFFECT, PHASES, SetupWrite
 from tb.cases import seed_of
+from tb.env import model_inputs
 from test_failover import FailoverRun, failover_plan
 from test_hcal import HLUT_ACTIVE, HLUT_SHADOW, WAIT_MAX, WAIT_MIN, sparse_tables
-from test_lane_path import at_cycle, delays_for, restart_flags, restart_skip
+from test_lane_path import RESET_SYNC, at_cycle, delays_for, restart_flags, restart_skip
 
 LOOKUP_CYCLES = 8
 MERGED_MAX    = WAIT_MAX + LOOKUP_CYCLES
@@ -67,14 +68,7 @@ class PhaseMoveRun(FailoverRun):
 
     def run_model(self):
         self.origin = self.find_origin()
-        first, last = self.origin, max(self.pins)
-        words, valid, bcr = [], [], []
-        for cycle in range(first, last + 1):
-            data, lanes, pulse = self.pins[cycle][:3]
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - first)
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         plan = self.plan
         commit_bx = self.commit_bx
         if commit_bx is None:
@@ -85,6 +79,14 @@ class PhaseMoveRun(FailoverRun):
                   for cycle, value in self.offset_writes]
         self.result = model.run(words, valid, bcr, setup_writes=writes)
         return self.result
+
+    async def start_from_reset(self) -> Tuple[int, int]:
+        """Start with senders and a commit on the timer from reset. Returns the timer's first
+        cycle and the present crossing."""
+        await self.start()
+        origin = self.last_reset() + 1 + RESET_SYNC
+        now, self.commit_bx, self.arm_cycle = await self.env.start_from_reset(origin)
+        return origin, now
 
     async def set_offset_for(self, effect: int):
         """BCR_OFFSET equal to the BX ID that follows ``effect - 1``, so a restart in

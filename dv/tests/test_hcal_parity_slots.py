@@ -1,19 +1,15 @@
 # ============================================================================
 # test_hcal_parity_slots.py : match LUT parity errors in the outer slots
 # ============================================================================
-from dataclasses import replace
-
 import cocotb
 import numpy as np
 import pytest
 
 import sim
-from model import hcal, showers
-from model.frames import Mode
-from tb.cases import hcal_case_tables, seed_of
-from test_hcal import (IRQ_PARITY, PARITY_VALID, REG_IRQ_STATUS, REG_PARITY_STATUS, HcalPlan,
-                       case_image, check_frames, directed_cases, execute,
-                       expected_results, finish, hcal_bank, hcal_crossing, random_hcal_lanes)
+from model import hcal
+from tb.cases import seed_of
+from test_hcal import (PARITY_VALID, REG_PARITY_STATUS, check_frames, check_parity_report,
+                       directed_cases, finish, parity_run)
 
 HIT_CROSSING = 18
 FOUR_SLOTS   = "highest of four"
@@ -30,22 +26,8 @@ async def parity_errors_in_slots_0_and_3(dut):
     crossing is degraded.
     """
     rng = np.random.default_rng(seed_of("test_hcal_parity_slots", "parity_errors_in_slots_0_and_3"))
-    crossings = directed_cases()
-    route, lut = hcal_case_tables("directed")
-    case = next(item for item in crossings[0] if item.name == FOUR_SLOTS)
-    rows = {(slot, hcal.lut_row(case.address, case.ecal[case.routes[slot]][1])) for slot in (3, 0)}
-
-    lanes = []
-    for crossing in range(30):
-        if crossing == HIT_CROSSING:
-            lanes.append(hcal_crossing(case_image([case]), case.ecal))
-        else:
-            lanes.append(random_hcal_lanes(showers.shower_image(rng, showers=3), rng))
-    bad = [[(slot, row) in rows for row in range(hcal.LUT_ROWS)] for slot in range(hcal.SLOTS)]
-    bank = replace(hcal_bank(route, lut), hcal_parity_bad=bad)
-    plan = HcalPlan(Mode.HCAL, [bank], lanes, inject={0: rows}, irq_enable=IRQ_PARITY)
-    outcome = await execute(dut, plan)
-    results = expected_results(plan, outcome)
+    case = next(item for item in directed_cases()[0] if item.name == FOUR_SLOTS)
+    outcome, results = await parity_run(dut, rng, case, (3, 0), HIT_CROSSING)
     env = outcome.env
 
     reads = [crossing for crossing, (_, _, result, _) in enumerate(results) if result.parity_error]
@@ -54,12 +36,7 @@ async def parity_errors_in_slots_0_and_3(dut):
 
     error = hcal.first_parity_error(results[HIT_CROSSING][2].combined)
     assert {read.slot for read in results[HIT_CROSSING][2].combined[case.block].parity} == {0, 3}
-    want = hcal.parity_status(error, results[HIT_CROSSING][0])
-    status = await env.read(REG_PARITY_STATUS)
-    if status != want:
-        outcome.report(f"PARITY_STATUS 0x{status:08x}, expected 0x{want:08x}")
-    if not await env.read(REG_IRQ_STATUS) & IRQ_PARITY:
-        outcome.report("IRQ_STATUS.PARITY not set")
+    await check_parity_report(outcome, error, results[HIT_CROSSING][0])
     await env.write(REG_PARITY_STATUS, PARITY_VALID)
     finish(outcome)
 

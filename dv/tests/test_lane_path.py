@@ -18,7 +18,7 @@ from model.frames import Frame, Mode
 from model.lanepath import (BCR_EFFECT, CHECK_OFFSET, NUM_LANES, PHASES, RX_VALID_LAT,
                             consumed_lanes, counter_value, expected_types, latency_register)
 from tb.cases import seed_of, seeds_of
-from tb.env import BCR_PHASE, Delay, Env
+from tb.env import BCR_PHASE, Delay, Env, model_inputs
 from tb.serializer import Fault
 
 ECAL_LANES = [lane for lane, kind in enumerate(expected_types(Mode.ECAL)) if kind is not None]
@@ -132,14 +132,17 @@ class LanePath:
             self.images[key] = showers.crossing_payloads(towers, preshower, bipad)
         return self.images[key]
 
+    def frame_type(self, logical: int) -> int:
+        return expected_types(Mode.ECAL)[logical]
+
     def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
         logical = self.logical_of.get(lane)
         if logical is None:
             return None
         crossing -= self.base
         degraded = 1 if (lane, crossing) in self.sender_degraded else 0
-        return Frame(bx=bx, lane_id=logical, ftype=expected_types(Mode.ECAL)[logical],
-                     degraded=degraded, payload=self.payloads(crossing)[logical])
+        return Frame(bx=bx, lane_id=logical, ftype=self.frame_type(logical), degraded=degraded,
+                     payload=self.payloads(crossing)[logical])
 
     # ------------------------------------------------------------------------
     # Pins
@@ -176,6 +179,13 @@ class LanePath:
             await env.reset()
         self.regs, self.pins = previous.regs, previous.pins
         await self.configure()
+
+    async def start_after(self, previous: Optional["LanePath"]):
+        """Start afresh, or behind ``previous`` on its environment when there is one."""
+        if previous is None:
+            await self.start()
+        else:
+            await self.follow(previous)
 
     def lane_address(self, lane: int, offset: int) -> int:
         return self.regs.REG_LANE_BASE + self.regs.REG_LANE_STRIDE * lane + offset
@@ -298,14 +308,7 @@ class LanePath:
 
     def run_model(self):
         self.origin = self.find_origin()
-        first, last = self.origin, max(self.pins)
-        words, valid, bcr = [], [], []
-        for cycle in range(first, last + 1):
-            data, lanes, pulse = self.pins[cycle][:3]
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - first)
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         commit = Commit(arm_cycle=self.model_cycle(self.arm_cycle),
                         commit_bx=(self.plan.bcr_offset + self.commit_crossing) % self.plan.orbit)
         model = ChipModel(self.setup_config(), {0: BankConfig(), 1: self.bank()}, [commit])
@@ -496,12 +499,8 @@ async def first_bcr_mid_crossing(dut):
                            crossings=20)
         plan.delay = Delay(h_left=0, h_down=0, align=31, phase=9)
         plan.latencies = [12] * NUM_LANES
-        if previous is None:
-            run = LanePath(dut, plan)
-            await run.start()
-        else:
-            run = LanePath(dut, plan, previous.env)
-            await run.follow(previous)
+        run = LanePath(dut, plan, previous.env if previous else None)
+        await run.start_after(previous)
         previous = run
         await run.sync(phase=phase)
         await run.crossings(plan.crossings)

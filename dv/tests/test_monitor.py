@@ -12,7 +12,7 @@ from model import frames, showers, spy
 from model.frames import Mode, OutLane
 from tb import spy as access
 from tb.cases import seed_of
-from tb.env import BCR_EFFECT, Env, MAIN_TO_HEADER
+from tb.env import Env, MAIN_TO_HEADER
 from tb.serializer import Fault
 from tb.spy import CLEAR, SNAPSHOT, Pins
 
@@ -32,11 +32,7 @@ async def started(dut, seed: int, rng, images: dict, faults=(), zeroed=None) -> 
 
     ``zeroed`` collects the lanes that each fault zeroes, by crossing.
     """
-    env = Env(dut, seed=seed)
-    await env.start()
-    await env.reset()
-    await env.bcr()
-    await env.cycles(BCR_EFFECT + 3)
+    env = await access.started(dut, seed)
 
     def source(lane, crossing, bx):
         if crossing not in images:
@@ -303,11 +299,7 @@ def mode_hits(env):
 @cocotb.test()
 async def counted_modes(dut):
     """ECAL and HCAL crossings are counted at threshold 0, selector crossings are not."""
-    env = Env(dut, seed=seed_of("test_monitor", "counted_modes"))
-    await env.start()
-    await env.reset()
-    await env.bcr()
-    await env.cycles(BCR_EFFECT + 3)
+    env = await access.started(dut, seed_of("test_monitor", "counted_modes"))
     regs = env.regs
     pins = Pins(keep=False).attach(env)
     await env.write(regs.REG_MON_THRESHOLD, 0)

@@ -13,10 +13,11 @@ import sim
 from model import frames, selector
 from model.chip import OUT_CAND, OUT_MAXIMA, ChipModel, Commit
 from model.config import BankConfig
-from model.frames import Frame, FrameType, Mode
+from model.frames import FrameType, Mode
 from model.lanepath import NUM_LANES, PHASES
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
 from tb.cases import seed_of, seeds_of
+from tb.env import model_inputs
 from tb.serializer import Fault
 from test_lane_path import LanePath, Plan, random_plan
 
@@ -99,14 +100,8 @@ class SelectorPath(LanePath):
                                         for _ in range(NUM_LANES - len(SOURCE_LANES))])
         return self.images[crossing]
 
-    def source(self, lane: int, crossing: int, bx: int) -> Optional[Frame]:
-        logical = self.logical_of.get(lane)
-        if logical is None:
-            return None
-        crossing -= self.base
-        degraded = 1 if (lane, crossing) in self.sender_degraded else 0
-        return Frame(bx=bx, lane_id=logical, ftype=FrameType.MAXIMA, degraded=degraded,
-                     payload=self.payloads(crossing)[logical])
+    def frame_type(self, logical: int) -> int:
+        return FrameType.MAXIMA
 
     def bank(self) -> BankConfig:
         return self.banks[0]
@@ -168,13 +163,7 @@ class SelectorPath(LanePath):
         """Chip model over the recorded pins, with every commit of the run."""
         plan = self.plan
         self.origin = self.find_origin()
-        words, valid, bcr = [], [], []
-        for cycle in range(self.origin, max(self.pins) + 1):
-            data, lanes, pulse = self.pins[cycle][:3]
-            words.append([(data >> (32 * lane)) & 0xFFFFFFFF for lane in range(NUM_LANES)])
-            valid.append([(lanes >> lane) & 1 for lane in range(NUM_LANES)])
-            if pulse:
-                bcr.append(cycle - self.origin)
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle),
                           commit_bx=(plan.bcr_offset + self.commit_crossing) % plan.orbit)]
         commits += [Commit(arm_cycle=self.model_cycle(cycle), commit_bx=bx)

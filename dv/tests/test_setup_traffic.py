@@ -24,16 +24,13 @@ RESTART      = 32
 def offset_cycle(run: TrafficRun, lead: int = 3) -> int:
     """First cycle ``lead`` or more cycles away at schedule offset WRITE_OFFSET."""
     env = run.env
-    cycle = env.cycle + lead
-    while (env.timeline.locate(cycle)[1] - env.delay.phase) % PHASES != WRITE_OFFSET:
-        cycle += 1
-    return cycle
+    return env.next_cycle(lambda cycle: env.schedule_offset(cycle) == WRITE_OFFSET, lead)
 
 
-async def setup_write(run: TrafficRun, address: int, value: int, write: SetupWrite):
-    """One write completing at schedule offset WRITE_OFFSET, recorded for the model."""
+async def write_at(run: TrafficRun, address: int, value: int, write: SetupWrite,
+                   completes: int) -> int:
+    """A setup write whose second access cycle is ``completes``, recorded for the model."""
     bench = run.bench
-    completes = offset_cycle(run)
     access = await bench.write(address, value, setup=completes - 2)
     bench.check(not access.error and access.last == completes,
                 f"write 0x{value:08x} to {bench.map.name(address)}: PSLVERR "
@@ -43,15 +40,15 @@ async def setup_write(run: TrafficRun, address: int, value: int, write: SetupWri
     return access.last
 
 
+async def setup_write(run: TrafficRun, address: int, value: int, write: SetupWrite):
+    """One write completing at schedule offset WRITE_OFFSET, recorded for the model."""
+    return await write_at(run, address, value, write, offset_cycle(run))
+
+
 async def write_delay(run: TrafficRun, delay: Delay):
-    env = run.env
-    old = env.delay
     await setup_write(run, run.regs.REG_DELAY, delay.pack(),
                       SetupWrite(0, delay=(delay.h_left, delay.h_down, delay.align, delay.phase)))
-    if delay.phase != old.phase:
-        for monitor in env.monitors:
-            monitor.allow_gap((delay.phase - old.phase) % PHASES)
-    env.delay = delay
+    run.env.follow_delay(delay)
 
 
 async def write_orbit(run: TrafficRun, orbit: int):

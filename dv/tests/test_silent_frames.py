@@ -19,9 +19,10 @@ from test_commit_traffic import (ARM_LEAD, FRAME_WORDS, POOL, TWIN_LANE, TWIN_LO
                                  TrafficRun)
 from test_failover import FailoverRun, checked_range, failover_plan, finished
 from test_hcal_lut_bcr import PhaseMoveRun
-from test_lane_path import RESET_SYNC, at_cycle, delays_for
+from test_lane_path import at_cycle, delays_for
 from test_registers import (ARMED, BX_SYNCED, MAIN_TO_HEADER, PARITY_INJECT, PHASES, SHADOW_FREE,
                             started)
+from test_setup_traffic import crossings, write_at
 
 SPACING      = 36
 ORBIT_SPAN   = 500
@@ -200,59 +201,51 @@ def report(run: TrafficRun, verdict: Verdict, label: str, least: int = 50):
 # ----------------------------------------------------------------------------
 # Setup writes at a chosen schedule offset
 # ----------------------------------------------------------------------------
-def cycle_at(run: TrafficRun, accept: Callable[[int], bool], lead: int = 3) -> int:
-    cycle = run.env.cycle + lead
-    while not accept(cycle):
-        cycle += 1
-    return cycle
-
-
 def at_offset(run: TrafficRun, offset: int) -> Callable[[int], bool]:
-    env = run.env
-    return lambda cycle: (env.timeline.locate(cycle)[1] - env.delay.phase) % PHASES == offset
+    return lambda cycle: run.env.schedule_offset(cycle) == offset
 
 
 async def timed_write(run: TrafficRun, address: int, value: int, write: SetupWrite,
                       completes: int) -> int:
     """A setup write whose second access cycle is ``completes``, recorded for the model."""
-    bench = run.bench
-    access = await bench.write(address, value, setup=completes - 2)
-    bench.check(not access.error and access.last == completes,
-                f"write 0x{value:08x} to {bench.map.name(address)}: PSLVERR "
-                f"{int(access.error)}, completed in cycle {access.last}, due {completes}")
-    write.cycle = access.last
-    run.setup_writes.append(write)
-    crossing, phase = run.env.timeline.locate(access.last)
-    run.env.dut._log.info(f"{bench.map.name(address)} 0x{value:08x} written in cycle "
-                          f"{access.last}, phase {phase}, BX {run.env.timeline.bx(crossing)}")
-    return access.last
-
-
-async def delay_at_offset(run: TrafficRun, delay: Delay, offset: int) -> int:
-    env = run.env
-    old = env.delay
-    completes = cycle_at(run, at_offset(run, offset))
-    done = await timed_write(run, run.regs.REG_DELAY, delay.pack(),
-                             SetupWrite(0, delay=(delay.h_left, delay.h_down, delay.align,
-                                                  delay.phase)), completes)
-    if delay.phase != old.phase:
-        for monitor in env.monitors:
-            monitor.allow_gap((delay.phase - old.phase) % PHASES)
-    env.delay = delay
+    done = await write_at(run, address, value, write, completes)
+    crossing, phase = run.env.timeline.locate(done)
+    run.env.dut._log.info(f"{run.bench.map.name(address)} 0x{value:08x} written in cycle "
+                          f"{done}, phase {phase}, BX {run.env.timeline.bx(crossing)}")
     return done
 
 
-async def crossings(run: TrafficRun, count: int):
-    await run.env.cycles(PHASES * count)
+async def delay_at_offset(run: TrafficRun, delay: Delay, offset: int) -> int:
+    completes = run.env.next_cycle(at_offset(run, offset), 3)
+    done = await timed_write(run, run.regs.REG_DELAY, delay.pack(),
+                             SetupWrite(0, delay=(delay.h_left, delay.h_down, delay.align,
+                                                  delay.phase)), completes)
+    run.env.follow_delay(delay)
+    return done
+
+
+async def orbit_at(run: TrafficRun, orbit: int, completes: int) -> int:
+    """ORBIT_LEN written for the block and its senders alike, from the next crossing on."""
+    timeline = run.env.timeline
+    done = await timed_write(run, run.regs.REG_ORBIT_LEN, orbit, SetupWrite(0, orbit_len=orbit),
+                             completes)
+    timeline.set_orbit(orbit, timeline.locate(done)[0] + 1)
+    run.orbit = orbit
+    return done
 
 
 async def quiet_run(dut, name: str, mode: int = Mode.ECAL, orbit: int = 211,
                     offset: int = 9, slack: int = 1) -> TrafficRun:
-    """Traffic with no BCR after the first, every read delay one crossing longer than needed."""
+    """Traffic with no BCR after the first, every read delay one crossing longer than needed.
+
+    The run is started and has settled past its first read.
+    """
     bench = await started(dut)
     run = TrafficRun(bench, mode, seed_of(MODULE, name), orbit, offset, natural_bcr=False)
     base = run.delay
     run.delay = Delay(base.h_left + slack, base.h_down + slack, base.align + slack, base.phase)
+    await run.start()
+    await crossings(run, run.delay.align + 4)
     return run
 
 
@@ -275,8 +268,6 @@ WRITE_OFFSETS = list(range(8)) + [8, 9, 9, 8]
 async def release_phase_every_offset(dut):
     """RELEASE_PHASE raised and lowered at every schedule offset, the last two twice each."""
     run = await quiet_run(dut, "release_phase_every_offset")
-    await run.start()
-    await crossings(run, run.delay.align + 4)
     env = run.env
 
     lowered = []
@@ -303,8 +294,6 @@ async def release_phase_every_offset(dut):
 async def delays_every_offset(dut):
     """H_LEFT, H_DOWN and ALIGN grown and shrunk back at every schedule offset."""
     run = await quiet_run(dut, "delays_every_offset")
-    await run.start()
-    await crossings(run, run.delay.align + 4)
     base = run.delay
     grown = Delay(base.h_left + 1, base.h_down + 3, min(base.align + 9, 31), base.phase)
     for index, offset in enumerate(WRITE_OFFSETS):
@@ -328,20 +317,13 @@ async def orbit_write(run: TrafficRun, orbit: int, low: int, high: int) -> int:
         crossing, phase = timeline.locate(cycle)
         return phase == 3 and low <= timeline.bx(crossing) < high
 
-    completes = cycle_at(run, fits, lead=4)
-    done = await timed_write(run, run.regs.REG_ORBIT_LEN, orbit, SetupWrite(0, orbit_len=orbit),
-                             completes)
-    timeline.set_orbit(orbit, timeline.locate(done)[0] + 1)
-    run.orbit = orbit
-    return done
+    return await orbit_at(run, orbit, env.next_cycle(fits, 4))
 
 
 @cocotb.test()
 async def orbit_below_bx(dut):
     """ORBIT_LEN written below the present BX ID twice, then raised again."""
     run = await quiet_run(dut, "orbit_below_bx", orbit=211, offset=9)
-    await run.start()
-    await crossings(run, run.delay.align + 4)
     history = [(0, run.orbit)]
     for orbit, low, high in ((97, 150, 200), (64, 80, 96), (150, 0, 64)):
         done = await orbit_write(run, orbit, low, high)
@@ -374,8 +356,6 @@ async def orbit_below_bx(dut):
 async def orbit_before_halo_checks(dut):
     """ORBIT_LEN changed, above the BX ID, at the schedule offsets before the halo checks."""
     run = await quiet_run(dut, "orbit_before_halo_checks", orbit=211, offset=9)
-    await run.start()
-    await crossings(run, run.delay.align + 4)
     env = run.env
     history = [(0, run.orbit)]
     for index, offset in enumerate((0, 7, 0, 7)):
@@ -386,10 +366,7 @@ async def orbit_before_halo_checks(dut):
             crossing, _ = timeline.locate(cycle)
             return at_offset(run, offset)(cycle) and timeline.bx(crossing) < 150
 
-        done = await timed_write(run, run.regs.REG_ORBIT_LEN, orbit,
-                                 SetupWrite(0, orbit_len=orbit), cycle_at(run, fits))
-        timeline.set_orbit(orbit, timeline.locate(done)[0] + 1)
-        run.orbit = orbit
+        done = await orbit_at(run, orbit, env.next_cycle(fits, 3))
         history.append((done, orbit))
         await crossings(run, SPACING)
     await finish_quiet(run)
@@ -401,8 +378,6 @@ async def orbit_before_halo_checks(dut):
 async def orbit_after_commit(dut):
     """ORBIT_LEN written right after a commit fires, while the old bank is still in use."""
     run = await quiet_run(dut, "orbit_after_commit", orbit=211, offset=9)
-    await run.start()
-    await crossings(run, run.delay.align + 4)
     bench, env, regs = run.bench, run.env, run.regs
     timeline = env.timeline
     history = [(0, run.orbit)]
@@ -420,10 +395,7 @@ async def orbit_after_commit(dut):
         def fits(cycle: int) -> bool:
             return cycle > fire and timeline.locate(cycle)[1] == 3
 
-        done = await timed_write(run, regs.REG_ORBIT_LEN, orbit, SetupWrite(0, orbit_len=orbit),
-                                 cycle_at(run, fits))
-        timeline.set_orbit(orbit, timeline.locate(done)[0] + 1)
-        run.orbit = orbit
+        done = await orbit_at(run, orbit, env.next_cycle(fits, 3))
         history.append((done, orbit))
         await bench.expect(regs.REG_STATUS, 0, mask=SHADOW_FREE, what="old bank still in use")
         await crossings(run, SPACING)
@@ -577,18 +549,8 @@ async def selector_restart(dut, gap: int):
                          source_kind=0x0F0F, sel_slots=list(SELECTOR_SLOTS))
     plan.delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
     run = PhaseMoveRun(dut, plan)
-    await run.start()
-    env, regs = run.env, run.regs
-
-    # the timer from reset is the first segment of the bench timeline
-    origin = run.last_reset() + 1 + RESET_SYNC
-    env.timeline.segments = [(0, origin, 0)]
-    now, _ = env.timeline.locate(env.cycle)
-    env.serializer.start(now + 2)
-    run.commit_bx = now + 8
-    await env.write(regs.REG_COMMIT_BX, run.commit_bx)
-    await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
-    run.arm_cycle = env.cycle
+    origin, now = await run.start_from_reset()
+    env = run.env
 
     start = origin + PHASES * (now + 30)
     phase = gap - bcr_lead(env, start)

@@ -1,7 +1,7 @@
 # ============================================================================
 # test_spy.py : spy capture and inject playback at the pins
 # ============================================================================
-from typing import List, Optional
+from typing import List
 
 import cocotb
 import numpy as np
@@ -13,8 +13,9 @@ from model.config import BankConfig
 from model.frames import Mode, OutLane
 from tb import spy as access
 from tb.cases import seed_of
-from tb.env import BCR_EFFECT, RESET_RELEASE, Env
-from tb.spy import CAPTURE, CAPTURING, PLAYBACK, PLAYING, TRIGGERED, WRAPPED, Pins
+from tb.env import BCR_EFFECT, RESET_RELEASE
+from tb.spy import (CAPTURE, CAPTURING, PLAYBACK, PLAYING, TRIGGERED, WRAPPED, Pins, local_bx,
+                    local_phase, random_capture, recorded, started)
 
 # ----------------------------------------------------------------------------
 # Setup
@@ -27,25 +28,6 @@ LATENCIES       = (0, 3, 9, 12, 17)
 SAMPLED_ROWS    = 10
 SPY_WAITS       = 2
 SYNC_LOCKED     = 2
-
-
-async def started(dut, seed: int, orbit: Optional[int] = None) -> Env:
-    env = Env(dut, seed=seed)
-    await env.start()
-    await env.reset()
-    if orbit is not None:
-        await env.set_orbit(length=orbit)
-    await env.bcr()
-    await env.cycles(BCR_EFFECT + 3)
-    return env
-
-
-def local_bx(env):
-    return lambda cycle: env.timeline.bx(env.timeline.locate(cycle)[0])
-
-
-def local_phase(env):
-    return lambda cycle: env.timeline.locate(cycle)[1]
 
 
 async def check_window(env, pins: Pins, window: spy.Window, rng, errors: list):
@@ -84,11 +66,8 @@ async def check_window(env, pins: Pins, window: spy.Window, rng, errors: list):
 async def capture_on_orbit_wrap(dut):
     """A trigger on BX 0 after the wrap of a short orbit closes a wrapped window."""
     seed = seed_of("test_spy", "capture_on_orbit_wrap")
-    env = await started(dut, seed, orbit=SHORT_ORBIT)
+    env, rng, pins = await random_capture(dut, seed, orbit=SHORT_ORBIT)
     regs = env.regs
-    rng = np.random.default_rng(seed)
-    pins = Pins().attach(env)
-    cocotb.start_soon(access.drive_random(env, rng))
     post = 177
 
     await env.write(regs.REG_SPY_TRIGGER_BX, 0)
@@ -111,11 +90,8 @@ async def capture_on_orbit_wrap(dut):
 async def capture_without_trigger(dut):
     """A trigger BX past the orbit runs a ring until CAPTURE is cleared."""
     seed = seed_of("test_spy", "capture_without_trigger")
-    env = await started(dut, seed)
+    env, rng, pins = await random_capture(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(seed)
-    pins = Pins().attach(env)
-    cocotb.start_soon(access.drive_random(env, rng))
     staged = 0x5A5A1234
 
     await env.write(regs.REG_SPY_DATA0, staged)
@@ -154,11 +130,8 @@ async def capture_without_trigger(dut):
 async def capture_rearmed(dut):
     """SPY_TRIGGER_BX and SPY_POST written during a capture, before and after the trigger."""
     seed = seed_of("test_spy", "capture_rearmed")
-    env = await started(dut, seed)
+    env, rng, pins = await random_capture(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(seed)
-    pins = Pins().attach(env)
-    cocotb.start_soon(access.drive_random(env, rng))
     orbit = env.timeline.orbit
     writes = []
 
@@ -191,11 +164,8 @@ async def capture_rearmed(dut):
 async def stop_meets_last_cycle(dut):
     """A stop write in the last captured cycle keeps TRIGGERED, one a cycle earlier does not."""
     seed = seed_of("test_spy", "stop_meets_last_cycle")
-    env = await started(dut, seed)
+    env, rng, pins = await random_capture(dut, seed, keep=False)
     regs = env.regs
-    rng = np.random.default_rng(seed)
-    pins = Pins(keep=False).attach(env)
-    cocotb.start_soon(access.drive_random(env, rng))
     post = 40
 
     # cycles from the call of a write to the cycle in which it completes
@@ -295,10 +265,8 @@ def compare_maxima(env, expected_lanes, since: int, bank: BankConfig, errors: li
 async def inject_showers(dut):
     """Injected shower frames give the model's maxima with and without live lanes."""
     seed = seed_of("test_spy", "inject_showers")
-    env = await started(dut, seed)
+    env, rng, pins = await recorded(dut, seed, keep=False)
     regs = env.regs
-    rng = np.random.default_rng(seed)
-    pins = Pins(keep=False).attach(env)
     tower_lanes = list(range(TOWER_LANES))
     images, stored = pattern_lanes(rng, tower_lanes)
     live_images = {}
@@ -449,10 +417,8 @@ def source_maxima(rng, count: int) -> List[List[int]]:
 async def inject_selector(dut):
     """Maxima of ECAL showers played into selector lanes give the model's candidates."""
     seed = seed_of("test_spy", "inject_selector")
-    env = await started(dut, seed)
+    env, rng, pins = await recorded(dut, seed, keep=False)
     regs = env.regs
-    rng = np.random.default_rng(seed)
-    pins = Pins(keep=False).attach(env)
     source_lanes = list(range(SELECTOR_SOURCES))
     crossings = spy.PLAY_ROWS // frames.FRAME_WORDS
     pool = source_maxima(rng, 12)

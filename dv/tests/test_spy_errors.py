@@ -11,8 +11,7 @@ import sim
 from model import frames, spy
 from model.frames import Mode, OutLane
 from tb import spy as access
-from tb.env import BCR_EFFECT, Env
-from tb.spy import PLAYBACK, Pins
+from tb.spy import PLAYBACK, Pins, local_bx, local_phase, started
 from tb.cases import seed_of
 
 # ----------------------------------------------------------------------------
@@ -32,23 +31,6 @@ FRAMES          = spy.PLAY_ROWS // frames.FRAME_WORDS
 # away from every frame that the tests spoil
 QUIET_ROW       = 150
 RELOCKED_ROW    = 200
-
-
-async def started(dut, seed: int) -> Env:
-    env = Env(dut, seed=seed)
-    await env.start()
-    await env.reset()
-    await env.bcr()
-    await env.cycles(BCR_EFFECT + 3)
-    return env
-
-
-def local_bx(env):
-    return lambda cycle: env.timeline.bx(env.timeline.locate(cycle)[0])
-
-
-def local_phase(env):
-    return lambda cycle: env.timeline.locate(cycle)[1]
 
 
 def pattern(rng) -> Dict[int, List[int]]:
@@ -103,6 +85,19 @@ async def check_locked(env):
         assert status & 3 == SYNC_LOCKED, f"lane {lane} not locked on the pattern: 0x{status:08x}"
 
 
+async def count_two_loops(env, first: int) -> int:
+    """Lock on the pattern, clear the counters at QUIET_ROW and let two loops play.
+
+    Returns the loop of the clear.
+    """
+    await env.until(row_cycle(first, 2, 0))
+    await check_locked(env)
+    loop = await at_row(env, first, QUIET_ROW)
+    await env.write(env.regs.REG_CONTROL, COUNTER_CLEAR)
+    await env.until(row_cycle(first, loop + 2, QUIET_ROW))
+    return loop
+
+
 async def read_counter(env, lane: int, counter: int) -> int:
     return await env.read(env.lane_address(lane, counter))
 
@@ -153,12 +148,7 @@ async def kept_crc_errors(dut):
     assert await env.read(regs.REG_SPY_CRC_KEEP) == TOWER_MASK
     first = await start_playback(env, pins, stored)
 
-    # lock, then count two whole loops
-    await env.until(row_cycle(first, 2, 0))
-    await check_locked(env)
-    loop = await at_row(env, first, QUIET_ROW)
-    await env.write(regs.REG_CONTROL, COUNTER_CLEAR)
-    await env.until(row_cycle(first, loop + 2, QUIET_ROW))
+    loop = await count_two_loops(env, first)
     await env.write(regs.REG_SPY_CRC_KEEP, 0)
     switched = pins.last_write(regs.REG_SPY_CRC_KEEP)
     await env.until(row_cycle(first, loop + 4, QUIET_ROW))
@@ -200,11 +190,7 @@ async def valid_gaps(dut):
     assert await env.read(regs.REG_SPY_GAP) == word_gap
     first = await start_playback(env, pins, stored)
 
-    await env.until(row_cycle(first, 2, 0))
-    await check_locked(env)
-    loop = await at_row(env, first, QUIET_ROW)
-    await env.write(regs.REG_CONTROL, COUNTER_CLEAR)
-    await env.until(row_cycle(first, loop + 2, QUIET_ROW))
+    loop = await count_two_loops(env, first)
     assert await read_counter(env, lane, regs.LANE_CNT_CRC) == 2
     assert await read_counter(env, lane, regs.LANE_CNT_LOCK_LOSS) == 0
     for other in range(TOWER_LANES):

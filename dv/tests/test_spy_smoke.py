@@ -10,19 +10,12 @@ import sim
 from model import frames
 from model.frames import FrameType, Mode, OutLane
 from tb.cases import playback_towers, seed_of
-from tb.env import BCR_EFFECT, Env
+from tb.spy import (CAPTURE, CAPTURING, CLEAR, PLAYBACK, PLAYING, SNAPSHOT, TRIGGERED, WRAPPED,
+                    read_row, started, write_row)
 
 # ----------------------------------------------------------------------------
 # Values from the interface specification
 # ----------------------------------------------------------------------------
-CAPTURE         = 1 << 0
-PLAYBACK        = 1 << 1
-CAPTURING       = 1 << 0
-TRIGGERED       = 1 << 1
-WRAPPED         = 1 << 2
-PLAYING         = 1 << 3
-SNAPSHOT        = 1 << 0
-CLEAR           = 1 << 1
 ROWS            = 256
 PLAY_ROWS       = 250
 OUTPUT_RAM      = 3
@@ -34,33 +27,8 @@ POST            = 100
 SAMPLED_ROWS    = 12
 
 
-async def started(dut, seed: int) -> Env:
-    env = Env(dut, seed=seed)
-    await env.start()
-    await env.reset()
-    await env.bcr()
-    await env.cycles(BCR_EFFECT + 3)
-    return env
-
-
 def cycle_word(cycle: int, lane: int) -> int:
     return ((cycle & 0x7FFFFFF) << 5) | lane
-
-
-async def read_row(env: Env, ram: int, row: int) -> int:
-    regs = env.regs
-    await env.write(regs.REG_SPY_ADDR, ram << 8 | row)
-    value = 0
-    for word in range(8):
-        value |= await env.read(regs.REG_SPY_DATA0 + 4 * word) << (32 * word)
-    return value
-
-
-async def write_row(env: Env, ram: int, row: int, value: int):
-    regs = env.regs
-    await env.write(regs.REG_SPY_ADDR, ram << 8 | row)
-    for word in range(8):
-        await env.write(regs.REG_SPY_DATA0 + 4 * word, (value >> (32 * word)) & frames.WORD_MASK)
 
 
 # ----------------------------------------------------------------------------
