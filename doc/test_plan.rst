@@ -288,6 +288,9 @@ played valid bit) and m27 (the down-point failover latch) left when the playback
 behind the receiver's input register and the failover latches took the drop rule at a commit, and
 a second top-up draw then gave the aligner row m42. Row m42 (the aligner's tag read decode) left
 when the tag read strobe moved into the BX timer, and a third top-up draw gave the aligner row m43.
+Row m06 (the particle ID's degraded bit carried from one block pair to the next) left when the
+crossing header moved to a shift chain of its own, and a fourth top-up draw gave the particle ID
+row m44.
 
 3.1 Draw
 --------
@@ -402,7 +405,8 @@ the change, or around the right-hand side of the line's assignment. The copied m
 ``epc_mutant_sel`` from the plusarg ``+EPC_MUTANT=<row>`` and selects no mutant without it. The
 copy is built once, and every run of a row passes its plusarg through ``EPC_PLUSARGS``. A generate
 condition must be constant, so a row on such a line (m05) gets a copy and build of its own with
-the fault written in.
+the fault written in. So does a row whose change sits in neither round brackets nor an assignment
+on its line (m44, the continuation line of a concatenation).
 
 Every catching test is also run once on each copy with no mutant selected, as its baseline. A row
 whose baseline fails fails the target. A failing test kills the mutant, and that includes a bound
@@ -456,12 +460,6 @@ the test drawn for its unit was given the test named in its result.
      - Invert condition
      - ``cluster`` unit ``random_masks_3x3``
      - Killed, built alone
-   * - m06
-     - Particle ID
-     - Data
-     - Swap and/or
-     - ``test_cluster_path.py::pid_lut_and_erase``
-     - Killed
    * - m07
      - Output framer
      - Control
@@ -666,12 +664,17 @@ the test drawn for its unit was given the test named in its result.
      - Change compare
      - ``test_lane_path.py::lane_errors``
      - Killed
+   * - m44
+     - Particle ID
+     - Data
+     - Constant by one
+     - ``test_cluster_path.py::pid_lut_and_erase``
+     - Killed, built alone
 
-The last run of the whole table was the one in ``bash .ci/run`` from a clean checkout on an idle
-eight-core machine, where ``make mutants`` runs beside ``make coverage``. It took 453 s of wall time
-and 1,750 s of processor time, killed all 31 active rows, and all eight proofs of the waived rows
-passed. Most of the processor time goes to the eqy proofs and the
-``epc_top`` build, while a mutant run takes 2 to 20 s, because a killed mutant fails early.
+The last run of the whole table was ``make mutants JOBS=2`` on an eight-core machine shared with
+layout runs. It took 596 s of wall time and 1,417 s of processor time, killed all 31 active rows,
+and all eight proofs of the waived rows passed. Most of the processor time goes to the eqy proofs
+and the ``epc_top`` builds, while a mutant run takes 2 to 20 s, because a killed mutant fails early.
 
 3.4 Equivalent rows
 -------------------
@@ -722,8 +725,8 @@ the APB and setup state as one partition with eqy's SAT strategy.
      - The maximum finder group index is read only with its stage valid, which is low until a
        stream word has loaded both.
 
-The requirements allow two waived rows, so ``make mutants`` fails with eight. The shortfall is
-listed in the known issues.
+The requirements allow two waived rows, so ``make mutants`` reports the eight as a missed target.
+The shortfall is listed in the known issues.
 
 4. Coverage
 ===========
