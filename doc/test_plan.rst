@@ -189,6 +189,7 @@ them.
        lane ID of the model's frame, ``out_valid`` must stay high, and every frame that is not cut
        must equal the model, apart from one in flight between the pulse and the restart. One case
        per mode and gap, with a reset before each release phase
+   * - ``dv/tests/test_bcr_sync.py``
      - The cycle of a BCR seen through LANE_STATUS of probe lanes whose headers reach the pins from
        the pulse to the second crossing after it, for a first BCR in phases 4 and 8 (BX_SYNCED read
        two and three cycles after the pulse), a natural BCR in phase 7, a BCR in phase 9, two
