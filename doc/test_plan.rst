@@ -112,6 +112,12 @@ them.
        from the spare, and selector crossings restarted early by the first BCR. Every clean frame
        must equal the model, and no crossing may be repeated or skipped between clean frames. The
        header of the selector crossing cut by the BCR must equal the model's
+   * - ``dv/tests/test_delay_dead_lane.py``
+     - DELAY writes that lower ALIGN by one, by three to seven and to H_DOWN + 1, and ORBIT_LEN
+       moved between 64 and 96, under shower traffic in ECAL, HCAL and selector mode, with a lane
+       silent or sending bad CRC words from 0 to 14 crossings after the write. Every frame is compared
+       with the model, and every crossing that a dead lane did not send whole must be degraded with
+       its towers zero. Two lowering writes at offset 9 leave a dead lane's slot to the discard alone
    * - ``dv/tests/test_cut_header_pid.py``
      - ECAL and HCAL crossings with showers cut by the first BCR, which starts the next crossing 3,
        6, 8 or 9 cycles later under the next epoch. Every maxima and candidate header around the
