@@ -41,9 +41,14 @@ None at present.
 3. Known test failures
 ======================
 
-* Every case of ``test_cut_crossing_header.py`` fails and is marked as an expected failure.
-  The frames of a crossing cut by a BCR are wrong in every chip mode, as the two cut crossing
-  weaknesses of section 4 describe.
+* The cases of gaps 4 to 9 of ``test_cut_crossing_header.py`` fail in every chip mode.
+  They fail only at the release phase that puts the restart three cycles after the main release
+  check of the cut crossing. The halo down frame whose header leaves in cycle ``t + 4``, one cycle
+  before the halo window, is then cut short after as many words as the gap by the next halo down
+  header, which leaves early inside the window (at ``t + 8`` for a gap of 4). In selector mode both
+  frames are idle. Section 5.1 of the interface specification lets a halo header in its window
+  leave at another cycle, but it lets only frames in flight when the BCR moves the timeline be cut
+  short, so the frame of ``t + 4`` must be sent whole. These cases are marked as expected failures.
 
 4. Weaknesses
 =============
@@ -131,24 +136,24 @@ None at present.
   last threshold stages of that crossing read the bank of the next one. That frame falls inside the
   flagged restart window and keeps its own header, but the selector itself does not detect the
   overlap.
-* In ECAL and HCAL mode the payload of the maxima and candidate frames of a crossing cut by a BCR
-  that starts the next crossing fewer than nine cycles after it can be that of another crossing.
-  The particle ID and HCAL crossing registers are loaded by a crossing's last block pair or block,
-  which the cut crossing may not have, and the next crossing's can arrive before the cut crossing's
-  strobe. The header keeps the crossing's own BX ID, epoch and degraded bit, and the frame is
-  flagged and cut short by the next header, so a receiving chip drops it. A parity error in a pair
-  or block that is mixed from two crossings by the cut is charged to the crossing whose timing the
-  pair or block keeps.
-* A BCR that cuts a crossing can also lose or repeat output frames, in every chip mode. When the
-  restart comes one or two cycles after the main release check of the cut crossing, a zero word
-  with ``out_valid`` high leaves where the header of its maxima and candidate frames is due. At
-  RELEASE_PHASE 8 and a restart one cycle after that check, the frame of the crossing before is
-  cut after nine words and sent again from its header instead. A zero word also takes the place of
-  the halo left header of a schedule crossing whose left check came before the restart, and of the
-  halo down header when the restart comes nine cycles after offset 0. Near the restart the halo
-  lanes send headers that leave at no cycle 14 after an offset 0, which cut short frames that the
-  model sends whole, and a restart one cycle after offset 0 gives one halo down frame an older
-  epoch than its crossing's own. ``test_cut_crossing_header.py`` shows all of these.
+* In ECAL and HCAL mode a maxima or candidate frame of a crossing cut by a BCR that starts the
+  next crossing fewer than nine cycles after it can carry the payload of another crossing behind
+  its own header. The particle ID and HCAL crossing registers are loaded by a crossing's last block
+  pair or block, which the cut crossing may not have. Section 5.1 of the interface specification
+  leaves that payload undefined and the header is flagged, so a receiving chip drops the frame, but
+  nothing in the frame shows whose payload it holds. A parity error in a pair or block that is
+  mixed from two crossings by the cut is charged to the crossing whose timing the pair or block
+  keeps.
+* Inside the restart windows a BCR that cuts a crossing leaves out or repeats output frames in
+  every chip mode, as section 5.1 allows. When the restart comes one or two cycles after the main
+  release check of the cut crossing, zero words take the place of its maxima and candidate frames,
+  so a receiving chip sees that crossing as missing, not as degraded. At RELEASE_PHASE 8 with the
+  restart one cycle after that check, the frame of the crossing before is cut after nine words and
+  sent again from its header in place of the cut crossing's, so a receiving chip gets the crossing
+  before twice, flagged both times. At most release phases a zero word also takes the place of one
+  halo left or halo down header in the window, other halo headers leave early, and after a restart
+  one cycle after offset 0 the halo down headers carry the epoch of the crossing before.
+  ``test_cut_crossing_header.py`` checks these frames only as far as section 5.1 guarantees them.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
 * The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an

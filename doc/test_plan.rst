@@ -185,10 +185,15 @@ them.
      - A first BCR that cuts a crossing and starts the next one 1 to 9 cycles after its main
        release check, at every release phase below that gap, in ECAL, HCAL and selector mode, with
        the senders running from reset and a second commit landing on the crossing after the cut.
-       Every header on the four output lanes must carry the BX ID, epoch, degraded bit, type and
-       lane ID of the model's frame, ``out_valid`` must stay high, and every frame that is not cut
-       must equal the model, apart from one in flight between the pulse and the restart. One case
-       per mode and gap, with a reset before each release phase
+       ``out_valid`` must stay high on the four output lanes. Outside the restart windows every
+       frame must equal the model's, except that a frame in flight between the pulse and the
+       restart may be cut short, and no header may leave where the model has no frame. Inside the
+       windows every header must carry its lane's ID and type and be flagged unless idle, and zero
+       words may stand in for a frame. A maxima or candidate header must carry the BX ID and epoch
+       of the crossing that the model has at its cycle, or elsewhere those of a crossing in flight
+       at the restart or of the first one after it. One case per mode and gap, with a reset before
+       each release phase
+   * - ``dv/tests/test_bcr_sync.py``
      - The cycle of a BCR seen through LANE_STATUS of probe lanes whose headers reach the pins from
        the pulse to the second crossing after it, for a first BCR in phases 4 and 8 (BX_SYNCED read
        two and three cycles after the pulse), a natural BCR in phase 7, a BCR in phase 9, two

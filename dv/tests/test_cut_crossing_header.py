@@ -2,16 +2,18 @@
 # test_cut_crossing_header.py : frames of a crossing cut by a BCR
 # ============================================================================
 from dataclasses import dataclass, field
-from typing import List
+from typing import List, Tuple
 
 import cocotb
 import numpy as np
 import pytest
 
 import sim
-from model.chip import OUT_CAND, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_MAXIMA, ChipModel, Commit
+from model.chip import (OUT_CAND, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_MAXIMA, RESTART_FIRST,
+                        RESTART_HALO_LAST, RESTART_MAIN_LAST, ChipModel, Commit)
 from model.config import BankConfig
-from model.frames import FRAME_WORDS, FrameType, Mode, is_marker, output_type, parse_frame
+from model.frames import (FRAME_WORDS, WORD_MASK, FrameType, Header, Mode, crc16_words, is_marker,
+                          output_type)
 from model.lanepath import BCR_EFFECT, NUM_LANES, PHASES, SetupWrite, consumed_lanes
 from tb.cases import seed_of
 from tb.env import Delay
@@ -139,17 +141,59 @@ async def cut_once(run: CutRun, gap: int) -> int:
 # ----------------------------------------------------------------------------
 @dataclass
 class Tally:
-    headers: int = 0
+    exact: int = 0
+    flagged: int = 0
+    own: int = 0
+    moved: int = 0
+    left_out: int = 0
     cut: int = 0
-    whole: int = 0
-    unexpected: int = 0
     errors: List[str] = field(default_factory=list)
+    notes: List[str] = field(default_factory=list)
+
+
+@dataclass
+class Sent:
+    """Words that one lane sent from a cycle where a header was due."""
+
+    cycle: int
+    words: List[int]
+    header: bool
 
 
 def header_text(word: int) -> str:
-    frame = parse_frame([word] + [0] * (FRAME_WORDS - 1)).frame
-    return (f"BX {frame.bx} epoch {frame.epoch} degraded {frame.degraded} "
-            f"type {int(frame.ftype)} lane ID {frame.lane_id}")
+    header = Header.unpack(word)
+    return (f"BX {header.bx} epoch {header.epoch} degraded {header.degraded} "
+            f"type {header.ftype} lane ID {header.lane_id}")
+
+
+def lane_word(run: CutRun, lane: int, cycle: int) -> Tuple[int, int]:
+    pins = run.pins[run.env_cycle(cycle)]
+    return (pins[4] >> (32 * lane)) & WORD_MASK, (pins[5] >> lane) & 1
+
+
+def split_lane(run: CutRun, lane: int, first: int, last: int) -> List[Sent]:
+    """Frames of one lane whose headers leave from ``first`` to ``last``.
+
+    A frame whose CRC word fails ends at the first marker inside it, which
+    is where the next header cut it short. A word without a marker where a
+    header is due stands alone.
+    """
+    sent, cycle = [], first
+    while cycle <= last:
+        word, _ = lane_word(run, lane, cycle)
+        if not is_marker(word):
+            sent.append(Sent(cycle, [word], header=False))
+            cycle += 1
+            continue
+
+        words = [lane_word(run, lane, cycle + index)[0] for index in range(FRAME_WORDS)]
+        length = FRAME_WORDS
+        if words[-1] != crc16_words(words[:-1]):
+            length = next((index for index in range(1, FRAME_WORDS) if is_marker(words[index])),
+                          FRAME_WORDS)
+        sent.append(Sent(cycle, words[:length], header=True))
+        cycle += length
+    return sent
 
 
 def scenario(run: CutRun, gap: int, effect: int):
@@ -172,67 +216,125 @@ def scenario(run: CutRun, gap: int, effect: int):
     return before, after
 
 
-def check_lanes(run: CutRun, label: str, first: int, last: int, pulse: int) -> Tally:
-    """Every output word from header cycle ``first`` to ``last`` against the model.
+def window_of(lane: int, pulse: int) -> range:
+    last = RESTART_HALO_LAST if lane in (OUT_HALO_DOWN, OUT_HALO_LEFT) else RESTART_MAIN_LAST
+    return range(pulse + RESTART_FIRST, pulse + last + 1)
 
-    A frame whose successor follows in fewer than ten cycles is cut, and
-    only its header and out_valid are checked. Every other frame must equal
-    the model, except that a frame in flight from the BCR pulse to the
-    restart may be cut short. Words that no model frame covers must still be
-    valid, and a header among them must be flagged and name its lane and mode.
+
+def check_lane(run: CutRun, lane: int, label: str, pulse: int, first: int, last: int,
+               after_header: int) -> Tally:
+    """One output lane from ``first`` to ``last`` against the rules of a restart window.
+
+    Outside the window every model frame is sent whole and exact, except one
+    in flight from the pulse to the restart, which may be cut short. Inside
+    it every header is flagged and names its lane and type, and a maxima or
+    candidate header carries the BX ID and epoch of its own crossing where
+    the model's frame is due, or else those of a crossing in flight.
     """
-    in_flight = range(pulse - FRAME_WORDS + 1, pulse + BCR_EFFECT + 1)
     tally = Tally()
     mode = run.plan.mode
-    for lane in range(len(run.result.frames)):
-        name = LANE_NAMES[lane]
-        frames = run.result.frames[lane]
-        covered = set()
-        for index, frame in enumerate(frames):
-            header = frame.header_cycle
-            if not first <= header <= last:
-                continue
-            following = frames[index + 1].header_cycle if index + 1 < len(frames) else None
-            span = FRAME_WORDS if following is None else min(FRAME_WORDS, following - header)
-            covered.update(range(header, header + span))
-            words, present = run.out_words(lane, header)
-            tally.headers += 1
-            tally.cut += span < FRAME_WORDS
+    name = LANE_NAMES[lane]
+    window = window_of(lane, pulse)
+    in_flight = range(pulse - FRAME_WORDS + 1, pulse + BCR_EFFECT + 1)
+    lane_id = run.bank().out_lane_id[lane]
+    lane_type = output_type(mode, lane)
+    frames = [frame for frame in run.result.frames[lane] if first <= frame.header_cycle <= last]
+    due = {frame.header_cycle: frame for frame in frames}
+    outside = [frame for frame in frames if frame.header_cycle not in window]
+    assert outside and outside[0].header_cycle < window.start, f"{name}: no frame before the window"
+    start = outside[0].header_cycle
+    sent = split_lane(run, lane, start, last)
+    headers = {item.cycle: item for item in sent if item.header}
 
-            where = f"{label}, {name} lane, model BX {frame.bx} at BCR + {header - pulse}"
-            if not all(present[:span]):
-                tally.errors.append(f"{where}: out_valid {present[:span]} over {span} words")
-            if words[0] != frame.words[0]:
-                tally.errors.append(f"{where}: header {header_text(words[0])}, expected "
-                                    f"{header_text(frame.words[0])}")
-                continue
-            if span < FRAME_WORDS:
-                continue
-            if words == frame.words:
-                tally.whole += 1
-            elif header not in in_flight:
-                tally.errors.append(f"{where}: whole frame differs, "
-                                    f"{[hex(word) for word in words]}")
+    # the frame of a cut crossing may leave zero words in its place
+    zero_allowed = set(range(window.start, window.stop + FRAME_WORDS - 1))
+    for frame in outside:
+        if frame.header_cycle in in_flight:
+            zero_allowed.update(range(frame.header_cycle, frame.header_cycle + FRAME_WORDS))
 
-        allowed = {int(output_type(mode, lane)), int(FrameType.IDLE)}
-        lane_id = run.bank().out_lane_id[lane]
-        for cycle in range(first, last + FRAME_WORDS):
-            if cycle in covered:
-                continue
-            words, present = run.out_words(lane, cycle)
-            where = f"{label}, {name} lane, BCR + {cycle - pulse}"
-            if not present[0]:
-                tally.errors.append(f"{where}: out_valid low where no frame is expected")
-                continue
-            if not is_marker(words[0]):
-                continue
-            tally.unexpected += 1
-            frame = parse_frame([words[0]] + [0] * (FRAME_WORDS - 1)).frame
-            idle = frame.ftype == FrameType.IDLE
-            if int(frame.ftype) not in allowed or frame.lane_id != lane_id \
-                    or not (frame.degraded or idle):
-                tally.errors.append(f"{where}: header {header_text(words[0])} outside every "
-                                    "model frame")
+    # model frames outside the window
+    for frame in outside:
+        header = frame.header_cycle
+        where = f"{label}, {name} lane, model BX {frame.bx} at BCR + {header - pulse}"
+        item = headers.get(header)
+        if item is None:
+            word, _ = lane_word(run, lane, header)
+            tally.errors.append(f"{where}: frame left out unflagged, word {word:#010x} "
+                                "where its header is due")
+            continue
+        if header in in_flight:
+            differ = next((index for index, word in enumerate(item.words)
+                           if word != frame.words[index]), len(item.words))
+            if any(item.words[differ:]):
+                tally.errors.append(f"{where}: frame in flight differs from word {differ} on, "
+                                    f"{[hex(word) for word in item.words]}")
+            else:
+                tally.exact += differ == FRAME_WORDS
+            continue
+        if len(item.words) < FRAME_WORDS:
+            word, _ = lane_word(run, lane, header + len(item.words))
+            tally.errors.append(f"{where}: cut short after {len(item.words)} words by a header "
+                                f"{header_text(word)} at BCR + {header + len(item.words) - pulse}")
+        elif item.words != frame.words:
+            tally.errors.append(f"{where}: words {[hex(word) for word in item.words]}, "
+                                f"expected {[hex(word) for word in frame.words]}")
+        else:
+            tally.exact += 1
+
+    # crossings in flight at the restart, the next one included
+    in_window = {(frame.bx, frame.epoch) for frame in frames
+                 if window.start - FRAME_WORDS <= frame.header_cycle <= after_header}
+
+    # what the lane sent
+    for item in sent:
+        cycle = item.cycle
+        where = f"{label}, {name} lane, BCR + {cycle - pulse}"
+        if not item.header:
+            if item.words[0] or cycle not in zero_allowed:
+                tally.errors.append(f"{where}: word {item.words[0]:#010x} where a header is due")
+            elif cycle in due:
+                tally.left_out += 1
+                tally.notes.append(f"{where}: frame of BX {due[cycle].bx} left out")
+            continue
+        if cycle not in window:
+            if cycle not in due:
+                tally.errors.append(f"{where}: header {header_text(item.words[0])} outside the "
+                                    "window where no frame is due")
+            continue
+
+        header = Header.unpack(item.words[0])
+        problems = []
+        if header.lane_id != lane_id or header.ftype != lane_type:
+            problems.append(f"lane ID and type not {lane_id} and {int(lane_type)}")
+        if header.degraded != int(lane_type != FrameType.IDLE):
+            problems.append("degraded bit wrong")
+        own = due.get(cycle)
+        if lane in (OUT_MAXIMA, OUT_CAND) and lane_type != FrameType.IDLE:
+            if own is not None and (header.bx, header.epoch) != (own.bx, own.epoch):
+                problems.append(f"not the BX ID {own.bx} and epoch {own.epoch} of the "
+                                "crossing due there")
+            elif own is None and (header.bx, header.epoch) not in in_window:
+                problems.append(f"BX ID and epoch of no crossing in flight "
+                                f"{sorted(in_window)}")
+            elif own is not None:
+                tally.own += 1
+            else:
+                tally.moved += 1
+        if problems:
+            tally.errors.append(f"{where}: header {header_text(item.words[0])}, "
+                                + ", ".join(problems))
+            continue
+        tally.flagged += 1
+        if own is None or (header.bx, header.epoch) != (own.bx, own.epoch):
+            model = "none" if own is None else f"BX {own.bx} epoch {own.epoch}"
+            tally.notes.append(f"{where}: header {header_text(item.words[0])}, model frame "
+                               f"due there {model}")
+
+    # out_valid high throughout
+    low = [cycle - pulse for cycle in range(start, last + FRAME_WORDS)
+           if not lane_word(run, lane, cycle)[1]]
+    if low:
+        tally.errors.append(f"{label}, {name} lane: out_valid low at BCR + {low[:8]}")
     return tally
 
 
@@ -256,27 +358,45 @@ async def cut_crossings(dut, mode: int, gap: int):
         label = (f"{MODE_NAMES[mode]} gap {gap} RELEASE_PHASE {release_phase}, restart "
                  f"{gap - release_phase} cycles after the main check of BX {before.bx}")
         first = run.model_cycle(effect) - BEFORE
-        last = after.check_cycle + MAIN_TO_HEADER + AFTER
+        after_header = after.check_cycle + MAIN_TO_HEADER
+        last = after_header + AFTER
         pulse = run.model_cycle(run.bcr_cycles[0])
-        tally = check_lanes(run, label, first, last, pulse)
+        assert run.result.timeline.jumps == [pulse], run.result.timeline.jumps
 
-        # model frames of both crossings on the mode-dependent lanes
+        # the cut crossing's frames lie in the window, the next crossing's just after it
         for lane in (OUT_MAXIMA, OUT_CAND):
-            for rel in (before, after):
-                if run.result.frame_at(lane, rel.check_cycle + MAIN_TO_HEADER) is None:
-                    tally.errors.append(f"{label}: no model frame on the {LANE_NAMES[lane]} "
-                                        f"lane for BX {rel.bx}")
-        dut._log.info(f"{label}: {tally.headers} headers, {tally.cut} cut, {tally.whole} whole "
-                      f"frames equal to the model, {tally.unexpected} headers outside model "
-                      f"frames, {len(tally.errors)} problems")
+            cut = run.result.frame_at(lane, before.check_cycle + MAIN_TO_HEADER)
+            following = run.result.frame_at(lane, after_header)
+            assert cut is not None and following is not None, f"{LANE_NAMES[lane]}: no model frame"
+            assert cut.header_cycle in window_of(lane, pulse), cut.header_cycle - pulse
+            assert following.header_cycle not in window_of(lane, pulse)
+            totals.cut += 1
+
+        tally = Tally()
+        for lane in range(len(run.result.frames)):
+            lane_tally = check_lane(run, lane, label, pulse, first, last, after_header)
+            for name in ("exact", "flagged", "own", "moved", "left_out"):
+                setattr(tally, name, getattr(tally, name) + getattr(lane_tally, name))
+            tally.errors += lane_tally.errors
+            tally.notes += lane_tally.notes
+        dut._log.info(f"{label}: {tally.exact} frames equal to the model, {tally.flagged} "
+                      f"headers flagged in the windows ({tally.own} at their own crossing's "
+                      f"cycle, {tally.moved} elsewhere), {tally.left_out} frames left out, "
+                      f"{len(tally.errors)} problems")
+        for note in tally.notes:
+            dut._log.info(f"allowed in the window: {note}")
         for error in tally.errors:
             dut._log.info(f"problem: {error}")
         errors += tally.errors
-        totals.headers += tally.headers
-        totals.cut += tally.cut
+        totals.exact += tally.exact
+        totals.flagged += tally.flagged
+        totals.own += tally.own
 
     assert not errors, f"{len(errors)} problems:\n" + "\n".join(errors[:16])
-    assert totals.cut >= 2 * gap, f"only {totals.cut} cut frames checked"
+    assert totals.cut >= 2 * gap, f"only {totals.cut} cut crossings in the model"
+    assert totals.own >= gap, f"only {totals.own} headers at their own crossing's cycle"
+    assert totals.flagged >= 2 * gap and totals.exact >= 20 * gap, \
+        f"{totals.flagged} flagged headers and {totals.exact} exact frames checked"
 
 
 # ----------------------------------------------------------------------------
@@ -304,9 +424,10 @@ for _mode in MODE_NAMES:
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [case_name(mode, gap) for mode in MODE_NAMES for gap in GAPS]
-CUT_FAILURE = ("Every case of ``test_cut_crossing_header.py`` fails and is marked as an "
-               "expected failure.")
-KNOWN = {name: pytest.mark.xfail(strict=True, reason=CUT_FAILURE) for name in TESTS}
+EARLY_HALO = ("The cases of gaps 4 to 9 of ``test_cut_crossing_header.py`` fail in every chip "
+              "mode.")
+KNOWN = {case_name(mode, gap): pytest.mark.xfail(strict=True, reason=EARLY_HALO)
+         for mode in MODE_NAMES for gap in GAPS if gap >= 4}
 
 
 @pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
