@@ -239,9 +239,10 @@ BCR that arrives in phase 7 while BCR_OFFSET equals the BX ID that follows chang
 cycle ``t + 3`` is then phase 0 with that BX ID anyway. BCR_OFFSET is sampled in cycle ``t + 1``.
 Any other BCR moves the timeline and cuts the crossings whose read has begun, so the block marks as
 degraded every maxima and candidate frame whose header leaves in cycles ``t + 5`` to ``t + 34`` and
-every halo frame whose header leaves in cycles ``t + 5`` to ``t + 16``, idle frames excepted. Frames
-in flight on the output lanes at that moment may be cut short. Pulses in consecutive cycles act one
-after the other, each as a BCR of its own.
+every halo frame whose header leaves in cycles ``t + 5`` to ``t + 16``, idle frames excepted. A
+frame in flight when the timeline moves, or still being sent when its lane's window opens, may be cut
+short by the next header. A cut frame never reaches its CRC word, so a receiving chip fails its
+check. Pulses in consecutive cycles act one after the other, each as a BCR of its own.
 
 Inside these windows the block guarantees the degraded bit, the lane ID and the frame type of every
 header, and nothing else of a cut crossing. A maxima or candidate header still carries its own

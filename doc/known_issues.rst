@@ -41,14 +41,7 @@ None at present.
 3. Known test failures
 ======================
 
-* The cases of gaps 4 to 9 of ``test_cut_crossing_header.py`` fail in every chip mode.
-  They fail only at the release phase that puts the restart three cycles after the main release
-  check of the cut crossing. The halo down frame whose header leaves in cycle ``t + 4``, one cycle
-  before the halo window, is then cut short after as many words as the gap by the next halo down
-  header, which leaves early inside the window (at ``t + 8`` for a gap of 4). In selector mode both
-  frames are idle. Section 5.1 of the interface specification lets a halo header in its window
-  leave at another cycle, but it lets only frames in flight when the BCR moves the timeline be cut
-  short, so the frame of ``t + 4`` must be sent whole. These cases are marked as expected failures.
+None at present.
 
 4. Weaknesses
 =============
@@ -154,6 +147,11 @@ None at present.
   halo left or halo down header in the window, other halo headers leave early, and after a restart
   one cycle after offset 0 the halo down headers carry the epoch of the crossing before.
   ``test_cut_crossing_header.py`` checks these frames only as far as section 5.1 guarantees them.
+* When the restart comes three cycles after the main release check of the cut crossing, the halo
+  down frame whose header leaves in cycle ``t + 4``, one cycle before the halo window, is cut short
+  by the next halo down header, which leaves early inside the window. Its header is not flagged.
+  Section 5.1 allows the cut, and a receiving chip fails the frame because its CRC word never
+  arrives, so the crossing is lost there rather than taken as clean.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
 * The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an

@@ -186,8 +186,8 @@ them.
        release check, at every release phase below that gap, in ECAL, HCAL and selector mode, with
        the senders running from reset and a second commit landing on the crossing after the cut.
        ``out_valid`` must stay high on the four output lanes. Outside the restart windows every
-       frame must equal the model's, except that a frame in flight between the pulse and the
-       restart may be cut short, and no header may leave where the model has no frame. Inside the
+       frame must equal the model's, except that a frame in flight from the pulse until the
+       window opens may be cut short, and no header may leave where the model has no frame. Inside the
        windows every header must carry its lane's ID and type and be flagged unless idle, and zero
        words may stand in for a frame. A maxima or candidate header must carry the BX ID and epoch
        of the crossing that the model has at its cycle, or elsewhere those of a crossing in flight

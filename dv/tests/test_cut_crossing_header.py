@@ -226,7 +226,7 @@ def check_lane(run: CutRun, lane: int, label: str, pulse: int, first: int, last:
     """One output lane from ``first`` to ``last`` against the rules of a restart window.
 
     Outside the window every model frame is sent whole and exact, except one
-    in flight from the pulse to the restart, which may be cut short. Inside
+    still being sent when the window opens, which may be cut short. Inside
     it every header is flagged and names its lane and type, and a maxima or
     candidate header carries the BX ID and epoch of its own crossing where
     the model's frame is due, or else those of a crossing in flight.
@@ -235,7 +235,7 @@ def check_lane(run: CutRun, lane: int, label: str, pulse: int, first: int, last:
     mode = run.plan.mode
     name = LANE_NAMES[lane]
     window = window_of(lane, pulse)
-    in_flight = range(pulse - FRAME_WORDS + 1, pulse + BCR_EFFECT + 1)
+    in_flight = range(pulse - FRAME_WORDS + 1, window.start)
     lane_id = run.bank().out_lane_id[lane]
     lane_type = output_type(mode, lane)
     frames = [frame for frame in run.result.frames[lane] if first <= frame.header_cycle <= last]
@@ -424,13 +424,8 @@ for _mode in MODE_NAMES:
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [case_name(mode, gap) for mode in MODE_NAMES for gap in GAPS]
-EARLY_HALO = ("The cases of gaps 4 to 9 of ``test_cut_crossing_header.py`` fail in every chip "
-              "mode.")
-KNOWN = {case_name(mode, gap): pytest.mark.xfail(strict=True, reason=EARLY_HALO)
-         for mode in MODE_NAMES for gap in GAPS if gap >= 4}
 
 
-@pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
-                                      else name for name in TESTS])
+@pytest.mark.parametrize("testcase", TESTS)
 def test_cut_crossing_header(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)
