@@ -29,7 +29,12 @@ the block through `sw/epc_regs.h`.
                  +-------------------------------------------------------------------+
 ```
 
-## Features
+## Release 1.0
+
+The release number is held in `VERSION`. What the release contains, the closure figures that it
+misses and the record of its CI run are given in `doc/release_notes.rst`.
+
+### Features
 
 * 24 lane receivers with frame sync, 32-bit parallel CRC-16, the per-lane BX latency check, the
   buffer window check and saturating error counters.
@@ -54,8 +59,117 @@ the block through `sw/epc_regs.h`.
   the stored CRC word kept, valid gaps on a chosen lane, and per-block occupancy counts with an
   atomic snapshot.
 
-Every unit of the first release is built and runs at the top level. Targets not yet met and the
-known weaknesses are listed in `doc/known_issues.rst`.
+Every unit of the requirements is built and runs at the top level.
+
+### Targets and measured results
+
+Every target of the requirements is listed below with its figure and the make target that measured
+it. A target marked missed or partly run is described in the release notes with its best value.
+
+| Target | Requirement | Measured | Status | Measured by |
+|--------|-------------|----------|--------|-------------|
+| Latency, last payload word to maxima header, alignment delay excluded | at most 40 cycles in every mode, the same for every crossing from empty to fully occupied | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, and 38 cycles with shower traffic at the minimum alignment | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`) |
+| No dead time | 2,000 consecutive crossings with every tower nonzero | 2,006 fully occupied crossings in ECAL mode and 2,011 in selector mode with every input nonzero, every frame present, in order and equal to the model | met | `make test` (`test_cluster_path.py::no_dead_time`, `test_selector.py::no_dead_time`) |
+| Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 1,549 | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`) |
+| Failover to the spare | at most four crossings, all flagged degraded | 3 crossings, all flagged degraded and none wrong, with the spare in hunt and the sender one crossing late | met | `make test` (`test_failover.py::link_dies_mid_run`) |
+| Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
+| Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
+| Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,109 lines and 820 branches in every unit after 8 excluded points, 55 of 55 functional bins | met | `make coverage` |
+| Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 11 of 11 passed (proofs of eight units by PDR or k-induction, and one cover), no bounded check | met | `make formal` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 39 rows, 31 killed, 8 equivalent and waived with passing eqy proofs | missed, 6 waivers over the limit | `make mutants` |
+| CI run time | within 30 minutes | 10 min 54 s from a fresh clone with an empty HOME on 8 idle cores, last recorded run | met, to be measured again by the release run | `bash .ci/run` |
+| Clock | one 400 MHz clock on ASAP7 | +726.9 ps worst setup slack at the slow corner before placement (`u_align`), and no net between units under 300 ps | met before placement | `make synth` |
+| Synthesis of the full-size design | `epc_top` synthesized and timed | 394,366 cells, 55,390 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
+| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 8 of 14 partitions met, 6 not run under the present constraints | partly run | `make pnr UNIT=<partition>` |
+| Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 109 s | met | `make gatesim` |
+
+### Synthesis by unit
+
+The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
+receivers are counted together, and macro area is not included. No net between units is buffered
+before placement, so every path that crosses a unit boundary is timed with the single gate that
+drives it. The timing report also lists every net read by three or more units with the worst
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,237.5 ps), and every
+net between units with less than 300 ps of slack (none).
+
+| Unit                                | Cells   | Area (um2) | Sequential area (um2) | Worst slack (ps) |
+| ----------------------------------- | ------: | ---------: | --------------------: | ---------------: |
+| Top-n selector (`u_topn`)           | 121,002 |   16,528.6 |               5,663.6 |         +1,526.0 |
+| Cluster former (`u_cluster`)        |  58,816 |    8,210.0 |               2,436.3 |         +1,211.7 |
+| Lane receivers (`u_lane_rx`, 24)    |  44,177 |    6,709.7 |               3,084.2 |         +1,134.2 |
+| Configuration (`u_cfg`)             |  38,370 |    5,196.1 |               2,478.4 |           +753.2 |
+| Aligner and failover (`u_align`)    |  34,634 |    4,656.7 |               1,161.9 |           +726.9 |
+| Spy (`u_spy`)                       |  26,413 |    4,018.9 |               1,484.4 |           +832.1 |
+| HCAL combiner (`u_hcal_comb`)       |  19,741 |    2,716.6 |               1,190.7 |         +1,576.9 |
+| Tower image (`u_tower`)             |  17,472 |    2,716.5 |               1,537.8 |         +1,889.9 |
+| Particle ID (`u_pid`)               |  13,523 |    1,498.3 |                 244.0 |         +1,557.7 |
+| Output framer (`u_out_framer`)      |   4,868 |      877.0 |                 506.7 |         +1,636.2 |
+| BX timer (`u_bx_timer`)             |   3,761 |      643.5 |                 453.4 |         +1,182.9 |
+| Monitor (`u_monitor`)               |   4,038 |      599.4 |                 251.7 |         +1,260.4 |
+| Maximum finder (`u_maxfind`)        |   5,207 |      567.0 |                  89.6 |         +1,059.5 |
+| Halo transmitter (`u_halo_tx`)      |   2,267 |      435.7 |                 295.3 |         +1,988.4 |
+| Reset synchronizer (`u_reset_sync`) |      77 |       16.1 |                  14.4 |         +2,215.2 |
+
+The last `make synth` took 29 min 28 s and 1.87 GB resident on a shared machine, and the last
+`make gatesim` took 5 min 19 s and 5.57 GB, both measured with `/usr/bin/time -v`.
+
+### Layout partitions
+
+Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
+ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
+budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 394,000 cells with
+56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it is
+not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
+the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`).
+
+The partitions are listed below. Besides the targets of the requirements, each partition must
+show no negative recovery or removal slack at either corner. The constraints time `rst_n` as a
+registered input and take every boundary delay against a clock leaf of the partition. A partition
+that has not been run under these constraints has empty figure cells.
+
+| Partition    | Size                    | Attempt            | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
+| ------------ | ----------------------- | ------------------ | -------------------------: | ------------------: | ----------------------: | ----------: | ------- |
+| `halo_tx`    | full                    | first              |                 +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met     |
+| `out_framer` | full                    | first              |                 +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met     |
+| `tower`      | full                    | first              |                 +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met     |
+| `monitor`    | full                    | first              |                 +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met     |
+| `lane_rx`    | one of 24               | first              |                 +135.3 / 0 |                +5.6 |        +1,696.7 / +24.2 |           0 | met     |
+| `maxfind`    | full                    | first              |                 +338.6 / 0 |               +21.4 |        +1,750.9 / +22.5 |           0 | met     |
+| `bx_timer`   | full                    | first              |                 +187.3 / 0 |               +10.9 |        +1,710.9 / +13.2 |           0 | met     |
+| `pid`        | full                    | second, 120 um die |                 +276.8 / 0 |                +5.7 |        +1,568.7 / +16.9 |           0 | met     |
+| `hcal_comb`  | full, 4 SRAMs           |                    |                            |                     |                         |             | not run |
+| `topn`       | 4 of 16 sources         |                    |                            |                     |                         |             | not run |
+| `cluster`    | 8 of 16 columns         |                    |                            |                     |                         |             | not run |
+| `align`      | full, 48 register files |                    |                            |                     |                         |             | not run |
+| `cfg`        | full                    |                    |                            |                     |                         |             | not run |
+| `spy`        | full, 4 SRAMs           |                    |                            |                     |                         |             | not run |
+
+`syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
+and the HCAL combiner's result under the earlier constraints.
+
+### Known issues
+
+Every open item is listed in `doc/known_issues.rst`. The main ones are these.
+
+* Six layout partitions have not been run under the present constraints, and `epc_top` is not
+  laid out whole. The tower image meets hold at the fast corner by 2.8 ps.
+* Eight mutant rows are equivalent and waived, where the requirements allow two.
+* `make synth` times the netlist before placement and lists, without failing, every net between
+  units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
+  path, the aligner's buffer read enable, is driven by one gate and will cost more after placement.
+* The top-n selector is 121,002 cells, about three times the 40,000 planned for it.
+* A BCR that moves the timeline can put parts of two frames of a lane into one buffer slot, and
+  can give a crossing that it cuts in ECAL or HCAL mode the header fields of the next crossing.
+  Both crossings are flagged degraded.
+* Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
+  spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
+  every crossing until FAILOVER_CLEAR.
+* A functional bin is hit when the model computes its case, not when a test compares the output,
+  and toggle and expression coverage are not measured.
+* `make gatesim` runs one top-level test in ECAL mode, so the HCAL combiner, the selector, the spy
+  and failover are not simulated at gate level.
 
 ## Running the tests
 
@@ -98,96 +212,3 @@ itself, and the macros are simulated by the project's own models in `dv/gate/mac
 is started from X through the reset of the interface specification (section 1.1) and must show no
 unknown output, and it then runs `test_cluster_path.py::latency_ecal` under cocotb. The test plan,
 section 5, describes both checks.
-
-## Measured results
-
-The figures below were measured by the make target named with each. The layout results of each
-partition are given after them.
-
-| Figure | Result | Requirement | Measured by |
-|--------|--------|-------------|-------------|
-| Latency, last payload word to maxima header, ECAL and HCAL mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`) |
-| Latency with shower traffic at the minimum alignment, ECAL and HCAL mode | 38 cycles | at most 40 | `make test` (`test_cluster_path.py::latency_ecal`, `latency_hcal`) |
-| Latency in selector mode, arrival phases 0 to 9 | 38 cycles, the same for every crossing, empty or fully occupied | at most 40 | `make test` (`test_latency.py::latency_in_selector_mode`) |
-| Fully occupied crossings in a row, every frame present, in order and equal to the model | 2,006 | 2,000 with no dead time | `make test` (`test_cluster_path.py::no_dead_time`) |
-| Fully occupied crossings in a row in selector mode, every input nonzero | 2,011 | 2,000 with no dead time | `make test` (`test_selector.py::no_dead_time`) |
-| Random commits under shower traffic, ECAL mode | 201 commits, 0 mixed crossings in 1,787 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_ecal`) |
-| Random commits under shower traffic, HCAL mode with ROUTE and match LUT | 201 commits, 0 mixed crossings in 2,225 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_hcal`) |
-| Random commits under maxima traffic, selector mode with SOURCE_KIND and SEL_SLOT | 201 commits, 0 mixed crossings in 1,701 | 200 with no mixed crossing | `make test` (`test_commit_traffic.py::commits_selector`) |
-| Failover cost, spare in hunt and the sender one crossing late | 3 crossings, all flagged degraded, none wrong | at most four crossings, all degraded | `make test` (`test_failover.py::link_dies_mid_run`) |
-| Boundary invariant over a 2 x 2 chain of ECAL chips | 140 showers across every chip boundary and the four-chip corner, each reported once, by the chip holding its lower-left tower | exactly one maximum per shower | `make test` (`test_chain.py::boundary_showers`) |
-| Commits under shower traffic along the chain, every chip armed for the same BX ID | 52 commits, 0 mixed crossings in 1,549, every frame of a crossing on all six chips with its epoch | no mixed crossing | `make test` (`test_chain_more.py::commits_along_chain`) |
-| CRC error on a lane two chips away from the selector | degraded bit on both selector output lanes | never silently wrong | `make test` (`test_chain.py::crc_error_two_chips_away`) |
-| Line and branch coverage of every RTL unit, after 8 excluded points | 100 % of lines (2,109) and branches (820) in every unit, 55 of 55 functional bins hit, on the present RTL | at least 90 % of lines and of branches | `make coverage` (test plan, section 4) |
-| Lint and elaboration findings | none | none | `make lint`, `make elab` |
-| Worst setup slack at 400 MHz, slow corner, before placement | +726.9 ps in `u_align`, every unit meets with no buffering of the nets between units, and no net between units has less than 300 ps | no negative slack | `make synth` |
-| Standard cells, full-size `epc_top` | 394,366 cells, 55,390 um2, plus 48 register-file and 8 SRAM macros | none | `make synth` |
-| Netlist started from X in Icarus, held in reset for four cycles and released with the inputs idle | every output known from the first reset cycle to 400 cycles after the release (`apb_pready`, `apb_pslverr`, `out_valid`, `irq`, `apb_prdata`, `out_data`) | every control output known after reset | `make gatesim` (test plan, section 5) |
-| One top-level test on the netlist in Icarus, `test_cluster_path.py::latency_ecal` | passed, 40 crossings equal to the model, latency 38 cycles, in 109 s, netlist of the present RTL | the test passes | `make gatesim` |
-| Peak memory and run time of `make gatesim` | 5.57 GB resident, 5 min 19 s on a shared machine | none | `/usr/bin/time -v make gatesim` |
-| Peak memory and run time of `make synth`, full-size `epc_top` | 1.87 GB resident, 29 min 28 s on a shared machine | none | `/usr/bin/time -v make synth` |
-| Formal proofs of eight units at small sizes, by PDR or k-induction, and one cover | 11 of 11 passed in 136 s with 3 jobs beside the model builds of `bash .ci/run` | every proof complete, no bounded check called a proof | `make formal` |
-| Mutants killed | 31 of the 39 rows killed, the other 8 equivalent and waived with passing eqy proofs, 6 of them over the limit of 2, in 453 s on 8 cores beside `make coverage` | every mutant killed or waived, at most 2 waived | `make mutants` (in `bash .ci/run`) |
-| Continuous integration, lint, test with coverage, elaboration, proofs and mutants from a clean checkout | 10 min 54 s on 8 idle cores from a fresh clone with an empty HOME, 642 tests passed on the coverage models, 100 % line and branch coverage, 11 proofs, 39 mutant rows (31 killed, 8 proved) | within 30 minutes | `bash .ci/run` |
-
-The cells, area and worst slack of each unit from `make synth` are given below. The 24 lane
-receivers are counted together, and macro area is not included. No net between units is buffered
-before placement, so every path that crosses a unit boundary is timed with the single gate that
-drives it. The timing report also lists every net read by three or more units with the worst
-slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,237.5 ps), and every
-net between units with less than 300 ps of slack (none).
-
-| Unit | Cells | Area (um2) | Sequential area (um2) | Worst slack (ps) |
-|------|------:|-----------:|----------------------:|-----------------:|
-| Top-n selector (`u_topn`) | 121,002 | 16,528.6 | 5,663.6 | +1,526.0 |
-| Cluster former (`u_cluster`) | 58,816 | 8,210.0 | 2,436.3 | +1,211.7 |
-| Lane receivers (`u_lane_rx`, 24) | 44,177 | 6,709.7 | 3,084.2 | +1,134.2 |
-| Configuration (`u_cfg`) | 38,370 | 5,196.1 | 2,478.4 | +753.2 |
-| Aligner and failover (`u_align`) | 34,634 | 4,656.7 | 1,161.9 | +726.9 |
-| Spy (`u_spy`) | 26,413 | 4,018.9 | 1,484.4 | +832.1 |
-| HCAL combiner (`u_hcal_comb`) | 19,741 | 2,716.6 | 1,190.7 | +1,576.9 |
-| Tower image (`u_tower`) | 17,472 | 2,716.5 | 1,537.8 | +1,889.9 |
-| Particle ID (`u_pid`) | 13,523 | 1,498.3 | 244.0 | +1,557.7 |
-| Output framer (`u_out_framer`) | 4,868 | 877.0 | 506.7 | +1,636.2 |
-| BX timer (`u_bx_timer`) | 3,761 | 643.5 | 453.4 | +1,182.9 |
-| Monitor (`u_monitor`) | 4,038 | 599.4 | 251.7 | +1,260.4 |
-| Maximum finder (`u_maxfind`) | 5,207 | 567.0 | 89.6 | +1,059.5 |
-| Halo transmitter (`u_halo_tx`) | 2,267 | 435.7 | 295.3 | +1,988.4 |
-| Reset synchronizer (`u_reset_sync`) | 77 | 16.1 | 14.4 | +2,215.2 |
-
-## Layout
-
-Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
-ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
-budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 394,000 cells with
-56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it has
-not been laid out as one block. The top-n selector is laid out at 4 of its 16 sources
-(`NUM_SOURCES`), the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns
-(`NUM_COLS`).
-
-The partitions run so far are listed below, each measured by `make pnr UNIT=<partition>` with
-two to six threads on a shared machine. The targets are every net routed, no routing DRC
-violation, no negative setup slack at the slow corner (WC), no negative hold slack at the fast
-corner (BC) and no negative recovery or removal slack at either corner. Every row but the HCAL
-combiner's was run under the present constraints, which time `rst_n` as a registered input and take
-every boundary delay against a clock leaf of the partition.
-
-| Partition | Attempt | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
-|-----------|---------|---------------------------:|--------------------:|------------------------:|------------:|---------|
-| `halo_tx` | first | +318.9 / 0 | +20.6 | +1,709.3 / +20.6 | 0 | met |
-| `out_framer` | first | +335.1 / 0 | +7.8 | +1,703.1 / +7.8 | 0 | met |
-| `tower` | first | +259.9 / 0 | +2.8 | +1,737.5 / +48.6 | 0 | met |
-| `monitor` | first | +328.5 / 0 | +11.7 | +1,465.5 / +10.6 | 0 | met |
-| `lane_rx` | first | +135.3 / 0 | +5.6 | +1,696.7 / +24.2 | 0 | met |
-| `maxfind` | first | +338.6 / 0 | +21.4 | +1,750.9 / +22.5 | 0 | met |
-| `bx_timer` | first | +187.3 / 0 | +10.9 | +1,710.9 / +13.2 | 0 | met |
-| `pid` | second, 120 um die | +276.8 / 0 | +5.7 | +1,568.7 / +16.9 | 0 | met |
-| `hcal_comb` (4 SRAMs) | earlier constraints | +20.8 / 0 | +12.5 | not checked | 0 | met under the earlier constraints |
-
-The top-n selector, configuration, aligner, spy and cluster former partitions have their settings
-but have not been run, and the HCAL combiner has not been run under the present constraints.
-`syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory.
-
-## Known issues
-
-See `doc/known_issues.rst`.
