@@ -17,7 +17,7 @@ from tb.serializer import Fault
 from test_commit_traffic import TrafficRun
 from test_registers import BX_SYNCED, PHASES, started
 from test_setup_traffic import compare_frames
-from test_silent_frames import at_offset, cycle_at, crossings, sent_crossing, timed_write
+from test_silent_frames import at_offset, crossings, sent_crossing, timed_write
 
 MODULE     = "test_delay_dead_lane"
 ORBIT      = 64
@@ -101,7 +101,7 @@ async def delay_with_death(run: DeadLaneRun, delay: Delay, offset: int, lane: in
                            distance: int, kind: str) -> int:
     """DELAY written at a schedule offset, and ``lane`` dead from ``distance`` crossings after
     the crossing of the write until DEAD_SPAN crossings after it."""
-    completes = cycle_at(run, at_offset(run, offset))
+    completes = run.env.next_cycle(at_offset(run, offset), 3)
     crossing = run.env.timeline.locate(completes)[0]
     run.kill(Death(lane, crossing + 1 + distance, crossing + 1 + DEAD_SPAN, kind))
     return await write_delay(run, delay, completes)
@@ -118,7 +118,7 @@ async def orbit_with_death(run: DeadLaneRun, orbit: int, lane: int, distance: in
         crossing, phase = timeline.locate(cycle)
         return phase == 3 and 4 <= timeline.bx(crossing) < 40
 
-    completes = cycle_at(run, fits, lead=4)
+    completes = run.env.next_cycle(fits, 4)
     crossing = timeline.locate(completes)[0]
     run.kill(Death(lane, crossing + 1 + distance, crossing + 1 + DEAD_SPAN, kind))
     done = await timed_write(run, run.regs.REG_ORBIT_LEN, orbit, SetupWrite(0, orbit_len=orbit),
@@ -140,7 +140,7 @@ async def lowering_round(run: DeadLaneRun, low: Delay, lane: int, distance: int,
     high = run.env.delay
     await delay_with_death(run, low, index % PHASES, lane, distance, kind)
     await after_death(run)
-    await write_delay(run, high, cycle_at(run, at_offset(run, (3 * index + 5) % PHASES)))
+    await write_delay(run, high, run.env.next_cycle(at_offset(run, (3 * index + 5) % PHASES), 3))
     await crossings(run, SETTLE)
 
 
@@ -348,7 +348,7 @@ async def align_lowered_twice(dut):
             completes += 1
         await write_delay(run, low, completes)
         await after_death(run)
-        await write_delay(run, high, cycle_at(run, at_offset(run, 4)))
+        await write_delay(run, high, run.env.next_cycle(at_offset(run, 4), 3))
         await crossings(run, SETTLE)
     await finish_dead(run, "align_lowered_twice", least=60, stale=len(rounds))
 
