@@ -115,8 +115,8 @@ The findings of both readings are listed in the following table.
      - Medium
      - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
        at reduced size.
-     - ``make synth`` (394,366 cells, the top-n selector at 121,002 and the cluster former at
-       58,816 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
+     - ``make synth`` (392,581 cells, the top-n selector at 119,606 and the cluster former at
+       58,611 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
        ``UNIT=maxfind``, ``UNIT=hcal_comb``, ``UNIT=pid``, ``UNIT=halo_tx``, ``UNIT=out_framer``
        and ``UNIT=tower`` (``syn/pnr/README.rst``). The top-n selector, configuration, aligner,
        spy and cluster former (8 of 16 columns) partitions have not been laid out
@@ -237,3 +237,14 @@ against the specification. Each is kept with its fix and the test that covers it
      - The framer flags halo strobes over the whole window of the specification.
      - ``test_lane_path.py::restart_window_phases`` (a timeline-moving BCR in every phase),
        ``test_chain.py`` (every test)
+   * - 26
+     - A BCR that starts the next crossing fewer than nine cycles after a cut one lets the next
+       crossing's last block pair reach the particle ID result register before the cut crossing's
+       strobe, so the cut crossing's maxima and candidate headers carry the next crossing's BX ID,
+       epoch and degraded bit.
+     - Medium
+     - The particle ID unit and the HCAL combiner carry each crossing's BX ID, epoch and degraded
+       bit, or its parity flag, down a shift chain of their own to the result strobe.
+     - ``test_cut_header_pid.py`` (ECAL and HCAL crossings cut with gaps of 3, 6, 8 and 9 cycles),
+       ``test_cut_crossing_header.py`` (gaps 1 to 9 at every release phase below the gap, in every
+       chip mode)

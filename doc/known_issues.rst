@@ -37,6 +37,9 @@ None at present.
   equivalent. ``make mutants`` counts m04 and m10 against the limit and prints the other six
   (``OVER_LIMIT`` in ``dv/mutants/run.py``) as a missed target. It fails if any other row is waived
   past the limit, if a proof fails or is undecided, or if an active row survives.
+* ``make gatesim`` has not been run on the netlist of the present RTL (392,581 cells). Its last
+  pass was on the netlist of the RTL before the particle ID and HCAL header chains were added and
+  the timer's unread slot-base copies were removed (394,366 cells).
 
 3. Known test failures
 ======================
@@ -57,12 +60,13 @@ None at present.
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN reaches one unit, and the BX timer sends the tag read
   strobe and slot from flops, one copy per six lanes, since ``bcr`` goes into a flop at the pin.
-  The last ``make synth`` leaves every unit at +726.9 ps or more, and no net between units under
-  300 ps. The worst path is now the aligner's buffer read enable, where one inverter in the timer
-  drives the read offset copy across the aligner (595 ps) and one gate in the aligner drives the 24
-  buffer RAMs (785 ps). It meets with margin but has the one-gate shape of the tag read path that
-  was fixed, so wires after placement will cost more than this netlist shows. ``cfg_setup_moved``
-  is read by 25 units, with 1,237.5 ps of slack through it.
+  The last ``make synth``, on the present RTL, leaves every unit at +726.9 ps or more, and no net
+  between units under 300 ps. Its worst path starts at a BX timer flop and ends at a buffer
+  register file of the aligner. In the run before, at the same slack, that path was the buffer read
+  enable, where one inverter in the timer drives the read offset copy across the aligner (595 ps)
+  and one gate in the aligner drives the 24 buffer RAMs (785 ps). It meets with margin but has the
+  one-gate shape of the tag read path that was fixed, so wires after placement will cost more than
+  this netlist shows. ``cfg_setup_moved`` is read by 25 units, with 1,441.6 ps of slack through it.
 * A BCR that moves the timeline can put two consecutive accepted frames of a lane into one slot.
   The CRC result of the first then sets the slot's valid bit after the second has been accepted and
   while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
@@ -120,7 +124,7 @@ None at present.
   and, for one REMAP case each, in ECAL and selector mode. A commit while a spare is in hunt is run
   for a commit that moves no lane (ECAL mode) and for one that moves SPARE away from the hunting
   spare (HCAL mode), not for a REMAP change.
-* The top-n selector is 118,360 cells in ``make synth``, about three times the 40,000 that the
+* The top-n selector is 119,606 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   has a source-count parameter for a reduced-size layout, which has not been run.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next

@@ -758,11 +758,8 @@ Register-bus multiplexer in ``epc_top``                   Top          Config   
 ``rx_buf_we``                                             Receivers    Aligner (RAMs)      1,750
 ========================================================  ===========  ==================  ============
 
-The receiver's tag write port is registered (section 3.4). ``syn/pnr/units/align.mk`` still gives
-``rx_tag_we`` and ``rx_tag_waddr`` their former arrival times at the aligner (1,750 ps and
-1,000 ps), which is later than the 500 ps of a registered boundary. The same file leaves out
-``rx_buf_wdata``, so the aligner partition times it as a registered input (500 ps) although the
-receiver partition delivers it at 1,000 ps.
+The receiver's tag write port is registered (section 3.4), so ``rx_tag_we``, ``rx_tag_waddr`` and
+``rx_tag_wdata`` are timed at the aligner as registered inputs (500 ps).
 
 Each partition's file in ``syn/pnr/units`` names its own unregistered ports with these times
 (``PNR_UNREGISTERED_IN`` as input delay, ``PNR_UNREGISTERED_OUT`` as the period minus the arrival),

@@ -5,8 +5,9 @@ Epicenter-L0CALO Release Notes
 Release 1.0 is the first release of the Level-0 calorimeter trigger processor. One Verilog-2005
 netlist runs as an ECAL cluster chip, an HCAL cluster chip or the top-n selector, as set at run
 time. Every unit of the requirements is built and runs at the top level, and the four performance
-targets are met in simulation. The release misses the limit on waived mutants, and six of the
-fourteen layout partitions have not been laid out under the present constraints.
+targets are met in simulation. The release misses the limit on waived mutants, six of the
+fourteen layout partitions have not been laid out under the present constraints, and the netlist of
+the present RTL has not been simulated.
 
 1. Contents
 ===========
@@ -63,6 +64,9 @@ Waived mutants                        At most 2         8 of 39 rows waived, 31 
 ``spy`` layout                        Every target met  Not run                     Not yet laid out                          ``make pnr UNIT=spy``
 Slack between units before placement  At least 300 ps   No net under 300 ps         Listed by ``make synth``, which does not  ``make synth``
                                                                                     fail on a net below the margin
+Netlist from X and netlist test       Both passed       Passed on the netlist of    Not yet run on the netlist of the         ``make gatesim``
+                                                        an earlier RTL (394,366     present RTL (392,581 cells)
+                                                        cells)
 ====================================  ================  ==========================  ========================================  ===========================
 
 Of the eight waived rows, m04 and m10 are counted against the limit, and m17, m18, m20, m25, m28
@@ -70,7 +74,7 @@ and m38 are printed by ``make mutants`` as over it. The 300 ps margin is set by 
 Microarchitecture. Figures before placement carry no wire load, and a change in one unit has moved
 the slack of other units by up to 180 ps between runs.
 
-The whole ``epc_top`` (about 394,000 cells and 56 macros) is not laid out as one block, because
+The whole ``epc_top`` (about 393,000 cells and 56 macros) is not laid out as one block, because
 60,000 cells already take 18 GB of the 24 GB layout machine. It is laid out unit by unit instead,
 with the top-n selector and the cluster former at reduced size.
 
@@ -94,6 +98,9 @@ Proofs passed                   11 of 11                                        
 Mutant rows                     39, with 31 killed and 8 waived                  ``make mutants``
 ==============================  ==================================  ===========  ======================
 
+A later full run of ``make coverage``, made on a loaded machine before the last changes to the
+tests, measured 100 % of 2,102 lines and 822 branches in every unit and hit 55 of 55 bins.
+
 The requirements give the run 30 minutes. The tests run once, on the models built with line
 coverage, and lint, elaboration, the proofs and the mutants run beside them.
 
@@ -101,5 +108,6 @@ coverage, and lint, elaboration, the proofs and the mutants run beside them.
 ===============
 
 Every open item is listed in Known Issues, and the README summarizes the main ones. The
-deviations of frame contents listed there follow a BCR that moves the timeline, and the crossings
-that they affect are flagged degraded.
+deviations of frame contents listed there follow a BCR that moves the timeline. A frame that they
+affect is flagged degraded, left out, or cut short before its CRC word, so a receiving chip never
+takes it as a clean crossing.

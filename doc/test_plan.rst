@@ -787,9 +787,10 @@ way only (section 4.5), so a test that fails in ``make test`` fails CI whatever 
 4.2 Results
 -----------
 
-The figures of the following table were measured on the present RTL by ``make coverage``
-(section 4.5), after the exclusions of section 4.3. Every unit reaches 100 % of
-its lines and branches, and all 55 functional bins are hit.
+The figures of the following table were measured by ``make coverage`` in the CI run of section 4.5,
+after the exclusions of section 4.3, on the RTL before the particle ID and HCAL header chains were
+added and the timer's unread slot-base copies were removed. Every unit reaches 100 % of its lines
+and branches, and all 55 functional bins are hit.
 
 .. list-table::
    :header-rows: 1
@@ -977,6 +978,10 @@ fresh clone, passed 642 tests and read 208 coverage files of the unit, top-level
 and the bin files of 154 simulations. No unit was below the target and no bin was unhit, so no
 test was added, and the one exclusion of the output framer was moved to the line its point now
 starts on.
+
+A later full run of ``make coverage`` was made on a loaded machine before the last changes to the
+tests. Every unit reached 100 % of its lines and branches, 2,102 lines and 822 branches in all,
+after the 8 excluded points, and all 55 bins were hit. Its figures per unit are not recorded.
 
 4.3 Exclusions
 --------------
@@ -1239,11 +1244,12 @@ the netlist, because the signals they name do not survive synthesis.
 5.3 Results
 -----------
 
-``make gatesim`` passed on the netlist of the present RTL (394,366 cells and 56 macros) in
-5 min 19 s on a shared machine, with a peak of 5.57 GB, and ``latency_ecal`` passed in 109 s. The
-steps were timed in the run before, on the netlist of an earlier RTL (391,946 cells and 56 macros),
-which took 8 min 51 s on the eight-core machine, shared with a layout run, with a peak of 5.52 GB
-in the Icarus compiles. They are given in the following table.
+``make gatesim`` passed on the netlist of the RTL before the particle ID and HCAL header chains
+and the removal of the timer's slot-base copies (394,366 cells and 56 macros) in 5 min 19 s on a
+shared machine, with a peak of 5.57 GB, and ``latency_ecal`` passed in 109 s. It has not been run
+on the netlist of the present RTL (392,581 cells). The steps were timed in the run before, on the
+netlist of an earlier RTL (391,946 cells and 56 macros), which took 8 min 51 s on the eight-core
+machine, shared with a layout run, with a peak of 5.52 GB in the Icarus compiles. They are given in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -75,15 +75,15 @@ it. A target marked missed or partly run is described in the release notes with 
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
-| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,109 lines and 820 branches in every unit after 8 excluded points, 55 of 55 functional bins | met | `make coverage` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,102 lines and 822 branches in every unit after 8 excluded points, 55 of 55 functional bins, in a run made before the last changes to the tests | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 11 of 11 passed (proofs of eight units by PDR or k-induction, and one cover), no bounded check | met | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 39 rows, 31 killed, 8 equivalent and waived with passing eqy proofs | missed, 6 waivers over the limit | `make mutants` |
 | CI run time | within 30 minutes | 10 min 54 s from a fresh clone with an empty HOME on 8 idle cores, last recorded run | met, to be measured again by the release run | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +726.9 ps worst setup slack at the slow corner before placement (`u_align`), and no net between units under 300 ps | met before placement | `make synth` |
-| Synthesis of the full-size design | `epc_top` synthesized and timed | 394,366 cells, 55,390 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
+| Synthesis of the full-size design | `epc_top` synthesized and timed | 392,581 cells, 55,253.0 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 8 of 14 partitions met, 6 not run under the present constraints | partly run | `make pnr UNIT=<partition>` |
-| Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
-| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 109 s | met | `make gatesim` |
+| Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release, on the netlist of an earlier RTL (394,366 cells) | met, not run on the present netlist | `make gatesim` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 109 s, on the netlist of an earlier RTL (394,366 cells) | met, not run on the present netlist | `make gatesim` |
 
 ### Synthesis by unit
 
@@ -91,35 +91,37 @@ The cells, area and worst slack of each unit from `make synth` are given below. 
 receivers are counted together, and macro area is not included. No net between units is buffered
 before placement, so every path that crosses a unit boundary is timed with the single gate that
 drives it. The timing report also lists every net read by three or more units with the worst
-slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,237.5 ps), and every
-net between units with less than 300 ps of slack (none).
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,441.6 ps), and every
+net between units with less than 300 ps of slack (none). The worst path of the design starts at a
+BX timer flop and ends at a buffer register file of the aligner.
 
 | Unit                                | Cells   | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 | ----------------------------------- | ------: | ---------: | --------------------: | ---------------: |
-| Top-n selector (`u_topn`)           | 121,002 |   16,528.6 |               5,663.6 |         +1,526.0 |
-| Cluster former (`u_cluster`)        |  58,816 |    8,210.0 |               2,436.3 |         +1,211.7 |
-| Lane receivers (`u_lane_rx`, 24)    |  44,177 |    6,709.7 |               3,084.2 |         +1,134.2 |
-| Configuration (`u_cfg`)             |  38,370 |    5,196.1 |               2,478.4 |           +753.2 |
-| Aligner and failover (`u_align`)    |  34,634 |    4,656.7 |               1,161.9 |           +726.9 |
-| Spy (`u_spy`)                       |  26,413 |    4,018.9 |               1,484.4 |           +832.1 |
-| HCAL combiner (`u_hcal_comb`)       |  19,741 |    2,716.6 |               1,190.7 |         +1,576.9 |
-| Tower image (`u_tower`)             |  17,472 |    2,716.5 |               1,537.8 |         +1,889.9 |
-| Particle ID (`u_pid`)               |  13,523 |    1,498.3 |                 244.0 |         +1,557.7 |
+| Top-n selector (`u_topn`)           | 119,606 |   16,353.6 |               5,663.6 |         +1,500.6 |
+| Cluster former (`u_cluster`)        |  58,611 |    8,196.6 |               2,436.3 |         +1,243.0 |
+| Lane receivers (`u_lane_rx`, 24)    |  43,965 |    6,700.5 |               3,084.2 |         +1,085.5 |
+| Configuration (`u_cfg`)             |  38,623 |    5,225.2 |               2,478.4 |           +764.4 |
+| Aligner and failover (`u_align`)    |  34,343 |    4,627.6 |               1,161.9 |           +726.9 |
+| Spy (`u_spy`)                       |  26,725 |    4,034.6 |               1,484.4 |           +846.4 |
+| HCAL combiner (`u_hcal_comb`)       |  19,725 |    2,721.7 |               1,194.9 |         +1,565.3 |
+| Tower image (`u_tower`)             |  17,434 |    2,714.8 |               1,537.8 |         +1,865.8 |
+| Particle ID (`u_pid`)               |  13,755 |    1,608.4 |                 393.8 |         +1,583.9 |
 | Output framer (`u_out_framer`)      |   4,868 |      877.0 |                 506.7 |         +1,636.2 |
-| BX timer (`u_bx_timer`)             |   3,761 |      643.5 |                 453.4 |         +1,182.9 |
-| Monitor (`u_monitor`)               |   4,038 |      599.4 |                 251.7 |         +1,260.4 |
+| Monitor (`u_monitor`)               |   4,040 |      599.4 |                 251.7 |         +1,260.4 |
+| BX timer (`u_bx_timer`)             |   3,335 |      575.0 |                 407.9 |         +1,178.8 |
 | Maximum finder (`u_maxfind`)        |   5,207 |      567.0 |                  89.6 |         +1,059.5 |
 | Halo transmitter (`u_halo_tx`)      |   2,267 |      435.7 |                 295.3 |         +1,988.4 |
 | Reset synchronizer (`u_reset_sync`) |      77 |       16.1 |                  14.4 |         +2,215.2 |
 
-The last `make synth` took 29 min 28 s and 1.87 GB resident on a shared machine, and the last
-`make gatesim` took 5 min 19 s and 5.57 GB, both measured with `/usr/bin/time -v`.
+The last `make synth`, on the present RTL, took 29 min 08 s and 1.87 GB resident on a shared
+machine. The last `make gatesim`, on the netlist of an earlier RTL, took 5 min 19 s and 5.57 GB.
+Both were measured with `/usr/bin/time -v`.
 
 ### Layout partitions
 
 Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
 ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
-budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 394,000 cells with
+budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 393,000 cells with
 56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it is
 not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
 the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`).
@@ -158,18 +160,22 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 * Eight mutant rows are equivalent and waived, where the requirements allow two.
 * `make synth` times the netlist before placement and lists, without failing, every net between
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
-  path, the aligner's buffer read enable, is driven by one gate and will cost more after placement.
-* The top-n selector is 121,002 cells, about three times the 40,000 planned for it.
+  path runs from a BX timer flop to the aligner's buffer register files across an unbuffered net,
+  so it will cost more after placement.
+* The top-n selector is 119,606 cells, about three times the 40,000 planned for it.
 * A BCR that moves the timeline can put parts of two frames of a lane into one buffer slot, and
-  can give a crossing that it cuts in ECAL or HCAL mode the header fields of the next crossing.
-  Both crossings are flagged degraded.
+  that crossing is flagged degraded. A crossing that the BCR cuts keeps its own header, but the
+  payload of its maxima and candidate frames is not defined, and frames near the cut can be left
+  out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
+  every such frame as degraded or missing.
 * Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
   spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
   every crossing until FAILOVER_CLEAR.
 * A functional bin is hit when the model computes its case, not when a test compares the output,
   and toggle and expression coverage are not measured.
-* `make gatesim` runs one top-level test in ECAL mode, so the HCAL combiner, the selector, the spy
-  and failover are not simulated at gate level.
+* `make gatesim` has run on the netlist of an earlier RTL only, not on the present one. It runs one
+  top-level test in ECAL mode, so the HCAL combiner, the selector, the spy and failover are not
+  simulated at gate level.
 
 ## Running the tests
 
