@@ -146,8 +146,6 @@ module epc_top (
   wire [        NL*4-1:0] bxt_rx_offset;
   wire [       NL*12-1:0] bxt_rx_main_bx;
   wire [        NL*5-1:0] bxt_rx_main_seq;
-  // The timer's main base copies have no reader, because every receiver
-  // takes its tag write address from its own slot register.
 
   epc_bx_timer #(
       .RX_COPIES(NL)
