@@ -10,12 +10,14 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
 PNR_MACROS           = fakeregfile_128x64 fakeregfile_32x46
 PNR_DIE_SIDE         = 165
 
-# With the default clustering of four register files to a leaf buffer, the
-# macro tree's sink wires averaged 279 um, its clock reached the register
-# files about 155 ps after the flops, and hold repair on their write pins ran
-# into the flow's buffer limit. Each register file gets a leaf of its own.
+# The register files' clock arrives well after the flops' clock, so hold
+# repair on their write pins runs into the flow's buffer limit in clock tree
+# synthesis. Smaller macro clusters (two within 30 um) halve the remaining
+# negative hold slack but do not clear it. A cluster size of one crashed the
+# tree builder.
 export CTS_ARGS      = -sink_clustering_enable -repair_clock_nets \
-                       -macro_clustering_size 1
+                       -macro_clustering_size 2 \
+                       -macro_clustering_max_diameter 30
 
 PNR_UNREGISTERED_IN  = cfg_cnt_clear_i*      1250 \
                        cfg_failover_clear_i  1250 \
