@@ -12,9 +12,8 @@ PNR_DIE_SIDE         = 165
 
 # The register files' clock arrives well after the flops' clock, so hold
 # repair on their write pins runs into the flow's buffer limit in clock tree
-# synthesis. Smaller macro clusters (two within 30 um) halve the remaining
-# negative hold slack but do not clear it. A cluster size of one crashed the
-# tree builder.
+# synthesis. Smaller macro clusters (two within 30 um) reduce the violations
+# but do not clear them. A cluster size of one crashed the tree builder.
 export CTS_ARGS      = -sink_clustering_enable -repair_clock_nets \
                        -macro_clustering_size 2 \
                        -macro_clustering_max_diameter 30
