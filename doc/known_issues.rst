@@ -37,9 +37,6 @@ None at present.
   equivalent. ``make mutants`` counts m04 and m10 against the limit and prints the other six
   (``OVER_LIMIT`` in ``dv/mutants/run.py``) as a missed target. It fails if any other row is waived
   past the limit, if a proof fails or is undecided, or if an active row survives.
-* ``make gatesim`` has not been run on the netlist of the present RTL (392,581 cells). Its last
-  pass was on the netlist of the RTL before the particle ID and HCAL header chains were added and
-  the timer's unread slot-base copies were removed (394,366 cells).
 
 3. Known test failures
 ======================

@@ -1244,12 +1244,10 @@ the netlist, because the signals they name do not survive synthesis.
 5.3 Results
 -----------
 
-``make gatesim`` passed on the netlist of the RTL before the particle ID and HCAL header chains
-and the removal of the timer's slot-base copies (394,366 cells and 56 macros) in 5 min 19 s on a
-shared machine, with a peak of 5.57 GB, and ``latency_ecal`` passed in 109 s. It has not been run
-on the netlist of the present RTL (392,581 cells). The steps were timed in the run before, on the
-netlist of an earlier RTL (391,946 cells and 56 macros), which took 8 min 51 s on the eight-core
-machine, shared with a layout run, with a peak of 5.52 GB in the Icarus compiles. They are given in the following table.
+``make gatesim`` passed on the netlist of the present RTL (392,581 cells and 56 macros) in 5 min
+47 s on the eight-core machine, shared with layout runs, with a peak of 5.53 GB in the Icarus
+compiles. The netlist was written from commit ``0cf6447``, and the RTL has changed since only in
+comments. The steps of that run are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1261,21 +1259,22 @@ machine, shared with a layout run, with a peak of 5.52 GB in the Icarus compiles
      - Peak memory
    * - Cell models and netlist checks
      - No latch, clock gate or scan flop, and every clock pin on ``clk``
-     - 92 s
+     - 69 s
      - 3.66 GB
    * - Reset check
      - Passed. Outputs unknown before reset, and every output known in all 407 samples from the
        first reset cycle to 400 cycles after the release
-     - 72 s compile, 95 s run
-     - 5.52 GB compile, 1.87 GB run
+     - 49 s compile, 66 s run
+     - 5.53 GB compile, 1.88 GB run
    * - ``latency_ecal``
      - Passed. 40 crossings equal to the model with commits at crossings 2 and 18, latency 38
-       cycles, 600 cycles (1,500 ns) simulated in 136 s
-     - 79 s compile, 273 s in all
-     - 5.52 GB
+       cycles, 600 cycles (1,505 ns) simulated in 79 s
+     - 44 s compile, 162 s in all
+     - 5.53 GB
 
-The same test takes 32 s of simulation on the RTL in Icarus, so the netlist runs about four times
-slower. A copy of the reset testbench that never asserts ``rst_n`` fails on every sample.
+The same test took 32 s of simulation on the RTL in Icarus in an earlier run, so the netlist runs
+about two and a half times slower. A copy of the reset testbench that never asserts ``rst_n``
+fails on every sample.
 
 6. CI Run Time
 ==============

@@ -82,8 +82,8 @@ it. A target marked missed or partly run is described in the release notes with 
 | Clock | one 400 MHz clock on ASAP7 | +726.9 ps worst setup slack at the slow corner before placement (`u_align`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 392,581 cells, 55,253.0 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 8 of 14 partitions met, 6 not run under the present constraints | partly run | `make pnr UNIT=<partition>` |
-| Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release, on the netlist of an earlier RTL (394,366 cells) | met, not run on the present netlist | `make gatesim` |
-| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 109 s, on the netlist of an earlier RTL (394,366 cells) | met, not run on the present netlist | `make gatesim` |
+| Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 79 s of simulation | met | `make gatesim` |
 
 ### Synthesis by unit
 
@@ -114,7 +114,7 @@ BX timer flop and ends at a buffer register file of the aligner.
 | Reset synchronizer (`u_reset_sync`) |      77 |       16.1 |                  14.4 |         +2,215.2 |
 
 The last `make synth`, on the present RTL, took 29 min 08 s and 1.87 GB resident on a shared
-machine. The last `make gatesim`, on the netlist of an earlier RTL, took 5 min 19 s and 5.57 GB.
+machine. The last `make gatesim`, on that netlist, took 5 min 47 s and 5.53 GB.
 Both were measured with `/usr/bin/time -v`.
 
 ### Layout partitions
@@ -173,9 +173,8 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   every crossing until FAILOVER_CLEAR.
 * A functional bin is hit when the model computes its case, not when a test compares the output,
   and toggle and expression coverage are not measured.
-* `make gatesim` has run on the netlist of an earlier RTL only, not on the present one. It runs one
-  top-level test in ECAL mode, so the HCAL combiner, the selector, the spy and failover are not
-  simulated at gate level.
+* `make gatesim` runs one top-level test in ECAL mode, so the HCAL combiner, the selector, the
+  spy and failover are not simulated at gate level.
 
 ## Running the tests
 
