@@ -128,28 +128,29 @@ the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns
 
 The partitions are listed below. Besides the targets of the requirements, each partition must
 show no negative recovery or removal slack at either corner. The constraints time `rst_n` as a
-registered input and take every boundary delay against a clock leaf of the partition. A partition
-that has not been run under these constraints has empty figure cells.
+registered input and take every boundary delay against a clock leaf of the partition. The attempt
+counts the runs of a partition under these constraints on the RTL of its row. The aligner's hold
+figure is the worst over both corners when hold repair stopped in clock tree synthesis.
 
-| Partition    | Size                    | Attempt            | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
-| ------------ | ----------------------- | ------------------ | -------------------------: | ------------------: | ----------------------: | ----------: | ------- |
-| `halo_tx`    | full                    | first              |                 +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met     |
-| `out_framer` | full                    | first              |                 +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met     |
-| `tower`      | full                    | first              |                 +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met     |
-| `monitor`    | full                    | first              |                 +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met     |
-| `lane_rx`    | one of 24               | first              |                 +135.3 / 0 |                +5.6 |        +1,696.7 / +24.2 |           0 | met     |
-| `maxfind`    | full                    | first              |                 +338.6 / 0 |               +21.4 |        +1,750.9 / +22.5 |           0 | met     |
-| `bx_timer`   | full                    | first              |                 +187.3 / 0 |               +10.9 |        +1,710.9 / +13.2 |           0 | met     |
-| `pid`        | full                    | second, 120 um die |                 +276.8 / 0 |                +5.7 |        +1,568.7 / +16.9 |           0 | met     |
-| `hcal_comb`  | full, 4 SRAMs           |                    |                            |                     |                         |             | not run |
-| `topn`       | 4 of 16 sources         |                    |                            |                     |                         |             | not run |
-| `cluster`    | 8 of 16 columns         |                    |                            |                     |                         |             | not run |
-| `align`      | full, 48 register files |                    |                            |                     |                         |             | not run |
-| `cfg`        | full                    |                    |                            |                     |                         |             | not run |
-| `spy`        | full, 4 SRAMs           |                    |                            |                     |                         |             | not run |
+| Partition    | Size                    | Attempt | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
+| ------------ | ----------------------- | ------- | -------------------------: | ------------------: | ----------------------: | ----------: | ------- |
+| `halo_tx`    | full                    | first   |                 +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met     |
+| `out_framer` | full                    | first   |                 +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met     |
+| `tower`      | full                    | first   |                 +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met     |
+| `monitor`    | full                    | first   |                 +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met     |
+| `lane_rx`    | one of 24               | first   |                 +135.3 / 0 |                +5.6 |        +1,696.7 / +24.2 |           0 | met     |
+| `maxfind`    | full                    | first   |                 +338.6 / 0 |               +21.4 |        +1,750.9 / +22.5 |           0 | met     |
+| `bx_timer`   | full                    | first   |                 +191.1 / 0 |               +11.0 |        +1,795.7 / +10.0 |           0 | met     |
+| `pid`        | full, 120 um die        | first   |                 +306.8 / 0 |                +2.0 |        +1,383.4 / +15.6 |           0 | met     |
+| `hcal_comb`  | full, 4 SRAMs           | first   |                 +279.8 / 0 |                +3.5 |         +1,329.1 / +3.7 |           0 | met     |
+| `topn`       | 4 of 16 sources         | first   |                 +321.1 / 0 |                +0.9 |         +1,263.1 / +9.3 |           0 | met     |
+| `cluster`    | 8 of 16 columns         | first   |                 +339.0 / 0 |                +2.6 |         +1,697.9 / +9.9 |           0 | met     |
+| `cfg`        | full, 150 um die        |         |                            |                     |                         |             | not run |
+| `spy`        | full, 4 SRAMs           |         |                            |                     |                         |             | not run |
+| `align`      | full, 48 register files | second  |                 not routed |     -68.5 after CTS |              not routed |  not routed | missed  |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
-and the HCAL combiner's result under the earlier constraints.
+and the aligner's two attempts.
 
 ### Known issues
 
