@@ -116,10 +116,11 @@ The findings of both readings are listed in the following table.
      - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
        at reduced size.
      - ``make synth`` (392,581 cells, the top-n selector at 119,606 and the cluster former at
-       58,611 past 40,000), ``make pnr UNIT=monitor``, ``UNIT=bx_timer``, ``UNIT=lane_rx``,
-       ``UNIT=maxfind``, ``UNIT=hcal_comb``, ``UNIT=pid``, ``UNIT=halo_tx``, ``UNIT=out_framer``
-       and ``UNIT=tower`` (``syn/pnr/README.rst``). The top-n selector, configuration, aligner,
-       spy and cluster former (8 of 16 columns) partitions have not been laid out
+       58,611 past 40,000), ``make pnr UNIT=halo_tx``, ``UNIT=out_framer``, ``UNIT=tower``,
+       ``UNIT=monitor``, ``UNIT=lane_rx``, ``UNIT=maxfind``, ``UNIT=bx_timer``, ``UNIT=pid``,
+       ``UNIT=hcal_comb``, ``UNIT=topn`` (4 of 16 sources) and ``UNIT=cluster`` (8 of 16 columns),
+       each meeting every target, and ``UNIT=align``, which misses hold at its second attempt
+       (``syn/pnr/README.rst``). The configuration and spy partitions have no figure yet
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,

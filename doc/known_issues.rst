@@ -20,14 +20,20 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken eight partitions through every layout target under the present
+* ``make pnr`` has taken eleven partitions through every layout target under the present
   constraints: the halo transmitter, output framer, tower image, monitor, lane receiver, maximum
-  finder, BX timer and particle ID. The particle ID needed a second attempt in a 120 um die, after
-  the first, in a 215 um die, ran the router past 15 GB. The tower image meets hold at the fast
-  corner by 2.8 ps. The HCAL combiner has been laid out under the earlier constraints only, with no
-  recovery or removal check. The top-n selector (4 of 16 sources) was started and stopped in detailed
-  placement for lack of time, and the configuration, aligner, spy and cluster former (8 of 16
-  columns) partitions have not been run. ``syn/pnr/README.rst`` gives the figures.
+  finder, BX timer, particle ID, HCAL combiner, top-n selector (4 of 16 sources) and cluster former
+  (8 of 16 columns). The aligner misses hold at its second attempt. Both attempts stopped in
+  clock tree synthesis, where hold repair on the write pins of its 48 register files reached the
+  flow's buffer limit, so it has no routed figure. Its best is -68.5 ps of hold slack (-12.6 ns in
+  all) after 9,943 hold buffers, with two register files per clock leaf. The register files' clock
+  arrives up to about 150 ps after that of the flop that the boundary delays are taken against. The
+  smallest hold margins among the partitions that met are 0.9 ps (top-n selector), 2.0 ps
+  (particle ID), 2.6 ps (cluster former) and 2.8 ps (tower image) at BC, and the cluster former has
+  -0.13 ps of hold slack on one path at WC, which is not a target. The configuration and spy partitions have no figure. The
+  configuration run, whose router held 19.3 GB, was stopped half way through its second pass of
+  detailed routing (11,721 violations) to free the machine, and the spy run was still in global
+  routing when the figures were recorded. ``syn/pnr/README.rst`` gives the figures.
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at
   a port or by a bound checker, and each carries an eqy proof that ``make mutants`` runs. Six of
@@ -123,7 +129,8 @@ None at present.
   spare (HCAL mode), not for a REMAP change.
 * The top-n selector is 119,606 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
-  has a source-count parameter for a reduced-size layout, which has not been run.
+  is laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at
+  full size is timed only by ``make synth``, before placement.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the candidates of the one in flight, and the

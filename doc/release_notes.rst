@@ -2,12 +2,12 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-Release 1.0 is the first release of the Level-0 calorimeter trigger processor. One Verilog-2005
-netlist runs as an ECAL cluster chip, an HCAL cluster chip or the top-n selector, as set at run
-time. Every unit of the requirements is built and runs at the top level, and the four performance
-targets are met in simulation. The release misses the limit on waived mutants, six of the
-fourteen layout partitions have not been laid out under the present constraints, and the netlist of
-the present RTL has not been simulated.
+This is the candidate for release 1.0 of the Level-0 calorimeter trigger processor. One
+Verilog-2005 netlist runs as an ECAL cluster chip, an HCAL cluster chip or the top-n selector, as
+set at run time. Every unit of the requirements is built and runs at the top level, and the four
+performance targets are met in simulation. Release 1.0 waits on layout figures of the
+configuration and spy partitions. The candidate misses the limit on waived mutants and the hold target of
+the aligner partition.
 
 1. Contents
 ===========
@@ -45,7 +45,7 @@ RTL of its own run. The RTL commit of each layout is given in the Partition Layo
 2. Closure figures not met
 ==========================
 
-The figures that release 1.0 misses or has not measured are listed in the following table with
+The figures that the candidate misses or has not measured are listed in the following table with
 their best values.
 
 ====================================  ================  ==========================  ========================================  ===========================
@@ -54,23 +54,23 @@ Figure                                Target            Best value              
 Waived mutants                        At most 2         8 of 39 rows waived, 31     The eight rows change nothing seen at a   ``make mutants``
                                                         killed                      port or by a bound checker, and each has
                                                                                     a passing eqy proof
-``hcal_comb`` layout                  Every target met  +20.8 ps setup at WC,       Laid out under the earlier constraints    ``make pnr UNIT=hcal_comb``
-                                                        +12.5 ps hold at BC, 0 DRC  only, with no recovery or removal check
-``topn`` layout, 4 of 16 sources      Every target met  Not run                     Stopped in detailed placement for lack    ``make pnr UNIT=topn``
-                                                                                    of time
-``cluster`` layout, 8 of 16 columns   Every target met  Not run                     Not yet laid out                          ``make pnr UNIT=cluster``
-``align`` layout                      Every target met  Not run                     Not yet laid out                          ``make pnr UNIT=align``
-``cfg`` layout                        Every target met  Not run                     Not yet laid out                          ``make pnr UNIT=cfg``
-``spy`` layout                        Every target met  Not run                     Not yet laid out                          ``make pnr UNIT=spy``
+``align`` layout                      Every target met  -68.5 ps hold slack         Both attempts stopped in clock tree       ``make pnr UNIT=align``
+                                                        (-12.6 ns in all) after     synthesis, where hold repair on the
+                                                        9,943 hold buffers, not     register files' write pins reached the
+                                                        routed                      flow's buffer limit
+``cfg`` layout                        Every target met  Not routed, 11,721          The run was stopped in the second pass    ``make pnr UNIT=cfg``
+                                                        violations half way         of detailed routing, at 19.3 GB, to free
+                                                        through the second pass     the machine for another partition
+``spy`` layout                        Every target met  Not routed, in global       Paused twice to leave memory to other     ``make pnr UNIT=spy``
+                                                        routing after repair        layouts, and not finished
 Slack between units before placement  At least 300 ps   No net under 300 ps         Listed by ``make synth``, which does not  ``make synth``
                                                                                     fail on a net below the margin
-Netlist from X and netlist test       Both passed       Passed on the netlist of    Not yet run on the netlist of the         ``make gatesim``
-                                                        an earlier RTL (394,366     present RTL (392,581 cells)
-                                                        cells)
 ====================================  ================  ==========================  ========================================  ===========================
 
 Of the eight waived rows, m04 and m10 are counted against the limit, and m17, m18, m20, m25, m28
-and m38 are printed by ``make mutants`` as over it. The 300 ps margin is set by section 4.3 of the
+and m38 are printed by ``make mutants`` as over it. The aligner's register files take their clock
+up to about 150 ps after the flop that the partition's boundary delays are taken against, and the
+second attempt gave them smaller clock clusters. The 300 ps margin is set by section 4.3 of the
 Microarchitecture. Figures before placement carry no wire load, and a change in one unit has moved
 the slack of other units by up to 180 ps between runs.
 
@@ -81,28 +81,26 @@ with the top-n selector and the cluster former at reduced size.
 3. Continuous integration run
 =============================
 
-The figures below are from the last recorded run of ``bash .ci/run``, not from a run of the
-release commit. Each one must be replaced by the figure of the release run, which is entered in
-the empty column.
+The figures of the candidate's run of ``bash .ci/run`` are given in the following table. It ran
+from a fresh clone of commit ``81e9d75`` with an empty HOME on the eight-core machine, while one
+layout ran global routing on one of its cores. The commits after it change only documents and
+``VERSION``.
 
-==============================  ==================================  ===========  ======================
-Figure                          Last recorded run                   Release run  Measured by
-==============================  ==================================  ===========  ======================
-Checkout                        Fresh clone, empty HOME, 8 cores                 ``bash .ci/run``
-Run time                        10 min 54 s                                      ``bash .ci/run``
-Tests passed                    642                                              ``make coverage``
-Line coverage                   100 % of 2,109                                   ``make coverage``
-Branch coverage                 100 % of 820                                     ``make coverage``
-Functional bins hit             55 of 55                                         ``make coverage``
-Proofs passed                   11 of 11                                         ``make formal``
-Mutant rows                     39, with 31 killed and 8 waived                  ``make mutants``
-==============================  ==================================  ===========  ======================
+==============================  ======================================  ======================
+Figure                          Result                                  Measured by
+==============================  ======================================  ======================
+Run time                        11 min 1 s, within the 30 minutes       ``bash .ci/run``
+Tests passed                    694 of 694                              ``make coverage``
+Line coverage                   100 % of 2,102 in every unit            ``make coverage``
+Branch coverage                 100 % of 822 in every unit              ``make coverage``
+Functional bins hit             55 of 55                                ``make coverage``
+Proofs passed                   11 of 11 (10 proofs and 1 cover)        ``make formal``
+Mutant rows                     39, with 31 killed and 8 waived         ``make mutants``
+Lint and elaboration            No finding                              ``make lint``, ``make elab``
+==============================  ======================================  ======================
 
-A later full run of ``make coverage``, made on a loaded machine before the last changes to the
-tests, measured 100 % of 2,102 lines and 822 branches in every unit and hit 55 of 55 bins.
-
-The requirements give the run 30 minutes. The tests run once, on the models built with line
-coverage, and lint, elaboration, the proofs and the mutants run beside them.
+The tests run once, on the models built with line coverage, and lint, elaboration, the proofs and
+the mutants run beside them.
 
 4. Known issues
 ===============

@@ -788,9 +788,8 @@ way only (section 4.5), so a test that fails in ``make test`` fails CI whatever 
 -----------
 
 The figures of the following table were measured by ``make coverage`` in the CI run of section 4.5,
-after the exclusions of section 4.3, on the RTL before the particle ID and HCAL header chains were
-added and the timer's unread slot-base copies were removed. Every unit reaches 100 % of its lines
-and branches, and all 55 functional bins are hit.
+after the exclusions of section 4.3. Every unit reaches 100 % of its lines and branches, and all 55
+functional bins are hit.
 
 .. list-table::
    :header-rows: 1
@@ -808,9 +807,9 @@ and branches, and all 55 functional bins are hit.
      - 100.0 %
    * - ``common/epc_crc16_d32.v``
      - 5 of 5
-     - none
+     - 0 of 0
      - 100.0 %
-     - n/a
+     - 100.0 %
    * - ``common/epc_ram_1r1w.v``
      - 6 of 6
      - 4 of 4
@@ -857,15 +856,15 @@ and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``align/epc_bx_timer.v``
-     - 149 of 149
-     - 52 of 52
+     - 145 of 145
+     - 50 of 50
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align_xbar.v``
      - 5 of 5
-     - none
+     - 0 of 0
      - 100.0 %
-     - n/a
+     - 100.0 %
    * - ``align/epc_align_failover.v``
      - 33 of 33
      - 18 of 18
@@ -897,20 +896,20 @@ and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``pid/epc_pid.v``
-     - 120 of 120
-     - 34 of 34
+     - 116 of 116
+     - 36 of 36
      - 100.0 %
      - 100.0 %
    * - ``topn/epc_topn_count.v``
      - 15 of 15
-     - none
+     - 0 of 0
      - 100.0 %
-     - n/a
+     - 100.0 %
    * - ``topn/epc_topn_prefix.v``
      - 15 of 15
-     - none
+     - 0 of 0
      - 100.0 %
-     - n/a
+     - 100.0 %
    * - ``topn/epc_topn_stage.v``
      - 14 of 14
      - 7 of 7
@@ -932,8 +931,8 @@ and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``hcal/epc_hcal_comb.v``
-     - 185 of 185
-     - 70 of 70
+     - 186 of 186
+     - 72 of 72
      - 100.0 %
      - 100.0 %
    * - ``out/epc_out_framer.v``
@@ -967,21 +966,15 @@ and branches, and all 55 functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - Total
-     - 2,109 of 2,109
-     - 820 of 820
+     - 2,102 of 2,102
+     - 822 of 822
      - 100.0 %
      - 100.0 %
 
 Note that Verilator places line points in always blocks only, so a continuous assignment counts
 through the conditional operators it holds and not as a line. The run, in ``bash .ci/run`` from a
-fresh clone, passed 642 tests and read 208 coverage files of the unit, top-level and chain models
-and the bin files of 154 simulations. No unit was below the target and no bin was unhit, so no
-test was added, and the one exclusion of the output framer was moved to the line its point now
-starts on.
-
-A later full run of ``make coverage`` was made on a loaded machine before the last changes to the
-tests. Every unit reached 100 % of its lines and branches, 2,102 lines and 822 branches in all,
-after the 8 excluded points, and all 55 bins were hit. Its figures per unit are not recorded.
+fresh clone, passed 694 tests and read 252 coverage files of the unit, top-level and chain models
+and the bin files of 198 simulations. No unit was below the target and no bin was unhit.
 
 4.3 Exclusions
 --------------
@@ -1117,7 +1110,9 @@ coverage builds and a second pass of the suite to the 13 min 22 s, about 33 minu
 plain builds and tests already keep the eight cores busy. That is past the half hour that CI aims
 at, so CI builds only the coverage models. The first CI run in this form, from a fresh clone on
 eight idle cores, took 10 min 54 s in all, of which pytest on the coverage models took 4 min 47 s,
-well inside the estimate.
+well inside the estimate. The last run, from a fresh clone with an empty HOME on the eight cores
+while one layout ran global routing on one of them, took 11 min 1 s, of which pytest took 4 min
+53 s for 694 tests.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
 there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
