@@ -292,4 +292,7 @@ None at present.
   moves of its run in full, ``test_cluster_path.py`` and ``test_hcal.py`` each keep their own frame
   check, ``test_commit.py`` writes a subset of the banked registers that ``test_commit_traffic.py``
   writes, ``test_cluster_path.py`` and ``test_registers.py`` type their own register fields, and
-  every test module has its own pytest entry.
+  every test module has its own pytest entry. The newer cut-crossing tests
+  (``test_cut_header_pid.py``, ``test_cut_crossing_header.py``) and ``test_delay_dead_lane.py``
+  repeat parts of the round set-up and frame checks of ``test_silent_frames.py`` and
+  ``test_hcal_lut_bcr.py``, as ``duplicates`` lists them.
