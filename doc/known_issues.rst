@@ -32,8 +32,9 @@ None at present.
   (particle ID), 2.6 ps (cluster former) and 2.8 ps (tower image) at BC, and the cluster former has
   -0.13 ps of hold slack on one path at WC, which is not a target. The configuration and spy partitions have no figure. The
   configuration run, whose router held 19.3 GB, was stopped half way through its second pass of
-  detailed routing (11,721 violations) to free the machine, and the spy run was still in global
-  routing when the figures were recorded. ``syn/pnr/README.rst`` gives the figures.
+  detailed routing (11,721 violations) to free the machine, and the spy run was stopped in the
+  incremental global route after timing repair, which had not finished after an hour of processor
+  time for the step. ``syn/pnr/README.rst`` gives the figures.
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at
   a port or by a bound checker, and each carries an eqy proof that ``make mutants`` runs. Six of

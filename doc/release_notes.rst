@@ -61,8 +61,9 @@ Waived mutants                        At most 2         8 of 39 rows waived, 31 
 ``cfg`` layout                        Every target met  Not routed, 11,721          The run was stopped in the second pass    ``make pnr UNIT=cfg``
                                                         violations half way         of detailed routing, at 19.3 GB, to free
                                                         through the second pass     the machine for another partition
-``spy`` layout                        Every target met  Not routed, in global       Paused twice to leave memory to other     ``make pnr UNIT=spy``
-                                                        routing after repair        layouts, and not finished
+``spy`` layout                        Every target met  Not routed, stopped in      The incremental global route after        ``make pnr UNIT=spy``
+                                                        global routing              timing repair had not finished after an
+                                                                                    hour of processor time for the step
 Slack between units before placement  At least 300 ps   No net under 300 ps         Listed by ``make synth``, which does not  ``make synth``
                                                                                     fail on a net below the margin
 ====================================  ================  ==========================  ========================================  ===========================
