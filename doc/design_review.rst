@@ -211,12 +211,15 @@ against the specification. Each is kept with its fix and the test that covers it
      - DELAY is refused while ARMED is set or SHADOW_FREE is 0, and an accepted write restamps the
        ring with the active epoch.
      - ``test_setup_traffic.py::delay_under_traffic``, ``test_registers.py::refused_while_armed``
-       and ``refused_while_in_use`` (DELAY refused)
+       and ``refused_while_in_use`` (DELAY refused), assertion ``a_delay_idle`` of
+       ``epc_cfg_commit_checker`` in every top-level test
    * - 22
      - A RELEASE_PHASE write jumps the schedule offset and cuts frames in flight.
      - Medium
      - The schedule crossing in progress finishes and the next one waits for the new phase.
-     - ``test_setup_traffic.py::delay_under_traffic``
+     - ``test_setup_traffic.py::delay_under_traffic``,
+       ``test_silent_frames.py::release_phase_every_offset`` (RELEASE_PHASE raised and lowered at
+       every schedule offset)
    * - 23
      - Spy RAM rows hold random data after reset, and a staging read would release them.
      - Medium
