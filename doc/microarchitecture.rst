@@ -179,7 +179,7 @@ the clock edge one cycle apart in different units.
 
 The copies carry the keep attribute, which ``syn/synth.tcl`` moves to their flops, so synthesis
 does not merge them. ``epc_reset_sync_checker`` asserts that the copies agree in every cycle and
-rise two edges after the first edge that samples ``rst_n`` high.
+rise on the second edge that samples ``rst_n`` high.
 
 3.2 Configuration and commit (``epc_cfg``)
 ------------------------------------------
@@ -428,8 +428,9 @@ for columns 0 to 15 only, the bit of tower ``(c, 4k-1+j)`` at ``j*16 + c``, with
 The preshower image covers columns -1 to 17 and rows 0 to 32. Cell ``(c, r)`` has index
 ``n = r*19 + c + 1``, its preshower bit is bit ``2n`` and its bi-pad bit is bit ``2n+1`` of the
 1280-bit vector formed by logical lanes 18 to 22, words 1 to 8, in that order (lane 18 word 1 is
-bits 31:0). ``twr_ps_valid`` pulses when a crossing's image is complete, and the image holds until
-the next pulse.
+bits 31:0). The unit presents the image as ``twr_ps`` and ``twr_bp``, 627 bits each, with the bits
+of cell ``n`` at bit ``n``. ``twr_ps_valid`` pulses when a crossing's image is complete, and the
+image holds until the next pulse.
 
 3.8 Cluster former (``epc_cluster``)
 ------------------------------------
@@ -708,11 +709,11 @@ clear on the same edge wins over the add.
 4.1 Registered boundaries
 -------------------------
 
-Every unit of ``epc_top`` is laid out as a partition of its own, so each unit boundary gets a fixed
-share of the 2,500 ps clock period. An output driven straight from a flop (or from a RAM macro's
-output) is a registered boundary. Its clock-to-Q and the route to the neighbouring unit are given
-500 ps, which leaves the consumer 2,000 ps. The early arrival for hold is 40 ps on every input, the
-fastest clock-to-Q and route of the launching flop.
+Every unit of ``epc_top`` other than the reset synchronizer is laid out as a partition of its own,
+so each unit boundary gets a fixed share of the 2,500 ps clock period. An output driven straight
+from a flop (or from a RAM macro's output) is a registered boundary. Its clock-to-Q and the route
+to the neighbouring unit are given 500 ps, which leaves the consumer 2,000 ps. The early arrival for
+hold is 40 ps on every input, the fastest clock-to-Q and route of the launching flop.
 
 Both times are counted from the clock arrival at one flop of the partition (the first by name),
 which stands for the launching or capturing flop of the neighbour. That flop sits on a clock tree
@@ -738,8 +739,9 @@ the driver of every output bit. These boundaries and the arrival time at the bou
 is given are listed in the following table. The driver must deliver the signal by that time and
 the consumer is given the rest of the period. Where a path crosses several units in one cycle
 (configuration to receiver to delay-buffer write, particle ID to HCAL combiner to output framer),
-the arrival times add up along the path. The three register-bus signals decoded in ``epc_top``
-(``hcb_ext_req``, the spy request and ``main_first_word``) arrive at 600 ps.
+the arrival times add up along the path. The three signals decoded in ``epc_top`` (``hcb_ext_req``
+and the spy request on the register bus, and ``main_first_word`` from the main stream) arrive at
+600 ps.
 
 ========================================================  ===========  ==================  ============
 Signals                                                   Driver       Consumer            Arrival (ps)
