@@ -999,6 +999,7 @@ SEL_SLOT                          Type 3, or COUNT > 4
 SPY_CTRL                          CAPTURE and PLAYBACK both set, or one set while the other mode runs
 SPY_ADDR, SPY_DATA0-7             CAPTURING or PLAYING is set
 Read-only registers               Always
+Unmapped address                  Always
 ================================  =============================================================================
 
 12.6 HCAL match LUT window

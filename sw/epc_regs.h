@@ -116,7 +116,7 @@
 #define EPC_DELAY_RELEASE_PHASE_SHIFT       24
 #define EPC_DELAY_RELEASE_PHASE_MASK        0x0F000000u
 
-// IRQ_STATUS, with IRQ_ENABLE bit for bit
+// IRQ_STATUS, write one to clear, IRQ_ENABLE bit for bit
 #define EPC_IRQ_STATUS_PARITY_SHIFT         0
 #define EPC_IRQ_STATUS_PARITY_MASK          0x00000001u
 #define EPC_IRQ_STATUS_BCR_ERROR_SHIFT      1
@@ -127,7 +127,7 @@
 #define EPC_IRQ_STATUS_COMMIT_MASK          0x00000008u
 #define EPC_IRQ_ENABLE_MASK                 0x0000000Fu
 
-// PARITY_STATUS
+// PARITY_STATUS, writing 1 to VALID clears all fields
 #define EPC_PARITY_STATUS_VALID_SHIFT       0
 #define EPC_PARITY_STATUS_VALID_MASK        0x00000001u
 #define EPC_PARITY_STATUS_LUT_SHIFT         1
@@ -139,7 +139,7 @@
 #define EPC_LUT_PID                         0
 #define EPC_LUT_HCAL0                       1
 
-// BCR_ERRORS
+// BCR_ERRORS, saturating, any write clears
 #define EPC_BCR_ERRORS_MASK                 0x0000FFFFu
 
 // spy and monitor fields
@@ -178,6 +178,8 @@
 #define EPC_SPY_GAP_ENABLE_MASK             0x80000000u
 #define EPC_SPY_ROWS                        256
 #define EPC_SPY_PLAY_ROWS                   250
+
+// MON_CTRL, write-one pulses
 #define EPC_MON_CTRL_SNAPSHOT_SHIFT         0
 #define EPC_MON_CTRL_SNAPSHOT_MASK          0x00000001u
 #define EPC_MON_CTRL_CLEAR_SHIFT            1
@@ -227,7 +229,7 @@
 #define EPC_SYNC_CONFIRM                    1
 #define EPC_SYNC_LOCKED                     2
 
-// lane counters, saturating
+// lane counters, saturating, any write clears
 #define EPC_LANE_CNT_MASK                   0x0000FFFFu
 
 // ---------------------------------------------------------------------------
