@@ -203,11 +203,11 @@ crossings that its faults flag.
        row 0 of a chip is reported by no chip.
    * - ``commits_along_chain``
      - 52 commits under random traffic. Before each one every chip's STATUS shows the shadow bank
-       free and the last epoch, and one or two knobs change per chip (CLUSTER_3X3, FRACTION and
-       ERASE of the cluster chips, a SEL_SLOT or SOURCE_KIND of the selector). All six chips are
-       armed for the same BX ID. Every frame of a crossing, at every output lane and every linked
-       input lane, carries the epoch of the commits up to that crossing, and every crossing is
-       compared end to end under its own banks.
+       free and the last epoch, and one or two knobs change per chip (CLUSTER_3X3 and FRACTION of
+       the cluster chips, ERASE of the ECAL chips, a SEL_SLOT or SOURCE_KIND of the selector).
+       All six chips are armed for the same BX ID. Every frame of a crossing, at every output lane
+       and every linked input lane, carries the epoch of the commits up to that crossing, and every
+       crossing is compared end to end under its own banks.
    * - ``failover_and_bcr_error``
      - B's lane 0 dies in one crossing and its sender moves to the standby spare lane 23 one crossing
        later. C gets a BCR_OFFSET that moves it two crossings ahead at a BCR that is no error for the

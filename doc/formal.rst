@@ -5,8 +5,9 @@ Epicenter-L0CALO Formal Verification
 SymbiYosys proves the rules of eight units that simulation reaches least easily: the CRC step for
 every word, frame sync and its loss rule, the BX timeline, commit and bank drain, spare failover,
 the top-n population counts for every input, the APB handshake and the monitor saturation. Each
-proof has one harness module in ``dv/formal`` that instantiates the unit unchanged, leaves its
-inputs free except for the assumptions of section 3, and holds reset low in the first cycle only.
+proof has one harness module in ``dv/formal`` that instantiates the unit unchanged and leaves its
+inputs free except for the assumptions of section 3. A harness of a clocked unit holds reset low in
+the first cycle only.
 A harness states its properties from the interface specification and reads the unit's ports. The
 frame-sync, BX timer and commit harnesses also read internal registers, as lemmas for k-induction
 (section 4).
@@ -192,7 +193,9 @@ assumptions are listed in the following table.
 
    * - Harness
      - Assumptions
-   * - CRC, frame sync, top-n, monitor
+   * - CRC, top-n
+     - None. Both units are combinational and their harnesses have no clock or reset
+   * - Frame sync, monitor
      - None beyond reset in the first cycle
    * - BX timer
      - ORBIT_LEN (64 to 4095), BCR_OFFSET (below ORBIT_LEN) and the delays

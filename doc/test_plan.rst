@@ -6,15 +6,16 @@ The block is tested with cocotb on Verilator against one transaction-level Pytho
 from the interface specification (``dv/model``). Top-level tests drive the 24 PHY lanes through
 serializer models at per-lane skews and phases, configure the block with cocotbext-apb, parse every
 output frame and compare it with the model. Every simulation starts from random initial state
-(``+verilator+rand+reset+2``) with the bound checkers of ``dv/sva`` and assertions on. Stimulus comes
-from NumPy generators on fixed seeds.
+(``+verilator+rand+reset+2``) with the bound checkers of ``dv/sva`` and assertions on, except the
+chain, which starts from zeroed state (``doc/chain.rst``). Stimulus comes from NumPy generators on
+fixed seeds.
 
 The test inputs that the project writes itself are kept in ``dv/tests/cases`` and read through
 ``dv/tb/cases.py``: the seed of every random test, the crafted tower images, the PID and HCAL LUT
 tables of the directed tests and the spy playback pattern. ``dv/tests/cases/generate.py`` writes
-every file there except the seed list, which is not generated. Nothing is taken from elsewhere,
-so there is no ``dv/tests/fixtures`` folder. The cocotb run seed of every simulation is the
-``SEED`` of ``dv/sim.py``.
+every input file there except the seed list, which is not generated. Nothing is taken from
+elsewhere, so there is no ``dv/tests/fixtures`` folder. The cocotb run seed of every simulation
+is the ``SEED`` of ``dv/sim.py``.
 
 The formal proofs of ``make formal`` and the checkers that run the same properties in simulation
 are described in ``doc/formal.rst``.
@@ -60,7 +61,8 @@ them.
      - Top-n selector unit: random crossings with a random epoch each, crossings 10 to 16 cycles
        apart, every input nonzero back to back, 128 equal inputs, ties at the threshold, COUNT 0 to
        4 with fewer eligible inputs, ET at and above MIN_ET, saturated inputs, slot types, changes of
-       the bank not in use, reset in mid-crossing and a crossing in the first cycle after it
+       the bank not in use, reset in mid-crossing and a crossing in the first cycle after it, and
+       no output pulse from random initial state before the first crossing
    * - ``dv/unit/topn_small``
      - The same selector at four sources (``NUM_SOURCES`` = 4): random crossings, gaps, back to back,
        changes of the bank not in use and reset under traffic
@@ -1040,15 +1042,17 @@ consumes fails for that reason, found from the receiver's record of the frame me
      - Cluster model, environment
    * - Selector
      - COUNT 0 with an eligible input, COUNT 1 to 4 with the slot filled, more eligible inputs
-       than COUNT, equal ET on both sides of the COUNT cut, an input with ET equal to MIN_ET
+       than COUNT, equal ET on both sides of the COUNT cut, an input of the slot's type with ET
+       equal to MIN_ET, which is not eligible
      - Selector model
    * - Masks
      - Join-right of column 15 cut (halo column split), join-up of row 31 cut (halo row split), a
        join cut inside the chip (cell size)
      - Cluster model
    * - Spy
-     - Capture stopped by its trigger, by a write and after a wrap, SPY_TRIGGER_BX or SPY_POST
-       written during a capture, readout or load of each of the four RAMs
+     - Capture stopped by its trigger and by a write, a capture that wrapped past row 255,
+       SPY_TRIGGER_BX or SPY_POST written during a capture, readout or load of each of the four
+       RAMs
      - Spy model, environment
    * - Inject
      - Played frame with a marker and regenerated BX ID and CRC, played frame without a marker,
@@ -1283,8 +1287,9 @@ runs every test of ``make test`` on them (section 4.5). The figures of this sect
 while the foreground target was still ``make test``, so the run ended with ``make test`` unless a
 background target took longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
 clone, after the changes of section 6.2, which made ``make test`` the critical path. In the first
-run with ``make coverage`` in the foreground (10 min 54 s) it took 453 s. It builds six models side by side and starts pytest only when the
-last of them is done, and pytest ends when the worker with the longest list of long tests ends.
+run with ``make coverage`` in the foreground (10 min 54 s) it took 453 s. ``make test`` builds its
+seven models side by side and starts pytest only when the last of them is done, and pytest ends
+when the worker with the longest list of long tests ends.
 
 Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
 and the chain model of ``make test``, and the copy of ``epc_top`` with the mutant schemata for
