@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration and simulation targets
+# Makefile : lint, test, proof, synthesis and layout targets
 # ============================================================================
 
 BUILD       ?= build

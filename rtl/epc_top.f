@@ -1,3 +1,6 @@
+// ============================================================================
+// epc_top.f : full design sources
+// ============================================================================
 +incdir+rtl/include
 -f rtl/common/common.f
 -f rtl/cfg/cfg.f

@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_bx_timer.sby : BX timer timeline proof
+# ============================================================================
+
 [options]
 mode prove
 depth 14

@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_cfg_apb.sby : APB slave handshake and error proof
+# ============================================================================
+
 [options]
 mode prove
 

@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_cfg_commit.sby : commit, epoch and bank drain proofs
+# ============================================================================
+
 [tasks]
 delays011
 delays124

@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_crc16.sby : CRC-16 word step proof
+# ============================================================================
+
 [options]
 mode prove
 

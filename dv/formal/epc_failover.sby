@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_failover.sby : spare failover latch proofs
+# ============================================================================
+
 [tasks]
 lanes4
 lanes24

@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_lane_sync.sby : lane receiver frame sync proof
+# ============================================================================
+
 [options]
 mode prove
 depth 12

@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_monitor.sby : monitor count saturation proof and cover
+# ============================================================================
+
 [tasks]
 prove
 cover

@@ -1,3 +1,7 @@
+# ============================================================================
+# epc_topn_count.sby : top-n population count proofs
+# ============================================================================
+
 [tasks]
 width8
 width13

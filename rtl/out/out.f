@@ -1,1 +1,4 @@
+// ============================================================================
+// out.f : output framer sources
+// ============================================================================
 rtl/out/epc_out_framer.v

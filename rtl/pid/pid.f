@@ -1,2 +1,5 @@
+// ============================================================================
+// pid.f : maximum finder and particle ID sources
+// ============================================================================
 rtl/pid/epc_maxfind.v
 rtl/pid/epc_pid.v

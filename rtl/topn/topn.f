@@ -1,3 +1,6 @@
+// ============================================================================
+// topn.f : top-n selector sources
+// ============================================================================
 rtl/topn/epc_topn_count.v
 rtl/topn/epc_topn_prefix.v
 rtl/topn/epc_topn_stage.v

@@ -1,5 +1,5 @@
 # ============================================================================
-# corners.tcl : setup and hold slack of the final layout per corner
+# corners.tcl : setup and hold slack of the layout per corner
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl

@@ -1,5 +1,5 @@
 # ============================================================================
-# m18.eqy : reset value of the HCAL combiner block at stage 3
+# m18.eqy : reset value of the HCAL combiner stage 3 block
 # ============================================================================
 # The block is read only with the stage valid, which rises in the cycle after
 # the block is loaded, so neither is a match point. The match LUT is the same

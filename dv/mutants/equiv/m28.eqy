@@ -1,5 +1,5 @@
 # ============================================================================
-# m28.eqy : global write decode that also takes the first lane word
+# m28.eqy : global write decode widened to the first lane word
 # ============================================================================
 # The first lane word decodes to global word 0, the read-only ID register,
 # which no global write case selects, so the wider decode changes nothing.
