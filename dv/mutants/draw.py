@@ -65,8 +65,8 @@ FILES = {
     "cfg_growth": CFG_FILES,
 }
 
-# Every unit of the requirements holds at least MIN_ROWS rows. A unit below
-# that after its share gets top-up rows, one control and one data line first.
+# Every unit of GROUPS holds at least MIN_ROWS rows. A unit below that after
+# its share gets top-up rows, one control and one data line first.
 MIN_ROWS = 2
 GROUPS = {
     "lane_rx":  FILES["lane_rx"],
@@ -300,7 +300,7 @@ def main() -> int:
     parser = argparse.ArgumentParser(description="Append the mutant rows of units to the table.")
     parser.add_argument("units", nargs="*", help=f"units whose share is drawn: {' '.join(FILES)}")
     parser.add_argument("--top-up", action="store_true",
-                        help=f"bring every unit of the requirements to {MIN_ROWS} rows")
+                        help=f"bring every unit of GROUPS to {MIN_ROWS} rows")
     arguments = parser.parse_args()
 
     existing = []
@@ -336,9 +336,14 @@ def main() -> int:
                 taken.add((row[1], row[5]))
                 next_id += 1
 
-    header = ("# Deliberate test bugs. Each row is one fault that the runner applies to a copy of\n"
-              "# rtl/, never to the design itself.\n"
-              "# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
+    rule = "# " + "=" * 76 + "\n"
+    header = (rule
+              + "# mutants.tsv : one-line RTL faults drawn by draw.py\n"
+              + rule
+              + "# Rows are appended by draw.py and never redrawn. run.py applies each fault\n"
+                "# to a copy of rtl/, never to the design itself. The test column names the\n"
+                "# catching test, or the reason of a waived row.\n"
+                "# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
     with TABLE.open("a") as table:
         if not existing:
             table.write(header)
