@@ -157,12 +157,13 @@ def build(toplevel: str, file_list=None, extra=(), defines=None, build_dir=None,
 
     # the runner caps its C++ make at four jobs unless told otherwise
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs or os.cpu_count() or 1
-    runner = cocotb_runner.get_runner(simulator)
     log = folder / "build.log"
     make_flags = os.environ.get("MAKEFLAGS")
     os.environ["MAKEFLAGS"] = f"{make_flags or ''} {make_overrides}".strip()
     options = [*BUILD_ARGS, *(COVERAGE_ARGS if coverage else [])] if verilator else []
     try:
+        # the runner exits when the simulator is not on PATH
+        runner = cocotb_runner.get_runner(simulator)
         runner.build(sources=sources, includes=files.includes, defines=all_defines,
                      hdl_toplevel=toplevel, build_dir=folder,
                      build_args=[*options, *build_args],
@@ -327,12 +328,6 @@ def known_issues() -> list:
     if not KNOWN_ISSUES.is_file():
         raise FileNotFoundError(f"known-issues list {KNOWN_ISSUES} does not exist")
     return [line.strip() for line in KNOWN_ISSUES.read_text().splitlines() if line.strip()]
-
-
-def known_issue(reason: str):
-    """Non-strict xfail mark whose reason must be a line of the known-issues list."""
-    import pytest
-    return pytest.mark.xfail(reason=reason, strict=False)
 
 
 # ----------------------------------------------------------------------------

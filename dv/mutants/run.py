@@ -481,12 +481,15 @@ def main() -> int:
     groups = sorted(parents, key=lambda group: group.model[0] != sim.TOP) + solos
     runs = threading.Semaphore(jobs)
 
+    # Every build error is kept and the group always reaches ready, because
+    # the runs of a group wait for it and would otherwise never end.
     def build_group(group: Group, build_jobs: int) -> None:
         try:
             build_model(group.folder, group.model, build_jobs)
-        except (OSError, ValueError, RuntimeError) as error:
-            group.error = str(error).splitlines()[0]
-        group.ready.set()
+        except (Exception, SystemExit) as error:
+            group.error = (str(error).splitlines() or [type(error).__name__])[0]
+        finally:
+            group.ready.set()
 
     def baseline(group: Group, test: str) -> None:
         group.ready.wait()
