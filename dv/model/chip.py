@@ -290,17 +290,6 @@ class ChipModel:
             emit(OUT_CAND, FT_IDLE, [], False)
 
 
-def expected_stream(frames: Sequence[OutFrame], start: int, stop: int) -> Dict[int, int]:
-    """Word per cycle of one output lane for headers in ``[start, stop)``."""
-    stream = {}
-    for frame in frames:
-        if start <= frame.header_cycle < stop:
-            for index, word in enumerate(frame.words):
-                stream[frame.header_cycle + index] = word
-    return stream
-
-
-
 def place_frames(cycles: int, frames) -> tuple:
     """PHY words and valid bits from ``(lane, header cycle, words, valid)`` entries.
 

@@ -36,7 +36,6 @@ BLOCK_DIM      = 8
 PS_COLS        = 19
 PS_ROWS        = 33
 PS_LANES       = 5
-PS_VECTOR_BITS = PS_LANES * PAYLOAD_WORDS * 32
 
 
 class FrameType(IntEnum):
@@ -221,10 +220,6 @@ def parse_frame(words) -> ParsedFrame:
     if not crc_ok:
         errors.append(f"CRC word 0x{crc_word:08x}, expected 0x{crc16_words(words[:9]):04x}")
     return ParsedFrame(frame, crc_word, crc_ok, marker_ok, errors)
-
-
-def idle_frame(bx: int, lane_id: int = 0, epoch: int = 0) -> Frame:
-    return Frame(bx, lane_id, FrameType.IDLE, 0, epoch)
 
 
 # ----------------------------------------------------------------------------

@@ -311,11 +311,6 @@ class Timeline:
                     if self.synced_at is not None:
                         disturb_left = BCR_DISTURB
 
-    @property
-    def synced_from(self) -> Optional[int]:
-        """First cycle with STATUS.BX_SYNCED set."""
-        return None if self.synced_at is None else self.synced_at + BCR_EFFECT
-
     def point(self, name: str, t: int):
         """(BX, sequence) that a read point reads in cycle ``t``."""
         if name == "main":
@@ -323,10 +318,6 @@ class Timeline:
         if name == "left":
             return self.left_bx[t], self.left_seq[t]
         return self.down_bx[t], self.down_seq[t]
-
-    def check_cycles(self, name: str, start: int = 0) -> List[int]:
-        ofs = CHECK_OFFSET[name]
-        return [t for t in range(start, self.cycles) if self.offset[t] == ofs]
 
 
 # ----------------------------------------------------------------------------

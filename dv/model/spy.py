@@ -155,12 +155,6 @@ def play_lane(stored: Sequence[int], first: int, cycles: int, bx_of: Callable[[i
     return out
 
 
-def gap_cycles(first: int, cycles: int, first_row: int, last_row: int) -> List[int]:
-    """Cycles from ``first`` in which SPY_GAP plays its lane not valid."""
-    return [first + index for index in range(cycles)
-            if first_row <= index % PLAY_ROWS <= last_row]
-
-
 def pattern_bx(first: int, frame: int, bx_of: Callable[[int], int], phase_of, latency: int,
                orbit: int, loop: int = 0) -> int:
     """BX ID carried by pattern frame ``frame`` in loop ``loop`` of the playback."""

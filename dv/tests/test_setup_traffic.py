@@ -15,7 +15,6 @@ from test_registers import BX_SYNCED, IRQ_BCR_ERROR, started
 
 WRITE_OFFSET = 4
 SPACING      = 40
-RESTART      = 32
 
 
 # ----------------------------------------------------------------------------

@@ -343,10 +343,6 @@ def locked_from(trace, after: int = 0) -> Optional[int]:
     return None
 
 
-def hunting_at(trace, cycle: int) -> bool:
-    return trace.state[cycle] == HUNT
-
-
 def frame_at(trace, header_cycle: int):
     for frame in trace.frames:
         if frame.header_cycle == header_cycle:
