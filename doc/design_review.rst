@@ -2,9 +2,9 @@
 Epicenter-L0CALO Design Review
 ==============================
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan.
-They worked concrete cases through it and reported the faults they could show. A second reading of
-the plan against the requirements added two more cases. The table below keeps each finding with its
+Before design work the architecture was checked against concrete cases worked through it from the
+requirements alone, and only faults that a case could show were kept. A second reading of the
+architecture against the requirements added two more cases. The table below keeps each finding with its
 failing case, its severity, the fix taken into the design and the test or run that covers it.
 
 1. Findings

@@ -1,5 +1,5 @@
 # ============================================================================
-# align.mk : delay buffer, remap and release with its 48 register files
+# align.mk : aligner partition with 48 register files
 # ============================================================================
 export DESIGN_NAME   = epc_align
 export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
