@@ -76,13 +76,29 @@ def number(row: dict) -> int:
     return int(row["id"].lstrip("m"))
 
 
+def normalised(text: str) -> str:
+    return " ".join(text.split())
+
+
 def find_line(lines: list, row: dict):
-    """Index of the row's line, found by its text nearest to its recorded number."""
+    """Index of the row's line, found by its text nearest to its recorded number.
+
+    Runs of white space count as one space, so that a reformatted line is
+    still found.
+    """
+    old = normalised(row["old"])
     matches = [index for index, text in enumerate(lines)
-               if text.split("//")[0].strip() == row["old"]]
+               if normalised(text.split("//")[0]) == old]
     if not matches:
         return None
     return min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
+
+
+def restore_spacing(lines: list, index: int, row: dict) -> None:
+    """Give the found line the row's own spacing, which the edits are measured on."""
+    if row["old"] not in lines[index]:
+        text = lines[index]
+        lines[index] = text[:len(text) - len(text.lstrip())] + row["old"]
 
 
 # ----------------------------------------------------------------------------
@@ -265,6 +281,7 @@ def write_schemata(folder: Path, rows: list) -> tuple:
             if index is None:
                 gone.append(row)
                 continue
+            restore_spacing(lines, index, row)
             edit = schema(lines, index, row)
             if edit is None or any(first <= edit[1] and edit[0] <= last
                                    for first, last, _ in edits):
@@ -567,12 +584,12 @@ def main() -> int:
     for row in active:
         result = results[row["id"]]
         status = result["status"]
-        if status not in ("killed", "line gone"):
+        if status != "killed":
             failed = True
         print(f"{row['id']:4} {row['unit']:10} {row['kind']:8} {status:14} "
               f"{result['seconds']:5.0f}s  {row['test']}")
     for row, (status, seconds) in zip(waived, proved):
-        if status not in ("proved", "line gone"):
+        if status != "proved":
             failed = True
         print(f"{row['id']:4} {row['unit']:10} {row['kind']:8} {'waived, ' + status:14} "
               f"{seconds:5.0f}s  {waiver(row)}")
@@ -585,9 +602,11 @@ def main() -> int:
     if stale:
         print(f"error: {' '.join(stale)} listed as over the waiver limit but not waived")
         failed = True
-    if len(waived) > MAX_WAIVED:
-        print(f"target missed: {len(waived)} mutants waived, at most {MAX_WAIVED} may be "
-              f"({' '.join(OVER_LIMIT)} are over the limit, a known issue)")
+    limit_missed = len(waived) > MAX_WAIVED
+    if limit_missed:
+        print(f"target missed: the waiver limit is missed, {len(waived)} mutants waived "
+              f"where at most {MAX_WAIVED} may be ({' '.join(OVER_LIMIT)} are over the "
+              f"limit, a known issue)")
     for group in groups:
         if group.error:
             print(f"error: model {group.name}: {group.error}")
@@ -595,13 +614,17 @@ def main() -> int:
             if code != 0:
                 print(f"error: {test} fails on the {group.name} model without a mutant "
                       f"({status_of(code)})")
+    # A row whose line is gone fails the run until it leaves the table
     gone = [row["id"] for row in active if results[row["id"]]["status"] == "line gone"]
+    gone += [row["id"] for row, (status, _) in zip(waived, proved) if status == "line gone"]
     if gone:
-        print(f"note: the lines of {' '.join(gone)} are gone, so their rows leave the table")
+        print(f"error: the lines of {' '.join(gone)} are gone from the RTL, "
+              f"so their rows must leave the table")
     killed = sum(1 for row in active if results[row["id"]]["status"] == "killed")
     proven = sum(1 for status, _ in proved if status == "proved")
+    limit_note = f", waiver limit of {MAX_WAIVED} missed" if limit_missed else ""
     print(f"{killed} of {len(active)} active rows killed, {len(waived)} waived with "
-          f"{proven} proofs passed")
+          f"{proven} proofs passed{limit_note}")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"{len(rows)} mutants in {time.monotonic() - start:.0f} s, "
           f"{usage.ru_utime + usage.ru_stime:.0f} s of processor time on {jobs} processes")
