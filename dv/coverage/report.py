@@ -34,6 +34,10 @@ BRANCH_TARGET = 90.0
 
 HEADER        = "# SystemC::Coverage"
 
+# exclusion keys of a whole unit and of a unit without branch points
+WHOLE_UNIT    = (0, "")
+NO_BRANCHES   = (0, "branches")
+
 # one point: C '<key>\x02<value>\x01...' <count>
 POINT = re.compile(r"^C '(?P<fields>[^']*)' (?P<count>\d+)$")
 
@@ -112,6 +116,8 @@ def parse_file(path: Path, points: dict) -> None:
             span = span_lines(fields.get("S", ""))
         except ValueError:
             raise ReportError(f"{path}:{number}: line, column or span is not a number") from None
+        if fields["t"] == "line" and not span:
+            raise ReportError(f"{path}:{number}: line point without a span (S field)")
 
         # an else arm without code has no span, and only counts as a branch
         entry = points[source_name(fields["f"])].setdefault(key, [0, span])
@@ -158,7 +164,9 @@ def read_exclusions() -> tuple:
     """({file: {(line, arm): reason}}, {bin: reason}) from the exclusion file.
 
     A point is named by its file, its first line and optionally its arm
-    (if, else, case, cond_then and so on), as in the coverage files.
+    (if, else, case, cond_then and so on), as in the coverage files. A unit
+    row stands for a file without any point, and a branches row for a file
+    that has line points but no branch point.
     """
     lines, bins = defaultdict(dict), {}
     if not EXCLUSIONS.is_file():
@@ -176,7 +184,9 @@ def read_exclusions() -> tuple:
                 raise ReportError(f"{EXCLUSIONS}:{number}: {line!r} is not a line number")
             lines[name][(int(line), arm)] = reason
         elif kind == "unit":
-            lines[place][(0, "")] = reason
+            lines[place][WHOLE_UNIT] = reason
+        elif kind == "branches":
+            lines[place][NO_BRANCHES] = reason
         elif kind == "bin":
             if place not in fcov.BINS:
                 raise ReportError(f"{EXCLUSIONS}:{number}: unknown bin {place}")
@@ -189,8 +199,8 @@ def read_exclusions() -> tuple:
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-def percent(hit: int, total: int) -> float:
-    return 100.0 * hit / total if total else 100.0
+def share(hit: int, total: int) -> str:
+    return f"{100.0 * hit / total:6.1f}" if total else f"{'-':>6}"
 
 
 def code_report(points: dict, excluded: dict) -> list:
@@ -200,7 +210,7 @@ def code_report(points: dict, excluded: dict) -> list:
     for unit in units:
         unit_points = points.get(unit)
         skipped = excluded.get(unit, {})
-        if (0, "") in skipped:
+        if WHOLE_UNIT in skipped:
             if unit_points:
                 problems.append(f"{unit}: listed as having no points, but has {len(unit_points)}")
             rows.append((unit, 0, 0, 0, 0, 1))
@@ -219,14 +229,26 @@ def code_report(points: dict, excluded: dict) -> list:
             if kind == "branch" or comment == "case":
                 branches.append(count)
         for line, arm in skipped:
+            if (line, arm) == NO_BRANCHES:
+                continue
             counts = [value[0] for key, value in unit_points.items()
                       if key[0] == line and arm in ("", key[3])]
             if not counts or any(counts):
                 problems.append(f"{unit}:{line}:{arm}: excluded point is missing or hit")
         line_hit = sum(1 for count in line_counts.values() if count)
         branch_hit = sum(1 for count in branches if count)
+
+        # A measure with nothing to count fails unless the exclusions say why
         if not line_counts and not branches:
             problems.append(f"{unit}: every point is excluded, list the unit as a whole")
+        elif not line_counts:
+            problems.append(f"{unit}: 0 lines counted against {len(branches)} branches")
+        if NO_BRANCHES in skipped:
+            if branches:
+                problems.append(f"{unit}: listed as having no branch, but has {len(branches)}")
+        elif line_counts and not branches:
+            problems.append(f"{unit}: 0 branches counted, list the unit as having none "
+                            f"with its reason")
         rows.append((unit, line_hit, len(line_counts), branch_hit, len(branches), len(skipped)))
 
     print()
@@ -235,20 +257,24 @@ def code_report(points: dict, excluded: dict) -> list:
         if not lines and not branches:
             print(f"{unit:34} {'no points':>13} {'':6} {'':13} {'':6} {skipped:5}")
             continue
-        line_share, branch_share = percent(line_hit, lines), percent(branch_hit, branches)
-        mark = "" if line_share >= LINE_TARGET and branch_share >= BRANCH_TARGET else "  below"
-        print(f"{unit:34} {line_hit:6}/{lines:<6} {line_share:6.1f} "
-              f"{branch_hit:6}/{branches:<6} {branch_share:6.1f} {skipped:5}{mark}")
-        if mark:
-            problems.append(f"{unit}: lines {line_share:.1f} %, branches {branch_share:.1f} %, "
-                            f"target {LINE_TARGET:.0f} % of each")
+        below = ((lines and 100.0 * line_hit < LINE_TARGET * lines)
+                 or (branches and 100.0 * branch_hit < BRANCH_TARGET * branches))
+        mark = "  below" if below else ""
+        print(f"{unit:34} {line_hit:6}/{lines:<6} {share(line_hit, lines)} "
+              f"{branch_hit:6}/{branches:<6} {share(branch_hit, branches)} {skipped:5}{mark}")
+        if below:
+            problems.append(f"{unit}: lines {share(line_hit, lines).strip()} %, branches "
+                            f"{share(branch_hit, branches).strip()} %, target "
+                            f"{LINE_TARGET:.0f} % of each")
     total_lines = sum(row[2] for row in rows)
     total_branches = sum(row[4] for row in rows)
     print(f"{'Total':34} {sum(row[1] for row in rows):6}/{total_lines:<6} "
-          f"{percent(sum(row[1] for row in rows), total_lines):6.1f} "
+          f"{share(sum(row[1] for row in rows), total_lines)} "
           f"{sum(row[3] for row in rows):6}/{total_branches:<6} "
-          f"{percent(sum(row[3] for row in rows), total_branches):6.1f} "
+          f"{share(sum(row[3] for row in rows), total_branches)} "
           f"{sum(row[5] for row in rows):5}")
+    if not total_lines or not total_branches:
+        problems.append(f"{total_lines} lines and {total_branches} branches counted in all")
     others = sorted(name for name in points if name not in units)
     print(f"not counted (checkers and testbench): {len(others)} files")
 
