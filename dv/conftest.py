@@ -55,19 +55,58 @@ def _long_between_short(items) -> list:
     return mixed + short_tests[len(long_tests):]
 
 
+# ----------------------------------------------------------------------------
+# Skips and expected failures
+# ----------------------------------------------------------------------------
+# A skip or an expected failure passes only where a line of the known-issues
+# list names the test by its node id or its name.
+SKIP_MARKERS = ("skip", "skipif", "xfail")
+
+
+def _named(item) -> bool:
+    return sim.in_known_issues([item.nodeid, item.name])
+
+
 def pytest_collection_modifyitems(config, items):
-    """Refuse an xfail whose reason is not a line of the known-issues list."""
+    """Refuse a skip or xfail marker without reason= or a known issue naming the test."""
     items[:] = _long_between_short(items)
-    issues = None
     unknown = []
     for item in items:
-        for marker in item.iter_markers(name="xfail"):
-            reason = marker.kwargs.get("reason", marker.args[1] if len(marker.args) > 1 else "")
-            if issues is None:
-                issues = sim.known_issues()
-            if not reason or not any(reason.strip() in line for line in issues):
-                unknown.append(f"{item.nodeid}: {reason!r}")
+        for marker in item.iter_markers():
+            if marker.name not in SKIP_MARKERS:
+                continue
+            if not str(marker.kwargs.get("reason", "")).strip():
+                unknown.append(f"{item.nodeid}: {marker.name} marker without reason=")
+            elif not _named(item):
+                unknown.append(f"{item.nodeid}: {marker.name} marker, no known issue "
+                               f"names the test")
     if unknown:
         raise pytest.UsageError(
-            f"xfail reasons not found in {sim.KNOWN_ISSUES.relative_to(sim.ROOT)}:\n  "
+            f"skip and xfail markers need reason= and a line of "
+            f"{sim.KNOWN_ISSUES.relative_to(sim.ROOT)} that names the test:\n  "
             + "\n  ".join(unknown))
+
+
+@pytest.hookimpl(wrapper=True)
+def pytest_runtest_makereport(item, call):
+    """Fail a test skipped or xfailed at run time that no known issue names."""
+    report = yield
+    if report.skipped and not _named(item):
+        kind = "xfail" if hasattr(report, "wasxfail") else "skip"
+        if hasattr(report, "wasxfail"):
+            del report.wasxfail
+        report.outcome = "failed"
+        report.longrepr = (f"{item.nodeid}: {kind} in {report.when}, and no line of "
+                           f"{sim.KNOWN_ISSUES.relative_to(sim.ROOT)} names the test")
+    return report
+
+
+@pytest.hookimpl(wrapper=True)
+def pytest_make_collect_report(collector):
+    """Fail a module that skips itself at collection unless a known issue names it."""
+    report = yield
+    if report.skipped and not sim.in_known_issues([report.nodeid]):
+        report.outcome = "failed"
+        report.longrepr = (f"{report.nodeid}: skipped at collection, and no line of "
+                           f"{sim.KNOWN_ISSUES.relative_to(sim.ROOT)} names it")
+    return report

@@ -21,6 +21,7 @@ from __future__ import annotations
 import argparse
 import json
 import os
+import re
 import sys
 import uuid
 import xml.etree.ElementTree as ElementTree
@@ -223,10 +224,18 @@ def build_unit(unit: str, jobs: int | None = None, coverage: bool = False) -> Pa
 # Run
 # ----------------------------------------------------------------------------
 def _results(path: Path) -> tuple:
-    """(tests run, failure texts) from a results file. Skipped tests do not count."""
+    """(tests run, failure texts) from a results file.
+
+    A skipped test does not count as run, and it is a failure unless the
+    known-issues list names it as ``<module>.py::<test>`` or ``<module>.<test>``.
+    """
     tests, failures = 0, []
     for case in ElementTree.parse(path).getroot().iter("testcase"):
         if case.find("skipped") is not None:
+            module, name = case.get("classname", ""), case.get("name", "")
+            if not in_known_issues([f"{module}.py::{name}", f"{module}.{name}"]):
+                failures.append(f"{name}: skipped, and the known-issues list does not name "
+                                f"{module}.py::{name}")
             continue
         tests += 1
         for problem in [*case.findall("failure"), *case.findall("error")]:
@@ -244,7 +253,8 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
     ``__file__``). ``testcase`` selects one or more cocotb tests by name.
     Plusargs in EPC_PLUSARGS are added to every run, which is how the mutant
     runner selects its fault.
-    Fails unless the results file lists at least one test and no failure.
+    Fails unless the results file lists at least one test, no failure and no
+    skipped test that the known-issues list does not name.
     Returns the results file.
     """
     from cocotb_tools import runner as cocotb_runner
@@ -311,10 +321,12 @@ def run(toplevel: str, test_module, testcase=None, seed: int = SEED, build_dir=N
         raise AssertionError(f"{label}: no results file{exit_note}, log {log}:\n{tail()}")
     tests, failures = _results(results)
     if tests == 0:
-        raise AssertionError(f"{label}: no cocotb test ran{exit_note}, log {log}")
+        raise AssertionError(f"{label}: no cocotb test ran{exit_note}, log {log}"
+                             + "".join(f"\n{failure}" for failure in failures))
     if failures or exit_note:
-        raise AssertionError(f"{label}: {len(failures)} of {tests} failed{exit_note}: "
-                             + "; ".join(failures) + f"\nlog {log}:\n{tail()}")
+        raise AssertionError(f"{label}: {len(failures)} failures in {tests} tests run"
+                             f"{exit_note}: " + "; ".join(failures)
+                             + f"\nlog {log}:\n{tail()}")
     if coverage_file and not coverage_file.is_file():
         raise AssertionError(f"{label}: the coverage model wrote no {coverage_file.name}, log {log}")
     return results
@@ -328,6 +340,20 @@ def known_issues() -> list:
     if not KNOWN_ISSUES.is_file():
         raise FileNotFoundError(f"known-issues list {KNOWN_ISSUES} does not exist")
     return [line.strip() for line in KNOWN_ISSUES.read_text().splitlines() if line.strip()]
+
+
+def in_known_issues(names) -> bool:
+    """True if a line of the known-issues list names one of ``names``.
+
+    A name counts only as a whole word, so test_x matches neither test_x.py,
+    test_x[case] nor test_x_more.
+    """
+    lines = known_issues()
+    for name in filter(None, names):
+        pattern = re.compile(r"(?<![\w.])" + re.escape(name) + r"(?![\w.\[])")
+        if any(pattern.search(line) for line in lines):
+            return True
+    return False
 
 
 # ----------------------------------------------------------------------------
