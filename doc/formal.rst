@@ -42,6 +42,12 @@ The frame-sync reference machine contains ``epc_ref_crc16`` for its running CRC.
 each property as an immediate assertion for sby, and the checker as a concurrent assertion for
 Verilator.
 
+Every harness also carries one or two cover statements for states that only real traffic reaches,
+such as a frame accepted, a commit drained or a failover latch held. sby removes the covers in a
+proof task and the assertions in a cover task. The cover task therefore shows that the assumptions
+of section 3 admit that traffic. A proof whose assumptions exclude it would still pass, and its cover task fails the
+target instead.
+
 1. Running
 ==========
 
@@ -49,8 +55,11 @@ Verilator.
 (default 3) at once, and prints one line per proof with its engine, kind, result and time. The
 target fails if any proof fails, is undecided, crashes or runs past 600 s. A proof is complete when
 PDR (``abc pdr``) or k-induction (``smtbmc``, basecase and induction both passing) finishes. A
-cover run shows that a state is reachable and proves nothing by itself. No bounded check is part
-of the target. The target runs the ten proofs and the one cover run listed in ``run.py``. The
+cover task passes only when sby reaches every cover statement of its harness within the stated
+depth. sby also passes a cover task that has no cover statement, so ``run.py`` reports such a task
+as NOCOVER and fails it. A cover task proves nothing about the unit by itself. No bounded check is
+part of the target. The target runs the ten proofs and the nine cover tasks listed in ``run.py``,
+one for each harness and a second one for the other delay setting of the commit harness. The
 ``lanes24`` task of ``epc_failover.sby`` and the ``width128`` task of ``epc_topn_count.sby`` are
 not part of it (section 4).
 
@@ -160,13 +169,95 @@ proof passed and the target took 135 s on the machine under load from other work
      - pass
      - 48.3 s
      - ``epc_monitor_count_checker``
-   * - A snapshot reaches 0xFF
-     - ``epc_monitor`` (COUNT_W=8)
-     - smtbmc yices
-     - cover (48)
+
+The cover tasks are listed in the following table. Each was run alone with ``sby``, one at a time,
+and the times are wall-clock seconds on the shared machine while other work ran. Every cover task
+uses smtbmc with yices. The step is the first step of the trace at which sby reached the cover,
+counted from the reset cycle as step 0. With two covers in a harness, both steps are given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 36 7 7 5 5
+
+   * - Cover task
+     - Unit
+     - State reached
+     - Depth
+     - Step
+     - Result
+     - Time
+   * - ``crc16_reaches_zero``
+     - ``epc_crc16_d32``
+     - A nonzero word takes the register from 0xFFFF to zero
+     - 1
+     - 0
      - pass
-     - 6.1 s
-     - none
+     - 0.7 s
+   * - ``lane_reaches_valid``
+     - ``epc_lane_rx``
+     - A slot valid bit is set, after a marker is found, two frames confirm it with good CRCs and
+       a third frame passes the BX checks and its CRC
+     - 48
+     - 35
+     - pass
+     - 3.4 s
+   * - ``bx_reaches_wrap``
+     - ``epc_bx_timer`` (RX_COPIES=1)
+     - After a BCR, a crossing reaches offset 0 undisturbed, and the BX counter wraps from
+       ORBIT_LEN - 1 to 0 without a BCR
+     - 30
+     - 4, 14
+     - pass
+     - 1.2 s
+   * - ``commit_reaches_drain``
+     - ``epc_cfg_commit`` (H_LEFT 0, H_DOWN 0, ALIGN 1)
+     - With BCR low throughout, a commit fires, epoch 1 reaches OUT_EPOCH and SHADOW_FREE is set
+       again
+     - 60
+     - 54
+     - pass
+     - 9.1 s
+   * - ``commit_reaches_drain_124``
+     - ``epc_cfg_commit`` (H_LEFT 1, H_DOWN 2, ALIGN 4)
+     - The same
+     - 90
+     - 74
+     - pass
+     - 15.7 s
+   * - ``failover_reaches_held``
+     - ``epc_align_failover`` (LANES=4)
+     - A latch set at a main evaluation is held at a later one without the spare passing, and the
+       failover count of the primary lane is 1
+     - 10
+     - 3
+     - pass
+     - 0.8 s
+   * - ``topn_reaches_fourth``
+     - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=13)
+     - The last input is the fourth one set, so the count saturates only at the last prefix
+     - 1
+     - 0
+     - pass
+     - 0.7 s
+   * - ``apb_reaches_window``
+     - ``epc_cfg_apb``
+     - A shadow-bank write completes, and a window transfer completes without PSLVERR
+     - 10
+     - 3, 4
+     - pass
+     - 0.9 s
+   * - ``monitor_reaches_max``
+     - ``epc_monitor`` (COUNT_W=8)
+     - A snapshot reaches 0xFF
+     - 48
+     - 11
+     - pass
+     - 1.0 s
+
+The whole target has not been run since the cover tasks were added. Run through ``run.py`` one at
+a time, the ten proofs then passed in 66 s and the nine cover tasks in 32 s. The depth of each cover
+task leaves a margin over the step reached, and the commit covers are the deepest because BCR is
+held low, so every crossing takes ten cycles.
 
 Every harness was checked against one-line faults in a copy of the RTL, one or two per proof (the
 CRC feedback tap, the miss count of the loss rule, the orbit wrap compare, DISARM, the SHADOW_FREE
@@ -180,6 +271,14 @@ the frame-sync proof as well, which passed it before because its reference machi
 ``epc_crc16_d32``. After ``bcr`` was registered at the pin, the timer proof failed on three
 faults in a copy of the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term left
 out of the disturbed flag, and the disturbed count loaded a cycle early.
+
+The cover tasks were checked on copies of the harnesses outside the repository. With PENABLE assumed
+low in the APB harness, or the last input assumed low in the top-n harness at WIDTH=13, the proof
+still passed and the cover task failed. A copy of the failover harness with a second cover for two
+lanes on the spare at once failed on that cover, and a copy of the timer harness without its covers
+gave NOCOVER. An assumption that no input meets from the second cycle on failed the commit cover
+task and stopped the first commit proof with an error, because smtbmc checks that the assumptions
+can be met within its basecase. PDR makes no such check.
 
 3. Assumptions
 ==============
@@ -213,6 +312,8 @@ assumptions are listed in the following table.
    * - APB
      - The requester follows APB4: a setup cycle before every access phase, address, control and
        data held until PREADY, and PENABLE low after it. The state inputs of the refusal rules are free
+
+The cover tasks of section 2 show that every harness admits traffic under these assumptions.
 
 4. Sizes and Limits
 ===================

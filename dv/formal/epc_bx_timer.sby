@@ -1,13 +1,20 @@
 # ============================================================================
-# epc_bx_timer.sby : BX timer timeline proof
+# epc_bx_timer.sby : BX timer timeline proof and cover
 # ============================================================================
 
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 14
+prove: mode prove
+prove: depth 14
+cover: mode cover
+cover: depth 30
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -I . epc_bx_timer.v epc_bx_timer_formal.sv --top epc_bx_timer_formal

@@ -304,4 +304,13 @@ module epc_bx_timer_formal (
     end
   end
 
+  // orbit wrap and a clean release after BCR
+  always_comb begin
+    if (rst_n && past_valid_q) begin
+      c_orbit_wrap :
+      cover (synced && !past_bcr_late_q && past_bx_q == orbit_len - 12'd1 && bx == 12'd0);
+      c_clean_release : cover (offset == 4'd0 && synced && !disturbed);
+    end
+  end
+
 endmodule

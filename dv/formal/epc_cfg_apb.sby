@@ -1,12 +1,19 @@
 # ============================================================================
-# epc_cfg_apb.sby : APB slave handshake and error proof
+# epc_cfg_apb.sby : APB slave handshake and error proof and cover
 # ============================================================================
 
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 10
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -I . epc_cfg_apb.v epc_cfg_apb_formal.sv --top epc_cfg_apb_formal

@@ -222,4 +222,12 @@ module epc_cfg_apb_formal (
     end
   end
 
+  // shadow write and window transfer completed
+  always_comb begin
+    if (rst_n) c_shadow_write : cover (wr_en && in_shadow_bank);
+    if (rst_n && past_valid_q) begin
+      c_window_done : cover (past_ext_req_q && past_ext_ready_q && pready && !pslverr);
+    end
+  end
+
 endmodule

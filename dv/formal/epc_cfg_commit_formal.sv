@@ -150,6 +150,13 @@ module epc_cfg_commit_formal #(
     else past_valid_q <= 1'b1;
   end
 
+  logic bcr_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bcr_seen_q <= 1'b0;
+    else if (bcr_i) bcr_seen_q <= 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     past_fire_q       <= commit_fire;
     past_arm_q        <= cfg_arm_i;
@@ -236,6 +243,15 @@ module epc_cfg_commit_formal #(
       a_free_rule : assert (shadow_free == (past_out_epoch_q == epoch));
       a_main_order : assert (4'(main_epoch - past_main_epoch_q) <= 4'd1);
       a_down_order : assert (4'(down_epoch - past_down_epoch_q) <= 4'd1);
+    end
+  end
+
+  // BCR stays low in the cover to show a commit drained on the plain timeline.
+  // A run of BCRs a cycle or two apart would reach the framer sooner.
+  always_comb begin
+    if (rst_n) begin
+      c_commit_drained :
+      cover (!bcr_seen_q && !bcr_i && epoch == 4'd1 && out_epoch_q == 4'd1 && shadow_free);
     end
   end
 

@@ -41,4 +41,9 @@ module epc_crc16_formal (
     a_crc_zero_word : assert (zero_word_crc == 16'h84C0);
   end
 
+  // word that clears the initial register
+  always_comb begin
+    c_initial_cleared : cover (crc_i == 16'hFFFF && data_i != 32'd0 && crc_o == 16'h0000);
+  end
+
 endmodule

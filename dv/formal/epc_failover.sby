@@ -1,20 +1,27 @@
 # ============================================================================
-# epc_failover.sby : spare failover latch proofs
+# epc_failover.sby : spare failover latch proofs and cover
 # ============================================================================
 
 [tasks]
 lanes4
 lanes24
+cover4
 
 [options]
-mode prove
+lanes4: mode prove
+lanes24: mode prove
+cover4: mode cover
+cover4: depth 10
 
 [engines]
-abc pdr
+lanes4: abc pdr
+lanes24: abc pdr
+cover4: smtbmc yices
 
 [script]
 lanes4: read_slang -I . -G LANES=4 epc_rx_counter.v epc_align_failover.v epc_ref_failover.sv epc_failover_formal.sv --top epc_failover_formal
 lanes24: read_slang -I . -G LANES=24 epc_rx_counter.v epc_align_failover.v epc_ref_failover.sv epc_failover_formal.sv --top epc_failover_formal
+cover4: read_slang -I . -G LANES=4 epc_rx_counter.v epc_align_failover.v epc_ref_failover.sv epc_failover_formal.sv --top epc_failover_formal
 prep -top epc_failover_formal
 
 [files]

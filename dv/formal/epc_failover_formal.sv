@@ -119,4 +119,13 @@ module epc_failover_formal #(
     end
   end
 
+  // latch held at a later main evaluation and counted
+  always_comb begin
+    if (rst_n) begin
+      c_latch_held :
+      cover (aln_main_eval_i && use_spare[1] && !aln_spare_pass_i[1] &&
+             cnt_failover[2*16+:16] == 16'd1);
+    end
+  end
+
 endmodule

@@ -128,4 +128,9 @@ module epc_lane_sync_formal (
     end
   end
 
+  // frame accepted with a good CRC
+  always_comb begin
+    if (rst_n) c_slot_valid : cover (slot_valid != 32'd0);
+  end
+
 endmodule

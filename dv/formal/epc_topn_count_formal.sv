@@ -57,4 +57,9 @@ module epc_topn_count_formal #(
     end
   end
 
+  // fourth set bit on the last input
+  always_comb begin
+    c_fourth_last : cover (count == 4'b1111 && !prefix[3*WIDTH+WIDTH-2] && bits_i[WIDTH-1]);
+  end
+
 endmodule

@@ -6,8 +6,9 @@
 
     python dv/formal/run.py [--build DIR] [--jobs N] [--timeout S] [NAME ...]
 
-A proof passes only when sby reports PASS. A failed, undecided, timed-out or
-crashed run fails the whole target.
+A proof passes only when sby reports PASS, and a cover task also needs at
+least one cover statement reached. A failed, undecided, timed-out or crashed
+run fails the whole target.
 """
 
 from __future__ import annotations
@@ -28,17 +29,25 @@ ROOT = HERE.parents[1]
 # Proof list: name, unit, sby file, task
 # ----------------------------------------------------------------------------
 PROOFS = [
-    ("crc16_step",         "epc_crc16_d32",                   "epc_crc16.sby",      None),
-    ("lane_frame_sync",    "epc_lane_rx",                     "epc_lane_sync.sby",  None),
-    ("bx_timeline",        "epc_bx_timer",                    "epc_bx_timer.sby",   None),
-    ("commit_epoch_drain", "epc_cfg_commit (delays 0, 0, 1)", "epc_cfg_commit.sby", "delays011"),
-    ("commit_epoch_drain_124", "epc_cfg_commit (delays 1, 2, 4)", "epc_cfg_commit.sby", "delays124"),
-    ("failover_latches",   "epc_align_failover (LANES=4)",    "epc_failover.sby",   "lanes4"),
-    ("topn_count_8",       "epc_topn_count, _prefix (WIDTH=8)",  "epc_topn_count.sby", "width8"),
-    ("topn_count_13",      "epc_topn_count, _prefix (WIDTH=13)", "epc_topn_count.sby", "width13"),
-    ("apb_handshake",      "epc_cfg_apb",                     "epc_cfg_apb.sby",    None),
-    ("monitor_saturation", "epc_monitor (COUNT_W=8)",         "epc_monitor.sby",    "prove"),
-    ("monitor_reaches_max", "epc_monitor (COUNT_W=8)",        "epc_monitor.sby",    "cover"),
+    ("crc16_step",               "epc_crc16_d32",                      "epc_crc16.sby",      "prove"),
+    ("crc16_reaches_zero",       "epc_crc16_d32",                      "epc_crc16.sby",      "cover"),
+    ("lane_frame_sync",          "epc_lane_rx",                        "epc_lane_sync.sby",  "prove"),
+    ("lane_reaches_valid",       "epc_lane_rx",                        "epc_lane_sync.sby",  "cover"),
+    ("bx_timeline",              "epc_bx_timer",                       "epc_bx_timer.sby",   "prove"),
+    ("bx_reaches_wrap",          "epc_bx_timer",                       "epc_bx_timer.sby",   "cover"),
+    ("commit_epoch_drain",       "epc_cfg_commit (delays 0, 0, 1)",    "epc_cfg_commit.sby", "delays011"),
+    ("commit_epoch_drain_124",   "epc_cfg_commit (delays 1, 2, 4)",    "epc_cfg_commit.sby", "delays124"),
+    ("commit_reaches_drain",     "epc_cfg_commit (delays 0, 0, 1)",    "epc_cfg_commit.sby", "cover011"),
+    ("commit_reaches_drain_124", "epc_cfg_commit (delays 1, 2, 4)",    "epc_cfg_commit.sby", "cover124"),
+    ("failover_latches",         "epc_align_failover (LANES=4)",       "epc_failover.sby",   "lanes4"),
+    ("failover_reaches_held",    "epc_align_failover (LANES=4)",       "epc_failover.sby",   "cover4"),
+    ("topn_count_8",             "epc_topn_count, _prefix (WIDTH=8)",  "epc_topn_count.sby", "width8"),
+    ("topn_count_13",            "epc_topn_count, _prefix (WIDTH=13)", "epc_topn_count.sby", "width13"),
+    ("topn_reaches_fourth",      "epc_topn_count, _prefix (WIDTH=13)", "epc_topn_count.sby", "cover13"),
+    ("apb_handshake",            "epc_cfg_apb",                        "epc_cfg_apb.sby",    "prove"),
+    ("apb_reaches_window",       "epc_cfg_apb",                        "epc_cfg_apb.sby",    "cover"),
+    ("monitor_saturation",       "epc_monitor (COUNT_W=8)",            "epc_monitor.sby",    "prove"),
+    ("monitor_reaches_max",      "epc_monitor (COUNT_W=8)",            "epc_monitor.sby",    "cover"),
 ]
 
 
@@ -94,6 +103,11 @@ def run_one(entry, build: Path, timeout: float) -> dict:
         result = done[-1][0] if done else "ERROR"
         if finished.returncode != 0 and result == "PASS":
             result = "ERROR"
+
+        # sby passes a cover task that has no cover statement left
+        reached = "Reached cover statement" in output
+        if settings.get("mode") == "cover" and result == "PASS" and not reached:
+            result = "NOCOVER"
     except subprocess.TimeoutExpired:
         result = "TIMEOUT"
     elapsed = time.monotonic() - start
@@ -125,9 +139,9 @@ def main() -> int:
 
     # summary
     print()
-    print(f"{'Proof':<23} {'Unit':<36} {'Engine':<15} {'Kind':<32} {'Result':<8} {'Time':>7}")
+    print(f"{'Proof':<25} {'Unit':<36} {'Engine':<15} {'Kind':<32} {'Result':<8} {'Time':>7}")
     for result in results:
-        print(f"{result['name']:<23} {result['unit']:<36} {result['engine']:<15} "
+        print(f"{result['name']:<25} {result['unit']:<36} {result['engine']:<15} "
               f"{result['kind']:<32} {result['result']:<8} {result['time']:6.1f}s")
     failed = [result for result in results if result["result"] != "PASS"]
     print(f"{total:.1f} s wall time with {arguments.jobs} jobs")
