@@ -1,8 +1,10 @@
 # ============================================================================
 # test_silent_frames.py : no wrong, repeated or skipped frame without its flag
 # ============================================================================
+import logging
 from copy import deepcopy
 from dataclasses import dataclass, field
+from types import SimpleNamespace
 from typing import Callable, List, Optional
 
 import cocotb
@@ -10,11 +12,12 @@ import pytest
 
 import sim
 from model import cluster, selector
-from model.chip import OUT_CAND, OUT_MAXIMA, down_payload
+from model.chip import OUT_CAND, OUT_MAXIMA, OutFrame, down_payload
 from model.frames import FrameType, Mode, OutLane, output_type, parse_frame
 from model.lanepath import SetupWrite, build_frame
 from tb.cases import seed_of
-from tb.env import Delay
+from tb.env import Delay, Timeline
+from tb.monitor import Received
 from test_commit_traffic import (ARM_LEAD, FRAME_WORDS, POOL, TWIN_LANE, TWIN_LOGICAL, TWIN_SHIFT,
                                  TrafficRun)
 from test_failover import FailoverRun, checked_range, failover_plan, finished
@@ -46,6 +49,8 @@ class Verdict:
     flagged: int = 0
     pairs: int = 0
     own_data: int = 0
+    expected: int = 0
+    lost: int = 0
     problems: List[str] = field(default_factory=list)
 
 
@@ -97,80 +102,128 @@ def step_bx(bx: int, orbit: int) -> int:
     return 0 if bx + 1 >= orbit else bx + 1
 
 
-def bx_distance(start: int, end: int, orbit: int) -> int:
-    """Steps from BX ID ``start`` to ``end`` under an orbit length."""
-    return (end - start) % orbit if start < orbit else end + 1
+def is_clean(item) -> bool:
+    return item.crc_ok and not item.frame.degraded and item.frame.ftype != FrameType.IDLE
 
 
 def judge(run: TrafficRun, orbits: Callable[[int], set], settle: Optional[int] = None) -> Verdict:
-    """Every frame from ``settle`` on must equal the model or carry its degraded bit.
+    """Every frame from ``settle`` on against the model, in both directions.
 
-    Two frames of one lane that follow each other and are both clean must also
-    carry consecutive BX IDs under an orbit length in use around them, so a
-    crossing repeated or skipped without a flag is seen even where the model
-    repeats or skips it too. A clean frame after flagged ones must still move
-    the BX ID forward, by no more than the frames in between and the 31
-    crossings that a shortened delay can skip. A frame with a bad CRC counts as
-    flagged, because the receiving chip drops it. Idle frames carry nothing and
-    are left out.
+    A frame sent clean must equal the model's frame in its cycle, and every
+    frame of the model must be sent in its cycle. A crossing that the model
+    sends clean must also leave clean, because a setup write or a parity error
+    flags exactly the crossings that the model flags. A frame with a bad CRC
+    counts as flagged, because the receiving chip drops it. Idle frames carry
+    nothing and only their presence is checked.
     """
-    env, result = run.env, run.result
+    env = run.env
     verdict = Verdict()
     first = env.moves[0] + run.delay.phase + MAIN_TO_HEADER + 2 * PHASES \
         if settle is None else settle
     last = env.cycle - FRAME_WORDS
-    for lane, lane_frames in enumerate(result.frames):
-        want = {frame.header_cycle + run.origin: frame for frame in lane_frames}
+    for lane, lane_frames in enumerate(run.result.frames):
+        want = {frame.header_cycle + run.origin: frame for frame in lane_frames
+                if first <= frame.header_cycle + run.origin <= last}
         seen = [item for item in env.monitors[lane].frames if first <= item.cycle <= last]
-        previous = None
-        last_clean = None
-        for item in seen:
-            frame = item.frame
-            if frame.ftype == FrameType.IDLE:
-                previous = None
-                continue
-            if not item.crc_ok or frame.degraded:
-                verdict.flagged += 1
-                previous = None
-                continue
-
-            # content against the model, and against the data as sent where they differ
-            model = want.get(item.cycle)
-            if model is not None and model.words == item.words:
-                verdict.clean += 1
-            else:
-                own = as_sent(run, lane, item) == item.words
-                verdict.own_data += own
-                expected = "none" if model is None else (
-                    f"BX {model.bx} epoch {model.epoch} degraded {int(model.degraded)}, "
-                    + ("payload" if model.words[1:9] != item.words[1:9] else "header")
-                    + " differs")
-                verdict.problems.append(
-                    f"lane {lane}, cycle {item.cycle}: clean frame BX {frame.bx} epoch "
-                    f"{frame.epoch}, model {expected}, "
-                    + ("equal to the crossing's own data" if own else
-                       "wrong for the crossing's own data"))
-
-            # order against the frame before it and the last clean one
-            if previous is not None and item.cycle - previous.cycle <= NEIGHBOUR:
-                verdict.pairs += 1
-                steps = {step_bx(previous.frame.bx, orbit) for orbit in orbits(item.cycle)}
-                if frame.bx not in steps:
-                    kind = "repeated" if frame.bx == previous.frame.bx else "out of order"
-                    verdict.problems.append(
-                        f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} follows clean "
-                        f"BX {previous.frame.bx}, a crossing {kind} or skipped unflagged")
-            elif last_clean is not None:
-                slots = -(-(item.cycle - last_clean.cycle) // PHASES) + 1
-                moves = [bx_distance(last_clean.frame.bx, frame.bx, orbit)
-                         for orbit in orbits(item.cycle)]
-                if not any(1 <= move <= slots + MAX_SKIP for move in moves):
-                    verdict.problems.append(
-                        f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} after clean BX "
-                        f"{last_clean.frame.bx} in cycle {last_clean.cycle}, a crossing repeated "
-                        "or reordered across flagged frames")
-            previous = last_clean = item
+        judge_sent(run, lane, want, seen, orbits, verdict)
+        judge_expected(lane, want, {item.cycle: item for item in seen}, verdict)
     return verdict
+
+
+def judge_sent(run: TrafficRun, lane: int, want: dict, seen: list,
+               orbits: Callable[[int], set], verdict: Verdict):
+    """Frames the block sent, clean ones against the model and against each other.
+
+    Two clean frames that follow each other must carry consecutive BX IDs
+    under an orbit length in use around them. Every clean frame must carry a
+    later crossing than any clean frame before it, by no more than the slots
+    in between and the 31 crossings that a shortened delay can skip. A
+    crossing repeated, reordered or skipped without a flag is then seen even
+    where the model does the same.
+    """
+    previous = None
+    newest = None
+    for item in seen:
+        frame = item.frame
+        if not is_clean(item):
+            if frame.ftype != FrameType.IDLE:
+                verdict.flagged += 1
+                if item.cycle not in want:
+                    verdict.problems.append(f"lane {lane}, cycle {item.cycle}: flagged frame "
+                                            f"BX {frame.bx} where the model has none")
+            previous = None
+            continue
+
+        # content against the model, and against the data as sent where they differ
+        model = want.get(item.cycle)
+        if model is not None and model.words == item.words:
+            verdict.clean += 1
+        else:
+            own = as_sent(run, lane, item) == item.words
+            verdict.own_data += own
+            expected = "none" if model is None else (
+                f"BX {model.bx} epoch {model.epoch} degraded {int(model.degraded)}, "
+                + ("payload" if model.words[1:9] != item.words[1:9] else "header")
+                + " differs")
+            verdict.problems.append(
+                f"lane {lane}, cycle {item.cycle}: clean frame BX {frame.bx} epoch "
+                f"{frame.epoch}, model {expected}, "
+                + ("equal to the crossing's own data" if own else
+                   "wrong for the crossing's own data"))
+
+        # BX ID step from the frame just before
+        if previous is not None and item.cycle - previous.cycle <= NEIGHBOUR:
+            verdict.pairs += 1
+            steps = {step_bx(previous.frame.bx, orbit) for orbit in orbits(item.cycle)}
+            if frame.bx not in steps:
+                kind = "repeated" if frame.bx == previous.frame.bx else "out of order"
+                verdict.problems.append(
+                    f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} follows clean "
+                    f"BX {previous.frame.bx}, a crossing {kind} or skipped unflagged")
+        previous = item
+
+        # crossing order against every clean frame before
+        crossing = sent_crossing(run, frame.bx, item.cycle)
+        if crossing is None:
+            verdict.problems.append(f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} "
+                                    "names no crossing sent in the last 64")
+            continue
+        if newest is not None and crossing <= newest[0]:
+            kind = "repeated" if crossing == newest[0] else "out of order"
+            verdict.problems.append(
+                f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} (crossing {crossing}) "
+                f"after clean BX {newest[1]} (crossing {newest[0]}) in cycle {newest[2]}, "
+                f"a crossing {kind} unflagged")
+            continue
+        if newest is not None:
+            slots = -(-(item.cycle - newest[2]) // PHASES) + 1
+            if crossing - newest[0] > slots + MAX_SKIP:
+                verdict.problems.append(
+                    f"lane {lane}, cycle {item.cycle}: clean BX {frame.bx} (crossing "
+                    f"{crossing}) after clean BX {newest[1]} (crossing {newest[0]}) in cycle "
+                    f"{newest[2]}, further ahead than a shortened delay can skip")
+        newest = (crossing, frame.bx, item.cycle)
+
+
+def judge_expected(lane: int, want: dict, seen: dict, verdict: Verdict):
+    """Frames of the model, each sent in its cycle, and clean where the model has it clean."""
+    for cycle in sorted(want):
+        frame = want[cycle]
+        item = seen.get(cycle)
+        clean = not frame.degraded and frame.frame_type != FrameType.IDLE
+        verdict.expected += clean
+        if item is None:
+            verdict.lost += clean
+            state = "idle" if frame.frame_type == FrameType.IDLE else (
+                "flagged" if frame.degraded else "clean")
+            verdict.problems.append(f"lane {lane}, cycle {cycle}: no frame where the model "
+                                    f"sends BX {frame.bx} {state}")
+        elif clean and not is_clean(item):
+            verdict.lost += 1
+            got = "idle" if item.frame.ftype == FrameType.IDLE else (
+                "with a bad CRC" if not item.crc_ok else "flagged")
+            verdict.problems.append(f"lane {lane}, cycle {cycle}: BX {item.frame.bx} sent "
+                                    f"{got}, the model sends BX {frame.bx} clean")
 
 
 def orbits_around(history: List[tuple]) -> Callable[[int], set]:
@@ -185,17 +238,19 @@ def orbits_around(history: List[tuple]) -> Callable[[int], set]:
 
 def report(run: TrafficRun, verdict: Verdict, label: str, least: int = 50):
     bench = run.bench
-    run.env.dut._log.info(f"{label}: {verdict.clean} clean frames equal to the model, "
-                          f"{verdict.flagged} flagged, {verdict.pairs} clean pairs in order, "
-                          f"{len(verdict.problems)} problems, of which {verdict.own_data} "
-                          "clean frames hold the crossing's own data")
+    run.env.dut._log.info(f"{label}: {verdict.expected} frames clean in the model, "
+                          f"{verdict.clean} clean frames equal to the model, {verdict.flagged} "
+                          f"flagged, {verdict.lost} clean in the model and not sent clean, "
+                          f"{verdict.pairs} clean pairs in order, {len(verdict.problems)} "
+                          f"problems, of which {verdict.own_data} clean frames hold the "
+                          "crossing's own data")
     for text in verdict.problems[:24]:
         bench.note(f"{label}: {text}")
-    bench.check(verdict.clean >= least and verdict.pairs >= least,
-                f"{label}: only {verdict.clean} clean frames and {verdict.pairs} clean pairs "
-                f"checked, at least {least} expected")
+    bench.check(verdict.expected >= least and verdict.pairs >= least,
+                f"{label}: only {verdict.expected} frames clean in the model and "
+                f"{verdict.pairs} clean pairs checked, at least {least} expected")
     for cycle, text in run.env.monitor_errors()[:8]:
-        run.env.dut._log.info(f"monitor, cycle {cycle}: {text}")
+        bench.note(f"{label}: monitor, cycle {cycle}: {text}")
 
 
 # ----------------------------------------------------------------------------
@@ -482,7 +537,7 @@ async def parity_at_mode_change(dut):
     bench.check(len(run.result.commit_cycles) == 7,
                 f"the model fired {len(run.result.commit_cycles)} commits, expected 7")
     bench.check(parity >= 40, f"only {parity} crossings degraded by parity in the model")
-    report(run, judge(run, lambda cycle: {run.orbit}), "parity", least=0)
+    report(run, judge(run, lambda cycle: {run.orbit}), "parity")
     bench.finish()
 
 
@@ -633,6 +688,124 @@ async def selector_restart_gap6(dut):
 async def selector_restart_gap9(dut):
     """Selector mode, the first BCR starts the next crossing nine cycles after the last."""
     await selector_restart(dut, 9)
+
+
+# ----------------------------------------------------------------------------
+# The judge on frame lists made in Python
+# ----------------------------------------------------------------------------
+PROBE_CROSSINGS = 80
+PROBE_ALIGN     = 4
+PROBE_ORBIT     = 211
+PROBE_LOST      = 40
+
+
+def probe_frame(crossing: int, bx: int, degraded: int = 0) -> List[int]:
+    payload = [(crossing << 8) | word for word in range(8)]
+    return build_frame(bx, 5, FrameType.MAXIMA, payload, degraded, 1)
+
+
+def probe_run(model: dict, sent: dict) -> SimpleNamespace:
+    """A maxima lane whose slots carry the frames of ``model`` and ``sent``.
+
+    Both map a slot, which is the crossing that the slot should carry, to the
+    frame words. The other output lanes stay empty.
+    """
+    timeline = Timeline(orbit=PROBE_ORBIT, offset=0)
+    timeline.restart(0)
+
+    def header(slot: int) -> int:
+        return timeline.start(slot + PROBE_ALIGN) + MAIN_TO_HEADER
+
+    def received(slot: int, words: List[int]) -> Received:
+        parsed = parse_frame(words)
+        return Received(header(slot), parsed.frame, parsed.ok, list(words))
+
+    def expected(slot: int, words: List[int]) -> OutFrame:
+        frame = parse_frame(words).frame
+        return OutFrame(lane=OutLane.MAXIMA, header_cycle=header(slot), words=list(words),
+                        bx=frame.bx, frame_type=frame.ftype, degraded=bool(frame.degraded),
+                        epoch=frame.epoch)
+
+    monitors = [SimpleNamespace(frames=[], errors=[]) for _ in OutLane]
+    monitors[OutLane.MAXIMA].frames = [received(slot, words)
+                                       for slot, words in sorted(sent.items())]
+    frames = [[] for _ in OutLane]
+    frames[OutLane.MAXIMA] = [expected(slot, words) for slot, words in sorted(model.items())]
+    env = SimpleNamespace(timeline=timeline, moves=[0], monitors=monitors,
+                          cycle=header(PROBE_CROSSINGS) + FRAME_WORDS,
+                          dut=SimpleNamespace(_log=logging.getLogger(MODULE)))
+    env.monitor_errors = lambda: [error for monitor in monitors for error in monitor.errors]
+    run = SimpleNamespace(env=env, delay=Delay(0, 1, PROBE_ALIGN, 0), origin=0, banks=[],
+                          result=SimpleNamespace(frames=frames), problems=[])
+    run.bench = SimpleNamespace(note=run.problems.append,
+                                check=lambda held, text: held or run.problems.append(text))
+    return run
+
+
+def probe_lane() -> dict:
+    timeline = Timeline(orbit=PROBE_ORBIT, offset=0)
+    timeline.restart(0)
+    return {slot: probe_frame(slot, timeline.bx(slot)) for slot in range(PROBE_CROSSINGS)}
+
+
+def probe_flag(words: List[int]) -> List[int]:
+    frame = parse_frame(words).frame
+    return build_frame(frame.bx, frame.lane_id, frame.ftype, frame.payload, 1, frame.epoch)
+
+
+def probe_problems(model: dict, sent: dict, errors=()) -> List[str]:
+    run = probe_run(model, sent)
+    run.env.monitors[OutLane.MAXIMA].errors = list(errors)
+    report(run, judge(run, lambda cycle: {PROBE_ORBIT}), "probe")
+    return run.problems
+
+
+def test_judge_passes_exact_lane():
+    assert probe_problems(probe_lane(), probe_lane()) == []
+
+
+def test_judge_catches_lost_frame():
+    sent = probe_lane()
+    del sent[PROBE_LOST]
+    problems = probe_problems(probe_lane(), sent)
+    assert any("no frame where the model sends BX" in text for text in problems), problems
+
+
+def test_judge_catches_flag_the_model_lacks():
+    sent = probe_lane()
+    sent[PROBE_LOST] = probe_flag(sent[PROBE_LOST])
+    problems = probe_problems(probe_lane(), sent)
+    assert any("flagged, the model sends" in text for text in problems), problems
+
+
+def test_judge_catches_every_frame_flagged():
+    sent = {slot: probe_flag(words) for slot, words in probe_lane().items()}
+    problems = probe_problems(probe_lane(), sent)
+    assert sum("flagged, the model sends" in text for text in problems) >= 24, problems
+
+
+def test_judge_catches_repeat_after_flags():
+    """A crossing sent again clean after two flagged slots, by the model and the block alike."""
+    lane = probe_lane()
+    for slot in (PROBE_LOST + 1, PROBE_LOST + 2):
+        lane[slot] = probe_flag(lane[slot])
+    lane[PROBE_LOST + 3] = lane[PROBE_LOST]
+    problems = probe_problems(lane, dict(lane))
+    assert any("a crossing repeated unflagged" in text for text in problems), problems
+
+
+def test_judge_catches_reorder_after_flags():
+    lane = probe_lane()
+    for slot in (PROBE_LOST + 1, PROBE_LOST + 2):
+        lane[slot] = probe_flag(lane[slot])
+    lane[PROBE_LOST + 3] = lane[PROBE_LOST - 1]
+    problems = probe_problems(lane, dict(lane))
+    assert any("a crossing out of order unflagged" in text for text in problems), problems
+
+
+def test_judge_fails_monitor_error():
+    problems = probe_problems(probe_lane(), probe_lane(), [(500, "maxima: gap of 3 zero words")])
+    assert any("monitor, cycle 500" in text for text in problems), problems
 
 
 # ----------------------------------------------------------------------------
