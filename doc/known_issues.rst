@@ -43,7 +43,7 @@ None at present.
   read-only register. No test can kill them, and a row does not leave the table for being
   equivalent. ``make mutants`` counts m04 and m10 against the limit and prints the other six
   (``OVER_LIMIT`` in ``dv/mutants/run.py``) as a missed target. It fails if any other row is waived
-  past the limit, if a proof fails or is undecided, or if an active row survives.
+  past the limit, if a proof fails or is undecided, if an active row survives, or while a row whose line is gone stays in the table.
 
 3. Known test failures
 ======================
@@ -239,8 +239,8 @@ None at present.
   happens for few of the rows that the random commits change.
 * ``test_setup_traffic.py`` completes every write at schedule offset 4. Writes at every offset,
   RELEASE_PHASE writes in the last cycles of a schedule crossing and an ORBIT_LEN below the present
-  BX ID are run by ``test_silent_frames.py``, which checks that every clean frame is right and that
-  no crossing is repeated or skipped unflagged.
+  BX ID are run by ``test_silent_frames.py``, which compares every frame with the model in both
+  directions, degraded bit included, and checks that no crossing is repeated or skipped unflagged.
 * The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare

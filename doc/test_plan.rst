@@ -18,7 +18,8 @@ elsewhere, so there is no ``dv/tests/fixtures`` folder. The cocotb run seed of e
 is the ``SEED`` of ``dv/sim.py``.
 
 The formal proofs of ``make formal`` and the checkers that run the same properties in simulation
-are described in ``doc/formal.rst``.
+are described in ``doc/formal.rst``. Every proof harness also has a reachability cover task in
+``make formal``, which fails if the harness's assumptions exclude traffic.
 
 1. Test Areas
 =============
@@ -111,9 +112,13 @@ them.
    * - ``dv/tests/test_silent_frames.py``
      - DELAY and ORBIT_LEN writes at every schedule offset, below the BX ID and while the old bank
        is in use, PID and HCAL parity errors across chip mode changes, a lane moved straight back
-       from the spare, and selector crossings restarted early by the first BCR. Every clean frame
-       must equal the model, and no crossing may be repeated or skipped between clean frames. The
-       header of the selector crossing cut by the BCR must equal the model's
+       from the spare, and selector crossings restarted early by the first BCR. Every frame of the
+       model must be sent in its cycle, every frame sent clean must equal the model's, and a frame
+       that the model sends clean must leave clean. No crossing may be repeated, reordered or
+       skipped between clean frames, and a monitor error fails the test. Python-only tests feed
+       the frame judge made-up lanes with a frame lost, a frame flagged, every frame flagged, a
+       crossing repeated or reordered and a monitor error, and check that each fails. The header of
+       the selector crossing cut by the BCR must equal the model's
    * - ``dv/tests/test_delay_dead_lane.py``
      - DELAY writes that lower ALIGN by one, by three to seven and to H_DOWN + 1, and ORBIT_LEN
        moved between 64 and 96, under shower traffic in ECAL, HCAL and selector mode, with a lane
@@ -431,7 +436,9 @@ partitions of a proof at a time (``eqy -j 2``), and the proof holds two of the t
 while it runs. The target fails unless every row is killed or waived with a passing proof, and
 at most two rows may be waived. Six proved rows past that limit are named in
 ``OVER_LIMIT`` of ``dv/mutants/run.py`` and reported as a missed target (section 3.4), and a waived
-row that is not named there, or a named row that is no longer waived, fails the target.
+row that is not named there, or a named row that is no longer waived, fails the target. A row
+whose line is no longer found, with runs of white space taken as one space, fails the target until
+it leaves the table.
 
 3.3 Results
 -----------
@@ -770,6 +777,8 @@ of section 4.4 hit. The report fails in each of the following cases:
 * a coverage file without the Verilator header or without a point, or a line of one that cannot
   be parsed
 * a unit without points that is not listed as such, or a unit whose every point is excluded
+* a line point without a span
+* a unit with no line, or with no branch unless it is listed as having none
 * an exclusion that names a point that is missing or hit, or a file that is not a unit
 * a unit below the target
 * a bin that is unhit and not listed with a reason, a listed bin that is hit, or a bin file that
@@ -790,7 +799,8 @@ way only (section 4.5), so a test that fails in ``make test`` fails CI whatever 
 -----------
 
 The figures of the following table were measured by ``make coverage`` in the CI run of section 4.5,
-after the exclusions of section 4.3. Every unit reaches 100 % of its lines and branches, and all 55
+after the exclusions of section 4.3. Every unit reaches 100 % of its lines, and of its branches
+where it has any, and all 55
 functional bins are hit.
 
 .. list-table::
@@ -809,9 +819,9 @@ functional bins are hit.
      - 100.0 %
    * - ``common/epc_crc16_d32.v``
      - 5 of 5
-     - 0 of 0
+     - none (listed)
      - 100.0 %
-     - 100.0 %
+     - \-
    * - ``common/epc_ram_1r1w.v``
      - 6 of 6
      - 4 of 4
@@ -864,9 +874,9 @@ functional bins are hit.
      - 100.0 %
    * - ``align/epc_align_xbar.v``
      - 5 of 5
-     - 0 of 0
+     - none (listed)
      - 100.0 %
-     - 100.0 %
+     - \-
    * - ``align/epc_align_failover.v``
      - 33 of 33
      - 18 of 18
@@ -904,14 +914,14 @@ functional bins are hit.
      - 100.0 %
    * - ``topn/epc_topn_count.v``
      - 15 of 15
-     - 0 of 0
+     - none (listed)
      - 100.0 %
-     - 100.0 %
+     - \-
    * - ``topn/epc_topn_prefix.v``
      - 15 of 15
-     - 0 of 0
+     - none (listed)
      - 100.0 %
-     - 100.0 %
+     - \-
    * - ``topn/epc_topn_stage.v``
      - 14 of 14
      - 7 of 7
@@ -994,6 +1004,11 @@ line and, where the line holds several points, by its arm.
    * - ``epc_monitor_popcount.v``, whole unit
      - Continuous assignments only, where Verilator places no point. The adder tree is checked
        through the monitor counts of ``test_monitor.py``.
+   * - ``epc_crc16_d32.v``, ``epc_align_xbar.v``, ``epc_topn_count.v`` and
+       ``epc_topn_prefix.v``, branches
+     - These files have line points but no branch point. Their logic is built in loops of AND-OR
+       terms or conditional operators inside continuous assignments, where Verilator places no
+       branch point.
    * - ``epc_topn_count.v`` lines 12 and 17
      - Body and loop of the constant function ``levels_for``, evaluated at elaboration only
    * - ``epc_topn_slot.v`` lines 162, 168 and 169
