@@ -222,6 +222,7 @@ class Timeline:
         phase = bx = seq = 0
         points = (0, 0, 0, 0, 0, 0)
         disturb_left = 0
+        bcr_error_left = 0
         disturbed = False
         for t in range(cycles):
             while pending_orbit and pending_orbit[0][0] <= t:
@@ -253,7 +254,7 @@ class Timeline:
                     self.synced_at = pulse
                 elif not natural:
                     self.bcr_errors.append(pulse)
-                    disturb_left = BCR_DISTURB
+                    disturb_left = bcr_error_left = BCR_DISTURB
 
             # a new release phase waits for the end of the schedule crossing in progress
             # and a write completed at offset 8 or 9 waits one schedule crossing more
@@ -275,8 +276,15 @@ class Timeline:
                           (bx - h_left) % orbit, (seq - h_left) % SLOTS,
                           (bx - h_down) % orbit, (seq - h_down) % SLOTS)
                 disturbed = disturb_left > 0 or self.synced_at is None
+
+                # BCR error windows are counted apart, so that only a crossing disturbed
+                # by a setup write alone is binned as one
+                if disturb_left > 0 and bcr_error_left == 0:
+                    fcov.hit("degraded/setup_write")
                 if disturb_left > 0:
                     disturb_left -= 1
+                if bcr_error_left > 0:
+                    bcr_error_left -= 1
 
             self.phase[t], self.bx[t], self.seq[t], self.offset[t] = phase, bx, seq, offset
             self.rx_orbit[t] = rx_orbit
@@ -660,7 +668,7 @@ def _passes(sample: Optional[Sample], bx: int, lane: int, frame_type: int) -> bo
 
 
 CAUSE_BINS = ("degraded/crc", "degraded/bx_id", "degraded/lane_id", "degraded/realignment",
-              "degraded/sender", "degraded/failover", "degraded/setup_write")
+              "degraded/sender", "degraded/failover")
 
 
 def _frames_by_bx(trace: ReceiverTrace) -> Dict[int, List[Frame]]:
@@ -754,8 +762,6 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
             latched[new_lane] = True
             fcov.hit(f"failover/{point}")
         failover.end(point, new_lane)
-    if disturbed:
-        fcov.hit("degraded/setup_write")
 
     return Release(point=point, check_cycle=check_cycle, bx=bx, epoch=epoch, bank=bank,
                    lanes=lanes, passed=passed, degraded=degraded, spare_used=spare_used)

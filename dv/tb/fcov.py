@@ -36,7 +36,7 @@ BINS = {
     "degraded/sender":           "Crossing degraded by the sender's degraded bit",
     "degraded/pid_parity":       "Crossing degraded by a PID LUT parity error",
     "degraded/hcal_parity":      "Crossing degraded by an HCAL match LUT parity error",
-    "degraded/setup_write":      "Crossing degraded by a setup write under traffic",
+    "degraded/setup_write":      "Crossing degraded by a setup write that moves the timeline",
     "degraded/restart":          "Crossing degraded by a BCR that moves the timeline",
     "failover/main":             "Failover latched at the main read point",
     "failover/left":             "Failover latched at the left halo read point",
