@@ -34,6 +34,15 @@ PROBE_EVERY  = 8
 TAIL         = 6
 TWIN_SHIFT   = 11
 
+# Share of commit boundaries that must tell the banks apart. The fixed seeds give 83, 73 and
+# 80 percent, because some commits change nothing that the traffic shows. A run below its
+# floor fails, since too few of its crossings could show a mixed result.
+TELLING_FLOOR = {
+    Mode.ECAL:     0.70,
+    Mode.HCAL:     0.60,
+    Mode.SELECTOR: 0.65,
+}
+
 MODE_KNOBS = {
     Mode.ECAL:     ("cluster", "fraction", "masks", "pid", "polarity", "erase", "enable", "remap",
                     "lane_ids"),
@@ -575,7 +584,13 @@ async def random_commits(dut, mode: int, count: int = 200):
         await run.random_commit(probe=index % PROBE_EVERY == PROBE_EVERY - 1)
     await run.finish()
     run.run_model()
-    run.check(run.compare(), f"{Mode(mode).name} mode")
+    outcome = run.compare()
+    run.check(outcome, f"{Mode(mode).name} mode")
+
+    floor = TELLING_FLOOR[mode]
+    bench.check(outcome.boundaries > 0 and outcome.telling >= floor * outcome.boundaries,
+                f"{outcome.telling} of {outcome.boundaries} commit boundaries tell the banks "
+                f"apart, below the floor of {floor:.0%}")
     bench.finish()
 
 
