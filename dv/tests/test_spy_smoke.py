@@ -254,10 +254,13 @@ async def playback_and_monitor(dut):
     total = counts[0] // per_block[0]
     assert total > crossings and counts == [total * value for value in per_block], \
         f"counts {counts} after SNAPSHOT and CLEAR, per crossing {per_block}"
+
+    # two whole crossings at least between the clear and the next snapshot
+    await env.cycles(2 * frames.PHASES)
     await env.write(regs.REG_MON_CTRL, SNAPSHOT)
     counts = [await env.read(regs.REG_MON_COUNT0 + 4 * block) for block in range(frames.NUM_BLOCKS)]
     since_clear = counts[0] // per_block[0]
-    assert since_clear < 8 and counts == [since_clear * value for value in per_block], \
+    assert 0 < since_clear < 8 and counts == [since_clear * value for value in per_block], \
         f"counts {counts} shortly after the clear, per crossing {per_block}"
 
     degraded = [item.frame.bx for item in env.monitors[OutLane.MAXIMA].since(env.cycle - 200)
