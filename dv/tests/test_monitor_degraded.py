@@ -49,9 +49,10 @@ async def measured(env, threshold: int):
 @cocotb.test()
 async def degraded_at_release_counted(dut):
     """CRC faults degrade three crossings, which count with the failed columns as zero."""
-    rng = np.random.default_rng(seed_of("test_monitor_degraded", "degraded_at_release_counted"))
+    seed = seed_of("test_monitor_degraded", "degraded_at_release_counted")
+    rng = np.random.default_rng(seed)
     images = {}
-    env = await started(dut, 41, rng, images)
+    env = await started(dut, seed, rng, images)
     threshold = 1
 
     # faults land well inside the window, after the clear's and before the snapshot's span
@@ -88,9 +89,10 @@ async def degraded_at_release_counted(dut):
 @cocotb.test()
 async def parity_degraded_counted(dut):
     """A PID LUT parity error degrades every crossing, which all count as released."""
-    rng = np.random.default_rng(seed_of("test_monitor_degraded", "parity_degraded_counted"))
+    seed = seed_of("test_monitor_degraded", "parity_degraded_counted")
+    rng = np.random.default_rng(seed)
     images = {}
-    env = await started(dut, 42, rng, images)
+    env = await started(dut, seed, rng, images)
     regs = env.regs
     threshold = 20
 

@@ -133,9 +133,10 @@ def check_degraded(env, first: int, loops: range, bad: Set[tuple], errors: list)
 @cocotb.test()
 async def kept_crc_errors(dut):
     """Stored CRC errors replay under SPY_CRC_KEEP, and correct stored CRCs still pass."""
-    env = await started(dut, 41)
+    seed = seed_of("test_spy_errors", "kept_crc_errors")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(seed_of("test_spy_errors", "kept_crc_errors"))
+    rng = np.random.default_rng(seed)
     pins = Pins(keep=False).attach(env)
     stored = pattern(rng)
 
@@ -177,9 +178,10 @@ async def kept_crc_errors(dut):
 @cocotb.test()
 async def valid_gaps(dut):
     """A gap in a payload counts a CRC error, and a gap over four headers a loss of lock."""
-    env = await started(dut, 43)
+    seed = seed_of("test_spy_errors", "valid_gaps")
+    env = await started(dut, seed)
     regs = env.regs
-    rng = np.random.default_rng(seed_of("test_spy_errors", "valid_gaps"))
+    rng = np.random.default_rng(seed)
     pins = Pins(keep=False).attach(env)
     stored = pattern(rng)
     lane = 7
