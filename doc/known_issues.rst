@@ -234,7 +234,9 @@ None at present.
   reads that still see the event (two when a meeting event is lost, three when it is kept).
 * In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
   HCAL mode and 20 percent in selector mode give the same payloads under both banks. There a
-  crossing computed with the old bank under the new epoch would not be seen.
+  crossing computed with the old bank under the new epoch would not be seen. On the fixed seeds 167, 146
+  and 160 of 201 commit boundaries tell the banks apart, and a run below 70, 60 or 65 percent
+  fails.
 * A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
   happens for few of the rows that the random commits change.
 * ``test_setup_traffic.py`` completes every write at schedule offset 4. Writes at every offset,

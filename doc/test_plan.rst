@@ -1028,7 +1028,12 @@ while it computes the expected output of a simulation, and by the environment fr
 writes accepted at the APB pins, so every test that uses the model or the environment records
 them. Bins are recorded only in simulations run by ``make coverage``, where each simulation writes
 the bins it hit to ``build/cov/fcov``. A degraded cause is binned when a lane that the crossing
-consumes fails for that reason, found from the receiver's record of the frame meant for the slot.
+consumes fails for that reason, found from the receiver's record of the frame meant for the slot. The
+setup write bin is recorded by the timeline for a crossing disturbed by an ORBIT_LEN or DELAY write
+that moves the timeline. A crossing before the first BCR or inside the window of a BCR error is not
+binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffic``,
+``delay_under_traffic``), ``test_delay_dead_lane.py`` and the delay and orbit tests of
+``test_silent_frames.py``.
 
 .. list-table::
    :header-rows: 1
@@ -1047,7 +1052,7 @@ consumes fails for that reason, found from the receiver's record of the frame me
    * - Degraded cause
      - CRC error, BX ID mismatch, lane ID mismatch, lane in realignment, lane failing with
        failover enabled, sender's degraded bit, PID LUT parity, HCAL match LUT parity, setup write
-       under traffic, BCR that moves the timeline
+       that moves the timeline, BCR that moves the timeline
      - Lane path, chip and cluster model
    * - Failover
      - Latch set at the main, left halo and down halo read points, FAILOVER_CLEAR
