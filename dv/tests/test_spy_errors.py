@@ -103,28 +103,39 @@ async def read_counter(env, lane: int, counter: int) -> int:
 
 
 def check_degraded(env, first: int, loops: range, bad: Set[tuple], errors: list) -> tuple:
-    """Compare the degraded bit of every maxima frame of the pattern frames in ``loops``.
+    """Compare the degraded bit of the maxima frame of every pattern frame in ``loops``.
 
-    ``bad`` holds the (loop, frame) pairs the specification flags. Returns the
-    number of frames compared and how many of them were expected degraded.
+    ``bad`` holds the (loop, frame) pairs the specification flags. Each pattern
+    frame must give exactly one maxima frame. Returns the number of frames
+    compared and how many of them were expected degraded.
     """
     expected = {}
     for loop in loops:
         for index in range(FRAMES):
             expected[frame_bx(env, first, loop, index)] = (loop, index)
-    compared = 0
+    if len(expected) != len(loops) * FRAMES:
+        errors.append(f"{len(loops) * FRAMES} pattern frames share {len(expected)} BX IDs")
+    seen = {}
     flagged_count = 0
     for item in env.monitors[OutLane.MAXIMA].frames:
         if item.cycle < row_cycle(first, loops.start, 0) or item.frame.bx not in expected:
             continue
         place = expected[item.frame.bx]
         flagged = place in bad
-        compared += 1
+        seen[place] = seen.get(place, 0) + 1
         flagged_count += flagged
         if bool(item.frame.degraded) != flagged and len(errors) < 8:
             errors.append(f"loop {place[0]} frame {place[1]} (BX {item.frame.bx}): degraded "
                           f"{item.frame.degraded}, expected {int(flagged)}")
-    return compared, flagged_count
+
+    # one maxima frame per pattern frame, none lost or sent twice
+    missing = sorted(place for place in expected.values() if place not in seen)
+    repeated = sorted(place for place, count in seen.items() if count > 1)
+    if missing:
+        errors.append(f"no maxima frame for {len(missing)} (loop, frame) pairs: {missing[:6]}")
+    if repeated:
+        errors.append(f"more than one maxima frame for (loop, frame) {repeated[:6]}")
+    return sum(seen.values()), flagged_count
 
 
 # ----------------------------------------------------------------------------
@@ -216,7 +227,7 @@ async def valid_gaps(dut):
     for loop_number in range(2, loop + 5):
         if row_cycle(first, loop_number, 84) < switched:
             bad.add((loop_number, 8))
-        elif row_cycle(first, loop_number, 100) > switched:
+        if row_cycle(first, loop_number, 100) > switched:
             bad |= {(loop_number, index) for index in range(10, 16)}
     errors = []
     compared, flagged = check_degraded(env, first, range(2, loop + 4), bad, errors)
