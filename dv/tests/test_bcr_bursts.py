@@ -70,6 +70,11 @@ def window_errors(run: LanePath, last_errors: List[int]) -> List[str]:
     """Section 5.1 window after the last BCR error of each run, and clean crossings after it."""
     timeline = run.result.timeline
     errors = []
+    if len(last_errors) != len(BURSTS):
+        errors.append(f"{len(last_errors)} runs end in a BCR error, {len(BURSTS)} were made")
+    missing = {"main", "left", "down"} - set(run.result.releases)
+    if missing:
+        errors.append(f"no model releases at the {sorted(missing)} points")
     for error in last_errors:
         starts = schedule_starts(timeline, error)
         if len(starts) < WINDOW + 8:
