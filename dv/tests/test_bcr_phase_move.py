@@ -6,15 +6,16 @@ import pytest
 
 import sim
 from model.chip import OUT_CAND, OUT_MAXIMA
-from model.frames import Mode
-from model.frames import FRAME_WORDS
-from model.lanepath import BCR_EFFECT, PHASES, consumed_lanes
+from model.frames import FRAME_WORDS, FrameType, Mode, OutLane, parse_frame
+from model.lanepath import BCR_EFFECT, CHECK_OFFSET, OUT_AFTER_CHECK, PHASES, consumed_lanes
 from tb.cases import seed_of
 from test_failover import failover_plan
 from test_hcal_lut_bcr import SPACING, PhaseMoveRun
 from test_lane_path import MAIN_TO_HEADER, at_cycle, delays_for
 
 FIRST_RESTART_PHASE = 4
+LANE_POINTS         = {OutLane.MAXIMA: "main", OutLane.CANDIDATES: "main",
+                       OutLane.HALO_LEFT: "left", OutLane.HALO_DOWN: "down"}
 
 
 @cocotb.test()
@@ -59,6 +60,45 @@ async def first_crossing_after_move(dut):
     assert not errors, "\n".join(errors)
 
 
+def frames_before_restart(run, check: int) -> tuple:
+    """Whole frames at the pins of crossings read before the restart in model cycle ``check``.
+
+    They lie in the window that compare() skips. Returns their number and the
+    ones without the degraded bit.
+    """
+    whole, clean = 0, []
+    for lane, point in LANE_POINTS.items():
+        first_clean = check + CHECK_OFFSET[point] + OUT_AFTER_CHECK[point]
+        for header in range(check - FRAME_WORDS, first_clean):
+            words, present = run.out_words(int(lane), header)
+            parsed = parse_frame(words)
+            if not all(present) or not parsed.ok or parsed.frame.ftype == FrameType.IDLE:
+                continue
+            whole += 1
+            if not parsed.frame.degraded:
+                clean.append(f"{lane.name} header in cycle {run.env_cycle(header)}")
+    return whole, clean
+
+
+def halo_after_restart(run, check: int, last_header: int) -> tuple:
+    """Halo frames read after the restart with headers up to ``last_header``, against the model.
+
+    Returns their number and the differences.
+    """
+    count, wrong = 0, []
+    for lane in (OutLane.HALO_LEFT, OutLane.HALO_DOWN):
+        point = LANE_POINTS[lane]
+        first_clean = check + CHECK_OFFSET[point] + OUT_AFTER_CHECK[point]
+        for frame in run.result.frames[lane]:
+            if not first_clean <= frame.header_cycle <= last_header:
+                continue
+            count += 1
+            seen, present = run.out_words(int(lane), frame.header_cycle)
+            if not all(present) or seen != frame.words:
+                wrong.append(f"{lane.name}: {run._diff(frame, seen)}, out_valid {present}")
+    return count, wrong
+
+
 @cocotb.test()
 async def first_bcr_keeps_bx(dut):
     """Senders follow the timer from reset, and the first BCR moves only its phase.
@@ -94,6 +134,12 @@ async def first_bcr_keeps_bx(dut):
              if sent <= frame.release.check_cycle < run.model_cycle(effect)]
     assert early and all(frame.degraded for frame in early)
     check = run.model_cycle(effect)
+    whole, clean = frames_before_restart(run, check)
+    dut._log.info(f"{whole} whole frames of crossings read before the restart in the window")
+    assert whole, "no whole frame of a crossing read before the restart"
+    assert not clean, f"frames read before the restart and not degraded: {clean}"
+
+    # the first crossing read after it is clean
     rel = next(rel for rel in run.result.releases["main"] if rel.check_cycle == check)
     assert all(rel.passed[lane] for lane in consumed_lanes("main", Mode.ECAL))
     for lane in (OUT_MAXIMA, OUT_CAND):
@@ -101,6 +147,12 @@ async def first_bcr_keeps_bx(dut):
         seen, present = run.out_words(lane, frame.header_cycle)
         assert not frame.degraded and all(present), lane
         assert seen == frame.words, f"output lane {lane}: {[hex(word) for word in seen[:9]]}"
+
+    # halo frames read after it leave inside the skipped window and match the model
+    halo, wrong = halo_after_restart(run, check, first_header)
+    dut._log.info(f"{halo} halo frames read after the restart compared inside the window")
+    assert halo, "no halo frame read after the restart inside the skipped window"
+    assert not wrong, "\n".join(wrong)
 
 
 # ----------------------------------------------------------------------------
