@@ -140,7 +140,7 @@ class EpochRun(LanePath):
                 entry = rel.check_cycle - CHECK_OFFSET[point]
                 header = rel.check_cycle + OUT_AFTER_CHECK[point]
                 crossing = counted[entry] - delay[point]
-                record = {"entry": entry, "frame": None}
+                record = {"entry": entry, "header": header, "frame": None}
                 if header <= last:
                     words, present = self.out_words(int(POINT_LANES[point]), header)
                     parsed = frames.parse_frame(words)
@@ -166,7 +166,8 @@ class EpochRun(LanePath):
         crossings = self.frames_by_crossing()
         first = min(crossings) + self.plan.delay.align
         last_left = max(crossing for crossing, points in crossings.items() if "left" in points)
-        errors, skipped, checked = [], 0, 0
+        errors, skipped, checked, cut = [], 0, 0, 0
+        last_header = len(self.result.timeline.phase) - frames.FRAME_WORDS
         for crossing in sorted(crossings):
             if not first <= crossing < last_left:
                 continue
@@ -178,6 +179,13 @@ class EpochRun(LanePath):
             for point, record in points.items():
                 frame = record["frame"]
                 if frame is None:
+                    # a frame may be missing only where a restart cuts it
+                    if record["header"] > last_header or self._skipped(record["header"]):
+                        cut += 1
+                    else:
+                        errors.append(f"crossing {crossing} at the {point} point: no whole frame "
+                                      f"with its header in cycle "
+                                      f"{self.env_cycle(record['header'])}")
                     continue
                 checked += 1
                 lane = POINT_LANES[point]
@@ -195,7 +203,7 @@ class EpochRun(LanePath):
             errors.append(f"{skipped} crossings skipped by the left point, "
                           f"{len(self.skip_bcrs)} BCRs made to skip one")
         self.dut._log.info(f"{checked} frames of crossings {first} to {last_left - 1} checked, "
-                           f"{skipped} crossings skipped by the left point")
+                           f"{cut} cut by a restart, {skipped} crossings skipped by the left point")
         return errors
 
 
