@@ -16,6 +16,26 @@ FOUR_SLOTS   = "highest of four"
 
 
 # ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+def check_reference(case, expected):
+    """The model's result for the hit crossing is the one worked out by hand.
+
+    Slot 0 is the lowest failing slot, and slot 1 still brings the highest
+    ECAL ET. Returns the error that PARITY_STATUS must record.
+    """
+    _, _, result, degraded = expected
+    error = hcal.first_parity_error(result.combined)
+    assert {read.slot for read in result.combined[case.block].parity} == {0, 3}
+    assert error.slot == 0, f"the lowest failing slot is 0, the model records {error.slot}"
+    word = result.max_words[case.block]
+    seen = (word & 0x3FF, word >> 10 & 0x3F, word >> 16 & 3)
+    assert seen == (case.et, case.address, case.flags), f"slots 1 and 2 give {seen}"
+    assert degraded, "the crossing with the parity errors is not degraded"
+    return error
+
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 @cocotb.test()
@@ -34,10 +54,11 @@ async def parity_errors_in_slots_0_and_3(dut):
     assert reads == [HIT_CROSSING], f"stimulus reads a bad row in crossings {reads}"
     check_frames(outcome, results)
 
-    error = hcal.first_parity_error(results[HIT_CROSSING][2].combined)
-    assert {read.slot for read in results[HIT_CROSSING][2].combined[case.block].parity} == {0, 3}
+    error = check_reference(case, results[HIT_CROSSING])
     await check_parity_report(outcome, error, results[HIT_CROSSING][0])
     await env.write(REG_PARITY_STATUS, PARITY_VALID)
+    if await env.read(REG_PARITY_STATUS):
+        outcome.report("PARITY_STATUS not cleared by writing 1 to VALID")
     finish(outcome)
 
 
