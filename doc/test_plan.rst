@@ -193,7 +193,9 @@ them.
    * - ``dv/tests/test_bcr_phase_move.py``
      - The first crossing read after a BCR that keeps the BX ID, compared with the model on the
        maxima and unerased maxima lanes, for BCR errors whose restart acts in timer phases 1 to 9
-       and for a first BCR acting in phase 4 with the senders running from reset
+       and for a first BCR acting in phase 4 with the senders running from reset. For the first
+       BCR, every whole frame of a crossing read before the restart is degraded, and the halo frames
+       read after it match the model
    * - ``dv/tests/test_cut_crossing_header.py``
      - A first BCR that cuts a crossing and starts the next one 1 to 9 cycles after its main
        release check, at every release phase below that gap, in ECAL, HCAL and selector mode, with
@@ -246,7 +248,8 @@ them.
        with CNT_CRC, CNT_BX and the degraded bit of every maxima frame checked over two loops, and
        nothing counted after SPY_CRC_KEEP is cleared. A SPY_GAP over one payload word, which counts
        CNT_CRC once per loop, then over four headers, which counts a loss of lock per loop and
-       degrades the six crossings up to the relock
+       degrades the six crossings up to the relock. Every pattern frame of the checked loops must
+       give exactly one maxima frame
    * - ``dv/tests/test_monitor.py``
      - Snapshots with and without a clear at shifting phases over random shower crossings with two
        CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
@@ -262,11 +265,14 @@ them.
      - Live counts preloaded through the simulator just below 0xFFFFFFFF, which stop there, beside
        counts that keep adding whole crossings, and a clear after saturation
    * - ``dv/tests/test_hcal_parity_slots.py``
-     - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with the
-       other slots still matching and slot 0 in PARITY_STATUS
+     - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with slots
+       1 and 2 still matching for the ET worked out by hand, the crossing degraded, slot 0 in
+       PARITY_STATUS and PARITY_STATUS cleared by writing VALID
    * - ``dv/tests/test_spy_unmarked.py``
-     - A lane replaced by spy rows never written, which plays zero words without a marker, so the
-       lane loses lock once and its crossings are degraded, and locks again when PLAYBACK is cleared
+     - A lane replaced by spy rows never written, whose presented words are compared with the spy
+       model as zero words with ``phy_valid`` high, so the lane loses lock once and every maxima
+       frame while it hunts is degraded. The lane returns to its PHY input in the cycle after
+       PLAYBACK is cleared and locks again
 
 2. Targets
 ==========
