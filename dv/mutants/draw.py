@@ -15,10 +15,11 @@ import sys
 import tempfile
 from pathlib import Path
 
-ROOT  = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-TOTAL = 30
-SEED  = "epicenter-l0calo-mutants"
+ROOT    = Path(__file__).resolve().parents[2]
+TABLE   = ROOT / "dv" / "mutants" / "mutants.tsv"
+TOTAL   = 30
+COLUMNS = 9
+SEED    = "epicenter-l0calo-mutants"
 
 # ----------------------------------------------------------------------------
 # Units of the first release
@@ -112,9 +113,12 @@ TESTS = {
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|inout\b|parameter\b|"
                   r"localparam\b|genvar\b|integer\b|for\s*\(|function\b|task\b|\.)")
 DECLARATION = re.compile(r"^\s*(reg|wire)\b[^=]*;")
-CONTROL = re.compile(r"\bif\s*\(|\bcase\b|valid|_en\b|_en_|enable|state|phase|strobe|first|"
-                     r"last|lock|commit|arm|cnt|count|seq|sync|restart|we_|re_|ready|err|"
-                     r"hunt|miss|pending|busy|shift|emit|done|clear|irq|mode|hold|select")
+# A keyword counts only as a whole part of a name, so that block, threshold or
+# spare_ do not read as lock, hold or re_.
+CONTROL = re.compile(r"\bif\s*\(|\bcase\b|(?<![A-Za-z0-9])(valid|en|enable|state|phase|strobe|"
+                     r"first|last|lock|commit|arm|disarm|cnt|count|seq|sync|restart|we|re|ready|"
+                     r"err|hunt|miss|pending|busy|shift|emit|done|clear|irq|mode|hold|select)"
+                     r"(ed|es|s|ing|er|or)?(?![A-Za-z])")
 
 
 def logic_lines(path: Path) -> list:
@@ -303,10 +307,13 @@ def main() -> int:
                         help=f"bring every unit of GROUPS to {MIN_ROWS} rows")
     arguments = parser.parse_args()
 
-    existing = []
-    if TABLE.is_file():
-        existing = [line.split("\t") for line in TABLE.read_text().splitlines()
-                    if line and not line.startswith("#")]
+    text = TABLE.read_text() if TABLE.is_file() else ""
+    existing = [line.split("\t") for line in text.splitlines()
+                if line and not line.startswith("#")]
+    broken = [row[0] for row in existing if len(row) != COLUMNS]
+    if broken:
+        print(f"error: rows {' '.join(broken)} do not have {COLUMNS} columns", file=sys.stderr)
+        return 1
     drawn = {row[1] for row in existing}
     for unit in arguments.units:
         if unit not in FILES:
@@ -323,7 +330,12 @@ def main() -> int:
     control_first = sum(1 for row in existing if row[4] == "control") <= len(existing) / 2
     new_rows = []
     for unit in arguments.units:
-        for row in draw(unit, counts[unit], control_first, taken):
+        rows = draw(unit, counts[unit], control_first, taken)
+        if len(rows) != counts[unit]:
+            print(f"error: {unit} has lines for {len(rows)} of its {counts[unit]} rows",
+                  file=sys.stderr)
+            return 1
+        for row in rows:
             new_rows.append([f"m{next_id:02d}", *row])
             taken.add((row[1], row[5]))
             next_id += 1
@@ -344,7 +356,10 @@ def main() -> int:
                 "# to a copy of rtl/, never to the design itself. The test column names the\n"
                 "# catching test, or the reason of a waived row.\n"
                 "# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
+    # A last row without its newline would take the first new row onto its line.
     with TABLE.open("a") as table:
+        if text and not text.endswith("\n"):
+            table.write("\n")
         if not existing:
             table.write(header)
         table.write("".join("\t".join(row) + "\n" for row in new_rows))
