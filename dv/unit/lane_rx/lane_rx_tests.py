@@ -14,8 +14,21 @@ from model.lanepath import (CNT_MAX, CONFIRM, HUNT, LOCKED, MARKER, SLOTS, build
 from tb.cases import seed_of
 
 
+# The receiver takes the PHY word through one input register, so the sync
+# state of a pin cycle shows at the port one cycle later.
+STATE_LAG = 1
+
+
 def start_clock(dut):
     Clock(dut.clk, CLOCK_PS, unit="ps").start()
+
+
+def checked(bench):
+    """Model comparison, with the sync state at its own lag."""
+    trace = bench.check()
+    lag = bench.state_lag
+    assert lag == STATE_LAG, f"sync state trails the model by {lag} cycles, not {STATE_LAG}"
+    return trace
 
 
 def flip(words, index, bit):
@@ -71,7 +84,7 @@ async def sync_hunt_confirm_lock(dut):
     bench.put(10, quiet_garbage(rng, 10))
     bench.stream(30, 15)
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert locked_from(trace) == 50 and trace.state[31] == CONFIRM
     assert frame_at(trace, 50).accepted and frame_at(trace, 40) is None
 
@@ -80,7 +93,7 @@ async def sync_hunt_confirm_lock(dut):
     bench.put(10, [header_word(0, 5, 1)])
     bench.stream(30, 15)
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert trace.state[11] == CONFIRM and trace.state[12] == HUNT
     assert locked_from(trace) == 50
 
@@ -90,7 +103,7 @@ async def sync_hunt_confirm_lock(dut):
         bench.stream(30, 16)
         bench.put(bad, flip(bench.frame(bad), 4, 7))
         await bench.run()
-        trace = bench.check()
+        trace = checked(bench)
         assert locked_from(trace) == lock, f"CRC error at {bad}: lock at {locked_from(trace)}"
 
     # second header without the marker
@@ -98,7 +111,7 @@ async def sync_hunt_confirm_lock(dut):
     bench.stream(30, 16)
     bench.put(40, with_marker(bench.frame(40), 0x58))
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert trace.state[41] == HUNT and locked_from(trace) == 70
 
     # a marker pattern inside a payload word starts a false candidate
@@ -110,7 +123,7 @@ async def sync_hunt_confirm_lock(dut):
     bench.put(25, words[5:])
     bench.valid[20:25] = [0] * 5
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert trace.state[27] == CONFIRM and locked_from(trace) == 60
 
 
@@ -128,7 +141,7 @@ async def lock_loss_after_four_misses(dut):
         bench.put(start, [0] * 10, [0] * 10)
     bench.put(140, with_marker(bench.frame(140), 0x19), [1] * 10)
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert all(state == LOCKED for state in trace.state[50:161])
     assert trace.lock_events == [160] and trace.state[161] == HUNT
     assert locked_from(trace, 161) == 190 and frame_at(trace, 190).accepted
@@ -140,7 +153,7 @@ async def lock_loss_after_four_misses(dut):
     for start in (80, 90, 100, 120, 130, 140):
         bench.valid[start] = 0
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert not trace.lock_events and all(s == LOCKED for s in trace.state[50:])
 
 
@@ -154,7 +167,7 @@ async def force_hunt(dut):
     bench.put(60, flip(bench.frame(60), 9, 0))
     bench.force_hunt |= {65, 95, 112}
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert trace.state[66] == HUNT and not trace.crc_events
     assert trace.state[96] == HUNT and trace.state[113] == HUNT
     assert locked_from(trace, 113) == 140 and frame_at(trace, 140).accepted
@@ -179,7 +192,7 @@ async def crc_error_every_word(dut):
     # a header BX bit, which also fails the latency check
     bench.put(270, flip(bench.frame(270), 0, 13))
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert len(trace.crc_events) == 11 and len(trace.bx_events) == 1
     for start in faulty:
         frame = frame_at(trace, start)
@@ -197,7 +210,7 @@ async def valid_drop_every_word(dut):
     for word in range(10):
         bench.valid[60 + 20 * word + word] = 0
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert len(trace.crc_events) == 9 and not trace.lock_events
     assert frame_at(trace, 60) is None
 
@@ -207,7 +220,7 @@ async def valid_drop_every_word(dut):
         bench.stream(30, 10)
         bench.valid[30 + position] = 0
         await bench.run()
-        trace = bench.check()
+        trace = checked(bench)
         expected = 60 if position < PHASES else 70
         assert locked_from(trace) == expected, f"drop at {position}: lock {locked_from(trace)}"
 
@@ -224,7 +237,7 @@ async def marker_errors(dut):
     for start, marker in zip(starts, markers):
         bench.put(start, with_marker(bench.frame(start), marker))
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
     assert trace.lock_events == [130] and not trace.crc_events
     assert all(frame_at(trace, start) is None for start in starts)
 
@@ -268,7 +281,7 @@ async def bx_latency_check(dut):
             bench.put(start, with_bx(bench.frame(start), wrong))
             good.remove(start)
         await bench.run()
-        trace = bench.check()
+        trace = checked(bench)
 
         case = f"q {q} r {r} phase {phase}"
         for start in starts[3:]:
@@ -292,7 +305,7 @@ async def window_boundaries(dut):
         bench = Bench(dut, default_setup(0, align=distance), 160)
         starts = bench.stream(first_phase(bench, 20, 3), 12)
         await bench.run()
-        trace = bench.check()
+        trace = checked(bench)
 
         for start in starts[2:10]:
             frame = frame_at(trace, start)
@@ -316,7 +329,7 @@ async def pending_and_main_clear(dut):
         bench = Bench(dut, default_setup(0, align=1, release_phase=release), 160)
         starts = bench.stream(first_phase(bench, 20, 0), 12)
         await bench.run()
-        trace = bench.check()
+        trace = checked(bench)
 
         for start in starts[2:10]:
             frame = frame_at(trace, start)
@@ -346,7 +359,7 @@ async def refused_headers_write_nothing(dut):
     for start in starts[12:16]:
         bench.put(start, bench.frame(start, bx=bench.expected_bx(start, 403)))
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
 
     refused = [starts[5], starts[8], *starts[12:16]]
     for start in refused:
@@ -372,7 +385,7 @@ async def tags_and_rows(dut):
                                          frame_type=rng.randrange(8), payload=payload,
                                          degraded=rng.randrange(2), epoch=rng.randrange(16)))
         await bench.run()
-        trace = bench.check()
+        trace = checked(bench)
         slots = {frame.slot for frame in trace.frames if frame.accepted}
         assert len(slots) == SLOTS, f"align {align}: slots {sorted(slots)}"
 
@@ -390,7 +403,7 @@ async def lane_status_latency(dut):
         delta = 1 if q else -1
         bench.put(mismatch, with_bx(bench.frame(mismatch), bench.expected_bx(mismatch) + delta))
         await bench.run()
-        bench.check()
+        checked(bench)
 
         after_good = bench.record.latency[starts[8] + 8]
         assert after_good == latency_register(latency), f"status {after_good:04x}"
@@ -406,7 +419,7 @@ async def counter_clear(dut):
     """Each clear bit zeroes its own counter, which then counts again."""
     start_clock(dut)
 
-    bench = Bench(dut, default_setup(), 700)
+    bench = Bench(dut, default_setup(), 720)
     bench.stream(30, 10)
     bench.put(60, flip(bench.frame(60), 3, 3))
     bench.put(80, flip(bench.frame(80), 9, 9))
@@ -417,20 +430,23 @@ async def counter_clear(dut):
     bench.put(500, flip(bench.frame(500), 2, 2))
     bench.put(520, with_bx(bench.frame(520), bench.expected_bx(520) + 5))
     bench.force_hunt.add(545)
-    for start in range(560, 600, 10):
+    for start in [*range(560, 600, 10), *range(650, 690, 10)]:
         bench.put(start, [0] * 10, [0] * 10)
     bench.clear(405, CLEAR_CRC)
     bench.clear(425, CLEAR_BX)
     bench.clear(445, CLEAR_LOCK)
     await bench.run()
-    trace = bench.check()
+    trace = checked(bench)
 
     record = bench.record
     assert (record.cnt_crc[400], record.cnt_bx[400], record.cnt_lock[400]) == (2, 2, 2)
     assert (record.cnt_crc[415], record.cnt_bx[415], record.cnt_lock[415]) == (0, 2, 2)
     assert (record.cnt_crc[435], record.cnt_bx[435], record.cnt_lock[435]) == (0, 0, 2)
     assert (record.cnt_crc[455], record.cnt_bx[455], record.cnt_lock[455]) == (0, 0, 0)
-    assert len(trace.lock_events) == 2
+
+    # one more event of each kind after the clears
+    assert (record.cnt_crc[700], record.cnt_bx[700], record.cnt_lock[700]) == (1, 1, 1)
+    assert trace.lock_events == [160, 280, 680]
 
 
 async def hold(dut, cycles):
