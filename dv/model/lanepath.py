@@ -302,6 +302,9 @@ class Timeline:
                     written["orbit"] = rx_orbit = write.orbit_len
                     pending_orbit.append((t + 2, write.orbit_len))
                     moved = True
+
+                    # a header at the pins in cycle w is checked against the new length
+                    self.rx_orbit[t] = rx_orbit
                 if write.bcr_offset is not None:
                     written["offset"] = bcr_offset = write.bcr_offset
                 if write.delay is not None and tuple(write.delay) != written["delay"]:
