@@ -245,6 +245,17 @@ None at present.
   directions, degraded bit included, and checks that no crossing is repeated or skipped unflagged.
 * The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
+* The reference model takes a few cases that the interface specification does not settle. It
+  applies a RELEASE_PHASE value at a BCR that comes before its wait starts (sections 5.4 and 13.2
+  cover a BCR during the wait only), applies a DELAY write that completes inside a RELEASE_PHASE
+  wait at the end of the next schedule crossing, and counts CNT_BX for a header refused in the two
+  cycles before FORCE_HUNT takes effect. The RTL agrees with the model in every test that meets
+  these cases, but the specification does not state them.
+* The model accepts every ARM write, so the commit tests issue only ARM writes that the chip
+  accepts. The refusals of section 12.5 are checked by ``test_registers.py`` alone.
+* After an ORBIT_LEN write, headers that arrive in the write cycle can be counted differently in
+  CNT_BX under the old and the new length. No read point reads the slots concerned and no test
+  reads CNT_BX there, so the RTL is not checked in that cycle.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
   failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
   within 300 s and 400 s, so they are not part of ``make formal``.

@@ -47,7 +47,8 @@ them.
    * - ``dv/unit/lane_rx``
      - Receiver unit: sync, loss of sync, CRC errors at every word, marker errors, ``phy_valid``
        drops, every counter with saturation and clear, BX latency and window checks at orbit lengths
-       from 40 to 3564, slot valid and pending rules, tag rows one cycle after acceptance
+       from 40 to 3564, slot valid and pending rules, tag rows one cycle after acceptance, the sync state at the one-cycle lag of the input register,
+       and every counter counting again after its clear
    * - ``dv/unit/cluster``
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes
@@ -414,7 +415,10 @@ top-up, got one row beside m02. A line that holds a condition or a valid, enable
 strobe, counter or lock signal is a control line, and every other logic line is a data line. The
 share draw alternates the odd row of each unit between the two pools, and the top-up draws first the
 kind that a unit lacks. The halo transmitter has no data line, so both of its rows are control
-rows. Of the 39 rows in the table, 20 are control rows and 19 are data rows. Each row's fault is
+rows. Of the 39 rows in the table, 20 carry the control label and 19 the data label. Row m18
+(``hcb_block_h3``) was labelled a control row because the draw then matched lock inside block, and
+by the rule above it is a data line. ``draw.py`` now matches these names only as whole parts of a
+signal name. Each row's fault is
 picked from five operators: invert a condition, swap and with or, change a comparison, change a
 constant by one and swap the inputs of a mux.
 
