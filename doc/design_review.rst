@@ -210,8 +210,11 @@ against the specification. Each is kept with its fix and the test that covers it
      - High
      - DELAY is refused while ARMED is set or SHADOW_FREE is 0, and an accepted write restamps the
        ring with the active epoch.
-     - ``test_setup_traffic.py::delay_under_traffic``, ``test_registers.py::refused_while_armed``
-       and ``refused_while_in_use`` (DELAY refused), assertion ``a_delay_idle`` of
+     - ``test_delay_after_commit.py::restamp_ecal`` and ``restamp_hcal`` (DELAY raised and
+       lowered in the first crossings after every commit, with reads that depend on the restamp
+       compared with the model), ``test_setup_traffic.py::delay_under_traffic``,
+       ``test_registers.py::refused_while_armed`` and ``refused_while_in_use`` (DELAY refused),
+       assertion ``a_delay_idle`` of
        ``epc_cfg_commit_checker`` in every top-level test
    * - 22
      - A RELEASE_PHASE write jumps the schedule offset and cuts frames in flight.

@@ -342,7 +342,8 @@ header reaches the pins in cycle ``w`` or later is stored as usual.
 
 A DELAY write is refused while a commit is armed or the old bank is still in use (section 12.5), so
 when it is accepted every crossing that a point has still to read belongs to the active epoch. A
-crossing that a point reads again, or one that the left halo point steps past (section 13.1), is
+crossing that a point reads again, one that a point reaches for the first time because a raising
+write follows a lowering one, or one that the left halo point steps past (section 13.1), is
 computed with the epoch active at the write, or with that of a commit armed after it. No crossing
 uses a bank that software can write.
 

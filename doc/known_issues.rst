@@ -166,9 +166,6 @@ None at present.
   timeline can give both entries the same BX ID, or neither the right one. Those crossings should
   fall inside the flagged restart window, but no test places an HCAL crossing on such a pair of
   entries.
-* An accepted DELAY write restamps the epoch ring with the active epoch (design review, row 21).
-  The tests write DELAY long after the last commit, when every ring entry already holds the active
-  epoch, so the restamp itself is never exercised.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
 * The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an

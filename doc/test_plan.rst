@@ -126,6 +126,13 @@ them.
        silent or sending bad CRC words from 0 to 14 crossings after the write. Every frame is compared
        with the model, and every crossing that a dead lane did not send whole must be degraded with
        its towers zero. Two lowering writes at offset 9 leave a dead lane's slot to the discard alone
+   * - ``dv/tests/test_delay_after_commit.py``
+     - DELAY raised to ALIGN 28 to 31 and lowered back, written in the first cycle it is taken after
+       each commit, as soon as STATUS shows the bank free and 0 to 10 crossings later, under ECAL
+       and HCAL shower traffic. Writes while armed and while the old bank is in use must be refused
+       and change nothing. Every frame is compared with the model, no frame may mix banks, crossings
+       read once per point must report one epoch, and every raising write that keeps H_LEFT must
+       leave reads whose epoch only the restamp gives
    * - ``dv/tests/test_cut_header_pid.py``
      - ECAL and HCAL crossings with showers cut by the first BCR, which starts the next crossing 3,
        6, 8 or 9 cycles later under the next epoch. Every maxima and candidate header around the
