@@ -214,8 +214,7 @@ against the specification. Each is kept with its fix and the test that covers it
        lowered in the first crossings after every commit, with reads that depend on the restamp
        compared with the model), ``test_setup_traffic.py::delay_under_traffic``,
        ``test_registers.py::refused_while_armed`` and ``refused_while_in_use`` (DELAY refused),
-       assertion ``a_delay_idle`` of
-       ``epc_cfg_commit_checker`` in every top-level test
+       assertion ``a_delay_idle`` of ``epc_cfg_commit_checker`` in every top-level test
    * - 22
      - A RELEASE_PHASE write jumps the schedule offset and cuts frames in flight.
      - Medium
