@@ -48,7 +48,16 @@ None at present.
 3. Known test failures
 ======================
 
-None at present.
+The following test is marked as an expected failure.
+
+* ``test_hcal_repeated_bx[release_phase_4]`` fails. At release phase 4 a BCR error restarts the
+  timer in phase 0 on the BX ID that has just ended, so physical lane 9 (latency 0) sends two
+  frames with that BX ID ten cycles apart. Both frames are put into one slot while the
+  read-schedule crossing that began before the restart is still running, and
+  ``a_tag_slot_stays_invalid`` fires five cycles after the restart and stops the simulation. This
+  is the weakness of two consecutive frames in one slot in section 4. The model flags the crossing
+  concerned as degraded, but the simulation stops there, so the chip's frames of that crossing and
+  the rest of the run are not checked.
 
 4. Weaknesses
 =============
@@ -77,8 +86,9 @@ None at present.
   against section 6.3 of the interface specification. The crossing is one that the BCR marks as
   degraded. Because the tag row is written one cycle after acceptance, a check of that slot in the
   first cycle after its valid bit rises also sees the first frame's tag, where the model holds the
-  second frame's. ``a_tag_slot_stays_invalid`` fails in that case. It has not fired in the lane
-  receiver, lane path, setup traffic and BCR tests.
+  second frame's. ``a_tag_slot_stays_invalid`` fails in that case. It fires in
+  ``test_hcal_repeated_bx.py`` and has not fired in the lane receiver, lane path, setup traffic and
+  BCR tests.
 * Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
   taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
   not been laid out whole. ``make synth`` leaves reset untimed before placement.

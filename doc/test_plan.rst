@@ -272,6 +272,15 @@ them.
    * - ``dv/tests/test_monitor_saturation.py``
      - Live counts preloaded through the simulator just below 0xFFFFFFFF, which stop there, beside
        counts that keep adding whole crossings, and a clear after saturation
+   * - ``dv/tests/test_hcal_repeated_bx.py``
+     - HCAL traffic with new ECAL maxima in every crossing, from senders running from reset. A first
+       BCR and ten BCR errors in timer phases 0 to 9 restart the timer on the BX ID in progress or
+       the one before it, at release phases 0, 7 and 4. Every frame is compared with the model
+       outside the restart windows, every whole frame inside them must be degraded, and every clean
+       maxima frame must equal both the model's frame and the frame that its crossing gives from
+       the data as sent. A clean frame whose BX ID was sent twice must occur and must differ from
+       the frame given by the other crossing's ECAL maxima. The release phase 4 run is an expected
+       failure (known issues, section 3)
    * - ``dv/tests/test_hcal_parity_slots.py``
      - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with slots
        1 and 2 still matching for the ET worked out by hand, the crossing degraded, slot 0 in
