@@ -48,7 +48,7 @@ None at present.
 3. Known test failures
 ======================
 
-The following test is marked as an expected failure.
+The following tests are marked as expected failures.
 
 * ``test_hcal_repeated_bx[release_phase_4]`` fails. At release phase 4 a BCR error restarts the
   timer in phase 0 on the BX ID that has just ended, so physical lane 9 (latency 0) sends two
@@ -58,6 +58,21 @@ The following test is marked as an expected failure.
   is the weakness of two consecutive frames in one slot in section 4. The model flags the crossing
   concerned as degraded, but the simulation stops there, so the chip's frames of that crossing and
   the rest of the run are not checked.
+* ``test_spy_timeline[first_bcr_on_header]``, ``test_spy_timeline[first_bcr_after_header]`` and
+  ``test_spy_timeline[first_bcr_before_header]`` fail after an ORBIT_LEN write that lowers the
+  orbit below the present BX ID and completes at schedule offset 8. The BX timer takes one more
+  step with the old length (108 to 109 where section 5.4 gives 108 to 0), so its BX ID runs one
+  crossing behind the specification until the next BCR. Every lane sent by a front end then fails
+  its BX check, so every later crossing leaves degraded, and no frame in the three runs leaves
+  clean with a wrong BX ID or payload. A pattern header played in the write cycle also carries
+  its BX ID modulo the old length. The BCR part of every run matches the model.
+* ``test_failover_bcr_latch[ecal_bcr_error_main]``, ``test_failover_bcr_latch[ecal_keep_bx_main]``,
+  ``test_failover_bcr_latch[hcal_bcr_error_main]`` and ``test_failover_bcr_latch[hcal_keep_bx_main]``
+  fail. When a BCR restarts the timer in the main point's evaluation cycle, CNT_FAILOVER read two
+  cycles later is still 0, and the failover is counted only at a later evaluation (about 128
+  cycles later after a BCR error, 5 cycles after a BCR that keeps the BX ID). Every frame and the
+  final counts match the model. Section 7.3 places the evaluation, and the count, in that cycle,
+  and section 5.1 does not say whether a restart cancels it.
 
 4. Weaknesses
 =============
@@ -131,7 +146,9 @@ The following test is marked as an expected failure.
 * A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once
   between the left point's latch and the main point's with a standby spare and a BCR in phase 7,
   whose restart falls on the natural phase 0, and once while a spare in hunt confirms its second
-  frame. No BCR is aimed at the evaluation cycle that sets a latch. A FAILOVER_CLEAR in an
+  frame. ``test_failover_bcr_latch.py`` aims BCR errors, one jumping the BX ID and one keeping
+  it, with the restart one cycle before, in and after the evaluation in which each point latches
+  lane 0 onto a standby spare, in ECAL and HCAL mode, on one seed each. A FAILOVER_CLEAR in an
   evaluation cycle is run once per point and chip mode (main for a new latch in ECAL mode, each
   point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
@@ -221,8 +238,8 @@ The following test is marked as an expected failure.
   presets them. ``test_monitor_saturation.py`` reaches the saturation of the 32-bit counts only by
   writing the live counts through the simulator, and ``make formal`` proves that the counts
   saturate and hold at a count width of 8 (``monitor_saturation``).
-* No spy test plays a pattern across an ORBIT_LEN write or within two cycles of a BCR. Headers
-  without the marker are played only from unwritten rows (``test_spy_unmarked.py``).
+* Headers without the marker are played only from unwritten rows (``test_spy_unmarked.py``).
+  ``test_spy_timeline.py`` writes ORBIT_LEN only at three positions within a played frame.
 * The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
 * The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
   or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added

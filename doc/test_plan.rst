@@ -193,6 +193,13 @@ them.
        REMAP drop in selector mode, commits while the spare is still in hunt (one moving no lane,
        one moving SPARE to a standby lane), and BCR errors between the left and main latches and
        while the spare confirms its second frame
+   * - ``dv/tests/test_failover_bcr_latch.py``
+     - BCR errors that jump or keep the BX ID, with the restart one cycle before, in and after the
+       evaluation in which the left, down or main point latches lane 0 onto a standby spare, in
+       ECAL and HCAL mode. Every frame is compared with the model and the data as sent, the restart
+       and 32-crossing windows must be flagged at the pins, and the latch events, CNT_FAILOVER at the
+       end and two cycles after the evaluation, the lane counters and BCR_ERRORS are checked. The
+       four runs aimed at the main point are expected failures (known issues, section 3)
    * - ``dv/tests/test_hcal_lut_bcr.py``
      - HCAL match LUT accesses around 18 BCR errors that keep the BX ID and cut a crossing in timer
        phases 0 to 8, with every slot looked up in every block: wait states measured at the pins
@@ -281,6 +288,14 @@ them.
        the data as sent. A clean frame whose BX ID was sent twice must occur and must differ from
        the frame given by the other crossing's ECAL maxima. The release phase 4 run is an expected
        failure (known issues, section 3)
+   * - ``dv/tests/test_spy_timeline.py``
+     - A shower pattern played on tower lanes 2 to 7 beside live ECAL traffic, from reset through a
+       first BCR acting 0, 1 or 2 cycles from a played header, BCR errors acting from two cycles
+       before to two after one, and ORBIT_LEN written above and below the BX ID at a header, a CRC
+       word and a payload word. The played words are compared with the spy model, every frame
+       outside the restart windows with the chip model, and every whole frame inside them must be
+       degraded with its lane ID and type. All three runs are expected failures (known issues,
+       section 3)
    * - ``dv/tests/test_hcal_parity_slots.py``
      - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with slots
        1 and 2 still matching for the ET worked out by hand, the crossing degraded, slot 0 in
