@@ -153,8 +153,16 @@ The following tests are marked as expected failures.
   point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case each, in ECAL and selector mode. A commit while a spare is in hunt is run
-  for a commit that moves no lane (ECAL mode) and for one that moves SPARE away from the hunting
-  spare (HCAL mode), not for a REMAP change.
+  for a commit that moves no lane (ECAL mode), for one that moves SPARE away from the hunting spare
+  (HCAL mode), and for REMAP changes in ECAL and HCAL mode (``test_remap_hunting_spare.py``). Those
+  map the failed lane onto the spare lane itself or onto a free link (HCAL only, because ECAL mode
+  has none), map a healthy lane onto the spare, or swap two healthy lanes. Every REMAP commit fires
+  while the spare confirms its first frame, never in hunt proper, and none moves a lane that is
+  already latched.
+* ``FailoverRun.write_bank`` of the failover tests rewrites only the HCAL match LUT rows that differ
+  from the active bank, so an HCAL commit with a non-empty LUT would leave the new bank's LUT
+  empty where the model holds the full table. The HCAL commit tests of ``test_failover_commit.py``
+  use empty tables, and ``test_remap_hunting_spare.py`` writes all 512 rows.
 * The top-n selector is 119,606 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   is laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at

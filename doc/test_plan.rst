@@ -193,6 +193,14 @@ them.
        REMAP drop in selector mode, commits while the spare is still in hunt (one moving no lane,
        one moving SPARE to a standby lane), and BCR errors between the left and main latches and
        while the spare confirms its second frame
+   * - ``dv/tests/test_remap_hunting_spare.py``
+     - REMAP commits that fire while the spare confirms its first frame of a failed lane, in ECAL
+       and HCAL mode: the failed lane mapped onto the spare lane itself or onto a free link, a
+       healthy lane mapped onto the spare, and two healthy lanes swapped. Every frame is checked
+       against the chip model and the data as sent, with the degraded bit, type and epoch expected
+       at every read point, the bank of every release and the latch events. STATUS, the active
+       REMAP and SPARE, the spare's sync state and CNT_FAILOVER are read after ARM, at the fire and
+       after the failover
    * - ``dv/tests/test_failover_bcr_latch.py``
      - BCR errors that jump or keep the BX ID, with the restart one cycle before, in and after the
        evaluation in which the left, down or main point latches lane 0 onto a standby spare, in
