@@ -60,12 +60,15 @@ The following tests are marked as expected failures.
   the rest of the run are not checked.
 * ``test_spy_timeline[first_bcr_on_header]``, ``test_spy_timeline[first_bcr_after_header]`` and
   ``test_spy_timeline[first_bcr_before_header]`` fail after an ORBIT_LEN write that lowers the
-  orbit below the present BX ID and completes at schedule offset 8. The BX timer takes one more
-  step with the old length (108 to 109 where section 5.4 gives 108 to 0), so its BX ID runs one
-  crossing behind the specification until the next BCR. Every lane sent by a front end then fails
-  its BX check, so every later crossing leaves degraded, and no frame in the three runs leaves
-  clean with a wrong BX ID or payload. A pattern header played in the write cycle also carries
-  its BX ID modulo the old length. The BCR part of every run matches the model.
+  orbit from 150 to 86, below the present BX ID of 108. In every run a few frames read around the
+  write carry BX IDs under the old length (107 and 108 where section 5.4 gives 20 and 21), and a
+  pattern header played in the write cycle carries its BX ID modulo the old length, which the
+  receiver then checks against the new one. Where the write completes at schedule offset 8
+  (``first_bcr_on_header``) the BX timer also takes one more step with the old length (108 to 109
+  where section 5.4 gives 108 to 0), so its BX ID runs one crossing behind the specification until
+  the next BCR, every lane sent by a front end fails its BX check and every later crossing leaves
+  degraded. In all three runs every frame that differs from the model is flagged degraded, and no
+  frame leaves clean with a wrong BX ID or payload. The BCR part of every run matches the model.
 * ``test_failover_bcr_latch[ecal_bcr_error_main]``, ``test_failover_bcr_latch[ecal_keep_bx_main]``,
   ``test_failover_bcr_latch[hcal_bcr_error_main]`` and ``test_failover_bcr_latch[hcal_keep_bx_main]``
   fail. When a BCR restarts the timer in the main point's evaluation cycle, CNT_FAILOVER read two
