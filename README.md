@@ -76,7 +76,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
 | Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,102 lines in every unit and of 822 branches in every unit that has any, after 12 excluded points and files, 55 of 55 functional bins, 729 tests passed and 8 expected failures | met | `make coverage` |
-| Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers, one or more per harness), no bounded check | met | `make formal` |
+| Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 39 rows, 31 killed, 8 equivalent and waived with passing eqy proofs | missed, 6 waivers over the limit | `make mutants` |
 | CI run time | within 30 minutes | 12 min 55 s from a fresh clone with an empty HOME on 8 cores, beside a six-thread layout run | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +726.9 ps worst setup slack at the slow corner before placement (`u_align`), and no net between units under 300 ps | met before placement | `make synth` |
@@ -171,6 +171,11 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   payload of its maxima and candidate frames is not defined, and frames near the cut can be left
   out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
   every such frame as degraded or missing.
+* Eight runs are expected failures. A BCR error that repeats the BX ID just ended puts two frames
+  into one slot and stops a run on a bound checker, an ORBIT_LEN write below the present BX ID
+  that completes at schedule offset 8 makes the BX timer wrap one crossing late, so every crossing
+  is degraded until the next BCR, and a BCR in the main read point's evaluation cycle delays the
+  CNT_FAILOVER count. In these runs every frame that differs from the model is flagged degraded.
 * Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
   spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
   every crossing until FAILOVER_CLEAR.
