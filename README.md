@@ -175,7 +175,8 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   into one slot and stops a run on a bound checker, an ORBIT_LEN write below the present BX ID
   that completes at schedule offset 8 makes the BX timer wrap one crossing late, so every crossing
   is degraded until the next BCR, and a BCR in the main read point's evaluation cycle delays the
-  CNT_FAILOVER count. In these runs every frame that differs from the model is flagged degraded.
+  CNT_FAILOVER count. In the runs that complete, every frame that differs from the model is flagged
+  degraded. The repeated-BX run stops before its frames are compared.
 * Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
   spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
   every crossing until FAILOVER_CLEAR.
