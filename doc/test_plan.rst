@@ -1034,8 +1034,8 @@ functional bins are hit.
 
 Note that Verilator places line points in always blocks only, so a continuous assignment counts
 through the conditional operators it holds and not as a line. The run, in ``bash .ci/run`` from a
-fresh clone, passed 694 tests and read 252 coverage files of the unit, top-level and chain models
-and the bin files of 198 simulations. No unit was below the target and no bin was unhit.
+fresh clone, passed 729 tests with 8 expected failures and read 279 coverage files of the unit,
+top-level and chain models and the bin files of 224 simulations. No unit was below the target and no bin was unhit.
 
 4.3 Exclusions
 --------------
@@ -1184,8 +1184,8 @@ plain builds and tests already keep the eight cores busy. That is past the half 
 at, so CI builds only the coverage models. The first CI run in this form, from a fresh clone on
 eight idle cores, took 10 min 54 s in all, of which pytest on the coverage models took 4 min 47 s,
 well inside the estimate. The last run, from a fresh clone with an empty HOME on the eight cores
-while one layout ran global routing on one of them, took 11 min 1 s, of which pytest took 4 min
-53 s for 694 tests.
+while a layout ran detailed routing on six threads beside it, took 12 min 55 s, of which pytest
+took 6 min 41 s for 729 tests and 8 expected failures.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
 there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
