@@ -205,16 +205,14 @@ class TrafficRun:
     # ------------------------------------------------------------------------
     # Start
     # ------------------------------------------------------------------------
-    async def start(self, first_bank: Optional[BankConfig] = None):
-        """Lanes, timing and a first full bank, then the first BCR and traffic."""
+    async def setup_lanes(self, silent=()):
+        """Senders, lane latencies and timing. Lanes in ``silent`` send nothing."""
         bench, env, regs = self.bench, self.env, self.regs
-        self.origin = env.reset_release
-        env.add_sampler(self._sample)
         used = set(frames.used_lanes(self.mode))
         for lane in range(NUM_LANES):
             logical = TWIN_LOGICAL if lane == TWIN_LANE else lane
             env.serializer.setup(lane, lane_id=logical, latency=self.latencies[lane],
-                                 active=logical in used)
+                                 active=logical in used and lane not in silent)
             if self.latencies[lane]:
                 await bench.put(bench.map.lane(lane, regs.LANE_LATENCY),
                                 latency_register(self.latencies[lane]), what="lane latency")
@@ -224,6 +222,13 @@ class TrafficRun:
         # the new release phase moves the output frames, which may be cut once
         for monitor in env.monitors:
             monitor.resync(env.cycle + self.delay.phase + MAIN_TO_HEADER + 2 * PHASES)
+
+    async def start(self, first_bank: Optional[BankConfig] = None):
+        """Lanes, timing and a first full bank, then the first BCR and traffic."""
+        bench, env = self.bench, self.env
+        self.origin = env.reset_release
+        env.add_sampler(self._sample)
+        await self.setup_lanes()
 
         bank = first_bank or self.initial_bank()
         await self.write_shadow(bank)

@@ -12,13 +12,13 @@ from model import frames, showers, spy
 from model.chip import OutFrame, RESTART_FIRST, RESTART_HALO_LAST, RESTART_MAIN_LAST
 from model.config import SetupConfig
 from model.frames import FrameType, Mode, OutLane, output_type
-from model.lanepath import Timeline as ModelTimeline, build_frame, latency_register
+from model.lanepath import Timeline as ModelTimeline, build_frame
 from tb import spy as access
 from tb.cases import seed_of
 from tb.env import BCR_EFFECT, Delay, model_inputs
 from tb.monitor import Received
-from test_commit_traffic import ARM_LEAD, TWIN_LANE, TWIN_LOGICAL, TrafficRun
-from test_registers import MAIN_TO_HEADER, PHASES, started
+from test_commit_traffic import ARM_LEAD, TrafficRun
+from test_registers import PHASES, started
 from test_silent_frames import orbit_at
 
 # ----------------------------------------------------------------------------
@@ -171,20 +171,7 @@ class PlayRun(TrafficRun):
         self.origin = env.reset_release - 1
         env.add_sampler(self._sample)
         env.add_sampler(self._watch)
-        used = set(frames.used_lanes(Mode.ECAL))
-        for lane in range(frames.NUM_LANES):
-            logical = TWIN_LOGICAL if lane == TWIN_LANE else lane
-            env.serializer.setup(lane, lane_id=logical, latency=self.latencies[lane],
-                                 active=logical in used and lane not in PLAYED_LANES)
-            if self.latencies[lane]:
-                await bench.put(bench.map.lane(lane, regs.LANE_LATENCY),
-                                latency_register(self.latencies[lane]), what="lane latency")
-        env.serializer.set_source(self.source)
-        await bench.setup_timing(self.delay, self.orbit, self.offset)
-
-        # the new release phase moves the output frames, which may be cut once
-        for monitor in env.monitors:
-            monitor.resync(env.cycle + self.delay.phase + MAIN_TO_HEADER + 2 * PHASES)
+        await self.setup_lanes(silent=PLAYED_LANES)
         self.bank = self.initial_bank()
         await self.write_shadow(self.bank)
 
