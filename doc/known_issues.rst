@@ -352,4 +352,7 @@ The following tests are marked as expected failures.
   every test module has its own pytest entry. The newer cut-crossing tests
   (``test_cut_header_pid.py``, ``test_cut_crossing_header.py``) and ``test_delay_dead_lane.py``
   repeat parts of the round set-up and frame checks of ``test_silent_frames.py`` and
-  ``test_hcal_lut_bcr.py``, as ``duplicates`` lists them.
+  ``test_hcal_lut_bcr.py``, as ``duplicates`` lists them. ``test_failover_bcr_latch.py`` repeats the
+  BCR_OFFSET helper of ``test_cut_crossing_header.py`` and ``test_hcal_lut_bcr.py`` and the
+  hand-driven APB access of ``test_failover.py``, and ``test_delay_after_commit.py`` and
+  ``test_remap_hunting_spare.py`` each keep a frame judge of the same shape.
