@@ -11,9 +11,9 @@ PNR_MACROS           = fakeram7_256x256 fakeram_256x128
 # 145 um die put it at 73 % and its global route stalled on congestion, so
 # the die is sized for about 50 %.
 PNR_DIE_SIDE         = 175
-# The second attempt keeps the register bus and monitor pins together
-# (spy_pins.tcl), because the first routed run missed setup on the decode
-# between them.
+# The register bus and monitor pins are kept together (spy_pins.tcl),
+# because the window decode between them missed setup with the pins placed
+# freely.
 export PRE_IO_PLACEMENT_TCL = $(PNR_HOME)/units/spy_pins.tcl
 
 PNR_UNREGISTERED_IN  = spy_req_i          600
