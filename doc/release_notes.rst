@@ -78,14 +78,14 @@ with the top-n selector and the cluster former at reduced size.
 =============================
 
 The figures of the release's run of ``bash .ci/run`` are given in the following table. It ran
-from a fresh clone of commit ``5da9608`` with an empty HOME on the eight-core machine, while the
-spy partition's detailed routing ran beside it on six threads. The commits after it change only
-documents and ``VERSION``.
+from a fresh clone of commit ``a5760a7`` with an empty HOME on the eight-core machine, while a
+layout of the spy partition ran beside it on six threads. The commits after it change only
+documents, ``VERSION`` and the spy partition's layout settings.
 
 ==============================  ======================================  ======================
 Figure                          Result                                  Measured by
 ==============================  ======================================  ======================
-Run time                        12 min 55 s, within the 30 minutes      ``bash .ci/run``
+Run time                        14 min 20 s, within the 30 minutes      ``bash .ci/run``
 Tests passed                    729, and 8 expected failures            ``make coverage``
 Line coverage                   100 % of 2,102 in every unit            ``make coverage``
 Branch coverage                 100 % of 822 in every unit              ``make coverage``

@@ -78,7 +78,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,102 lines in every unit and of 822 branches in every unit that has any, after 12 excluded points and files, 55 of 55 functional bins, 729 tests passed and 8 expected failures | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 39 rows, 31 killed, 8 equivalent and waived with passing eqy proofs | missed, 6 waivers over the limit | `make mutants` |
-| CI run time | within 30 minutes | 12 min 55 s from a fresh clone with an empty HOME on 8 cores, beside a six-thread layout run | met | `bash .ci/run` |
+| CI run time | within 30 minutes | 14 min 20 s from a fresh clone with an empty HOME on 8 cores, beside a six-thread layout run | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +726.9 ps worst setup slack at the slow corner before placement (`u_align`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 392,581 cells, 55,253.0 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 11 of 14 partitions met every target. `align` missed hold at its second attempt (-68.5 ps after clock tree synthesis, not routed), and `cfg` and `spy` have no figure | partly met | `make pnr UNIT=<partition>` |
