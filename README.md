@@ -145,7 +145,7 @@ figure is the worst over both corners when hold repair stopped in clock tree syn
 | `hcal_comb`  | full, 4 SRAMs           | first   |                 +279.8 / 0 |                +3.5 |         +1,329.1 / +3.7 |           0 | met     |
 | `topn`       | 4 of 16 sources         | first   |                 +321.1 / 0 |                +0.9 |         +1,263.1 / +9.3 |           0 | met     |
 | `cluster`    | 8 of 16 columns         | first   |                 +339.0 / 0 |                +2.6 |         +1,697.9 / +9.9 |           0 | met     |
-| `cfg`        | full, 150 um die        |         |                            |                     |                         |             | not run |
+| `cfg`        | full, 150 um die        | first   |                  +16.8 / 0 |               +16.8 |        +1,010.2 / +20.6 |           0 | met     |
 | `spy`        | full, 4 SRAMs           |         |                            |                     |                         |             | not run |
 | `align`      | full, 48 register files | second  |                 not routed |     -68.5 after CTS |              not routed |  not routed | missed  |
 
