@@ -20,21 +20,23 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken eleven partitions through every layout target under the present
+* ``make pnr`` has taken twelve partitions through every layout target under the present
   constraints: the halo transmitter, output framer, tower image, monitor, lane receiver, maximum
-  finder, BX timer, particle ID, HCAL combiner, top-n selector (4 of 16 sources) and cluster former
-  (8 of 16 columns). The aligner misses hold at its second attempt. Both attempts stopped in
-  clock tree synthesis, where hold repair on the write pins of its 48 register files reached the
-  flow's buffer limit, so it has no routed figure. Its best is -68.5 ps of hold slack (-12.6 ns in
-  all) after 9,943 hold buffers, with two register files per clock leaf. The register files' clock
-  arrives up to about 150 ps after that of the flop that the boundary delays are taken against. The
-  smallest hold margins among the partitions that met are 0.9 ps (top-n selector), 2.0 ps
-  (particle ID), 2.6 ps (cluster former) and 2.8 ps (tower image) at BC, and the cluster former has
-  -0.13 ps of hold slack on one path at WC, which is not a target. The configuration and spy partitions have no figure. The
-  configuration run, whose router held 19.3 GB, was stopped half way through its second pass of
-  detailed routing (11,721 violations) to free the machine, and the spy run was stopped in the
-  incremental global route after timing repair, which had not finished after an hour of processor
-  time for the step. ``syn/pnr/README.rst`` gives the figures.
+  finder, BX timer, particle ID, HCAL combiner, top-n selector (4 of 16 sources), cluster former
+  (8 of 16 columns) and configuration unit. The aligner misses hold at its second attempt. Both
+  attempts stopped in clock tree synthesis, where hold repair on the write pins of its 48 register
+  files reached the flow's buffer limit, so it has no routed figure. Its best is -68.5 ps of hold
+  slack (-12.6 ns in all) after 9,943 hold buffers, with two register files per clock leaf. The
+  register files' clock arrives up to about 150 ps after that of the flop that the boundary delays
+  are taken against. The spy partition misses setup at WC at its second attempt, by 53.6 ps
+  (107.0 ps in all), routed with no DRC violation. Its register-bus address pins are timed as
+  registered inputs and its monitor strobes as unregistered outputs, which leaves the window
+  decode between them 730 ps, and the decode takes about 784 ps after routing. The smallest hold
+  margins among the partitions that met are 0.9 ps (top-n selector), 2.0 ps (particle ID), 2.6 ps
+  (cluster former) and 2.8 ps (tower image) at BC, and the cluster former has -0.13 ps of hold
+  slack on one path at WC, which is not a target. The configuration partition meets setup by
+  16.8 ps on a path from an input to an unregistered output, and its router needed 20.8 GB.
+  ``syn/pnr/README.rst`` gives the figures.
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
   other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at
   a port or by a bound checker, and each carries an eqy proof that ``make mutants`` runs. Six of

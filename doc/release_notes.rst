@@ -5,8 +5,8 @@ Epicenter-L0CALO Release Notes
 This is release 1.0 of the Level-0 calorimeter trigger processor. One Verilog-2005 netlist runs
 as an ECAL cluster chip, an HCAL cluster chip or the top-n selector, as set at run time. Every unit
 of the requirements is built and runs at the top level, and the four performance targets are met
-in simulation. The release misses the limit on waived mutants and the hold target of the aligner
-partition.
+in simulation. The release misses the limit on waived mutants, the hold target of the aligner
+partition and the setup target of the spy partition.
 
 1. Contents
 ===========
@@ -56,9 +56,10 @@ Waived mutants                        At most 2         8 of 39 rows waived, 31 
                                                         (-12.6 ns in all) after     synthesis, where hold repair on the
                                                         9,943 hold buffers, not     register files' write pins reached the
                                                         routed                      flow's buffer limit
-``spy`` layout                        Every target met  Not routed, stopped in      The incremental global route after        ``make pnr UNIT=spy``
-                                                        global routing              timing repair had not finished after an
-                                                                                    hour of processor time for the step
+``spy`` layout                        Every target met  -53.6 ps setup slack at     The window decode from the register-bus   ``make pnr UNIT=spy``
+                                                        WC (-107.0 ps in all),      address pins to the unregistered monitor
+                                                        routed with no DRC          strobes needs more than its 730 ps, and
+                                                        violation                   timing repair could not close it
 Slack between units before placement  At least 300 ps   No net under 300 ps         Listed by ``make synth``, which does not  ``make synth``
                                                                                     fail on a net below the margin
 ====================================  ================  ==========================  ========================================  ===========================

@@ -81,7 +81,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | CI run time | within 30 minutes | 14 min 20 s from a fresh clone with an empty HOME on 8 cores, beside a six-thread layout run | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +726.9 ps worst setup slack at the slow corner before placement (`u_align`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 392,581 cells, 55,253.0 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 11 of 14 partitions met every target. `align` missed hold at its second attempt (-68.5 ps after clock tree synthesis, not routed), and `cfg` and `spy` have no figure | partly met | `make pnr UNIT=<partition>` |
+| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 12 of 14 partitions met every target. `align` missed hold at its second attempt (-68.5 ps after clock tree synthesis, not routed), and `spy` missed setup at its second attempt (-53.6 ps at WC, routed with no DRC violation) | partly met | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 79 s of simulation | met | `make gatesim` |
 
@@ -146,7 +146,7 @@ figure is the worst over both corners when hold repair stopped in clock tree syn
 | `topn`       | 4 of 16 sources         | first   |                 +321.1 / 0 |                +0.9 |         +1,263.1 / +9.3 |           0 | met     |
 | `cluster`    | 8 of 16 columns         | first   |                 +339.0 / 0 |                +2.6 |         +1,697.9 / +9.9 |           0 | met     |
 | `cfg`        | full, 150 um die        | first   |                  +16.8 / 0 |               +16.8 |        +1,010.2 / +20.6 |           0 | met     |
-| `spy`        | full, 4 SRAMs           |         |                            |                     |                         |             | not run |
+| `spy`        | full, 4 SRAMs, 175 um   | second  |             -53.6 / -107.0 |                +2.0 |        +1,239.9 / +68.1 |           0 | missed  |
 | `align`      | full, 48 register files | second  |                 not routed |     -68.5 after CTS |              not routed |  not routed | missed  |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
@@ -158,7 +158,8 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
 * The aligner partition misses hold at its second attempt, because hold repair on its register
   files' write pins reached the flow's buffer limit in clock tree synthesis with -68.5 ps left. The
-  configuration and spy partitions have no layout figure, and `epc_top` is not laid out whole. The
+  spy partition misses setup by 53.6 ps at its second attempt, on the window decode from its
+  bus address pins to the unregistered monitor strobes. `epc_top` is not laid out whole. The
   smallest hold margin among the partitions that met is 0.9 ps (top-n selector).
 * Eight mutant rows are equivalent and waived, where at most two may be.
 * `make synth` times the netlist before placement and lists, without failing, every net between
