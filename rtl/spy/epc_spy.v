@@ -24,8 +24,8 @@ module epc_spy (
     output reg          spy_err_o,
     // monitor registers
     output reg  [  7:0] mon_threshold_o,
-    output wire         mon_snapshot_o,
-    output wire         mon_clear_o,
+    output reg          mon_snapshot_o,
+    output reg          mon_clear_o,
     input  wire [255:0] mon_count_i,
     // played words, one cycle behind the pins
     output wire [ 23:0] spy_play_sel_o,
@@ -142,8 +142,20 @@ module epc_spy (
   wire spy_store_row = spy_wr & spy_at_data & (spy_data_word == 3'd7);
 
   assign spy_ready_o = spy_req_i;
-  assign mon_snapshot_o = spy_wr & (spy_addr_i == W_MON_CTRL) & spy_bits[EPC_MON_CTRL_SNAPSHOT_SHIFT];
-  assign mon_clear_o = spy_wr & (spy_addr_i == W_MON_CTRL) & spy_bits[EPC_MON_CTRL_CLEAR_SHIFT];
+
+  // Monitor strobes leave from flops, so the window decode has a whole cycle
+  // and the monitor acts in the cycle after the write.
+  wire spy_wr_mon_ctrl = spy_wr & (spy_addr_i == W_MON_CTRL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_snapshot_o <= 1'b0;
+      mon_clear_o    <= 1'b0;
+    end else begin
+      mon_snapshot_o <= spy_wr_mon_ctrl & spy_bits[EPC_MON_CTRL_SNAPSHOT_SHIFT];
+      mon_clear_o    <= spy_wr_mon_ctrl & spy_bits[EPC_MON_CTRL_CLEAR_SHIFT];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Capture control

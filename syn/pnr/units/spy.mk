@@ -11,14 +11,11 @@ PNR_MACROS           = fakeram7_256x256 fakeram_256x128
 # 145 um die put it at 73 % and its global route stalled on congestion, so
 # the die is sized for about 50 %.
 PNR_DIE_SIDE         = 175
-# The register bus and monitor pins are kept together (spy_pins.tcl),
-# because the window decode between them missed setup with the pins placed
-# freely.
+# The register bus and monitor pins are kept together (spy_pins.tcl), so
+# the window decode stays short.
 export PRE_IO_PLACEMENT_TCL = $(PNR_HOME)/units/spy_pins.tcl
 
 PNR_UNREGISTERED_IN  = spy_req_i          600
 PNR_UNREGISTERED_OUT = spy_ready_o        1100 \
                        spy_rdata_o*       1100 \
-                       spy_err_o          1100 \
-                       mon_snapshot_o     1250 \
-                       mon_clear_o        1250
+                       spy_err_o          1100
