@@ -1140,9 +1140,9 @@ The outcome of requests that meet on one register or resource is given in the fo
        BX_SYNCED do not change (section 5.4)
    * - RELEASE_PHASE change and a BCR that moves the timeline during the wait
      - The BCR restarts the timeline with the new RELEASE_PHASE, as in section 5.1
-   * - MON_CTRL.CLEAR in the cycle a crossing is added to the counts
+   * - MON_CTRL.CLEAR acting (cycle ``w + 1``) in the cycle a crossing is added to the counts
      - The live counts are 0 afterwards and that crossing is lost (section 15.4)
-   * - MON_CTRL.SNAPSHOT in the cycle a crossing is added to the counts
+   * - MON_CTRL.SNAPSHOT acting (cycle ``w + 1``) in the cycle a crossing is added to the counts
      - The snapshot holds the counts without that crossing, which the next snapshot includes
    * - MON_CTRL with SNAPSHOT and CLEAR both set
      - The snapshot takes the counts before the clear
@@ -1313,10 +1313,11 @@ lane zeroed at release count as ET 0, and a PID or HCAL parity error does not ch
 crossing whose release a BCR cuts short (section 5.1) is not counted, because its last row group
 never reaches the tower image.
 
-The live counts are not readable. Writing 1 to MON_CTRL.SNAPSHOT copies all eight live counts into
-MON_COUNT0-7 in the cycle the write takes effect, so a snapshot always holds whole crossings and the
-same crossings for every block. Writing 1 to MON_CTRL.CLEAR sets the live counts to zero in the same
-cycle. A write with both bits set takes the snapshot before the clear. MON_COUNT0-7 keep their value
+The live counts are not readable. A MON_CTRL write acts on the counts in the cycle after its second
+access cycle ``w`` (section 1.3), that is in cycle ``w + 1``. Writing 1 to MON_CTRL.SNAPSHOT copies
+all eight live counts into MON_COUNT0-7 in that cycle, so a snapshot always holds whole crossings and
+the same crossings for every block, and a read of MON_COUNT0-7 in the next access finds it. Writing
+1 to MON_CTRL.CLEAR sets the live counts to zero in the same cycle. A write with both bits set takes the snapshot before the clear. MON_COUNT0-7 keep their value
 until the next snapshot or reset. MON_THRESHOLD is taken once per crossing, so a crossing is
 never counted with two thresholds. Every crossing added 11 or more cycles after the write uses the
 new value, so MON_THRESHOLD must be written at least 11 cycles before the MON_CTRL.CLEAR that starts

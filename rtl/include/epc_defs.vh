@@ -107,6 +107,22 @@ localparam integer EPC_MAX_ET_LSB     = 0;
 localparam integer EPC_MAX_ADDR_LSB   = 10;
 localparam integer EPC_MAX_FLAG_LSB   = 16;
 localparam integer EPC_MAX_WORD_W     = 18;
+localparam integer EPC_MAX_X_LSB      = 18;
+localparam integer EPC_MAX_Y_LSB      = 22;
+localparam integer EPC_MAX_POS_LSB    = 18;
+localparam integer EPC_MAX_POS_W      = 8;
+
+// ---------------------------------------------------------------------------
+// Position refinement
+// ---------------------------------------------------------------------------
+// signed column and row ET differences, unsaturated raw sum, signed eighths
+localparam integer EPC_COG_DIFF_W     = 11;
+localparam integer EPC_COG_RAW_W      = 12;
+localparam integer EPC_COG_OFS_W      = 4;
+// divider operands: numerator magnitude up to 8 x 765, compared 13 bits wide
+localparam integer EPC_COG_NUM_W      = 13;
+// block b leaves epc_cog at schedule offset EPC_COG_OUT_OFS + b
+localparam integer EPC_COG_OUT_OFS    = 18;
 
 // candidate word fields
 localparam integer EPC_CAND_ET_LSB    = 22;
