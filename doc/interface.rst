@@ -162,7 +162,7 @@ and rows 0 to 32. The five payloads form one 1280-bit vector, in which word ``w`
 ----------
 
 Payload word ``k`` of a maxima or unerased maxima frame carries block ``k - 1`` in the format given
-in the following table. Bits 31:18 are zero.
+in the following table. Bits 31:26 are zero.
 
 =======  ========  ===================================================================
 Bits     Field     Meaning
@@ -170,6 +170,8 @@ Bits     Field     Meaning
 9:0      ET        Cluster ET, saturated at 1023
 15:10    Address   Position in the block, ``{row[2:0], column[2:0]}``
 17:16    Flags     Cluster mode: bit 16 photon, bit 17 electron. HCAL mode: section 9.5
+21:18    X         Column offset of the cluster's center of gravity (section 8.5)
+25:22    Y         Row offset of the cluster's center of gravity (section 8.5)
 =======  ========  ===================================================================
 
 The 16 x 32 towers of a chip form eight blocks of 8 x 8. Tower ``(c, r)`` lies in block
@@ -638,6 +640,43 @@ qualifies, so a block of zeros also reports ET 0 at address 0. In 3x3 mode a cen
 qualify when no neighbour that precedes it is included, and the block then reports ET 0 at that
 center's address. MODE.CLUSTER_3X3 applies in ECAL and HCAL mode alike.
 
+8.5 Position refinement
+-----------------------
+
+Every block maximum of ECAL and HCAL mode carries the center of gravity of its cluster as two
+offsets, X in bits 21:18 and Y in bits 25:22 of its maxima word. Each is a 4-bit two's complement
+number of eighths of a tower. X grows with the column and Y with the row. They are measured from
+the center of the cluster's footprint, which is the center tower ``(c, r)`` in 3x3 mode and the
+point between the towers ``(c, r)``, ``(c+1, r)``, ``(c, r+1)`` and ``(c+1, r+1)`` of the anchor
+``(c, r)`` in 2x2 mode.
+
+The cluster is the set of towers that the maximum's sum includes under the masks of the crossing's
+bank (sections 8.2 and 8.3), and each tower weighs its received ET. Let ``S`` be the raw sum of the
+included towers, never saturated, and ``E(column x)`` and ``E(row y)`` the sums of the included
+towers in one column or row. The numerators are given in the following table.
+
+====  ======================================================  ======================================================
+Mode  X numerator ``NX``                                      Y numerator ``NY``
+====  ======================================================  ======================================================
+2x2   ``4 * (E(column c+1) - E(column c))``                    ``4 * (E(row r+1) - E(row r))``
+3x3   ``8 * (E(column c+1) - E(column c-1))``                  ``8 * (E(row r+1) - E(row r-1))``
+====  ======================================================  ======================================================
+
+X is ``NX / S`` rounded to the nearest integer with halves away from zero, that is
+``sign(NX) * floor((2 * |NX| + S) / (2 * S))``, and Y is formed from ``NY`` in the same way. A 2x2
+cluster gives offsets from -4 to +4. A qualified 3x3 maximum holds at least as much as each included
+neighbour, so its offsets lie from -6 to +6. For example, the 2x2 anchor (5, 9) with all links set
+and the towers (5, 9) = 20, (6, 9) = 150, (5, 10) = 10 and (6, 10) = 60 has ``S`` = 240,
+``NX`` = 720 and ``NY`` = -400, so X = +3 and Y = -2.
+
+Both offsets are zero for a maximum whose raw sum is 0, for a block without a qualified candidate,
+and in the maxima frame of ECAL mode for a maximum that erase reports with ET 0 (section 9.4). The
+unerased maxima frame carries the offsets of every maximum, erased or not. In HCAL mode the offsets
+are those of the HCAL cluster, and the ECAL energy that the combiner adds does not move them
+(section 9.5). The offsets follow the rest of the maxima word in time, so outside the restart
+windows of section 5.1 they always belong to the maximum of their own crossing. The refinement adds
+no register and no latency.
+
 9. Particle ID and HCAL Combination
 ===================================
 
@@ -713,7 +752,8 @@ No slot matches                        ``h``                     0             0
 At least one slot matches              ``min(h + m, 1023)``      1             0
 =====================================  ========================  ============  =========
 
-The address field is always ``a``. Bit 16 is set exactly when ECAL energy was added. Because an ECAL
+The address field is always ``a``, and bits 25:18 keep the offsets of the HCAL maximum (section
+8.5). Bit 16 is set exactly when ECAL energy was added. Because an ECAL
 maximum of ET 0 makes no lookup, it never matches, so a set bit 16 always means ``m > 0``. Bit 16 is
 also set when ``h`` is already 1023.
 
@@ -785,7 +825,8 @@ release point passes them (section 7.1). A lane that failed its checks, or is di
 presents zero words. Payload word ``w`` of logical lane ``l`` is input ``i = 8l + w - 1`` and holds
 block ``w - 1`` of source chip ``l``. Because every source block has one maximum, the input index
 is also the address order ``(lane, block, address)`` in which ties are broken. The ET, address and
-flags of an input are bits 9:0, 15:10 and 17:16 of its word (section 3.4). Bits 31:18 are ignored.
+flags of an input are bits 9:0, 15:10 and 17:16 of its word (section 3.4). Its offsets, bits 25:18,
+take no part in the selection and are passed on (section 10.5). Bits 31:26 are ignored.
 MODE.CLUSTER_3X3, ERASE and MAGNET_POLARITY have no effect in selector mode.
 
 Each input takes its type from the SOURCE_KIND bit of its lane and from its flags, both of the
@@ -835,8 +876,14 @@ Slot  Lane        Payload words
 ====  ==========  ========================================
 0     Candidates  1 to 4
 1     Candidates  5 to 8
-2     Maxima      1 to 4, with words 5 to 8 zero
+2     Maxima      1 to 4
 ====  ==========  ========================================
+
+The candidate words have no room for the refined position, so the maxima frame carries it. Words 5,
+6 and 7 of the maxima frame belong to slots 0, 1 and 2. Bits ``8k - 1`` to ``8k - 8`` of such a
+word hold bits 25:18 of the input in candidate word ``k`` of its slot (``k`` from 1 to 4), that is
+its Y offset in the upper and its X offset in the lower four bits. The places of unused candidate
+words are zero, and word 8 is zero.
 
 Both frames have type 6 and are sent for every crossing in selector mode, also when all their words
 are zero. Their headers carry the crossing's BX ID, epoch and degraded bit and the lane IDs of
