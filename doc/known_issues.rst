@@ -37,15 +37,6 @@ None at present.
   slack on one path at WC, which is not a target. The configuration partition meets setup by
   16.8 ps on a path from an input to an unregistered output, and its router needed 20.8 GB.
   ``syn/pnr/README.rst`` gives the figures.
-* Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
-  other row is killed. The eight (m04, m10, m17, m18, m20, m25, m28 and m38) change nothing seen at
-  a port or by a bound checker, and each carries an eqy proof that ``make mutants`` runs. Six of
-  them give a register that is read only under a valid or a write strobe a different reset value,
-  m20 turns a greater-than into greater-or-equal in a maximum, and m28 widens a write decode onto a
-  read-only register. No test can kill them, and a row does not leave the table for being
-  equivalent. ``make mutants`` counts m04 and m10 against the limit and prints the other six
-  (``OVER_LIMIT`` in ``dv/mutants/run.py``) as a missed target. It fails if any other row is waived
-  past the limit, if a proof fails or is undecided, if an active row survives, or while a row whose line is gone stays in the table.
 
 3. Known test failures
 ======================

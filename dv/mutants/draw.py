@@ -354,7 +354,8 @@ def main() -> int:
               + rule
               + "# Rows are appended by draw.py and never redrawn. run.py applies each fault\n"
                 "# to a copy of rtl/, never to the design itself. The test column names the\n"
-                "# catching test, or the reason of a waived row.\n"
+                "# catching test, the reason of a row that its eqy proof settles as\n"
+                "# equivalent, or the reason of a waived row.\n"
                 "# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
     # A last row without its newline would take the first new row onto its line.
     with TABLE.open("a") as table:
