@@ -851,8 +851,9 @@ The latency of the block is counted from the last payload word of the latest inp
 to the header of the crossing's maxima frame at the output pins, excluding the programmed alignment
 delay. The alignment delay is the time that ALIGN and RELEASE_PHASE add beyond the earliest release
 that the frames allow, so the latency is measured at the minimum alignment setting, for which the
-main release check falls exactly five cycles after the CRC word of the latest lane. The budget is
-given in the following table.
+main release check falls exactly five cycles after the CRC word of the latest lane. The latency
+must be the same for every crossing, mode and occupancy, and under four crossings, so the limit is
+39 cycles. The budget is given in the following table.
 
 ================================================  ======
 Stage                                             Cycles
@@ -861,7 +862,7 @@ CRC word after the last payload word              1
 Receiver pipeline to slot valid (section 5.3)     5
 Main release check to the maxima frame header     32
 Total                                             38
-Limit                                             40
+Limit, under four crossings                       39
 ================================================  ======
 
 The main release check to the header includes the release of the eight words and the slowest mode

@@ -51,7 +51,7 @@ RESET_BANK_WORDS = {BK_MODE: 0, BK_FRACTION: 0, BK_LANE_ENABLE: 0, BK_OUT_LANE_I
 CLEAN_DELAY    = Delay(h_left=1, h_down=2, align=4, phase=0)
 MAIN_TO_HEADER = 32
 LATENCY_TOTAL  = 38
-LATENCY_LIMIT  = 40
+LATENCY_LIMIT  = 39
 OUT_LANE_IDS   = [5, 6, 7, 9]
 
 
@@ -659,8 +659,9 @@ async def minimum_alignment(dut, mode, phase, lanes_of):
         if header in received:
             measured.add(header - last_word)
     dut._log.info("latency from the last payload word to the maxima header: %s", measured)
+    assert len(measured) == 1 and max(measured) <= LATENCY_LIMIT, \
+        f"latencies {sorted(measured)}, limit {LATENCY_LIMIT}"
     assert measured == {LATENCY_TOTAL}, f"latencies {sorted(measured)}"
-    assert LATENCY_TOTAL <= LATENCY_LIMIT
 
 
 @cocotb.test()

@@ -19,7 +19,7 @@ from test_failover import FailoverPlan, FailoverRun, used_lanes
 from test_lane_path import ECAL_LANES, LanePath, Plan
 from test_selector import SOURCE_LANES, SelectorPath, maxima_words, selector_bank
 
-LIMIT = 40
+LIMIT = 39
 BUDGET = 38
 CROSSINGS = 40
 LATEST = 11
@@ -104,7 +104,8 @@ async def check_latency(dut, phase, make_run, lanes):
     latencies = measure(run)
     values = sorted(set(latencies.values()))
     run.env.dut._log.info(f"phase {phase}: last payload word to maxima header {values} cycles")
-    assert values == [BUDGET] and BUDGET <= LIMIT, f"latencies {values}"
+    assert len(values) == 1 and max(values) <= LIMIT, f"latencies {values}, limit {LIMIT}"
+    assert values == [BUDGET], f"latencies {values}, budget {BUDGET}"
     for crossing in latencies:
         rel = run.release("main", crossing)
         assert not rel.degraded and all(rel.passed[lane] for lane in lanes)
@@ -179,7 +180,8 @@ async def hcal_latency_at_phase(dut, phase):
     latencies = measure(run)
     values = sorted(set(latencies.values()))
     run.env.dut._log.info(f"HCAL phase {phase}: last payload word to maxima header {values} cycles")
-    assert values == [BUDGET], f"latencies {values}"
+    assert len(values) == 1 and max(values) <= LIMIT, f"latencies {values}, limit {LIMIT}"
+    assert values == [BUDGET], f"latencies {values}, budget {BUDGET}"
     maxima = {frame.release.check_cycle: frame for frame in run.result.frames[OUT_MAXIMA]}
     added = 0
     for crossing in latencies:

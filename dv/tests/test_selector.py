@@ -14,7 +14,7 @@ from model import frames, selector
 from model.chip import OUT_CAND, OUT_MAXIMA, ChipModel, Commit
 from model.config import BankConfig
 from model.frames import FrameType, Mode
-from model.lanepath import NUM_LANES, PHASES
+from model.lanepath import NUM_LANES, PHASES, RX_VALID_LAT
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
 from tb.cases import seed_of, seeds_of
 from tb.env import model_inputs
@@ -27,6 +27,8 @@ FLAG_PHOTON   = 1
 FLAG_ELECTRON = 2
 COMMIT_MARGIN = 24
 POLL_LIMIT    = 300
+LATENCY_LIMIT = 39
+LATENCY_TOTAL = 38
 
 
 # ----------------------------------------------------------------------------
@@ -425,7 +427,24 @@ async def no_dead_time(dut):
     headers = [run.frame(OUT_MAXIMA, n).header_cycle for n in crossings]
     assert all(b - a == PHASES for a, b in zip(headers, headers[1:]))
     assert not any(run.release("main", n).degraded for n in crossings)
-    dut._log.info("%d consecutive selector crossings checked", len(crossings))
+
+    # latency at the pins, less the alignment beyond the earliest release of the latest lane
+    env, plan = run.env, run.plan
+    headers = env.monitors[OUT_MAXIMA].by_bx()
+    measured = set()
+    for crossing in crossings:
+        rel = run.release("main", crossing)
+        sent = [env.serializer.sent[(plan.remap[lane], run.base + crossing)]
+                for lane in SOURCE_LANES]
+        last_word = max(item.cycle for item in sent) + frames.PAYLOAD_WORDS
+        check = env.timeline.start(run.base + crossing + plan.delay.align) + plan.delay.phase
+        alignment = check - (last_word + 1 + RX_VALID_LAT)
+        measured.add(headers[rel.bx].cycle - last_word - alignment)
+    assert len(measured) == 1 and max(measured) <= LATENCY_LIMIT, \
+        f"latencies {sorted(measured)}, limit {LATENCY_LIMIT}"
+    assert measured == {LATENCY_TOTAL}, f"latencies {sorted(measured)}"
+    dut._log.info("%d consecutive selector crossings checked, latency %s cycles", len(crossings),
+                  sorted(measured))
 
 
 @cocotb.test()
