@@ -78,6 +78,30 @@ The following tests are marked as expected failures.
   cycles later after a BCR error, 5 cycles after a BCR that keeps the BX ID). Every frame and the
   final counts match the model. Section 7.3 places the evaluation, and the count, in that cycle,
   and section 5.1 does not say whether a restart cancels it.
+* ``test_restart_same_bx[phase1_latency0]``, ``test_restart_same_bx[phase3_latency0]``,
+  ``test_restart_same_bx[phase4_latency0]``, ``test_restart_same_bx[phase5_latency0]``,
+  ``test_restart_same_bx[phase6_latency0]``, ``test_restart_same_bx[phase7_latency0]``,
+  ``test_restart_same_bx[phase8_latency0]``, ``test_restart_same_bx[phase9_latency0]`` fail. A BCR
+  error restarts the timer in phase 0 on the BX ID that has just ended, so every lane with less than
+  one crossing of LANE_LATENCY sends two frames with that BX ID ten cycles apart. At release phases
+  1 and 3 to 9 both frames are put into one slot, and ``a_tag_slot_stays_invalid`` stops the
+  simulation 5 to 14 cycles after the restart, before the frames are compared. This is the weakness of
+  two consecutive frames in one slot in section 4. At release phases 0 and 2, and at every release
+  phase with the lanes one or two crossings late, every frame equals the model.
+* ``test_orbit_len_sweep[phase2_offset6]``, ``test_orbit_len_sweep[phase2_offset7]``,
+  ``test_orbit_len_sweep[phase2_offset8]``, ``test_orbit_len_sweep[phase7_offset1]``,
+  ``test_orbit_len_sweep[phase7_offset2]``, ``test_orbit_len_sweep[phase7_offset3]``,
+  ``test_orbit_len_sweep[phase7_offset4]``, ``test_orbit_len_sweep[phase7_offset5]``,
+  ``test_orbit_len_sweep[phase7_offset6]``, ``test_orbit_len_sweep[phase7_offset7]``,
+  ``test_orbit_len_sweep[phase7_offset8]`` fail. Each run lowers ORBIT_LEN from 150 to 97 while the
+  BX ID lies between 110 and 139, at one schedule offset. Where the write completes in timer phase 8
+  (``phase2_offset6`` and ``phase7_offset1``) the BX timer steps with the old length at w + 2 (110
+  to 111 where section 5.4 gives 0), so its BX ID runs one crossing behind the specification until
+  the next BCR and every crossing read after the window of the write is degraded. In the other nine
+  runs the first schedule crossing that starts in w + 2 or later begins before the BX ID wraps, and
+  the degraded headers of the crossings read in it carry BX IDs modulo the old length (107 and 108
+  where section 5.4 gives 10 and 11). Every frame that differs from the model is flagged degraded,
+  and the writes that lower ORBIT_LEN above the BX ID or raise it match the model.
 
 4. Weaknesses
 =============
@@ -254,10 +278,15 @@ The following tests are marked as expected failures.
 * Headers without the marker are played only from unwritten rows (``test_spy_unmarked.py``).
   ``test_spy_timeline.py`` writes ORBIT_LEN only at three positions within a played frame.
 * The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
-* The monitor tests place each crossing by its maxima header and accept either side of a MON_CTRL
-  or MON_THRESHOLD write for every crossing whose header leaves within 32 cycles of it. A count added
-  at the wrong cycle inside that span is not seen, and no test shows which write of the phase sweep
-  met the cycle in which a crossing is added.
+* Section 15.4 of the interface specification places the add of a crossing only between its
+  release and its maxima header. ``test_monitor.py::strobe_meets_a_count`` sweeps CLEAR, SNAPSHOT
+  and both together over every cycle of a crossing and finds the one write cycle at which each
+  meets the add. It checks that CLEAR and SNAPSHOT meet it at the same write cycle and that, with
+  the action in cycle w + 1, the add falls between the release check and the header (17 cycles
+  before the header in the last run). A strobe acting in w or w + 2 for both bits alike moves that
+  figure by one cycle and is seen only where it leaves that span. The other monitor tests accept
+  either side of a MON_CTRL or MON_THRESHOLD write for every crossing whose header leaves within
+  32 cycles of it.
 * After a reset in mid-playback ``test_spy.py`` checks the spy and monitor registers and RAM rows,
   and ``test_spy_smoke.py`` checks that the ECAL lanes lock on their PHY input again.
 * The selector playback test uses eight source lanes, to keep the pattern load short, and its

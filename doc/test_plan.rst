@@ -146,11 +146,12 @@ them.
        the first cycle after reset and the cycle of the LANE_STATUS sync changes
    * - ``dv/tests/test_latency.py``
      - Latency at every arrival phase 0 to 9 at the minimum alignment setting, in ECAL, HCAL and
-       selector mode
+       selector mode, the same for every crossing and at most 39 cycles
    * - ``dv/tests/test_cluster_path.py``
      - Both cluster modes against the model, equal maxima, saturation, 3x3 fractions, halo disabled
        at the split, cell-size masks, magnet polarity, PID LUT and erase, a parity error in the
-       active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode
+       active bank, HCAL mode, 2,000 fully occupied crossings, latency in ECAL and HCAL mode, the
+       same for every crossing and at most 39 cycles
    * - ``dv/chain/test_chain.py``
      - Chain of four ECAL chips, an HCAL chip and a selector (``doc/chain.rst``): showers across
        every chip boundary and the four-chip corner, halo disabled at a split, a CRC error two chips
@@ -245,7 +246,9 @@ them.
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
        under traffic with every crossing matched against both banks, three particle types with more
-       than COUNT inputs each, 2,000 fully occupied crossings, reset under traffic
+       than COUNT inputs each, 2,000 fully occupied crossings with the latency of every one
+       measured at the pins less its programmed alignment (the same for all and at most 39 cycles),
+       reset under traffic
    * - ``dv/tests/test_spy_smoke.py``
      - Directed checks: a triggered capture read back against the pins at sampled rows of
        all four RAMs, a capture that never triggers stopped by software, a reset in mid-capture with
@@ -277,7 +280,12 @@ them.
      - Snapshots with and without a clear at shifting phases over random shower crossings with two
        CRC faults, checked against whole-crossing sums of the model at two thresholds. SNAPSHOT
        with CLEAR at all ten phases without a crossing counted twice, a threshold change while
-       counting, and threshold 0 in selector, HCAL and ECAL mode
+       counting, and threshold 0 in selector, HCAL and ECAL mode. CLEAR, SNAPSHOT and both together
+       swept over every cycle of a crossing, with counts that tell the crossings apart: exactly one
+       distance from the write to the maxima header must explain every snapshot, the same for CLEAR
+       and SNAPSHOT, and with the action in cycle w + 1 the add must fall after the main release
+       check and before the header. Python-only probes check that the fit tells a SNAPSHOT a cycle
+       late or a CLEAR a cycle early
    * - ``dv/tests/test_monitor_degraded.py``
      - Degraded crossings in the counts: three crossings degraded at release by CRC faults, counted
        with the failed columns as zero and shown not to fit a count that skips them or one of the
@@ -304,6 +312,25 @@ them.
        outside the restart windows with the chip model, and every whole frame inside them must be
        degraded with its lane ID and type. All three runs are expected failures (known issues,
        section 3)
+   * - ``dv/tests/test_restart_same_bx.py``
+     - ECAL shower traffic from senders running from reset, a first BCR on the timer's own phase 0
+       and BX ID, then a BCR error whose restart acts in timer phase 0 and loads the BX ID of the
+       crossing that has just ended, so every lane sends that BX ID twice, ten cycles apart. One
+       case per release phase 0 to 9 and LANE_LATENCY of 0, 1 and 2 crossings (even lanes on the
+       crossing, odd lanes 1 to 9 cycles later). Every frame of the four output lanes is compared
+       with the model word for word in both directions, degraded bit included, and every whole frame
+       in a restart window must be flagged with its lane ID and type. The bound checkers hold
+       section 6.3, and the lane counters, BCR_ERRORS and the interrupt bits are checked. Eight
+       cases with lanes under one crossing late are expected failures (known issues, section 3)
+   * - ``dv/tests/test_orbit_len_sweep.py``
+     - ECAL shower traffic with no BCR after the first, and three ORBIT_LEN writes completing at one
+       schedule offset: 211 lowered to 150 above the BX ID, 150 lowered to 97 below it, and 97
+       raised to 211, each 50 crossings after the last. One case per schedule offset 0 to 9 at
+       release phases 2 and 7, so every offset meets two timer phases. Every frame is compared with
+       the model word for word in both directions, flagged frames included, the clean frames must not
+       repeat, reorder or skip a crossing, and after every write's window the crossings must leave
+       clean again with BX IDs under the new length. Eleven cases are expected failures (known
+       issues, section 3)
    * - ``dv/tests/test_hcal_parity_slots.py``
      - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with slots
        1 and 2 still matching for the ET worked out by hand, the crossing degraded, slot 0 in
@@ -326,8 +353,9 @@ The requirements' targets and the tests that measure them are listed in the foll
    * - Target
      - Test
      - State
-   * - Latency at most 40 cycles in every mode, identical for every crossing
-     - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``
+   * - Latency under four crossings (at most 39 cycles) in every mode, identical for every crossing
+     - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``,
+       ``test_selector.py::no_dead_time``
      - Measured in all three modes
    * - No dead time over 2,000 fully occupied crossings
      - ``test_cluster_path.py::no_dead_time``, ``test_selector.py::no_dead_time``

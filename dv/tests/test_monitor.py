@@ -1,6 +1,7 @@
 # ============================================================================
 # test_monitor.py : occupancy monitor counts at the pins
 # ============================================================================
+import bisect
 import itertools
 
 import cocotb
@@ -25,6 +26,10 @@ TOWER_LANES     = 16
 LATENCY         = 4
 THRESHOLD_DELAY = 11
 SPACING         = 6 * frames.PHASES + 1
+STROBE_GAP      = 6 * frames.PHASES + 3
+STROBE_PERIOD   = 12 * frames.PHASES + 1
+STROBE_SWEEP    = 2 * frames.PHASES
+LAG_SPAN        = range(-2 * frames.PHASES, MAIN_TO_HEADER + 3 * frames.PHASES)
 
 
 async def started(dut, seed: int, rng, images: dict, faults=(), zeroed=None) -> Env:
@@ -323,6 +328,161 @@ async def counted_modes(dut):
 
 
 # ----------------------------------------------------------------------------
+# Strobe cycle against the add cycle
+# ----------------------------------------------------------------------------
+def predicted_counts(seen, writes, lag_clear: int, lag_snapshot: int) -> list:
+    """Counts of every snapshot in ``writes`` under one pair of lags.
+
+    ``seen`` lists (header cycle, hits) by header cycle and ``writes`` lists
+    (bits, w) in order. A crossing whose maxima header leaves in H is lost to a
+    clear written in w when H - w <= ``lag_clear``, and is held by a snapshot
+    written in w when H - w < ``lag_snapshot``. Both lags are the add cycle's
+    distance before the header plus the strobe's delay after w, so equal lags
+    mean that CLEAR and SNAPSHOT act in the same cycle after their write.
+    """
+    headers = [header for header, _ in seen]
+    totals = np.zeros((len(seen) + 1, frames.NUM_BLOCKS), dtype=np.int64)
+    totals[1:] = np.cumsum([hits for _, hits in seen], axis=0)
+    counts, clear = [], None
+    for bits, cycle in writes:
+        if bits & SNAPSHOT and clear is not None:
+            first = bisect.bisect_right(headers, clear + lag_clear)
+            end = bisect.bisect_left(headers, cycle + lag_snapshot)
+            counts.append([int(value) for value in totals[max(first, end)] - totals[first]])
+        elif bits & SNAPSHOT:
+            counts.append(None)
+        if bits & CLEAR:
+            clear = cycle
+    return counts
+
+
+def strobe_lags(seen, writes, observed) -> list:
+    """Every (clear lag, snapshot lag) of LAG_SPAN that gives the observed counts."""
+    return [(lag_clear, lag_snapshot)
+            for lag_clear, lag_snapshot in itertools.product(LAG_SPAN, repeat=2)
+            if predicted_counts(seen, writes, lag_clear, lag_snapshot) == observed]
+
+
+@cocotb.test()
+async def strobe_meets_a_count(dut):
+    """CLEAR and SNAPSHOT swept cycle by cycle across the cycle in which a crossing is added.
+
+    Section 15.4 places the action of a MON_CTRL write in cycle w + 1 and the add
+    of a crossing somewhere after its release and before its maxima header.
+    The sweep finds the one distance E from the write to the header at which a
+    CLEAR loses the crossing (acting in its add cycle) while one written a cycle
+    earlier keeps it, and the one at which a SNAPSHOT leaves it out while one
+    written a cycle later holds it. Both strobes act in w + 1, so both must meet
+    the crossing at the same E, and the add cycle H - E + 1 must lie after the
+    main release check (H - 32) and before the header.
+    """
+    seed = seed_of("test_monitor", "strobe_meets_a_count")
+    rng = np.random.default_rng(seed)
+    images = {}
+    env = await started(dut, seed, rng, images)
+    regs = env.regs
+    pins = Pins(keep=False).attach(env)
+    threshold = 1
+
+    await env.write(regs.REG_MON_THRESHOLD, threshold)
+    await env.cycles(THRESHOLD_DELAY)
+
+    # CLEAR then SNAPSHOT, each a cycle later against the crossings than the one before
+    observed, writes = [], []
+    target = env.cycle + 1
+    for _ in range(STROBE_SWEEP):
+        for bits, lead in ((CLEAR, 0), (SNAPSHOT, STROBE_GAP)):
+            await env.until(target + lead)
+            await env.write(regs.REG_MON_CTRL, bits)
+            writes.append((bits, pins.last_write(regs.REG_MON_CTRL)))
+        observed.append(await access.read_counts(env))
+        target += STROBE_PERIOD
+
+    # SNAPSHOT with CLEAR in one write, the crossing at the meeting cycle in neither
+    chain = [(CLEAR, 1)] + [(SNAPSHOT | CLEAR, SPACING) for _ in range(STROBE_SWEEP)]
+    results = await measure(env, pins, chain)
+    await env.cycles(MAIN_TO_HEADER + 2 * frames.PHASES)
+    writes += [(bits, cycle) for bits, cycle, _ in results]
+    observed += [counts for bits, _, counts in results if bits & SNAPSHOT]
+
+    seen = crossings_seen(env, images, lambda header: threshold)
+    first, last = writes[0][1] - frames.PHASES, writes[-1][1] + MAIN_TO_HEADER + frames.PHASES
+    seen = [(header, hits) for header, hits in seen if first <= header <= last]
+    assert all(hits is not None for _, hits in seen), "a degraded crossing in the sweep"
+    assert all(any(hits) for _, hits in seen), "a crossing without an occupied tower"
+
+    # every write distance to the next header, once per cycle of a crossing
+    headers = [header for header, _ in seen]
+    for kind in (CLEAR, SNAPSHOT, SNAPSHOT | CLEAR):
+        residues = {(headers[bisect.bisect_left(headers, cycle)] - cycle) % frames.PHASES
+                    for bits, cycle in writes if bits == kind}
+        assert len(residues) == frames.PHASES, f"MON_CTRL {kind} written at {sorted(residues)}"
+
+    lags = strobe_lags(seen, writes, observed)
+    dut._log.info(f"lags (clear, snapshot) that explain {len(observed)} snapshots: {lags}")
+    assert len(lags) == 1, f"the counts fit {len(lags)} pairs of lags: {lags}"
+    lag_clear, lag_snapshot = lags[0]
+    assert lag_clear == lag_snapshot, \
+        f"a CLEAR meets a crossing written {lag_clear} cycles before its header, a SNAPSHOT " \
+        f"{lag_snapshot} cycles before, so the strobes act in different cycles after w"
+
+    # with the action in w + 1 the add cycle is H - E + 1
+    before_header = lag_clear - 1
+    dut._log.info(f"a crossing is added {before_header} cycles before its maxima header")
+    assert 1 <= before_header <= MAIN_TO_HEADER - 1, \
+        f"add cycle {before_header} cycles before the header, outside the main release check " \
+        f"to the header"
+
+
+# ----------------------------------------------------------------------------
+# Probes of the lag fit
+# ----------------------------------------------------------------------------
+PROBE_ADD = 17
+
+
+def probe_counts(clear_delay: int, snapshot_delay: int):
+    """Headers every crossing, a sweep of writes, and the counts of a monitor whose add
+    comes PROBE_ADD cycles before the header and whose strobes act the given cycles after w.
+
+    Within one cycle a snapshot goes first, then the add, then the clear.
+    """
+    rng = np.random.default_rng(seed_of("test_monitor", "strobe_meets_a_count"))
+    seen = [(100 + frames.PHASES * index, [int(value) for value in rng.integers(1, 30, 8)])
+            for index in range(280)]
+    writes = []
+    for step in range(STROBE_SWEEP):
+        start = 140 + step * (2 * STROBE_GAP + 1)
+        writes += [(CLEAR, start), (SNAPSHOT, start + STROBE_GAP)]
+    events = [(header - PROBE_ADD, 1, hits) for header, hits in seen]
+    for bits, cycle in writes:
+        if bits & SNAPSHOT:
+            events.append((cycle + snapshot_delay, 0, None))
+        if bits & CLEAR:
+            events.append((cycle + clear_delay, 2, None))
+    monitor, observed = spy.Monitor(), []
+    for _, order, hits in sorted(events, key=lambda event: event[:2]):
+        if order == 1:
+            monitor.add(hits)
+        else:
+            monitor.control(snapshot=order == 0, clear=order == 2)
+            if order == 0:
+                observed.append(list(monitor.snapshot_counts))
+    return seen, writes, observed
+
+
+def test_lags_of_strobes_in_w_plus_1():
+    assert strobe_lags(*probe_counts(1, 1)) == [(PROBE_ADD + 1, PROBE_ADD + 1)]
+
+
+def test_lags_tell_a_snapshot_a_cycle_late():
+    assert strobe_lags(*probe_counts(1, 2)) == [(PROBE_ADD + 1, PROBE_ADD + 2)]
+
+
+def test_lags_tell_a_clear_a_cycle_early():
+    assert strobe_lags(*probe_counts(0, 1)) == [(PROBE_ADD, PROBE_ADD + 1)]
+
+
+# ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [
@@ -330,6 +490,7 @@ TESTS = [
     "clear_meets_a_count",
     "threshold_change_while_counting",
     "counted_modes",
+    "strobe_meets_a_count",
 ]
 
 

@@ -68,7 +68,7 @@ it. A target marked missed or partly run is described in the release notes with 
 
 | Target | Requirement | Measured | Status | Measured by |
 |--------|-------------|----------|--------|-------------|
-| Latency, last payload word to maxima header, alignment delay excluded | at most 40 cycles in every mode, the same for every crossing from empty to fully occupied | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, and 38 cycles with shower traffic at the minimum alignment | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`) |
+| Latency, last payload word to maxima header, alignment delay excluded | under four crossings, at most 39 cycles, in every mode, the same for every crossing from empty to fully occupied | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, 38 cycles with shower traffic at the minimum alignment, and 38 cycles, alignment excluded, over 2,000 fully occupied selector crossings | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`, `test_selector.py::no_dead_time`) |
 | No dead time | 2,000 consecutive crossings with every tower nonzero | 2,006 fully occupied crossings in ECAL mode and 2,011 in selector mode with every input nonzero, every frame present, in order and equal to the model | met | `make test` (`test_cluster_path.py::no_dead_time`, `test_selector.py::no_dead_time`) |
 | Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 1,549 | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`) |
 | Failover to the spare | at most four crossings, all flagged degraded | 3 crossings, all flagged degraded and none wrong, with the spare in hunt and the sender one crossing late | met | `make test` (`test_failover.py::link_dies_mid_run`) |
@@ -172,12 +172,14 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   payload of its maxima and candidate frames is not defined, and frames near the cut can be left
   out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
   every such frame as degraded or missing.
-* Eight runs are expected failures. A BCR error that repeats the BX ID just ended puts two frames
-  into one slot and stops a run on a bound checker, an ORBIT_LEN write below the present BX ID
-  that completes at schedule offset 8 makes the BX timer wrap one crossing late, so every crossing
-  is degraded until the next BCR, and a BCR in the main read point's evaluation cycle delays the
-  CNT_FAILOVER count. In the runs that complete, every frame that differs from the model is flagged
-  degraded. The repeated-BX run stops before its frames are compared.
+* Twenty-seven runs are expected failures. A BCR error that repeats the BX ID just ended puts two
+  frames into one slot and stops nine runs on a bound checker. An ORBIT_LEN write below the
+  present BX ID that completes in timer phase 8 makes the BX timer wrap one crossing late, so every
+  crossing is degraded until the next BCR, and one whose next schedule crossing starts before the
+  wrap sends degraded headers with BX IDs modulo the old length. A BCR in the main read point's
+  evaluation cycle delays the CNT_FAILOVER count. In the runs that complete, every frame that
+  differs from the model is flagged degraded. The repeated-BX runs stop before their frames are
+  compared.
 * Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
   spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
   every crossing until FAILOVER_CLEAR.
