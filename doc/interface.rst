@@ -665,7 +665,8 @@ Mode  X numerator ``NX``                                      Y numerator ``NY``
 X is ``NX / S`` rounded to the nearest integer with halves away from zero, that is
 ``sign(NX) * floor((2 * |NX| + S) / (2 * S))``, and Y is formed from ``NY`` in the same way. A 2x2
 cluster gives offsets from -4 to +4. A qualified 3x3 maximum holds at least as much as each included
-neighbour, so its offsets lie from -6 to +6. For example, the 2x2 anchor (5, 9) with all links set
+neighbour, so its offsets lie from -6 to +6. The unit that forms the offsets holds any larger
+quotient at -8 or +7, which no maximum of either mode reaches. For example, the 2x2 anchor (5, 9) with all links set
 and the towers (5, 9) = 20, (6, 9) = 150, (5, 10) = 10 and (6, 10) = 60 has ``S`` = 240,
 ``NX`` = 720 and ``NY`` = -400, so X = +3 and Y = -2.
 
