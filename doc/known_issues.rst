@@ -28,13 +28,16 @@ None at present.
   files reached the flow's buffer limit, so it has no routed figure. Its best is -68.5 ps of hold
   slack (-12.6 ns in all) after 9,943 hold buffers, with two register files per clock leaf. The
   register files' clock arrives up to about 150 ps after that of the flop that the boundary delays
-  are taken against. The spy partition misses setup at WC at its second attempt, by 53.6 ps
-  (107.0 ps in all), routed with no DRC violation. Its register-bus address pins are timed as
-  registered inputs and its monitor strobes as unregistered outputs, which leaves the window
-  decode between them 730 ps, and the decode takes about 784 ps after routing. The smallest hold
-  margins among the partitions that met are 0.9 ps (top-n selector), 2.0 ps (particle ID), 2.6 ps
-  (cluster former) and 2.8 ps (tower image) at BC, and the cluster former has -0.13 ps of hold
-  slack on one path at WC, which is not a target. The configuration partition meets setup by
+  are taken against. Both attempts ran on RTL whose register-file write pins were driven from the
+  partition's input pins. The aligner now registers them (microarchitecture specification,
+  section 3.5), and that RTL has not been laid out. The read enables and addresses still reach the
+  register files from input pins, driven by flops of the timer. The spy partition misses setup at WC at its
+  second attempt, by 53.6 ps (107.0 ps in all), routed with no DRC violation. Its register-bus
+  address pins are timed as registered inputs and its monitor strobes as unregistered outputs, which
+  leaves the window decode between them 730 ps, and the decode takes about 784 ps after routing. The
+  smallest hold margins among the partitions that met are 0.9 ps (top-n selector), 2.0 ps (particle
+  ID), 2.6 ps (cluster former) and 2.8 ps (tower image) at BC, and the cluster former has -0.13 ps
+  of hold slack on one path at WC, which is not a target. The configuration partition meets setup by
   16.8 ps on a path from an input to an unregistered output, and its router needed 20.8 GB.
   ``syn/pnr/README.rst`` gives the figures.
 * Eight of the 39 mutant rows are equivalent, and the requirements allow two waived rows. Every
@@ -104,11 +107,12 @@ The following tests are marked as expected failures.
   The CRC result of the first then sets the slot's valid bit after the second has been accepted and
   while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
   against section 6.3 of the interface specification. The crossing is one that the BCR marks as
-  degraded. Because the tag row is written one cycle after acceptance, a check of that slot in the
-  first cycle after its valid bit rises also sees the first frame's tag, where the model holds the
-  second frame's. ``a_tag_slot_stays_invalid`` fails in that case. It fires in
-  ``test_hcal_repeated_bx.py`` and has not fired in the lane receiver, lane path, setup traffic and
-  BCR tests.
+  degraded. Because the tag row reaches its register file two cycles after acceptance, a check of
+  that slot in the first two cycles after its valid bit rises also sees the first frame's tag, where
+  the model holds the second frame's. ``a_tag_slot_stays_invalid`` of the receiver checker fails in
+  that case, and so do the three write assertions of the aligner checker. The receiver's assertion
+  fires in ``test_hcal_repeated_bx.py`` and stops it first. It has not fired in the lane receiver,
+  lane path, setup traffic and BCR tests, and the aligner's have not fired in the top-level ones.
 * Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
   taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
   not been laid out whole. ``make synth`` leaves reset untimed before placement.

@@ -80,6 +80,25 @@ The receiver must meet two fixed delays, because the release checks are timed ag
   ``t`` are made in cycle ``t + 2`` (``EPC_RX_WINDOW_LAT``) against the main release crossing that
   is current in that cycle.
 
+Every write that the receiver presents reaches its register file one cycle later, through the
+aligner's write register (section 3.5). The write cycles of a frame whose CRC word is at the pins in
+cycle ``t`` are given in the following table, each as the cycle in which the write enable is high,
+so the row is stored by the edge that ends it. The earliest read is that of a read point whose check
+falls in cycle ``t + 5``, which reads the tag in the cycle before the check and row ``j`` of the slot
+``2j`` cycles after it (section 2.1).
+
+==========================  ==================  ==================  ==================
+Row                         Receiver port       Register file       Earliest read
+==========================  ==================  ==================  ==================
+Tag row                     ``t - 6``           ``t - 5``           ``t + 4``
+Payload row ``j`` (0 to 3)  ``t - 6 + 2j``      ``t - 5 + 2j``      ``t + 5 + 2j``
+==========================  ==================  ==================  ==================
+
+The last payload row is stored by the edge that ends cycle ``t + 1``, three edges before the one
+that sets the valid bit, and the first read of every row comes nine or more cycles after its write.
+A read of a frame's slot therefore never meets the write of one of its rows in the same cycle, where
+the register file would return the old row, and the write register adds no cycle to the latency.
+
 2.3 Result and frame timing
 ---------------------------
 
@@ -333,7 +352,8 @@ behind the input register picks them when the select is set, so the stage 1 logi
 word in the same cycle as it would see the PHY word it replaces.
 
 * On header acceptance (cycle ``t + 2``) the slot's valid bit is cleared and its pending bit is
-  set. The tag RAM row of the slot is written with the header fields in cycle ``t + 3``.
+  set. The receiver presents the tag row of the slot with the header fields in cycle ``t + 3``,
+  and the aligner writes it in cycle ``t + 4``.
 * When the CRC word passes, the valid bit is set only if the pending bit is still set. The pending
   bit is cleared with it in every case.
 * In the cycle at offset 0 (``EPC_OFS_MAIN_CHECK``) the valid and pending bits of slot
@@ -354,9 +374,10 @@ address nor the row, which are those of the acceptance cycle.
 The late write is not seen by a read point because the slot's valid bit is clear from the
 acceptance edge until its CRC word passes. A read of the row in the write cycle returns the old
 row, and the valid sample that follows it is still clear. The only edge that can set the valid bit
-of that slot in the write cycle is the CRC result of the previous frame, when both frames were
-accepted into the same slot, which needs a BCR between their headers. ``a_tag_slot_stays_invalid``
-in the receiver checker fails in that case.
+of that slot before the new row can be read is the CRC result of the previous frame, when both
+frames were accepted into the same slot, which needs a BCR between their headers.
+``a_tag_slot_stays_invalid`` in the receiver checker and the three write assertions of the aligner
+checker (section 3.5) fail in that case.
 
 3.5 Delay buffers, remap and release (``epc_align``)
 ----------------------------------------------------
@@ -401,6 +422,18 @@ both banks directly. That is safe because the shadow bank is frozen from ARM unt
 made its first evaluation in the new epoch. Banked latches would need a second set of 72 flops and
 would still have to be cleared when their bank comes back into use, so they give the same behaviour
 at a higher cost.
+
+The receivers' write ports reach the register files through a write register in ``epc_align``,
+one flop for every enable, address and data bit, so that no write pin of a register file is driven
+from a pin of the aligner's layout partition. Each row is written one cycle after the receiver
+presents it, which section 2.2 shows to be in time for every read. The spare tag bits 45:25 are
+always zero from the receiver, so they are written as constant zero and take no flop. The register
+holds 2,472 flops at 24 lanes (1,728 for the data RAMs and 744 for the tag RAMs). The read enables
+and addresses come from the timer's registered copies (section 3.3), those of the data RAMs through
+the read decode of the aligner, so at the partition they still arrive from input pins.
+``a_buf_write_before_valid``, ``a_tag_write_before_valid`` and ``a_tag_write_before_read`` in the
+aligner checker assert that no row is written into a slot whose valid bit is set, and that a tag
+check in the cycle after a tag write still finds the slot invalid.
 
 The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
 and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not
@@ -738,10 +771,10 @@ unit, were found by elaborating ``epc_top`` with its units kept as separate modu
 the driver of every output bit. These boundaries and the arrival time at the boundary that each one
 is given are listed in the following table. The driver must deliver the signal by that time and
 the consumer is given the rest of the period. Where a path crosses several units in one cycle
-(configuration to receiver to delay-buffer write, particle ID to HCAL combiner to output framer),
-the arrival times add up along the path. The three signals decoded in ``epc_top`` (``hcb_ext_req``
-and the spy request on the register bus, and ``main_first_word`` from the main stream) arrive at
-600 ps.
+(configuration to receiver to the aligner's write register, particle ID to HCAL combiner to output
+framer), the arrival times add up along the path. The three signals decoded in ``epc_top``
+(``hcb_ext_req`` and the spy request on the register bus, and ``main_first_word`` from the main
+stream) arrive at 600 ps.
 
 ========================================================  ===========  ==================  ============
 Signals                                                   Driver       Consumer            Arrival (ps)
@@ -757,7 +790,7 @@ Signals                                                   Driver       Consumer 
 Register-bus multiplexer in ``epc_top``                   Top          Config              1,500
 ``mon_snapshot``, ``mon_clear``                           Spy          Monitor             1,250
 ``rx_buf_waddr``, ``rx_buf_wdata``                        Receivers    Aligner             1,000
-``rx_buf_we``                                             Receivers    Aligner (RAMs)      1,750
+``rx_buf_we``                                             Receivers    Aligner             1,750
 ========================================================  ===========  ==================  ============
 
 The receiver's tag write port is registered (section 3.4), so ``rx_tag_we``, ``rx_tag_waddr`` and

@@ -5,33 +5,38 @@
 module epc_align_checker #(
     parameter int LANES = 24
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [      3:0] offset,
-    input logic [     15:0] offset_copies,
-    input logic             offset_odd,
-    input logic [      4:0] left_seq,
-    input logic [      4:0] down_seq,
-    input logic [      4:0] main_seq,
-    input logic             buf_re,
-    input logic [      6:0] buf_raddr,
-    input logic             tag_re,
-    input logic [      4:0] tag_raddr,
-    input logic             tag_fresh,
-    input logic             main_valid,
-    input logic [      2:0] main_idx,
-    input logic [     11:0] main_bx,
-    input logic [      3:0] main_epoch,
-    input logic             main_degraded,
-    input logic             left_valid,
-    input logic [      2:0] left_idx,
-    input logic [     11:0] left_bx,
-    input logic [      3:0] left_epoch,
-    input logic             left_degraded,
-    input logic             down_valid,
-    input logic             discard,
-    input logic [LANES-1:0] primary_pass,
-    input logic [LANES-1:0] spare_pass
+    input logic                clk,
+    input logic                rst_n,
+    input logic [         3:0] offset,
+    input logic [        15:0] offset_copies,
+    input logic                offset_odd,
+    input logic [         4:0] left_seq,
+    input logic [         4:0] down_seq,
+    input logic [         4:0] main_seq,
+    input logic                buf_re,
+    input logic [         6:0] buf_raddr,
+    input logic                tag_re,
+    input logic [         4:0] tag_raddr,
+    input logic                tag_fresh,
+    input logic                main_valid,
+    input logic [         2:0] main_idx,
+    input logic [        11:0] main_bx,
+    input logic [         3:0] main_epoch,
+    input logic                main_degraded,
+    input logic                left_valid,
+    input logic [         2:0] left_idx,
+    input logic [        11:0] left_bx,
+    input logic [         3:0] left_epoch,
+    input logic                left_degraded,
+    input logic                down_valid,
+    input logic                discard,
+    input logic [   LANES-1:0] primary_pass,
+    input logic [   LANES-1:0] spare_pass,
+    input logic [LANES*32-1:0] slot_valid,
+    input logic [   LANES-1:0] buf_we,
+    input logic [ LANES*7-1:0] buf_waddr,
+    input logic [   LANES-1:0] tag_we,
+    input logic [ LANES*5-1:0] tag_waddr
 );
 
   default clocking cb @(posedge clk);
@@ -245,6 +250,46 @@ module epc_align_checker #(
   a_discard_fails_checks :
   assert property (@(posedge clk) disable iff (!rst_n)
       discard |=> primary_pass == '0 && spare_pass == '0);
+
+  // --------------------------------------------------------------------------
+  // Register file writes
+  // --------------------------------------------------------------------------
+  // A row lands at the end of its write cycle, so a check in that cycle must
+  // find the slot invalid. A tag read in the write cycle still returns the old
+  // tag, so the check of the next cycle must find it invalid as well.
+  logic [  LANES-1:0] tag_we_prev_q;
+  logic [LANES*5-1:0] tag_waddr_prev_q;
+  logic [  LANES-1:0] buf_write_valid;
+  logic [  LANES-1:0] tag_write_valid;
+  logic [  LANES-1:0] tag_read_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_we_prev_q    <= '0;
+      tag_waddr_prev_q <= '0;
+    end else begin
+      tag_we_prev_q    <= tag_we;
+      tag_waddr_prev_q <= tag_waddr;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      buf_write_valid[lane] = buf_we[lane] && slot_valid[lane*32+int'(buf_waddr[lane*7+2+:5])];
+      tag_write_valid[lane] = tag_we[lane] && slot_valid[lane*32+int'(tag_waddr[lane*5+:5])];
+      tag_read_valid[lane] = tag_we_prev_q[lane] &&
+          slot_valid[lane*32+int'(tag_waddr_prev_q[lane*5+:5])];
+    end
+  end
+
+  a_buf_write_before_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_write_valid == '0);
+
+  a_tag_write_before_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_write_valid == '0);
+
+  a_tag_write_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_read_valid == '0);
 
 endmodule
 
@@ -552,7 +597,12 @@ bind epc_align epc_align_checker #(
     .down_valid   (aln_down_valid_o),
     .discard      (bxt_discard_i),
     .primary_pass (aln_primary_pass),
-    .spare_pass   (aln_spare_pass)
+    .spare_pass   (aln_spare_pass),
+    .slot_valid   (rx_slot_valid_i),
+    .buf_we       (aln_buf_we_q),
+    .buf_waddr    (aln_buf_waddr_q),
+    .tag_we       (aln_tag_we_q),
+    .tag_waddr    (aln_tag_waddr_q)
 );
 
 bind epc_align_failover epc_align_failover_checker #(

@@ -74,6 +74,8 @@ module epc_align #(
   localparam integer HALF_W = EPC_WORD_W;
   localparam integer MODE_W = 2;
   localparam integer ROW_SEL_W = EPC_BUF_ADDR_W - EPC_TAG_ADDR_W;
+  localparam integer TAG_FIELDS_W = EPC_TAG_EPOCH_LSB + EPC_EPOCH_W;
+  localparam integer TAG_PAD_W = EPC_TAG_W - TAG_FIELDS_W;
 
   // per physical lane check word
   localparam integer CHK_DEGR = 0;
@@ -152,15 +154,58 @@ module epc_align #(
   wire [EPC_TAG_ADDR_W-1:0] aln_tag_raddr = bxt_tag_raddr_i[0+:EPC_TAG_ADDR_W];
 
   // --------------------------------------------------------------------------
+  // Write port registers
+  // --------------------------------------------------------------------------
+  // The receivers' write ports are registered here so that no register-file
+  // write pin is driven from a partition input. The last row of a frame still
+  // lands three cycles before the slot's valid bit rises. The spare tag bits
+  // are always zero, so they are tied off instead.
+  reg [NL-1:0] aln_buf_we_q;
+  reg [NL*EPC_BUF_ADDR_W-1:0] aln_buf_waddr_q;
+  reg [NL*ROW_W-1:0] aln_buf_wdata_q;
+  reg [NL-1:0] aln_tag_we_q;
+  reg [NL*EPC_TAG_ADDR_W-1:0] aln_tag_waddr_q;
+  reg [NL*TAG_FIELDS_W-1:0] aln_tag_fields_q;
+  wire [NL*TAG_FIELDS_W-1:0] aln_tag_fields;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NL*EPC_TAG_W-1:0] aln_tag_wdata_in = rx_tag_wdata_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_tag_fields
+      assign aln_tag_fields[lane*TAG_FIELDS_W+:TAG_FIELDS_W] =
+          aln_tag_wdata_in[lane*EPC_TAG_W+:TAG_FIELDS_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aln_buf_we_q <= {NL{1'b0}};
+      aln_tag_we_q <= {NL{1'b0}};
+    end else begin
+      aln_buf_we_q <= rx_buf_we_i;
+      aln_tag_we_q <= rx_tag_we_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    aln_buf_waddr_q  <= rx_buf_waddr_i;
+    aln_buf_wdata_q  <= rx_buf_wdata_i;
+    aln_tag_waddr_q  <= rx_tag_waddr_i;
+    aln_tag_fields_q <= aln_tag_fields;
+  end
+
+  // --------------------------------------------------------------------------
   // Delay and tag RAMs
   // --------------------------------------------------------------------------
   wire [NL*ROW_W-1:0] aln_buf_rdata;
-  // The sender's epoch and the spare tag bits are kept in the RAM but not checked.
+  // The sender's epoch is kept in the RAM but not checked, and the spare bits are zero.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NL*EPC_TAG_W-1:0] aln_tag_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar lane;
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_ram
       localparam integer GROUP = (lane * EPC_TAG_COPIES) / NL;
@@ -171,9 +216,9 @@ module epc_align #(
           .ADDR_W(EPC_BUF_ADDR_W)
       ) u_buf_ram (
           .clk    (clk),
-          .we_i   (rx_buf_we_i[lane]),
-          .waddr_i(rx_buf_waddr_i[lane*EPC_BUF_ADDR_W+:EPC_BUF_ADDR_W]),
-          .wdata_i(rx_buf_wdata_i[lane*ROW_W+:ROW_W]),
+          .we_i   (aln_buf_we_q[lane]),
+          .waddr_i(aln_buf_waddr_q[lane*EPC_BUF_ADDR_W+:EPC_BUF_ADDR_W]),
+          .wdata_i(aln_buf_wdata_q[lane*ROW_W+:ROW_W]),
           .re_i   (aln_buf_re),
           .raddr_i(aln_buf_raddr),
           .rdata_o(aln_buf_rdata[lane*ROW_W+:ROW_W])
@@ -185,9 +230,9 @@ module epc_align #(
           .ADDR_W(EPC_TAG_ADDR_W)
       ) u_tag_ram (
           .clk    (clk),
-          .we_i   (rx_tag_we_i[lane]),
-          .waddr_i(rx_tag_waddr_i[lane*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
-          .wdata_i(rx_tag_wdata_i[lane*EPC_TAG_W+:EPC_TAG_W]),
+          .we_i   (aln_tag_we_q[lane]),
+          .waddr_i(aln_tag_waddr_q[lane*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
+          .wdata_i({{TAG_PAD_W{1'b0}}, aln_tag_fields_q[lane*TAG_FIELDS_W+:TAG_FIELDS_W]}),
           .re_i   (bxt_tag_re_i[GROUP]),
           .raddr_i(bxt_tag_raddr_i[GROUP*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
           .rdata_o(aln_tag_rdata[lane*EPC_TAG_W+:EPC_TAG_W])
