@@ -438,6 +438,7 @@ check in the cycle after a tag write still finds the slot invalid.
 The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
 and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not
 exist at a reduced size drop out of the down-halo word, which then carries zero in their place.
+The layout partition takes the lane count from ``ALIGN_LANES`` (24 unless given).
 
 3.6 Halo transmitter (``epc_halo_tx``)
 --------------------------------------

@@ -10,14 +10,19 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
 PNR_MACROS           = fakeregfile_128x64 fakeregfile_32x46
 PNR_DIE_SIDE         = 165
 
-# The register files' clock arrives well after the flops' clock, so hold
-# repair on their write pins runs into the flow's buffer limit in clock tree
-# synthesis. Smaller macro clusters (two within 30 um) reduce the violations
-# but do not clear them. A cluster size of one crashed the tree builder.
+# A reduced layout sets the lane count on the command line, for example
+# ALIGN_LANES=12, which keeps two register files per lane.
+ALIGN_LANES              ?= 24
+export VERILOG_TOP_PARAMS = LANES $(ALIGN_LANES)
+
+# Two register files within 30 um per clock leaf brought their clock closer
+# to the flops' than the default of four per leaf. A cluster size of one
+# crashed the tree builder.
 export CTS_ARGS      = -sink_clustering_enable -repair_clock_nets \
                        -macro_clustering_size 2 \
                        -macro_clustering_max_diameter 30
 
+# The payload write port ends at the aligner's write register.
 PNR_UNREGISTERED_IN  = cfg_cnt_clear_i*      1250 \
                        cfg_failover_clear_i  1250 \
                        rx_buf_we_i*          1750 \
