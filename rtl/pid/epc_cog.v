@@ -257,8 +257,9 @@ module epc_cog (
   // --------------------------------------------------------------------------
   // Output: sign, range and raw sum 0
   // --------------------------------------------------------------------------
-  // A cluster never gives +8 eighths, but a numerator that the cluster rules
-  // allow can, so the positive end is held at +7 rather than wrapping to -8.
+  // A qualified maximum stays within 6 eighths, but |N| = 8S gives +8 and
+  // numerators beyond the cluster rules give more, so the offsets are held
+  // to -8 and +7 rather than wrapped.
   reg [AXES*OFS_W-1:0] cog_pos_s5;
   reg [     QUO_W-1:0] cog_axis_mag_s5;
 
