@@ -130,12 +130,13 @@ proof passed and the target took 135 s on the machine under load from other work
      - ``epc_cfg_commit_checker``
    * - At most one lane per read point on the spare, latch set and clear rules including a clear
        in the evaluation cycle, a latch dropped at the first evaluation of a point in the other
-       bank when its lane moves between the banks, failover count two cycles after the latch
+       bank when its lane moves between the banks, an evaluation strobe that acts only right after
+       the point's own check offset, failover count two cycles after the latch
      - ``epc_align_failover`` (LANES=4)
      - abc pdr
      - proof
      - pass
-     - 58.0 s
+     - 20.1 s
      - ``epc_failover_checker``
    * - Count and prefix equal the saturating population counts for every input
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=8)
@@ -308,7 +309,7 @@ assumptions are listed in the following table.
        and a DELAY write comes only while not armed and free, as the register file enforces
    * - Failover
      - At most one point evaluates in a cycle, and the spare's frame passes the checks for at most
-       one logical lane, because it carries one lane ID
+       one logical lane, because it carries one lane ID. The check offset is free in every cycle
    * - APB
      - The requester follows APB4: a setup cycle before every access phase, address, control and
        data held until PREADY, and PENABLE low after it. The state inputs of the refusal rules are free

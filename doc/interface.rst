@@ -472,6 +472,11 @@ With failover enabled, the latch of an evaluated lane ``l`` at a point is set wh
   valid at the check cycle, it holds exactly the BX ID being read, its lane ID is ``l`` and its type
   is the one expected for ``l`` in the chip mode.
 
+A cycle at a point's evaluation offset evaluates nothing unless it follows that point's own check
+cycle. A BCR that restarts the timer in an evaluation cycle at another offset (section 5.1) cancels
+the evaluation, and the point then sets, drops and counts nothing for that crossing and keeps its
+latches until its next evaluation.
+
 The crossing that sets the latch is already read from the spare. While a latch is set and failover is
 enabled for the crossing, the point reads lane ``l`` from the spare lane of the crossing's bank and
 does not look at the primary. With failover disabled in the crossing's bank, every lane reads its

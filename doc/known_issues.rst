@@ -71,13 +71,6 @@ The following tests are marked as expected failures.
   the next BCR, every lane sent by a front end fails its BX check and every later crossing leaves
   degraded. In all three runs every frame that differs from the model is flagged degraded, and no
   frame leaves clean with a wrong BX ID or payload. The BCR part of every run matches the model.
-* ``test_failover_bcr_latch[ecal_bcr_error_main]``, ``test_failover_bcr_latch[ecal_keep_bx_main]``,
-  ``test_failover_bcr_latch[hcal_bcr_error_main]`` and ``test_failover_bcr_latch[hcal_keep_bx_main]``
-  fail. When a BCR restarts the timer in the main point's evaluation cycle, CNT_FAILOVER read two
-  cycles later is still 0, and the failover is counted only at a later evaluation (about 128
-  cycles later after a BCR error, 5 cycles after a BCR that keeps the BX ID). Every frame and the
-  final counts match the model. Section 7.3 places the evaluation, and the count, in that cycle,
-  and section 5.1 does not say whether a restart cancels it.
 
 4. Weaknesses
 =============
@@ -153,9 +146,19 @@ The following tests are marked as expected failures.
   whose restart falls on the natural phase 0, and once while a spare in hunt confirms its second
   frame. ``test_failover_bcr_latch.py`` aims BCR errors, one jumping the BX ID and one keeping
   it, with the restart one cycle before, in and after the evaluation in which each point latches
-  lane 0 onto a standby spare, in ECAL and HCAL mode, on one seed each. A FAILOVER_CLEAR in an
+  lane 0 onto a standby spare, in ECAL and HCAL mode, on one seed each. Four more BCR errors
+  restart the timer in one point's evaluation cycle at the evaluation offset of another point
+  (release phases 9, 8 and 1), with the BX ID jumping only. A FAILOVER_CLEAR in an
   evaluation cycle is run once per point and chip mode (main for a new latch in ECAL mode, each
   point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
+* A BCR that restarts the timer at the check offset of a halo point (offset 1 at RELEASE_PHASE 9,
+  offset 8 at RELEASE_PHASE 2) starts that check without the tag read that the timer makes in the
+  cycle before, unless the cycle before was the offset that precedes it anyway. Every lane then
+  fails there, where the model samples the slots as usual, so the evaluation in the next cycle can
+  latch a lane in the model and not in the chip. In ``test_failover_bcr_latch.py::ecal_left_eval_to_main``
+  the chip latched the left point about ten crossings after the model, at its next evaluation. Both
+  reads lie in the restart window and the latch is not counted, so no test sees the difference, but
+  a lane whose primary passes again before that evaluation would stay on its primary in the chip.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case each, in ECAL and selector mode. A commit while a spare is in hunt is run
   for a commit that moves no lane (ECAL mode), for one that moves SPARE away from the hunting spare

@@ -385,6 +385,10 @@ off the crossbar select lines.
 
 The latch logic sees only the lanes whose data the point uses (all for the main release, lane 0 for
 the left halo, lanes 0 to 15 and 17 for the down halo, none at the halo points in selector mode).
+It keeps one flop per point that is set when the check offset of the cycle before was the point's
+own, and an evaluation strobe without it changes no latch and counts nothing. A BCR restart can
+move an evaluation cycle to another offset or land on the evaluation offset of a point whose check
+was not made, and the flop keeps the registered checks of one point from being taken by another.
 The choice of every lane is registered with the point's other results, so the eight rows of a
 crossing all come from the source chosen at its evaluation. The three latch sets are flops of 24
 bits each, one hot or zero, cleared together by ``cfg_failover_clear`` with a latch set in the same

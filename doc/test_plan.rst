@@ -204,10 +204,11 @@ them.
    * - ``dv/tests/test_failover_bcr_latch.py``
      - BCR errors that jump or keep the BX ID, with the restart one cycle before, in and after the
        evaluation in which the left, down or main point latches lane 0 onto a standby spare, in
-       ECAL and HCAL mode. Every frame is compared with the model and the data as sent, the restart
-       and 32-crossing windows must be flagged at the pins, and the latch events, CNT_FAILOVER at the
-       end and two cycles after the evaluation, the lane counters and BCR_ERRORS are checked. The
-       four runs aimed at the main point are expected failures (known issues, section 3)
+       ECAL and HCAL mode, and BCR errors in the left, down or main point's evaluation cycle that
+       restart the timer at the evaluation offset of another point (release phases 9, 8 and 1).
+       Every frame is compared with the model and the data as sent, the restart and 32-crossing
+       windows must be flagged at the pins, and the latch events, CNT_FAILOVER at the end and two
+       cycles after the evaluation, the lane counters and BCR_ERRORS are checked
    * - ``dv/tests/test_hcal_lut_bcr.py``
      - HCAL match LUT accesses around 18 BCR errors that keep the BX ID and cut a crossing in timer
        phases 0 to 8, with every slot looked up in every block: wait states measured at the pins

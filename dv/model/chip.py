@@ -212,8 +212,13 @@ class ChipModel:
         """
         timeline = result.timeline
         bx, _ = timeline.point(point, check_cycle)
+
+        # a restart in the cycle after the check cancels the evaluation
+        following = check_cycle + 1
+        evaluated = (following >= timeline.cycles
+                     or timeline.offset[following] == CHECK_OFFSET[point] + 1)
         return release(point, check_cycle, bx, count & EPOCH_MASK, self.bank(count),
-                       result.traces, timeline.disturbed[check_cycle], failover)
+                       result.traces, timeline.disturbed[check_cycle], failover, evaluated)
 
     def frames_under(self, result: ChipResult, point: str, check_cycle: int,
                      count: int) -> List[OutFrame]:

@@ -606,12 +606,14 @@ class Failover:
     """Failover latches of every read point, one per logical lane.
 
     A point evaluates a crossing in the cycle after its check cycle, and only
-    the lanes whose data it uses. A FAILOVER_CLEAR completing in cycle ``t``
-    clears every latch on the edge that ends ``t``, so an evaluation in ``t``
-    still sees the old latches and a latch that it sets survives the clear.
-    An evaluation under another bank than the point's previous one first
-    drops the latch of every lane whose REMAP entry or spare lane differs
-    between the two banks.
+    the lanes whose data it uses. A restart that gives that cycle another
+    offset than the evaluation offset cancels the evaluation, and the crossing
+    is read with the latches as they stand. A FAILOVER_CLEAR completing in
+    cycle ``t`` clears every latch on the edge that ends ``t``, so an
+    evaluation in ``t`` still sees the old latches and a latch that it sets
+    survives the clear. An evaluation under another bank than the point's
+    previous one first drops the latch of every lane whose REMAP entry or
+    spare lane differs between the two banks.
     """
 
     def __init__(self, clears: Sequence[int] = ()):
@@ -641,6 +643,13 @@ class Failover:
         self.clear_after[point] = evaluation in self.clears
         self.last_evaluation[point] = evaluation
         return self.latched[point]
+
+    def held(self, point: str, cycle: int) -> List[bool]:
+        """Latches of ``point`` in a cycle whose evaluation was cancelled, left unchanged."""
+        last = self.last_evaluation[point]
+        if any(last < clear < cycle for clear in self.clears):
+            return [False] * NUM_LANES
+        return list(self.latched[point])
 
     def end(self, point: str, new_lane: Optional[int]) -> None:
         if self.clear_after[point]:
@@ -701,8 +710,12 @@ def _cover_failure(sample: Optional[Sample], trace: ReceiverTrace, check_cycle: 
 
 def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
             traces: Sequence[ReceiverTrace], disturbed: bool,
-            failover: Optional[Failover] = None) -> Release:
-    """Apply the release checks of one read point to the sampled slots."""
+            failover: Optional[Failover] = None, evaluated: bool = True) -> Release:
+    """Apply the release checks of one read point to the sampled slots.
+
+    ``evaluated`` is False when a restart cancelled the point's evaluation, so
+    no latch is set, dropped or counted for the crossing.
+    """
     types = expected_types(bank.chip_mode)
     consumed = set(consumed_lanes(point, bank.chip_mode))
     lanes = [[0] * PAYLOAD_WORDS for _ in range(NUM_LANES)]
@@ -715,10 +728,13 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
     latched = None
     spare_sample = None
     if failover is not None:
-        latched = failover.begin(point, check_cycle + 1, bank)
+        if evaluated:
+            latched = failover.begin(point, check_cycle + 1, bank)
+        else:
+            latched = failover.held(point, check_cycle + 1)
         if enabled:
             spare_sample = traces[bank.spare_lane].samples[point].get(check_cycle)
-    free = latched is not None and not any(latched)
+    free = evaluated and latched is not None and not any(latched)
     new_lane = None
 
     for lane in range(NUM_LANES):
@@ -751,7 +767,7 @@ def release(point: str, check_cycle: int, bx: int, epoch: int, bank: BankConfig,
             elif sample.tag.degraded:
                 fcov.hit("degraded/sender")
 
-    if failover is not None:
+    if failover is not None and evaluated:
         if new_lane is not None:
             latched[new_lane] = True
             fcov.hit(f"failover/{point}")

@@ -560,9 +560,9 @@ bind epc_align_failover epc_align_failover_checker #(
 ) u_align_failover_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .main_eval     (aln_main_eval_i),
-    .left_eval     (aln_left_eval_i),
-    .down_eval     (aln_down_eval_i),
+    .main_eval     (fov_main_eval),
+    .left_eval     (fov_left_eval),
+    .down_eval     (fov_down_eval),
     .enable        (aln_enable_i),
     .bank          (aln_bank_i),
     .moved         (aln_moved_i),

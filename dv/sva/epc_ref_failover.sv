@@ -10,6 +10,7 @@ module epc_ref_failover #(
     input  logic                aln_main_eval_i,
     input  logic                aln_left_eval_i,
     input  logic                aln_down_eval_i,
+    input  logic [         3:0] aln_check_offset_i,
     input  logic                aln_enable_i,
     input  logic                aln_bank_i,
     input  logic [   LANES-1:0] aln_moved_i,
@@ -28,13 +29,34 @@ module epc_ref_failover #(
 
   localparam int POINTS = 3;
   localparam logic [15:0] COUNT_MAX = 16'hFFFF;
+  localparam logic [3:0] MAIN_CHECK = 4'd0;
+  localparam logic [3:0] LEFT_CHECK = 4'd1;
+  localparam logic [3:0] DOWN_CHECK = 4'd8;
+  localparam logic [3:0] NO_CHECK = 4'd15;
 
   wire  [POINTS-1:0] eval = {aln_down_eval_i, aln_left_eval_i, aln_main_eval_i};
 
   // --------------------------------------------------------------------------
+  // Evaluations
+  // --------------------------------------------------------------------------
+  // A point evaluates only in the cycle after its own check cycle. An
+  // evaluation strobe after any other cycle shows the point's latches and
+  // changes nothing.
+  logic [       3:0] offset_q;
+  logic [POINTS-1:0] evaluating;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offset_q <= NO_CHECK;
+    else offset_q <= aln_check_offset_i;
+  end
+
+  assign evaluating = eval & {offset_q == DOWN_CHECK, offset_q == LEFT_CHECK,
+                              offset_q == MAIN_CHECK};
+
+  // --------------------------------------------------------------------------
   // Latches per point
   // --------------------------------------------------------------------------
-  logic [ LANES-1:0] latched_q                                                  [POINTS];
+  logic [ LANES-1:0] latched_q  [POINTS];
   logic [ LANES-1:0] latched;
   logic [POINTS-1:0] bank_q;
   logic              last_bank;
@@ -52,9 +74,9 @@ module epc_ref_failover #(
     end
 
     // the first evaluation in the other bank drops the latches of moved lanes
-    if (aln_bank_i != last_bank) latched = latched & ~aln_moved_i;
-    newly = (latched == '0 && aln_enable_i) ? aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i :
-        '0;
+    if (evaluating != '0 && aln_bank_i != last_bank) latched = latched & ~aln_moved_i;
+    newly = (evaluating != '0 && latched == '0 && aln_enable_i) ?
+        aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i : '0;
     newly_lane = 5'd0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (newly[lane]) newly_lane = aln_primary_lane_i[lane*5+:5];
@@ -68,7 +90,7 @@ module epc_ref_failover #(
       bank_q <= '0;
     end else begin
       for (int point = 0; point < POINTS; point++) begin
-        if (eval[point]) begin
+        if (evaluating[point]) begin
           latched_q[point] <= cfg_failover_clear_i ? newly : latched | newly;
           bank_q[point]    <= aln_bank_i;
         end else if (cfg_failover_clear_i) begin
@@ -99,7 +121,7 @@ module epc_ref_failover #(
       count_q   <= 2'b00;
     end else begin
       running_q <= 1'b1;
-      count_q   <= {count_q[0], aln_main_eval_i && newly != '0};
+      count_q   <= {count_q[0], evaluating[0] && newly != '0};
     end
   end
 

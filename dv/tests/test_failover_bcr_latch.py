@@ -37,14 +37,14 @@ MOVING_PHASES = (3, 4, 5, 6)
 # ----------------------------------------------------------------------------
 # Plan and run
 # ----------------------------------------------------------------------------
-def latch_plan(seed: int, mode: int) -> FailoverPlan:
+def latch_plan(seed: int, mode: int, phase: Optional[int] = None) -> FailoverPlan:
     """A standby spare and a release phase that no aimed restart meets at phase 0."""
     plan = failover_plan(seed, mode=mode, crossings=40, spare_idle=True)
     if mode == Mode.HCAL:
         plan.route = [[None] * hcal.SLOTS for _ in range(hcal.BLOCKS * hcal.QUADRANTS)]
         plan.hcal_lut = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
     rng = random.Random(seed)
-    phase = rng.choice(MOVING_PHASES)
+    phase = rng.choice(MOVING_PHASES) if phase is None else phase
     covering = [max(latency, plan.latencies[SPARE]) for latency in plan.latencies]
     plan.delay = delays_for(covering, plan.remap, phase, slack=rng.randrange(2))
     return plan
@@ -216,7 +216,10 @@ def before_restart(run: LatchRun, effect: int) -> List[str]:
 
 
 def latch_errors(run: LatchRun, effect: int) -> List[str]:
-    """One latch of lane 0 per point, made at DEATH wherever its evaluation came first."""
+    """One latch of lane 0 per point, made at DEATH wherever its evaluation came first.
+
+    A restart in the evaluation cycle cancels the evaluation, so the latch then comes later.
+    """
     errors = []
     restart = run.model_cycle(effect)
     for point in POINTS:
@@ -225,10 +228,10 @@ def latch_errors(run: LatchRun, effect: int) -> List[str]:
         evaluation = run.model_cycle(evaluation_cycle(run, point, DEATH))
         if len(events) != 1 or events[0][1:] != (0, run.plan.remap[0]):
             errors.append(f"{point}: latch events {events}")
-        elif evaluation <= restart and events[0][0] != evaluation:
+        elif evaluation < restart and events[0][0] != evaluation:
             errors.append(f"{point}: latched in model cycle {events[0][0]}, its evaluation of "
                           f"crossing {DEATH} was {evaluation}")
-        elif evaluation > restart and events[0][0] <= restart:
+        elif evaluation >= restart and events[0][0] <= restart:
             errors.append(f"{point}: latched in model cycle {events[0][0]} before the restart")
     if run.result.failover.drops:
         errors.append(f"drops {run.result.failover.drops}")
@@ -325,6 +328,18 @@ async def aimed_runs(dut, name: str, mode: int, point: str, keep_bx: bool):
     assert not errors, "\n".join(errors[:12])
 
 
+async def crossed_run(dut, name: str, mode: int, point: str, phase: int):
+    """A BCR error in ``point``'s evaluation cycle that restarts at another point's offset.
+
+    The restart cycle starts at offset ``(0 - phase) mod 10``. When that is the evaluation
+    offset of another point, the cycle before was not that point's check cycle, so no point
+    may evaluate in it.
+    """
+    seed = seed_of("test_failover_bcr_latch", name)
+    _, errors = await aimed_run(dut, latch_plan(seed, mode, phase), None, point, 0, False)
+    assert not errors, "\n".join(errors[:12])
+
+
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
@@ -400,6 +415,30 @@ async def hcal_keep_bx_main(dut):
     await aimed_runs(dut, "hcal_keep_bx_main", Mode.HCAL, "main", keep_bx=True)
 
 
+@cocotb.test()
+async def ecal_left_eval_to_main(dut):
+    """ECAL mode: a BCR error in the left point's evaluation cycle restarts at offset 1."""
+    await crossed_run(dut, "ecal_left_eval_to_main", Mode.ECAL, "left", phase=9)
+
+
+@cocotb.test()
+async def hcal_down_eval_to_main(dut):
+    """HCAL mode: a BCR error in the down point's evaluation cycle restarts at offset 1."""
+    await crossed_run(dut, "hcal_down_eval_to_main", Mode.HCAL, "down", phase=9)
+
+
+@cocotb.test()
+async def ecal_main_eval_to_left(dut):
+    """ECAL mode: a BCR error in the main point's evaluation cycle restarts at offset 2."""
+    await crossed_run(dut, "ecal_main_eval_to_left", Mode.ECAL, "main", phase=8)
+
+
+@cocotb.test()
+async def ecal_left_eval_to_down(dut):
+    """ECAL mode: a BCR error in the left point's evaluation cycle restarts at offset 9."""
+    await crossed_run(dut, "ecal_left_eval_to_down", Mode.ECAL, "left", phase=1)
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
@@ -416,13 +455,13 @@ TESTS = [
     "hcal_keep_bx_left",
     "hcal_keep_bx_down",
     "hcal_keep_bx_main",
+    "ecal_left_eval_to_main",
+    "hcal_down_eval_to_main",
+    "ecal_main_eval_to_left",
+    "ecal_left_eval_to_down",
 ]
-KNOWN = {name: pytest.mark.xfail(reason="main latch not counted in a restart cycle")
-         for name in ("ecal_bcr_error_main", "ecal_keep_bx_main", "hcal_bcr_error_main",
-                      "hcal_keep_bx_main")}
 
 
-@pytest.mark.parametrize("testcase", [pytest.param(name, marks=KNOWN[name]) if name in KNOWN
-                                      else name for name in TESTS])
+@pytest.mark.parametrize("testcase", TESTS)
 def test_failover_bcr_latch(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)

@@ -369,6 +369,7 @@ module epc_align #(
       .aln_main_eval_i     (aln_at_main_select),
       .aln_left_eval_i     (aln_at_left_select),
       .aln_down_eval_i     (aln_at_down_select),
+      .aln_check_offset_i  (aln_check_offset),
       .aln_enable_i        (aln_check_failover),
       .aln_bank_i          (aln_check_bank),
       .aln_moved_i         (aln_moved),

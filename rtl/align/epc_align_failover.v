@@ -11,6 +11,7 @@ module epc_align_failover #(
     input  wire                aln_main_eval_i,
     input  wire                aln_left_eval_i,
     input  wire                aln_down_eval_i,
+    input  wire [         3:0] aln_check_offset_i,
     // checks of the point being evaluated
     input  wire                aln_enable_i,
     input  wire                aln_bank_i,
@@ -31,6 +32,36 @@ module epc_align_failover #(
 
   localparam integer SEL_W = EPC_LANE_IDX_W;
 
+  localparam [EPC_PHASE_W-1:0] OFS_MAIN_CHECK = EPC_OFS_MAIN_CHECK[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_LEFT_CHECK = EPC_OFS_LEFT_CHECK[EPC_PHASE_W-1:0];
+  localparam [EPC_PHASE_W-1:0] OFS_DOWN_CHECK = EPC_OFS_DOWN_CHECK[EPC_PHASE_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Evaluations
+  // --------------------------------------------------------------------------
+  // A BCR restart in an evaluation cycle moves it to another offset, and the
+  // restart cycle can land on the evaluation offset of a point that made no
+  // check just before. A point therefore acts only right after its own check.
+  reg fov_main_checked_q;
+  reg fov_left_checked_q;
+  reg fov_down_checked_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fov_main_checked_q <= 1'b0;
+      fov_left_checked_q <= 1'b0;
+      fov_down_checked_q <= 1'b0;
+    end else begin
+      fov_main_checked_q <= (aln_check_offset_i == OFS_MAIN_CHECK);
+      fov_left_checked_q <= (aln_check_offset_i == OFS_LEFT_CHECK);
+      fov_down_checked_q <= (aln_check_offset_i == OFS_DOWN_CHECK);
+    end
+  end
+
+  wire fov_main_eval = aln_main_eval_i & fov_main_checked_q;
+  wire fov_left_eval = aln_left_eval_i & fov_left_checked_q;
+  wire fov_down_eval = aln_down_eval_i & fov_down_checked_q;
+
   // --------------------------------------------------------------------------
   // Latches of the evaluated point
   // --------------------------------------------------------------------------
@@ -46,7 +77,7 @@ module epc_align_failover #(
                                  aln_down_eval_i ? fov_down_q : fov_main_q;
   wire fov_last_bank = aln_left_eval_i ? fov_left_bank_q :
                        aln_down_eval_i ? fov_down_bank_q : fov_main_bank_q;
-  wire fov_eval = aln_main_eval_i | aln_left_eval_i | aln_down_eval_i;
+  wire fov_eval = fov_main_eval | fov_left_eval | fov_down_eval;
 
   // The first evaluation of a point in the other bank drops the latch of a
   // lane whose REMAP entry or spare lane differs between the banks, because
@@ -76,19 +107,19 @@ module epc_align_failover #(
       fov_left_bank_q <= 1'b0;
       fov_down_bank_q <= 1'b0;
     end else begin
-      fov_main_q <= ((aln_main_eval_i ? fov_held : fov_main_q) & fov_keep) |
-                    (fov_set & {LANES{aln_main_eval_i}});
-      fov_left_q <= ((aln_left_eval_i ? fov_held : fov_left_q) & fov_keep) |
-                    (fov_set & {LANES{aln_left_eval_i}});
-      fov_down_q <= ((aln_down_eval_i ? fov_held : fov_down_q) & fov_keep) |
-                    (fov_set & {LANES{aln_down_eval_i}});
-      if (aln_main_eval_i) begin
+      fov_main_q <= ((fov_main_eval ? fov_held : fov_main_q) & fov_keep) |
+                    (fov_set & {LANES{fov_main_eval}});
+      fov_left_q <= ((fov_left_eval ? fov_held : fov_left_q) & fov_keep) |
+                    (fov_set & {LANES{fov_left_eval}});
+      fov_down_q <= ((fov_down_eval ? fov_held : fov_down_q) & fov_keep) |
+                    (fov_set & {LANES{fov_down_eval}});
+      if (fov_main_eval) begin
         fov_main_bank_q <= aln_bank_i;
       end
-      if (aln_left_eval_i) begin
+      if (fov_left_eval) begin
         fov_left_bank_q <= aln_bank_i;
       end
-      if (aln_down_eval_i) begin
+      if (fov_down_eval) begin
         fov_down_bank_q <= aln_bank_i;
       end
     end

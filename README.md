@@ -172,12 +172,11 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   payload of its maxima and candidate frames is not defined, and frames near the cut can be left
   out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
   every such frame as degraded or missing.
-* Eight runs are expected failures. A BCR error that repeats the BX ID just ended puts two frames
-  into one slot and stops a run on a bound checker, an ORBIT_LEN write below the present BX ID
+* Four runs are expected failures. A BCR error that repeats the BX ID just ended puts two frames
+  into one slot and stops a run on a bound checker, and an ORBIT_LEN write below the present BX ID
   that completes at schedule offset 8 makes the BX timer wrap one crossing late, so every crossing
-  is degraded until the next BCR, and a BCR in the main read point's evaluation cycle delays the
-  CNT_FAILOVER count. In the runs that complete, every frame that differs from the model is flagged
-  degraded. The repeated-BX run stops before its frames are compared.
+  is degraded until the next BCR. In the runs that complete, every frame that differs from the model
+  is flagged degraded. The repeated-BX run stops before its frames are compared.
 * Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
   spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
   every crossing until FAILOVER_CLEAR.
