@@ -71,7 +71,9 @@ table. The times are wall-clock seconds on the shared eight-core machine while o
 so they are upper figures. The whole target took 91 s in that run and between 96 s and 109 s in
 two later ones, with 71 s of processor time. The two commit rows come from a later run with
 ``FORMAL_JOBS=2``, after the epoch ring fill and the second commit proof were added, in which every
-proof passed and the target took 135 s on the machine under load from other work.
+proof passed and the target took 135 s on the machine under load from other work. The failover
+row and its cover come from ``run.py failover_latches failover_reaches_held`` with two jobs, after
+the evaluation strobes were tied to the check offset, and the rest of the target was not run then.
 
 .. list-table::
    :header-rows: 1
@@ -230,9 +232,9 @@ counted from the reset cycle as step 0. With two covers in a harness, both steps
      - A latch set at a main evaluation is held at a later one without the spare passing, and the
        failover count of the primary lane is 1
      - 10
-     - 3
+     - 4
      - pass
-     - 0.8 s
+     - 2.0 s
    * - ``topn_reaches_fourth``
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=13)
      - The last input is the fourth one set, so the count saturates only at the last prefix
