@@ -167,10 +167,10 @@ The following tests are marked as expected failures.
   has none), map a healthy lane onto the spare, or swap two healthy lanes. Every REMAP commit fires
   while the spare confirms its first frame, never in hunt proper, and none moves a lane that is
   already latched.
-* ``FailoverRun.write_bank`` of the failover tests rewrites only the HCAL match LUT rows that differ
-  from the active bank, so an HCAL commit with a non-empty LUT would leave the new bank's LUT
-  empty where the model holds the full table. The HCAL commit tests of ``test_failover_commit.py``
-  use empty tables, and ``test_remap_hunting_spare.py`` writes all 512 rows.
+* The HCAL commits of ``test_failover.py::spare_changed_by_commit`` and ``test_failover_more.py``
+  run with empty routes and match LUTs, so a crossing computed under the wrong bank's HCAL tables
+  is not seen there. ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its
+  commit, and ``test_remap_hunting_spare.py`` writes full random tables.
 * The top-n selector is 119,606 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   is laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at

@@ -184,7 +184,10 @@ them.
        latched lane whose primary is back to a lane that carries a newly failed lane, REMAP giving
        a latched lane a new primary and freeing the spare for a later failure, and REMAP making
        the spare lane the primary with the dead link named as SPARE, each with the expected source,
-       degraded bit and CNT_FAILOVER at every read point
+       degraded bit and CNT_FAILOVER at every read point. The three HCAL runs route slot 0 of every
+       block quadrant and give each bank match LUT rows of its own that the crossings around the
+       commit read, and rows that both banks hold alike that later crossings read, so a crossing
+       computed under the other bank or a row left unwritten in the new bank shows at the pins
    * - ``dv/tests/test_failover_more.py``
      - Failover cases against the chip model and the data as sent, with the latch events and
        CNT_FAILOVER expected at every read point: FAILOVER_CLEAR in the first evaluation of a new

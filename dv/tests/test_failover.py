@@ -99,6 +99,11 @@ class FailoverRun(LanePath):
         self.commits: List[Tuple[int, int, BankConfig]] = []
         self.failover_counts: List[int] = []
 
+        # HCAL match LUT held by the shadow and the active bank, zero after reset
+        empty = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
+        self.shadow_lut = empty
+        self.active_lut = empty
+
     # ------------------------------------------------------------------------
     # Senders
     # ------------------------------------------------------------------------
@@ -189,7 +194,13 @@ class FailoverRun(LanePath):
         await self.write_bank(self.bank())
 
     async def write_bank(self, bank: BankConfig, previous: Optional[BankConfig] = None):
-        """Mode, spare and HCAL tables of a bank, where they differ from ``previous``."""
+        """Mode, spare and HCAL tables of a bank into the shadow bank.
+
+        The other banked registers are written only when ``previous`` is given, since the
+        shadow bank still holds the reset values before the first commit. Every match LUT
+        row that differs from what the shadow bank holds is written, and the bank is taken
+        as committed before the next call.
+        """
         env, regs = self.env, self.regs
         mode = (bank.chip_mode | bank.cluster3 << regs.BK_MODE_CLUSTER_3X3_SHIFT
                 | bank.erase << regs.BK_MODE_ERASE_SHIFT
@@ -215,17 +226,18 @@ class FailoverRun(LanePath):
             # the other bank still holds the reset remap
             for lane in range(NUM_LANES):
                 await env.write(self.shadow(regs.BK_REMAP0) + 4 * lane, bank.remap[lane])
-        if bank.chip_mode != Mode.HCAL:
-            return
-        for index, entries in enumerate(bank.route):
-            await env.write(self.shadow(regs.BK_ROUTE0) + 4 * index, hcal.route_word(entries))
-        # rows read as zero after reset until written
-        for slot in range(hcal.SLOTS):
-            for row in range(hcal.LUT_ROWS):
-                before = previous.hcal_lut[slot][row] if previous is not None else 0
-                if before != bank.hcal_lut[slot][row]:
-                    await env.write(hcal.lut_address(regs.HLUT_SHADOW_BASE, slot, row),
-                                    bank.hcal_lut[slot][row])
+        held = self.shadow_lut
+        if bank.chip_mode == Mode.HCAL:
+            for index, entries in enumerate(bank.route):
+                await env.write(self.shadow(regs.BK_ROUTE0) + 4 * index,
+                                hcal.route_word(entries))
+            for slot in range(hcal.SLOTS):
+                for row in range(hcal.LUT_ROWS):
+                    if held[slot][row] != bank.hcal_lut[slot][row]:
+                        await env.write(hcal.lut_address(regs.HLUT_SHADOW_BASE, slot, row),
+                                        bank.hcal_lut[slot][row])
+            held = [list(rows) for rows in bank.hcal_lut]
+        self.shadow_lut, self.active_lut = self.active_lut, held
 
     def schedule_cycle(self, crossing: int) -> int:
         """Environment cycle at offset 0 of the schedule crossing ``crossing``."""

@@ -1,14 +1,14 @@
 # ============================================================================
 # test_remap_hunting_spare.py : REMAP commits while the spare hunts
 # ============================================================================
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 from typing import Dict, Iterable, List, Optional, Set, Tuple
 
 import cocotb
 import pytest
 
 import sim
-from model import cluster, frames, hcal
+from model import cluster, frames
 from model.chip import down_payload
 from model.config import BankConfig
 from model.frames import FrameType, Mode, OutLane
@@ -188,19 +188,6 @@ async def read_status(run: FailoverRun, lanes: Iterable[int] = (),
 # ----------------------------------------------------------------------------
 # Run
 # ----------------------------------------------------------------------------
-class HuntRun(FailoverRun):
-    """FailoverRun whose second bank gets the whole HCAL match LUT."""
-
-    async def write_bank(self, bank, previous=None):
-        # The shadow bank of the second commit still holds the reset match LUT,
-        # so every nonzero row is written and not only the rows that differ from
-        # the active bank.
-        if previous is not None:
-            empty = [[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)]
-            previous = replace(previous, hcal_lut=empty)
-        await super().write_bank(bank, previous)
-
-
 async def hunting_commit(dut, name: str, mode: int, arrange) -> None:
     """Lane 0 dies, its sender moves to a spare in hunt, and a REMAP commit fires then.
 
@@ -211,7 +198,7 @@ async def hunting_commit(dut, name: str, mode: int, arrange) -> None:
     death = DEATH_AT[mode]
     crossings = death + TAIL
     plan = failover_plan(seed_of(MODULE, name), mode=mode, crossings=crossings)
-    run = HuntRun(dut, plan)
+    run = FailoverRun(dut, plan)
     change = death + 1
     written = death + 3
     run.kill(FAILED, death)
