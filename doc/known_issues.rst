@@ -152,13 +152,16 @@ The following tests are marked as expected failures.
   evaluation cycle is run once per point and chip mode (main for a new latch in ECAL mode, each
   point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
 * A BCR that restarts the timer at the check offset of a halo point (offset 1 at RELEASE_PHASE 9,
-  offset 8 at RELEASE_PHASE 2) starts that check without the tag read that the timer makes in the
-  cycle before, unless the cycle before was the offset that precedes it anyway. Every lane then
-  fails there, where the model samples the slots as usual, so the evaluation in the next cycle can
-  latch a lane in the model and not in the chip. In ``test_failover_bcr_latch.py::ecal_left_eval_to_main``
-  the chip latched the left point about ten crossings after the model, at its next evaluation. Both
-  reads lie in the restart window and the latch is not counted, so no test sees the difference, but
-  a lane whose primary passes again before that evaluation would stay on its primary in the chip.
+  offset 8 at RELEASE_PHASE 2) makes that check without the tag read that the timer issues in the
+  cycle before, except when the old timeline was at the preceding offset anyway. Every lane then
+  fails the check in the chip, where the model samples the slots as usual, so the evaluation in the
+  next cycle can set a latch in the model and not in the chip. In a local run of
+  ``ecal_left_eval_to_main`` of ``test_failover_bcr_latch.py`` with the latch flops probed, the
+  chip set the left point's latch about ten crossings after the model, at its next evaluation. The
+  down point case follows from the timer's tag schedule and was not run. The reads lie in the
+  restart window and halo latches are not counted, so no test sees the difference, but a lane whose
+  primary passes again before the next evaluation would stay on its primary in the chip and on the
+  spare in the model.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case each, in ECAL and selector mode. A commit while a spare is in hunt is run
   for a commit that moves no lane (ECAL mode), for one that moves SPARE away from the hunting spare
