@@ -65,13 +65,6 @@ The following tests are marked as expected failures.
   the next BCR, every lane sent by a front end fails its BX check and every later crossing leaves
   degraded. In all three runs every frame that differs from the model is flagged degraded, and no
   frame leaves clean with a wrong BX ID or payload. The BCR part of every run matches the model.
-* ``test_failover_bcr_latch[ecal_bcr_error_main]``, ``test_failover_bcr_latch[ecal_keep_bx_main]``,
-  ``test_failover_bcr_latch[hcal_bcr_error_main]`` and ``test_failover_bcr_latch[hcal_keep_bx_main]``
-  fail. When a BCR restarts the timer in the main point's evaluation cycle, CNT_FAILOVER read two
-  cycles later is still 0, and the failover is counted only at a later evaluation (about 128
-  cycles later after a BCR error, 5 cycles after a BCR that keeps the BX ID). Every frame and the
-  final counts match the model. Section 7.3 places the evaluation, and the count, in that cycle,
-  and section 5.1 does not say whether a restart cancels it.
 * ``test_restart_same_bx[phase1_latency0]``, ``test_restart_same_bx[phase3_latency0]``,
   ``test_restart_same_bx[phase4_latency0]``, ``test_restart_same_bx[phase5_latency0]``,
   ``test_restart_same_bx[phase6_latency0]``, ``test_restart_same_bx[phase7_latency0]``,
@@ -172,9 +165,22 @@ The following tests are marked as expected failures.
   whose restart falls on the natural phase 0, and once while a spare in hunt confirms its second
   frame. ``test_failover_bcr_latch.py`` aims BCR errors, one jumping the BX ID and one keeping
   it, with the restart one cycle before, in and after the evaluation in which each point latches
-  lane 0 onto a standby spare, in ECAL and HCAL mode, on one seed each. A FAILOVER_CLEAR in an
+  lane 0 onto a standby spare, in ECAL and HCAL mode, on one seed each. Four more BCR errors
+  restart the timer in one point's evaluation cycle at the evaluation offset of another point
+  (release phases 9, 8 and 1), with the BX ID jumping only. A FAILOVER_CLEAR in an
   evaluation cycle is run once per point and chip mode (main for a new latch in ECAL mode, each
   point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
+* A BCR that restarts the timer at the check offset of a halo point (offset 1 at RELEASE_PHASE 9,
+  offset 8 at RELEASE_PHASE 2) makes that check without the tag read that the timer issues in the
+  cycle before, except when the old timeline was at the preceding offset anyway. Every lane then
+  fails the check in the chip, where the model samples the slots as usual, so the evaluation in the
+  next cycle can set a latch in the model and not in the chip. In a local run of
+  ``ecal_left_eval_to_main`` of ``test_failover_bcr_latch.py`` with the latch flops probed, the
+  chip set the left point's latch about ten crossings after the model, at its next evaluation. The
+  down point case follows from the timer's tag schedule and was not run. The reads lie in the
+  restart window and halo latches are not counted, so no test sees the difference, but a lane whose
+  primary passes again before the next evaluation would stay on its primary in the chip and on the
+  spare in the model.
 * The commits that move a latched lane are tested with spares locked on standby frames, in HCAL mode
   and, for one REMAP case each, in ECAL and selector mode. A commit while a spare is in hunt is run
   for a commit that moves no lane (ECAL mode), for one that moves SPARE away from the hunting spare
@@ -183,10 +189,10 @@ The following tests are marked as expected failures.
   has none), map a healthy lane onto the spare, or swap two healthy lanes. Every REMAP commit fires
   while the spare confirms its first frame, never in hunt proper, and none moves a lane that is
   already latched.
-* ``FailoverRun.write_bank`` of the failover tests rewrites only the HCAL match LUT rows that differ
-  from the active bank, so an HCAL commit with a non-empty LUT would leave the new bank's LUT
-  empty where the model holds the full table. The HCAL commit tests of ``test_failover_commit.py``
-  use empty tables, and ``test_remap_hunting_spare.py`` writes all 512 rows.
+* The HCAL commits of ``test_failover.py::spare_changed_by_commit`` and ``test_failover_more.py``
+  run with empty routes and match LUTs, so a crossing computed under the wrong bank's HCAL tables
+  is not seen there. ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its
+  commit, and ``test_remap_hunting_spare.py`` writes full random tables.
 * The top-n selector is 119,606 cells in ``make synth``, about three times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
   is laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at

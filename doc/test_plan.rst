@@ -185,7 +185,10 @@ them.
        latched lane whose primary is back to a lane that carries a newly failed lane, REMAP giving
        a latched lane a new primary and freeing the spare for a later failure, and REMAP making
        the spare lane the primary with the dead link named as SPARE, each with the expected source,
-       degraded bit and CNT_FAILOVER at every read point
+       degraded bit and CNT_FAILOVER at every read point. The three HCAL runs route slot 0 of every
+       block quadrant and give each bank match LUT rows of its own that the crossings around the
+       commit read, and rows that both banks hold alike that later crossings read, so a crossing
+       computed under the other bank or a row left unwritten in the new bank shows at the pins
    * - ``dv/tests/test_failover_more.py``
      - Failover cases against the chip model and the data as sent, with the latch events and
        CNT_FAILOVER expected at every read point: FAILOVER_CLEAR in the first evaluation of a new
@@ -205,10 +208,11 @@ them.
    * - ``dv/tests/test_failover_bcr_latch.py``
      - BCR errors that jump or keep the BX ID, with the restart one cycle before, in and after the
        evaluation in which the left, down or main point latches lane 0 onto a standby spare, in
-       ECAL and HCAL mode. Every frame is compared with the model and the data as sent, the restart
-       and 32-crossing windows must be flagged at the pins, and the latch events, CNT_FAILOVER at the
-       end and two cycles after the evaluation, the lane counters and BCR_ERRORS are checked. The
-       four runs aimed at the main point are expected failures (known issues, section 3)
+       ECAL and HCAL mode, and BCR errors in the left, down or main point's evaluation cycle that
+       restart the timer at the evaluation offset of another point (release phases 9, 8 and 1).
+       Every frame is compared with the model and the data as sent, the restart and 32-crossing
+       windows must be flagged at the pins, and the latch events, CNT_FAILOVER at the end and two
+       cycles after the evaluation, the lane counters and BCR_ERRORS are checked
    * - ``dv/tests/test_hcal_lut_bcr.py``
      - HCAL match LUT accesses around 18 BCR errors that keep the BX ID and cut a crossing in timer
        phases 0 to 8, with every slot looked up in every block: wait states measured at the pins
