@@ -45,6 +45,13 @@ SIZES = {
     "cfg_growth": 1200,
 }
 
+# Units that later features add draw at the first release's rate of rows per
+# size, and never fewer than MIN_ROWS, with the line count of their file when
+# its own tests first passed.
+LATER_SIZES = {
+    "cog":         295,
+}
+
 CFG_FILES = ["rtl/cfg/epc_cfg.v", "rtl/cfg/epc_cfg_apb.v", "rtl/cfg/epc_cfg_bank.v",
              "rtl/cfg/epc_cfg_commit.v", "rtl/cfg/epc_cfg_setup.v"]
 FILES = {
@@ -64,6 +71,7 @@ FILES = {
     "monitor":    ["rtl/spy/epc_monitor.v", "rtl/spy/epc_monitor_popcount.v"],
     "failover":   ["rtl/align/epc_align_failover.v"],
     "cfg_growth": CFG_FILES,
+    "cog":        ["rtl/pid/epc_cog.v"],
 }
 
 # Every unit of GROUPS holds at least MIN_ROWS rows. A unit below that after
@@ -85,6 +93,7 @@ GROUPS = {
     "cfg":      CFG_FILES,
     "spy":      FILES["spy"],
     "monitor":  FILES["monitor"],
+    "cog":      FILES["cog"],
 }
 
 # first catching test of each unit, changed per row only when a run needs it
@@ -105,6 +114,7 @@ TESTS = {
     "monitor":    "dv/tests/test_monitor.py::test_monitor[counts_over_random_crossings]",
     "failover":   "dv/tests/test_failover.py::test_failover[link_dies_mid_run]",
     "cfg_growth": "dv/tests/test_registers.py::test_registers[bank_views]",
+    "cog":        "dv/unit/cog/test_cog_unit.py::test_cog_unit[divider_sweep]",
 }
 
 # ----------------------------------------------------------------------------
@@ -222,6 +232,8 @@ def shares() -> dict:
     spare = TOTAL - sum(counts.values())
     for unit in sorted(exact, key=lambda unit: exact[unit] - counts[unit], reverse=True)[:spare]:
         counts[unit] += 1
+    for unit, size in LATER_SIZES.items():
+        counts[unit] = max(MIN_ROWS, round(TOTAL * size / total))
     return counts
 
 

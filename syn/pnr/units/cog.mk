@@ -1,0 +1,7 @@
+# ============================================================================
+# cog.mk : position refinement partition
+# ============================================================================
+export DESIGN_NAME   = epc_cog
+export VERILOG_FILES = $(REPO_HOME)/rtl/pid/epc_cog.v
+PNR_MACROS           =
+PNR_DIE_SIDE         = 45
