@@ -44,6 +44,11 @@ MODE_SELECTOR = 2
 FLAG_PHOTON = 1
 FLAG_ELECTRON = 2
 
+POS_LSB = 18
+OFFSET_MASK = 0xF
+NUMERATOR_2X2 = 4
+NUMERATOR_3X3 = 8
+
 
 @dataclass
 class ClusterResult:
@@ -52,6 +57,7 @@ class ClusterResult:
     max_words: List[int]
     unerased_words: List[int]
     parity_error: bool
+    offsets: List[tuple] = field(default_factory=list)
     parity_addresses: List[int] = field(default_factory=list)
     combined: List[hcal.Combination] = field(default_factory=list)
 
@@ -200,6 +206,68 @@ def local_maxima(towers: np.ndarray, join_right: np.ndarray, join_up: np.ndarray
 
 
 # ----------------------------------------------------------------------------
+# Position refinement
+# ----------------------------------------------------------------------------
+def position_terms(towers: np.ndarray, join_right: np.ndarray, join_up: np.ndarray,
+                   cluster3: int = 0):
+    """Raw sum and signed column and row differences for every anchor or center.
+
+    In 2x2 mode dx is E(column c+1) - E(column c), in 3x3 mode E(column c+1)
+    - E(column c-1), each over the included towers only, and dy likewise for
+    the rows. The raw sum is never saturated.
+    """
+    frame = _padded(towers, IMAGE_ROWS, IMAGE_COLS)
+    every = np.ones_like(join_right)
+    if cluster3:
+        parts = [(0, 0, every)] + [(d_row, d_col, include)
+                                   for d_row, d_col, include, _ in
+                                   neighbours_3x3(join_right, join_up)]
+        weight = {-1: -1, 0: 0, 1: 1}
+    else:
+        parts = [(0, 0, every), (0, 1, join_right), (1, 0, join_up),
+                 (1, 1, join_right & join_up)]
+        weight = {0: -1, 1: 1}
+
+    raw = np.zeros((ROWS, COLS), dtype=np.int64)
+    dx = np.zeros((ROWS, COLS), dtype=np.int64)
+    dy = np.zeros((ROWS, COLS), dtype=np.int64)
+    for d_row, d_col, include in parts:
+        values = _shift(frame, d_row, d_col) * include
+        raw += values
+        dx += weight[d_col] * values
+        dy += weight[d_row] * values
+    return raw, dx, dy
+
+
+def offset(numerator: int, raw: int) -> int:
+    """numerator / raw to the nearest integer, halves away from zero, 0 for raw 0."""
+    numerator, raw = int(numerator), int(raw)
+    if raw <= 0:
+        return 0
+    magnitude = (2 * abs(numerator) + raw) // (2 * raw)
+    return magnitude if numerator >= 0 else -magnitude
+
+
+def numerator_scale(cluster3: int) -> int:
+    return NUMERATOR_3X3 if cluster3 else NUMERATOR_2X2
+
+
+def position_field(x: int, y: int) -> int:
+    """Bits 7:0 of the offsets, {Y[3:0], X[3:0]}."""
+    return (y & OFFSET_MASK) << 4 | (x & OFFSET_MASK)
+
+
+def signed_offset(value: int) -> int:
+    value &= OFFSET_MASK
+    return value - 16 if value & 0x8 else value
+
+
+def offsets_of(word: int):
+    """(X, Y) of a maxima word."""
+    return signed_offset(word >> POS_LSB), signed_offset(word >> (POS_LSB + 4))
+
+
+# ----------------------------------------------------------------------------
 # Block maxima
 # ----------------------------------------------------------------------------
 def block_of(column: int, row: int) -> int:
@@ -263,8 +331,9 @@ def lut_address(anchor, polarity: int, preshower: np.ndarray, bipad: np.ndarray)
     return (match_bits << 4) | ps_bits
 
 
-def max_word(et: int, address: int, flags: int) -> int:
-    return (et & 0x3FF) | ((address & 0x3F) << 10) | ((flags & 0x3) << 16)
+def max_word(et: int, address: int, flags: int, position: int = 0) -> int:
+    return ((et & 0x3FF) | ((address & 0x3F) << 10) | ((flags & 0x3) << 16)
+            | ((position & 0xFF) << POS_LSB))
 
 
 # ----------------------------------------------------------------------------
@@ -287,6 +356,19 @@ def crossing_result(released: List[List[int]], bank: BankConfig) -> Optional[Clu
         qualified = np.ones((ROWS, COLS), dtype=bool)
     maxima = block_maxima(et, qualified)
 
+    # offsets of every maximum, zero for a block without a qualified candidate
+    raw, dx, dy = position_terms(towers, join_right, join_up, bank.cluster3)
+    scale = numerator_scale(bank.cluster3)
+    offsets = []
+    for block, (_, address) in enumerate(maxima):
+        column, row = tower_of(block, address)
+        if qualified[row, column]:
+            offsets.append((offset(scale * dx[row, column], raw[row, column]),
+                            offset(scale * dy[row, column], raw[row, column])))
+        else:
+            offsets.append((0, 0))
+    positions = [position_field(x, y) for x, y in offsets]
+
     ecal = bank.chip_mode == MODE_ECAL
     preshower, bipad = preshower_image(released) if ecal else (None, None)
 
@@ -302,24 +384,31 @@ def crossing_result(released: List[List[int]], bank: BankConfig) -> Optional[Clu
             else:
                 flags = bank.pid_lut[entry] & 0x3
 
-        unerased_words.append(max_word(block_et, address, flags))
+        unerased_words.append(max_word(block_et, address, flags, positions[block]))
         erased = ecal and bank.erase and flags == 0
-        max_words.append(max_word(0 if erased else block_et, address, flags))
+        if erased:
+            max_words.append(max_word(0, address, flags))
+        else:
+            max_words.append(max_word(block_et, address, flags, positions[block]))
 
+    # the combiner replaces bits 17:0 only
     combined = []
     if bank.chip_mode == MODE_HCAL:
         combined = hcal.combine(maxima, released, bank)
-        max_words = [max_word(outcome.et, address, outcome.flags)
-                     for outcome, (_, address) in zip(combined, maxima)]
+        max_words = [max_word(outcome.et, address, outcome.flags, position)
+                     for outcome, (_, address), position in zip(combined, maxima, positions)]
         unerased_words = list(max_words)
 
     result = ClusterResult(max_words=max_words,
                            unerased_words=unerased_words,
                            parity_error=bool(parity_addresses) or any(o.parity for o in combined),
+                           offsets=offsets,
                            parity_addresses=parity_addresses,
                            combined=combined)
     if fcov.enabled():
         _cover(bank, result, join_right, join_up)
+        _cover_positions(bank, result, towers, maxima, qualified, (raw, dx, dy),
+                         join_right, join_up)
     return result
 
 
@@ -340,3 +429,53 @@ def _cover(bank: BankConfig, result: ClusterResult, join_right: np.ndarray,
         for read in outcome.parity:
             fcov.hit(f"parity/hcal{read.slot}")
             fcov.hit("degraded/hcal_parity")
+
+
+def _cover_positions(bank: BankConfig, result: ClusterResult, towers: np.ndarray, maxima,
+                     qualified: np.ndarray, terms, join_right: np.ndarray,
+                     join_up: np.ndarray) -> None:
+    raw, dx, dy = terms
+    scale = numerator_scale(bank.cluster3)
+    mode = "ecal" if bank.chip_mode == MODE_ECAL else "hcal"
+    every = np.ones_like(join_right)
+    full_raw, _, _ = position_terms(towers, every, every, bank.cluster3)
+    own = towers.copy()
+    own[ROWS, :] = 0
+    own[:, COLS] = 0
+    own_raw, _, _ = position_terms(own, join_right, join_up, bank.cluster3)
+    if bank.cluster3:
+        _, _, saturated = sums_3x3(towers, join_right, join_up)
+    else:
+        _, saturated = sums_2x2(towers, join_right, join_up)
+    edge = 6 if bank.cluster3 else 4
+
+    for block, (block_et, address) in enumerate(maxima):
+        column, row = tower_of(block, address)
+        if not qualified[row, column]:
+            if bank.cluster3:
+                fcov.hit("position/no_candidate")
+            continue
+        x, y = result.offsets[block]
+        if raw[row, column] == 0:
+            fcov.hit("position/raw_zero")
+            continue
+        moved = (x, y) != (0, 0)
+        if moved:
+            fcov.hit(f"position/{mode}/{'3x3' if bank.cluster3 else '2x2'}")
+        if edge in (abs(x), abs(y)):
+            fcov.hit(f"position/edge_{'3x3' if bank.cluster3 else '2x2'}")
+        for numerator in (scale * dx[row, column], scale * dy[row, column]):
+            if numerator and (2 * abs(int(numerator))) % (2 * int(raw[row, column])) \
+                    == raw[row, column]:
+                fcov.hit("position/half_away")
+        if moved and saturated[row, column]:
+            fcov.hit("position/saturated")
+        if moved and full_raw[row, column] != raw[row, column]:
+            fcov.hit("position/masked")
+        if moved and own_raw[row, column] != raw[row, column]:
+            fcov.hit("position/halo")
+        if mode == "ecal" and moved and (result.max_words[block] & 0x3FF) == 0:
+            fcov.hit("position/erased")
+        if mode == "hcal" and moved and result.combined:
+            added = result.combined[block].flags & hcal.FLAG_ADDED
+            fcov.hit("position/hcal_added" if added else "position/hcal_alone")

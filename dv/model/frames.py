@@ -32,6 +32,11 @@ ET_SATURATED   = 255
 CLUSTER_ET_MAX = 1023
 NUM_BLOCKS     = 8
 BLOCK_DIM      = 8
+MAX_X_LSB      = 18
+MAX_Y_LSB      = 22
+MAX_PAD_LSB    = 26
+OFFSET_MIN     = -8
+OFFSET_MAX     = 7
 
 PS_COLS        = 19
 PS_ROWS        = 33
@@ -356,20 +361,30 @@ def ps_images(payloads) -> tuple:
 # ----------------------------------------------------------------------------
 @dataclass(frozen=True)
 class Maximum:
-    """One block maximum: ET, address {row[2:0], column[2:0]} and flags."""
+    """One block maximum: ET, address {row[2:0], column[2:0]}, flags and offsets."""
 
     et: int = 0
     address: int = 0
     flags: int = 0
+    x: int = 0
+    y: int = 0
 
     def pack(self) -> int:
-        if not (0 <= self.et <= CLUSTER_ET_MAX and 0 <= self.address < 64 and 0 <= self.flags < 4):
+        if not (0 <= self.et <= CLUSTER_ET_MAX and 0 <= self.address < 64 and 0 <= self.flags < 4
+                and OFFSET_MIN <= self.x <= OFFSET_MAX and OFFSET_MIN <= self.y <= OFFSET_MAX):
             raise ValueError(f"maximum out of range: {self}")
-        return self.et | self.address << 10 | self.flags << 16
+        return (self.et | self.address << 10 | self.flags << 16
+                | (self.x & 0xF) << MAX_X_LSB | (self.y & 0xF) << MAX_Y_LSB)
 
     @classmethod
     def unpack(cls, word: int) -> "Maximum":
-        return cls(word & 0x3FF, (word >> 10) & 0x3F, (word >> 16) & 0x3)
+        return cls(word & 0x3FF, (word >> 10) & 0x3F, (word >> 16) & 0x3,
+                   _signed4(word >> MAX_X_LSB), _signed4(word >> MAX_Y_LSB))
+
+
+def _signed4(value: int) -> int:
+    value &= 0xF
+    return value - 16 if value & 0x8 else value
 
 
 def block_of(column: int, row: int) -> tuple:
@@ -399,8 +414,8 @@ def maxima(payload) -> list:
 
 
 def maxima_padding_ok(payload) -> bool:
-    """True when bits 31:18 of every maxima word are zero."""
-    return all(word >> 18 == 0 for word in payload)
+    """True when bits 31:26 of every maxima word are zero."""
+    return all(word >> MAX_PAD_LSB == 0 for word in payload)
 
 
 # ----------------------------------------------------------------------------

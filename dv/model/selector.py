@@ -30,6 +30,10 @@ FLAG_ELECTRON   = 1 << 17
 SLOT_FIELD_BITS = 15
 BANK_SLOT_BITS  = NUM_SLOTS * SLOT_FIELD_BITS
 
+POS_LSB         = 18
+POS_MASK        = 0xFF
+POS_PLACE_BITS  = 8
+
 
 @dataclass(frozen=True)
 class Slot:
@@ -53,6 +57,7 @@ class Entry:
     lane: int
     block: int
     address: int
+    position: int = 0
 
     @property
     def order(self) -> int:
@@ -90,7 +95,8 @@ def entries(sources: Sequence[Sequence[int]], source_kind: int) -> List[Entry]:
         for block in range(NUM_BLOCKS):
             word = int(sources[lane][block])
             found.append(Entry(et=word & 0x3FF, ptype=particle_type(word, hcal), lane=lane,
-                               block=block, address=word >> 10 & 0x3F))
+                               block=block, address=word >> 10 & 0x3F,
+                               position=word >> POS_LSB & POS_MASK))
     return found
 
 
@@ -129,6 +135,17 @@ def slot_words(selected: Sequence[Entry], bx: int) -> List[int]:
     return words + [0] * (SLOT_WORDS - len(words))
 
 
+def offset_word(selected: Sequence[Entry]) -> int:
+    """Bits 25:18 of candidate word k of a slot in bits 8k-1 to 8k-8."""
+    word = 0
+    for place, entry in enumerate(selected):
+        word |= entry.position << (POS_PLACE_BITS * place)
+    if fcov.enabled() and any(entry.position for entry in selected):
+        fcov.hit("position/selector_full" if len(selected) == SLOT_WORDS
+                 else "position/selector_partial")
+    return word
+
+
 def select(sources: Sequence[Sequence[int]], source_kind: int, slots: Sequence[Slot],
            bx: int) -> SelectorResult:
     """Candidate and maxima lane payloads of one crossing.
@@ -142,7 +159,7 @@ def select(sources: Sequence[Sequence[int]], source_kind: int, slots: Sequence[S
         selected.append(chosen)
         eligible.append(count)
     cand_words = slot_words(selected[0], bx) + slot_words(selected[1], bx)
-    max_words = slot_words(selected[2], bx) + [0] * SLOT_WORDS
+    max_words = slot_words(selected[2], bx) + [offset_word(chosen) for chosen in selected] + [0]
     return SelectorResult(cand_words=cand_words, max_words=max_words, selected=selected,
                           eligible=eligible)
 

@@ -162,9 +162,18 @@ def test_maxima_layout():
     payload = frames.maxima_payload([Maximum(et=block) for block in range(8)])
     assert payload == list(range(8))
     assert frames.maxima_padding_ok(payload)
-    assert not frames.maxima_padding_ok([1 << 18] + [0] * 7)
+    assert frames.maxima_padding_ok([0xFF << 18] + [0] * 7)
+    assert not frames.maxima_padding_ok([1 << 26] + [0] * 7)
     with pytest.raises(ValueError):
         Maximum(et=1024).pack()
+
+    # offsets in bits 21:18 and 25:22, two's complement
+    word = Maximum(et=240, address=0b001101, flags=1, x=3, y=-2).pack()
+    assert word == 240 | 0b001101 << 10 | 1 << 16 | 0x3 << 18 | 0xE << 22
+    assert Maximum.unpack(word) == Maximum(240, 13, 1, 3, -2)
+    assert Maximum.unpack(0x8 << 18 | 0x7 << 22) == Maximum(x=-8, y=7)
+    with pytest.raises(ValueError):
+        Maximum(x=8).pack()
 
 
 def test_candidate_layout():
