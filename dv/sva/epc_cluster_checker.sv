@@ -201,13 +201,16 @@ module epc_cluster_checker #(
     input logic                     twr_degraded_i,
     input logic [              1:0] cfg_cluster3_i,
     input logic                     clu_valid_s2,
-    input logic [4*12*NUM_COLS-1:0] clu_raw3_s2,
+    input logic [4*12*NUM_COLS-1:0] clu_raw_s2,
     input logic [4*10*NUM_COLS-1:0] clu_et3_s2,
     input logic                     clu_valid_o,
     input logic [              2:0] clu_idx_o,
     input logic [4*10*NUM_COLS-1:0] clu_et_o,
     input logic [   4*NUM_COLS-1:0] clu_qual_o,
     input logic [ 4*2*NUM_COLS-1:0] clu_quad_o,
+    input logic [4*12*NUM_COLS-1:0] clu_raw_o,
+    input logic [4*11*NUM_COLS-1:0] clu_dx_o,
+    input logic [4*11*NUM_COLS-1:0] clu_dy_o,
     input logic [             11:0] clu_bx_o,
     input logic [              3:0] clu_epoch_o,
     input logic                     clu_degraded_o
@@ -219,6 +222,8 @@ module epc_cluster_checker #(
   localparam logic [9:0] SUM_SAT = 10'd1023;
   localparam logic [9:0] SUM2_MAX = 10'd1016;
   localparam logic [11:0] RAW_SAT = 12'd1023;
+  localparam logic [11:0] RAW2_MAX = 12'd1020;
+  localparam logic [11:0] RAW_TOWER_SAT = 12'd255;
 
   // Checks run from the first cycle after reset, and the latency checks
   // wait until the pipeline holds only inputs from after reset.
@@ -313,7 +318,7 @@ module epc_cluster_checker #(
   for (genvar cand = 0; cand < CANDS; cand++) begin : g_cand
     wire [ 9:0] et = clu_et_o[cand*10+:10];
     wire [ 1:0] quad = clu_quad_o[cand*2+:2];
-    wire [11:0] raw3 = clu_raw3_s2[cand*12+:12];
+    wire [11:0] raw3 = clu_raw_s2[cand*12+:12];
     wire [ 9:0] et3 = clu_et3_s2[cand*10+:10];
     wire        edge_cand = (cand % NUM_COLS == 0) || (cand < NUM_COLS && clu_idx_o == 3'd0);
 
@@ -329,6 +334,28 @@ module epc_cluster_checker #(
     a_sum3_quad_edge :
     assert property (@(posedge clk) disable iff (!active)
         clu_valid_o && mode3_o && edge_cand |-> quad == 2'd3);
+
+    // position terms against the ET of the same candidate
+    wire        [11:0] raw = clu_raw_o[cand*12+:12];
+    wire signed [11:0] dx = 12'(signed'(clu_dx_o[cand*11+:11]));
+    wire signed [11:0] dy = 12'(signed'(clu_dy_o[cand*11+:11]));
+    wire        [11:0] dx_size = dx < 0 ? 12'(-dx) : 12'(dx);
+    wire        [11:0] dy_size = dy < 0 ? 12'(-dy) : 12'(dy);
+
+    // The ET is the raw sum unless a tower of the cluster is saturated.
+    a_terms_et :
+    assert property (@(posedge clk) disable iff (!active)
+        clu_valid_o |-> 12'(et) == raw || (et == SUM_SAT && raw >= RAW_TOWER_SAT));
+
+    // Every difference is made of towers that the raw sum holds.
+    a_terms_bound :
+    assert property (@(posedge clk) disable iff (!active)
+        clu_valid_o |-> dx_size <= raw && dy_size <= raw);
+
+    // In 2x2 mode each difference and the raw sum split the same four towers.
+    a_terms_2x2 :
+    assert property (@(posedge clk) disable iff (!active)
+        clu_valid_o && !mode3_o |-> raw <= RAW2_MAX && dx[0] == raw[0] && dy[0] == raw[0]);
   end
 
 endmodule
@@ -365,13 +392,16 @@ bind epc_cluster epc_cluster_checker #(
     .twr_degraded_i(twr_degraded_i),
     .cfg_cluster3_i(cfg_cluster3_i),
     .clu_valid_s2  (clu_valid_s2),
-    .clu_raw3_s2   (clu_raw3_s2),
+    .clu_raw_s2   (clu_raw_s2),
     .clu_et3_s2    (clu_et3_s2),
     .clu_valid_o   (clu_valid_o),
     .clu_idx_o     (clu_idx_o),
     .clu_et_o      (clu_et_o),
     .clu_qual_o    (clu_qual_o),
     .clu_quad_o    (clu_quad_o),
+    .clu_raw_o     (clu_raw_o),
+    .clu_dx_o      (clu_dx_o),
+    .clu_dy_o      (clu_dy_o),
     .clu_bx_o      (clu_bx_o),
     .clu_epoch_o   (clu_epoch_o),
     .clu_degraded_o(clu_degraded_o)

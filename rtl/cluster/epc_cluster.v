@@ -25,6 +25,9 @@ module epc_cluster #(
     output reg  [   4*10*NUM_COLS-1:0] clu_et_o,
     output reg  [      4*NUM_COLS-1:0] clu_qual_o,
     output reg  [    4*2*NUM_COLS-1:0] clu_quad_o,
+    output reg  [   4*12*NUM_COLS-1:0] clu_raw_o,
+    output reg  [   4*11*NUM_COLS-1:0] clu_dx_o,
+    output reg  [   4*11*NUM_COLS-1:0] clu_dy_o,
     output reg  [                11:0] clu_bx_o,
     output reg  [                 3:0] clu_epoch_o,
     output reg                         clu_degraded_o
@@ -39,6 +42,7 @@ module epc_cluster #(
   localparam integer              CANDS        = EPC_ROWS_PER_WORD * NUM_COLS;
   localparam integer              SIDE_W       = EPC_ET_W + 3;
   localparam integer              PROD_W       = EPC_FRAC_W + EPC_RAW3_W;
+  localparam integer              DIFF_W       = EPC_COG_DIFF_W;
   localparam integer              CENTER_SHIFT = 6;
   localparam [EPC_QUAD_W-1:0]     QUAD_OWN     = 2'd3;
   localparam [EPC_WORD_IDX_W-1:0] FIRST_GROUP  = {EPC_WORD_IDX_W{1'b0}};
@@ -144,6 +148,11 @@ module epc_cluster #(
   reg  [ANCHORS*EPC_SUM_W-1:0] clu_sum2_s1;
   reg  [          ANCHORS-1:0] clu_sat2_s1;
 
+  // column and row pairs of each candidate's own 2x2, shared with the offsets
+  wire [  CANDS*EPC_SUM_W-1:0] clu_col_low_c1;
+  wire [  CANDS*EPC_SUM_W-1:0] clu_col_high_c1;
+  wire [  CANDS*EPC_SUM_W-1:0] clu_row_high_c1;
+
   generate
     for (slot = 0; slot < ANCHOR_ROWS; slot = slot + 1) begin : g_anchor_row
       for (col = 0; col < NUM_COLS; col = col + 1) begin : g_anchor
@@ -164,18 +173,28 @@ module epc_cluster #(
         wire [EPC_SUM_W-1:0] clu_up_x = {2'b00, clu_up & {EPC_ET_W{clu_join_up}}};
         wire [EPC_SUM_W-1:0] clu_diag_x = {2'b00, clu_diag & {EPC_ET_W{clu_join_diag}}};
 
-        assign clu_sum2_c1[ANCHOR*EPC_SUM_W+:EPC_SUM_W] =
-            (clu_base_x + clu_right_x) + (clu_up_x + clu_diag_x);
+        wire [EPC_SUM_W-1:0] clu_col_low = clu_base_x + clu_up_x;
+        wire [EPC_SUM_W-1:0] clu_col_high = clu_right_x + clu_diag_x;
+
+        assign clu_sum2_c1[ANCHOR*EPC_SUM_W+:EPC_SUM_W] = clu_col_low + clu_col_high;
         assign clu_sat2_c1[ANCHOR] = (clu_base == EPC_ET_SAT) |
             (clu_join_right & (clu_right == EPC_ET_SAT)) |
             (clu_join_up & (clu_up == EPC_ET_SAT)) |
             (clu_join_diag & (clu_diag == EPC_ET_SAT));
+
+        if (slot > 0) begin : g_own
+          localparam integer CAND = ANCHOR - NUM_COLS;
+
+          assign clu_col_low_c1[CAND*EPC_SUM_W+:EPC_SUM_W]  = clu_col_low;
+          assign clu_col_high_c1[CAND*EPC_SUM_W+:EPC_SUM_W] = clu_col_high;
+          assign clu_row_high_c1[CAND*EPC_SUM_W+:EPC_SUM_W] = clu_up_x + clu_diag_x;
+        end
       end
     end
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Stage 1: 3x3 side sums and local maximum
+  // Stage 1: 3x3 side sums, local maximum and position differences
   // --------------------------------------------------------------------------
   // The center, right, up and up-right towers are exactly the 2x2 cluster at
   // the center, so only the five towers left and below are summed here.
@@ -185,10 +204,14 @@ module epc_cluster #(
   wire [  CANDS*SIDE_W-1:0] clu_side_c1;
   wire [         CANDS-1:0] clu_side_sat_c1;
   wire [         CANDS-1:0] clu_local_max_c1;
+  wire [  CANDS*DIFF_W-1:0] clu_dx_c1;
+  wire [  CANDS*DIFF_W-1:0] clu_dy_c1;
   reg  [CANDS*EPC_ET_W-1:0] clu_center_s1;
   reg  [  CANDS*SIDE_W-1:0] clu_side_s1;
   reg  [         CANDS-1:0] clu_side_sat_s1;
   reg  [         CANDS-1:0] clu_local_max_s1;
+  reg  [  CANDS*DIFF_W-1:0] clu_dx_s1;
+  reg  [  CANDS*DIFF_W-1:0] clu_dy_s1;
 
   generate
     for (slot = 1; slot <= EPC_ROWS_PER_WORD; slot = slot + 1) begin : g_center_row
@@ -230,14 +253,18 @@ module epc_cluster #(
 
         // left column
         wire [SIDE_W-1:0] clu_left_sum;
+        wire [SIDE_W-1:0] clu_up_left_term;
+        wire [SIDE_W-1:0] clu_down_left_term;
         wire clu_left_sat;
         wire clu_left_pass;
 
         if (col == 0) begin : g_edge
           // Column 0 lacks its left neighbours on this chip and is never a maximum.
-          assign clu_left_sum  = {SIDE_W{1'b0}};
-          assign clu_left_sat  = 1'b0;
-          assign clu_left_pass = 1'b0;
+          assign clu_left_sum       = {SIDE_W{1'b0}};
+          assign clu_up_left_term   = {SIDE_W{1'b0}};
+          assign clu_down_left_term = {SIDE_W{1'b0}};
+          assign clu_left_sat       = 1'b0;
+          assign clu_left_pass      = 1'b0;
         end else begin : g_inner
           wire [EPC_ET_W-1:0] clu_left = twr_rows_i[MID_LSB-EPC_ET_W+:EPC_ET_W];
           wire [EPC_ET_W-1:0] clu_up_left = twr_rows_i[HIGH_LSB-EPC_ET_W+:EPC_ET_W];
@@ -253,6 +280,8 @@ module epc_cluster #(
           };
 
           assign clu_left_sum = (clu_left_x + clu_up_left_x) + clu_down_left_x;
+          assign clu_up_left_term = clu_up_left_x;
+          assign clu_down_left_term = clu_down_left_x;
           assign clu_left_sat = (clu_in_left & (clu_left == EPC_ET_SAT)) |
               (clu_in_up_left & (clu_up_left == EPC_ET_SAT)) |
               (clu_in_down_left & (clu_down_left == EPC_ET_SAT));
@@ -261,10 +290,35 @@ module epc_cluster #(
               (~clu_in_up_left | ~(clu_up_left > clu_center));
         end
 
-        assign clu_side_c1[CAND*SIDE_W+:SIDE_W] = clu_left_sum + (clu_down_x + clu_down_right_x);
+        wire [SIDE_W-1:0] clu_near_sum = clu_down_x + clu_down_right_x;
+
+        assign clu_side_c1[CAND*SIDE_W+:SIDE_W] = clu_left_sum + clu_near_sum;
         assign clu_side_sat_c1[CAND] = clu_left_sat | clu_near_sat;
         assign clu_local_max_c1[CAND] = clu_left_pass & clu_near_pass;
         assign clu_center_c1[CAND*EPC_ET_W+:EPC_ET_W] = clu_center;
+
+        // column and row differences
+        // The crossing's mode is applied here, so only one pair of differences
+        // is registered and carried to the outputs. The 2x2 pairs come from
+        // the candidate's own anchor. In 3x3 mode the outer column and row add
+        // the down-right and up-left towers, and the inner side moves from
+        // column c and row r to column c-1 and row r-1.
+        wire [EPC_SUM_W-1:0] clu_col_low = clu_col_low_c1[CAND*EPC_SUM_W+:EPC_SUM_W];
+        wire [EPC_SUM_W-1:0] clu_col_high = clu_col_high_c1[CAND*EPC_SUM_W+:EPC_SUM_W];
+        wire [EPC_SUM_W-1:0] clu_row_high = clu_row_high_c1[CAND*EPC_SUM_W+:EPC_SUM_W];
+        wire [SIDE_W-1:0] clu_right_x = {3'b000, clu_right & {EPC_ET_W{clu_in_right}}};
+        wire [SIDE_W-1:0] clu_center_x = {3'b000, clu_center};
+
+        wire [DIFF_W-1:0] clu_east = {1'b0, clu_col_high} +
+            (clu_down_right_x & {SIDE_W{clu_mode3_in}});
+        wire [DIFF_W-1:0] clu_west = clu_mode3_in ? clu_left_sum : {1'b0, clu_col_low};
+        wire [DIFF_W-1:0] clu_north = {1'b0, clu_row_high} +
+            (clu_up_left_term & {SIDE_W{clu_mode3_in}});
+        wire [DIFF_W-1:0] clu_south = (clu_mode3_in ? clu_near_sum : clu_center_x) +
+            (clu_mode3_in ? clu_down_left_term : clu_right_x);
+
+        assign clu_dx_c1[CAND*DIFF_W+:DIFF_W] = clu_east - clu_west;
+        assign clu_dy_c1[CAND*DIFF_W+:DIFF_W] = clu_north - clu_south;
       end
     end
   endgenerate
@@ -276,19 +330,26 @@ module epc_cluster #(
     clu_side_s1      <= clu_side_c1;
     clu_side_sat_s1  <= clu_side_sat_c1;
     clu_local_max_s1 <= clu_local_max_c1;
+    clu_dx_s1        <= clu_dx_c1;
+    clu_dy_s1        <= clu_dy_c1;
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: saturated 2x2 ET and 3x3 raw sum
+  // Stage 2: saturated 2x2 ET and raw sum
   // --------------------------------------------------------------------------
+  // The raw sum of the crossing's mode is formed by gating the side sum, so
+  // the 3x3 raw register also carries the 2x2 raw sum. The 3x3 ET and the
+  // fraction test are not used in 2x2 mode.
   wire [ANCHORS*EPC_SUM_W-1:0] clu_et2_c2;
-  wire [ CANDS*EPC_RAW3_W-1:0] clu_raw3_c2;
+  wire [ CANDS*EPC_RAW3_W-1:0] clu_raw_c2;
   wire [  CANDS*EPC_SUM_W-1:0] clu_et3_c2;
   reg  [ANCHORS*EPC_SUM_W-1:0] clu_et2_s2;
-  reg  [ CANDS*EPC_RAW3_W-1:0] clu_raw3_s2;
+  reg  [ CANDS*EPC_RAW3_W-1:0] clu_raw_s2;
   reg  [  CANDS*EPC_SUM_W-1:0] clu_et3_s2;
   reg  [   CANDS*EPC_ET_W-1:0] clu_center_s2;
   reg  [            CANDS-1:0] clu_local_max_s2;
+  reg  [     CANDS*DIFF_W-1:0] clu_dx_s2;
+  reg  [     CANDS*DIFF_W-1:0] clu_dy_s2;
 
   generate
     for (item = 0; item < ANCHORS; item = item + 1) begin : g_et2
@@ -300,21 +361,25 @@ module epc_cluster #(
       localparam integer ANCHOR = item + NUM_COLS;
 
       wire [EPC_RAW3_W-1:0] clu_own_x = {2'b00, clu_sum2_s1[ANCHOR*EPC_SUM_W+:EPC_SUM_W]};
-      wire [EPC_RAW3_W-1:0] clu_side_x = {1'b0, clu_side_s1[item*SIDE_W+:SIDE_W]};
+      wire [EPC_RAW3_W-1:0] clu_side_x = {
+        1'b0, clu_side_s1[item*SIDE_W+:SIDE_W] & {SIDE_W{clu_mode3_s1}}
+      };
       wire [EPC_RAW3_W-1:0] clu_raw = clu_own_x + clu_side_x;
       wire clu_sat = clu_sat2_s1[ANCHOR] | clu_side_sat_s1[item] | (clu_raw > {2'b00, EPC_SUM_SAT});
 
-      assign clu_raw3_c2[item*EPC_RAW3_W+:EPC_RAW3_W] = clu_raw;
+      assign clu_raw_c2[item*EPC_RAW3_W+:EPC_RAW3_W] = clu_raw;
       assign clu_et3_c2[item*EPC_SUM_W+:EPC_SUM_W] = clu_sat ? EPC_SUM_SAT : clu_raw[EPC_SUM_W-1:0];
     end
   endgenerate
 
   always @(posedge clk) begin
     clu_et2_s2       <= clu_et2_c2;
-    clu_raw3_s2      <= clu_raw3_c2;
+    clu_raw_s2       <= clu_raw_c2;
     clu_et3_s2       <= clu_et3_c2;
     clu_center_s2    <= clu_center_s1;
     clu_local_max_s2 <= clu_local_max_s1;
+    clu_dx_s2        <= clu_dx_s1;
+    clu_dy_s2        <= clu_dy_s1;
   end
 
   // --------------------------------------------------------------------------
@@ -331,6 +396,9 @@ module epc_cluster #(
   reg  [CANDS*EPC_QUAD_W-1:0] clu_quad_s3;
   reg  [           CANDS-1:0] clu_candidate_s3;
   reg  [           CANDS-1:0] clu_fraction_ok_s3;
+  reg  [CANDS*EPC_RAW3_W-1:0] clu_raw_s3;
+  reg  [    CANDS*DIFF_W-1:0] clu_dx_s3;
+  reg  [    CANDS*DIFF_W-1:0] clu_dy_s3;
 
   wire                        clu_lowest_row_s2 = (clu_idx_s2 == FIRST_GROUP);
 
@@ -342,14 +410,14 @@ module epc_cluster #(
 
         wire [EPC_SUM_W-1:0] clu_own_et2 = clu_et2_s2[OWN*EPC_SUM_W+:EPC_SUM_W];
         wire [EPC_SUM_W-1:0] clu_et3 = clu_et3_s2[CAND*EPC_SUM_W+:EPC_SUM_W];
-        wire [EPC_RAW3_W-1:0] clu_raw3 = clu_raw3_s2[CAND*EPC_RAW3_W+:EPC_RAW3_W];
+        wire [EPC_RAW3_W-1:0] clu_raw = clu_raw_s2[CAND*EPC_RAW3_W+:EPC_RAW3_W];
         wire clu_edge_row = (slot == 1) & clu_lowest_row_s2;
 
         wire [EPC_ET_W-1:0] clu_center = clu_center_s2[CAND*EPC_ET_W+:EPC_ET_W];
         wire [PROD_W-1:0] clu_center_x = {
           {(PROD_W - EPC_ET_W - CENTER_SHIFT) {1'b0}}, clu_center, {CENTER_SHIFT{1'b0}}
         };
-        wire [PROD_W-1:0] clu_product = clu_fraction_s2 * clu_raw3;
+        wire [PROD_W-1:0] clu_product = clu_fraction_s2 * clu_raw;
 
         assign clu_fraction_ok_c3[CAND] = (clu_center == EPC_ET_SAT) |
             (clu_center_x >= clu_product);
@@ -384,6 +452,9 @@ module epc_cluster #(
     clu_quad_s3        <= clu_quad_c3;
     clu_candidate_s3   <= clu_candidate_c3;
     clu_fraction_ok_s3 <= clu_fraction_ok_c3;
+    clu_raw_s3         <= clu_raw_s2;
+    clu_dx_s3          <= clu_dx_s2;
+    clu_dy_s3          <= clu_dy_s2;
   end
 
   // --------------------------------------------------------------------------
@@ -395,6 +466,9 @@ module epc_cluster #(
     clu_et_o   <= clu_et_s3;
     clu_qual_o <= clu_qual_c4;
     clu_quad_o <= clu_quad_s3;
+    clu_raw_o  <= clu_raw_s3;
+    clu_dx_o   <= clu_dx_s3;
+    clu_dy_o   <= clu_dy_s3;
   end
 
 endmodule

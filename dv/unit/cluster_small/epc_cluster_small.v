@@ -22,6 +22,9 @@ module epc_cluster_small #(
     output wire [   4*10*NUM_COLS-1:0] clu_et_o,
     output wire [      4*NUM_COLS-1:0] clu_qual_o,
     output wire [    4*2*NUM_COLS-1:0] clu_quad_o,
+    output wire [   4*12*NUM_COLS-1:0] clu_raw_o,
+    output wire [   4*11*NUM_COLS-1:0] clu_dx_o,
+    output wire [   4*11*NUM_COLS-1:0] clu_dy_o,
     output wire [                11:0] clu_bx_o,
     output wire [                 3:0] clu_epoch_o,
     output wire                        clu_degraded_o
@@ -47,6 +50,9 @@ module epc_cluster_small #(
       .clu_et_o        (clu_et_o),
       .clu_qual_o      (clu_qual_o),
       .clu_quad_o      (clu_quad_o),
+      .clu_raw_o       (clu_raw_o),
+      .clu_dx_o        (clu_dx_o),
+      .clu_dy_o        (clu_dy_o),
       .clu_bx_o        (clu_bx_o),
       .clu_epoch_o     (clu_epoch_o),
       .clu_degraded_o  (clu_degraded_o)
