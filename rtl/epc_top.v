@@ -423,6 +423,9 @@ module epc_top (
   wire [64*10-1:0] clu_et;
   wire [     63:0] clu_qual;
   wire [ 64*2-1:0] clu_quad;
+  wire [64*12-1:0] clu_raw;
+  wire [64*11-1:0] clu_dx;
+  wire [64*11-1:0] clu_dy;
   wire [     11:0] clu_bx;
   wire [      3:0] clu_epoch;
   wire             clu_degraded;
@@ -445,6 +448,9 @@ module epc_top (
       .clu_et_o        (clu_et),
       .clu_qual_o      (clu_qual),
       .clu_quad_o      (clu_quad),
+      .clu_raw_o       (clu_raw),
+      .clu_dx_o        (clu_dx),
+      .clu_dy_o        (clu_dy),
       .clu_bx_o        (clu_bx),
       .clu_epoch_o     (clu_epoch),
       .clu_degraded_o  (clu_degraded)
@@ -455,6 +461,9 @@ module epc_top (
   wire [19:0] mxf_et;
   wire [11:0] mxf_addr;
   wire [ 3:0] mxf_quad;
+  wire [23:0] mxf_raw;
+  wire [21:0] mxf_dx;
+  wire [21:0] mxf_dy;
   wire [11:0] mxf_bx;
   wire [ 3:0] mxf_epoch;
   wire        mxf_degraded;
@@ -467,6 +476,9 @@ module epc_top (
       .clu_et_i      (clu_et),
       .clu_qual_i    (clu_qual),
       .clu_quad_i    (clu_quad),
+      .clu_raw_i     (clu_raw),
+      .clu_dx_i      (clu_dx),
+      .clu_dy_i      (clu_dy),
       .clu_bx_i      (clu_bx),
       .clu_epoch_i   (clu_epoch),
       .clu_degraded_i(clu_degraded),
@@ -475,6 +487,9 @@ module epc_top (
       .mxf_et_o      (mxf_et),
       .mxf_addr_o    (mxf_addr),
       .mxf_quad_o    (mxf_quad),
+      .mxf_raw_o     (mxf_raw),
+      .mxf_dx_o      (mxf_dx),
+      .mxf_dy_o      (mxf_dy),
       .mxf_bx_o      (mxf_bx),
       .mxf_epoch_o   (mxf_epoch),
       .mxf_degraded_o(mxf_degraded)

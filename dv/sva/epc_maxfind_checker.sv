@@ -15,12 +15,18 @@ module epc_maxfind_checker (
     input logic [639:0] clu_et_i,
     input logic [ 63:0] clu_qual_i,
     input logic [127:0] clu_quad_i,
+    input logic [767:0] clu_raw_i,
+    input logic [703:0] clu_dx_i,
+    input logic [703:0] clu_dy_i,
     input logic         mxf_valid_o,
     input logic [  1:0] mxf_pair_o,
     input logic [ 11:0] mxf_bx_o,
     input logic [ 19:0] mxf_et_o,
     input logic [ 11:0] mxf_addr_o,
-    input logic [  3:0] mxf_quad_o
+    input logic [  3:0] mxf_quad_o,
+    input logic [ 23:0] mxf_raw_o,
+    input logic [ 21:0] mxf_dx_o,
+    input logic [ 21:0] mxf_dy_o
 );
 
   localparam int LATENCY = 2;
@@ -107,13 +113,16 @@ module epc_maxfind_checker (
   logic [ 1:0][9:0] group_et;
   logic [ 1:0][4:0] group_addr;
   logic [ 1:0][1:0] group_quad;
+  logic [ 1:0][33:0] group_terms;
   logic [ 1:0]      even_found_q;
   logic [ 1:0][9:0] even_et_q;
   logic [ 1:0][4:0] even_addr_q;
   logic [ 1:0][1:0] even_quad_q;
+  logic [ 1:0][33:0] even_terms_q;
   logic [19:0]      ref_et;
   logic [11:0]      ref_addr;
   logic [ 3:0]      ref_quad;
+  logic [ 1:0][33:0] ref_terms;
 
   always_comb begin
     for (int blk = 0; blk < 2; blk++) begin
@@ -121,6 +130,7 @@ module epc_maxfind_checker (
       group_et[blk]    = 10'd0;
       group_addr[blk]  = 5'd0;
       group_quad[blk]  = 2'd3;
+      group_terms[blk] = '0;
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 8; col++) begin
           int cand;
@@ -130,6 +140,7 @@ module epc_maxfind_checker (
             group_et[blk]    = clu_et_i[cand*10+:10];
             group_addr[blk]  = 5'(row * 8 + col);
             group_quad[blk]  = clu_quad_i[cand*2+:2];
+            group_terms[blk] = {clu_raw_i[cand*12+:12], clu_dx_i[cand*11+:11], clu_dy_i[cand*11+:11]};
           end
         end
       end
@@ -138,14 +149,17 @@ module epc_maxfind_checker (
         ref_et[blk*10+:10] = group_et[blk];
         ref_addr[blk*6+:6] = {1'b1, group_addr[blk]};
         ref_quad[blk*2+:2] = group_quad[blk];
+        ref_terms[blk]     = group_terms[blk];
       end else if (even_found_q[blk]) begin
         ref_et[blk*10+:10] = even_et_q[blk];
         ref_addr[blk*6+:6] = {1'b0, even_addr_q[blk]};
         ref_quad[blk*2+:2] = even_quad_q[blk];
+        ref_terms[blk]     = even_terms_q[blk];
       end else begin
         ref_et[blk*10+:10] = 10'd0;
         ref_addr[blk*6+:6] = 6'd0;
         ref_quad[blk*2+:2] = 2'd3;
+        ref_terms[blk]     = '0;
       end
     end
   end
@@ -156,11 +170,13 @@ module epc_maxfind_checker (
       even_et_q    <= '0;
       even_addr_q  <= '0;
       even_quad_q  <= '0;
+      even_terms_q <= '0;
     end else if (clu_valid_i && !clu_idx_i[0]) begin
       even_found_q <= group_found;
       even_et_q    <= group_et;
       even_addr_q  <= group_addr;
       even_quad_q  <= group_quad;
+      even_terms_q <= group_terms;
     end
   end
 
@@ -175,6 +191,18 @@ module epc_maxfind_checker (
   ))
   else $error("maxfind: block maximum differs from the reference scan");
 
+  // The winner's raw sum and differences travel with it, and a block without
+  // a qualified candidate reports zeros.
+  wire [67:0] mxf_terms = {
+    mxf_raw_o[12+:12], mxf_dx_o[11+:11], mxf_dy_o[11+:11],
+    mxf_raw_o[0+:12], mxf_dx_o[0+:11], mxf_dy_o[0+:11]
+  };
+
+  a_winner_terms :
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
+      clu_valid_i && clu_idx_i[0] |-> ##LATENCY mxf_terms == $past(ref_terms, LATENCY))
+  else $error("maxfind: raw sum or differences differ from those of the winner");
+
 endmodule
 
 bind epc_maxfind epc_maxfind_checker u_maxfind_checker (
@@ -186,12 +214,18 @@ bind epc_maxfind epc_maxfind_checker u_maxfind_checker (
     .clu_et_i   (clu_et_i),
     .clu_qual_i (clu_qual_i),
     .clu_quad_i (clu_quad_i),
+    .clu_raw_i  (clu_raw_i),
+    .clu_dx_i   (clu_dx_i),
+    .clu_dy_i   (clu_dy_i),
     .mxf_valid_o(mxf_valid_o),
     .mxf_pair_o (mxf_pair_o),
     .mxf_bx_o   (mxf_bx_o),
     .mxf_et_o   (mxf_et_o),
     .mxf_addr_o (mxf_addr_o),
-    .mxf_quad_o (mxf_quad_o)
+    .mxf_quad_o (mxf_quad_o),
+    .mxf_raw_o  (mxf_raw_o),
+    .mxf_dx_o   (mxf_dx_o),
+    .mxf_dy_o   (mxf_dy_o)
 );
 
 /* verilator lint_on SYNCASYNCNET */

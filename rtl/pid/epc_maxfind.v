@@ -10,6 +10,9 @@ module epc_maxfind (
     input  wire [639:0] clu_et_i,
     input  wire [ 63:0] clu_qual_i,
     input  wire [127:0] clu_quad_i,
+    input  wire [767:0] clu_raw_i,
+    input  wire [703:0] clu_dx_i,
+    input  wire [703:0] clu_dy_i,
     input  wire [ 11:0] clu_bx_i,
     input  wire [  3:0] clu_epoch_i,
     input  wire         clu_degraded_i,
@@ -18,6 +21,9 @@ module epc_maxfind (
     output reg  [ 19:0] mxf_et_o,
     output reg  [ 11:0] mxf_addr_o,
     output reg  [  3:0] mxf_quad_o,
+    output reg  [ 23:0] mxf_raw_o,
+    output reg  [ 21:0] mxf_dx_o,
+    output reg  [ 21:0] mxf_dy_o,
     output reg  [ 11:0] mxf_bx_o,
     output reg  [  3:0] mxf_epoch_o,
     output reg          mxf_degraded_o
@@ -26,13 +32,19 @@ module epc_maxfind (
   `include "epc_defs.vh"
 
   // --------------------------------------------------------------------------
-  // Tree entry {qual, et, index, quad}, compared on {qual, et}
+  // Tree entry {qual, et, index, quad, raw, dx, dy}, compared on {qual, et}
   // --------------------------------------------------------------------------
   localparam integer IDX_W = 5;
   localparam integer KEY_W = 1 + EPC_SUM_W;
-  localparam integer ENT_W = KEY_W + IDX_W + EPC_QUAD_W;
-  localparam integer QUAD_LSB = 0;
-  localparam integer IDX_LSB = EPC_QUAD_W;
+  localparam integer DIFF_W = EPC_COG_DIFF_W;
+  localparam integer RAW_W = EPC_COG_RAW_W;
+  localparam integer TERMS_W = RAW_W + 2 * DIFF_W;
+  localparam integer ENT_W = KEY_W + IDX_W + EPC_QUAD_W + TERMS_W;
+  localparam integer DY_LSB = 0;
+  localparam integer DX_LSB = DY_LSB + DIFF_W;
+  localparam integer RAW_LSB = DX_LSB + DIFF_W;
+  localparam integer QUAD_LSB = RAW_LSB + RAW_W;
+  localparam integer IDX_LSB = QUAD_LSB + EPC_QUAD_W;
   localparam integer ET_LSB = IDX_LSB + IDX_W;
   localparam integer KEY_LSB = ET_LSB;
   localparam integer QUAL_BIT = ENT_W - 1;
@@ -77,7 +89,10 @@ module epc_maxfind (
             clu_et_i[cand*EPC_SUM_W+:EPC_SUM_W],
             row[1:0],
             col[2:0],
-            clu_quad_i[cand*EPC_QUAD_W+:EPC_QUAD_W]
+            clu_quad_i[cand*EPC_QUAD_W+:EPC_QUAD_W],
+            clu_raw_i[cand*RAW_W+:RAW_W],
+            clu_dx_i[cand*DIFF_W+:DIFF_W],
+            clu_dy_i[cand*DIFF_W+:DIFF_W]
           };
         end
       end
@@ -167,9 +182,12 @@ module epc_maxfind (
   reg [ BLOCK_COLS*EPC_SUM_W-1:0] mxf_et_s1;
   reg [BLOCK_COLS*EPC_ADDR_W-1:0] mxf_addr_s1;
   reg [BLOCK_COLS*EPC_QUAD_W-1:0] mxf_quad_s1;
+  reg [     BLOCK_COLS*RAW_W-1:0] mxf_raw_s1;
+  reg [    BLOCK_COLS*DIFF_W-1:0] mxf_dx_s1;
+  reg [    BLOCK_COLS*DIFF_W-1:0] mxf_dy_s1;
   reg [                ENT_W-1:0] mxf_win_s1;
 
-  // no qualified candidate reads as ET 0, address 0, quadrant 3
+  // no qualified candidate reads as ET 0, address 0, quadrant 3, zero terms
   always @* begin
     for (blk = 0; blk < BLOCK_COLS; blk = blk + 1) begin
       mxf_win_s1 = mxf_best_s1[blk*ENT_W+:ENT_W];
@@ -179,10 +197,16 @@ module epc_maxfind (
           mxf_upper_win_s1[blk], mxf_win_s1[IDX_LSB+:IDX_W]
         };
         mxf_quad_s1[blk*EPC_QUAD_W+:EPC_QUAD_W] = mxf_win_s1[QUAD_LSB+:EPC_QUAD_W];
+        mxf_raw_s1[blk*RAW_W+:RAW_W] = mxf_win_s1[RAW_LSB+:RAW_W];
+        mxf_dx_s1[blk*DIFF_W+:DIFF_W] = mxf_win_s1[DX_LSB+:DIFF_W];
+        mxf_dy_s1[blk*DIFF_W+:DIFF_W] = mxf_win_s1[DY_LSB+:DIFF_W];
       end else begin
         mxf_et_s1[blk*EPC_SUM_W+:EPC_SUM_W]     = {EPC_SUM_W{1'b0}};
         mxf_addr_s1[blk*EPC_ADDR_W+:EPC_ADDR_W] = {EPC_ADDR_W{1'b0}};
         mxf_quad_s1[blk*EPC_QUAD_W+:EPC_QUAD_W] = QUAD_NONE;
+        mxf_raw_s1[blk*RAW_W+:RAW_W]            = {RAW_W{1'b0}};
+        mxf_dx_s1[blk*DIFF_W+:DIFF_W]           = {DIFF_W{1'b0}};
+        mxf_dy_s1[blk*DIFF_W+:DIFF_W]           = {DIFF_W{1'b0}};
       end
     end
   end
@@ -194,6 +218,9 @@ module epc_maxfind (
       mxf_et_o       <= {BLOCK_COLS * EPC_SUM_W{1'b0}};
       mxf_addr_o     <= {BLOCK_COLS * EPC_ADDR_W{1'b0}};
       mxf_quad_o     <= {BLOCK_COLS{QUAD_NONE}};
+      mxf_raw_o      <= {BLOCK_COLS * RAW_W{1'b0}};
+      mxf_dx_o       <= {BLOCK_COLS * DIFF_W{1'b0}};
+      mxf_dy_o       <= {BLOCK_COLS * DIFF_W{1'b0}};
       mxf_bx_o       <= {EPC_BX_W{1'b0}};
       mxf_epoch_o    <= {EPC_EPOCH_W{1'b0}};
       mxf_degraded_o <= 1'b0;
@@ -204,6 +231,9 @@ module epc_maxfind (
         mxf_et_o       <= mxf_et_s1;
         mxf_addr_o     <= mxf_addr_s1;
         mxf_quad_o     <= mxf_quad_s1;
+        mxf_raw_o      <= mxf_raw_s1;
+        mxf_dx_o       <= mxf_dx_s1;
+        mxf_dy_o       <= mxf_dy_s1;
         mxf_bx_o       <= mxf_bx_s1;
         mxf_epoch_o    <= mxf_epoch_s1;
         mxf_degraded_o <= mxf_degraded_s1 | mxf_even_degraded_q;

@@ -20,6 +20,8 @@ IMAGE_COLS = cluster.IMAGE_COLS
 COLS = cluster.COLS
 ROWS = cluster.ROWS
 MAX_MISMATCHES_SHOWN = 12
+RAW_W = 12
+DIFF_W = 11
 
 
 # ----------------------------------------------------------------------------
@@ -56,6 +58,7 @@ def quadrant_codes(et_2x2, qualified):
 def fill_expected(crossing: Crossing, bank: Bank) -> None:
     towers, join_right, join_up = crossing.towers, crossing.join_right, crossing.join_up
     et_2x2, _ = cluster.sums_2x2(towers, join_right, join_up)
+    raw, dx, dy = cluster.position_terms(towers, join_right, join_up, bank.cluster3)
     if bank.cluster3:
         _, et, _ = cluster.sums_3x3(towers, join_right, join_up)
         qualified = cluster.local_maxima(towers, join_right, join_up, bank.fraction)
@@ -79,8 +82,10 @@ def fill_expected(crossing: Crossing, bank: Bank) -> None:
         group_quad = [int(codes[4 * group + i // 16, i % 16])
                       if qualified[4 * group + i // 16, i % 16] else None
                       for i in range(64)]
+        terms = [tuple(int(value) for value in cell)
+                 for cell in zip(raw[rows].flatten(), dx[rows].flatten(), dy[rows].flatten())]
         crossing.candidates.append(
-            (group_et, qualified[rows].flatten().astype(int).tolist(), group_quad))
+            (group_et, qualified[rows].flatten().astype(int).tolist(), group_quad, terms))
 
     # block pairs
     maxima = cluster.block_maxima(et, qualified)
@@ -89,8 +94,11 @@ def fill_expected(crossing: Crossing, bank: Bank) -> None:
         column, row = cluster.tower_of(block, address)
         rows = slice(8 * (block // 2), 8 * (block // 2) + 8)
         columns = slice(8 * (block % 2), 8 * (block % 2) + 8)
-        code = int(codes[row, column]) if qualified[rows, columns].any() else 3
-        blocks.append((block_et, address, code))
+        found = qualified[rows, columns].any()
+        code = int(codes[row, column]) if found else 3
+        terms = ((int(raw[row, column]), int(dx[row, column]), int(dy[row, column]))
+                 if found else (0, 0, 0))
+        blocks.append((block_et, address, code) + terms)
     crossing.pairs = [blocks[2 * p] + blocks[2 * p + 1] for p in range(4)]
 
 
@@ -121,6 +129,11 @@ def mask_word(mask: np.ndarray, group: int, cols: int = COLS) -> int:
 # ----------------------------------------------------------------------------
 def field_of(value: int, index: int, width: int) -> int:
     return (value >> (index * width)) & ((1 << width) - 1)
+
+
+def signed_field_of(value: int, index: int, width: int) -> int:
+    field_value = field_of(value, index, width)
+    return field_value - (1 << width) if field_value >> (width - 1) else field_value
 
 
 class Bench:
@@ -177,6 +190,9 @@ class Bench:
                 et = int(dut.clu_et_o.value)
                 qual = int(dut.clu_qual_o.value)
                 quad = int(dut.clu_quad_o.value)
+                raw = int(dut.clu_raw_o.value)
+                dx = int(dut.clu_dx_o.value)
+                dy = int(dut.clu_dy_o.value)
                 count = 4 * self.cols
                 self.candidates.append((
                     self.cycle,
@@ -184,6 +200,8 @@ class Bench:
                     [field_of(et, i, 10) for i in range(count)],
                     [field_of(qual, i, 1) for i in range(count)],
                     [field_of(quad, i, 2) for i in range(count)],
+                    [(field_of(raw, i, RAW_W), signed_field_of(dx, i, DIFF_W),
+                      signed_field_of(dy, i, DIFF_W)) for i in range(count)],
                     (int(dut.clu_bx_o.value), int(dut.clu_epoch_o.value),
                      int(dut.clu_degraded_o.value)),
                 ))
@@ -191,11 +209,17 @@ class Bench:
                 et = int(dut.mxf_et_o.value)
                 addr = int(dut.mxf_addr_o.value)
                 quad = int(dut.mxf_quad_o.value)
+                raw = int(dut.mxf_raw_o.value)
+                dx = int(dut.mxf_dx_o.value)
+                dy = int(dut.mxf_dy_o.value)
                 self.pairs.append((
                     self.cycle,
                     int(dut.mxf_pair_o.value),
-                    (field_of(et, 0, 10), field_of(addr, 0, 6), field_of(quad, 0, 2),
-                     field_of(et, 1, 10), field_of(addr, 1, 6), field_of(quad, 1, 2)),
+                    tuple(value for block in range(2) for value in (
+                        field_of(et, block, 10), field_of(addr, block, 6),
+                        field_of(quad, block, 2), field_of(raw, block, RAW_W),
+                        signed_field_of(dx, block, DIFF_W),
+                        signed_field_of(dy, block, DIFF_W))),
                     (int(dut.mxf_bx_o.value), int(dut.mxf_epoch_o.value),
                      int(dut.mxf_degraded_o.value)),
                 ))
@@ -248,9 +272,9 @@ class Bench:
                 position = ROW_GROUPS * number + group
                 if position >= len(self.candidates):
                     break
-                cycle, index, et, qual, quad, seen_tag = self.candidates[position]
+                cycle, index, et, qual, quad, terms, seen_tag = self.candidates[position]
                 candidate_delays.add((group, cycle - self.starts[number]))
-                want_et, want_qual, want_quad = crossing.candidates[group]
+                want_et, want_qual, want_quad, want_terms = crossing.candidates[group]
                 if index != group or seen_tag != tag:
                     report(f"{name} group {group}: index/tag seen {index} {seen_tag}, "
                            f"expected {group} {tag}")
@@ -264,6 +288,9 @@ class Bench:
                         report(f"{where}: qualified seen {qual[seen]}, expected {want_qual[i]}")
                     if want_quad[i] is not None and quad[seen] != want_quad[i]:
                         report(f"{where}: quadrant seen {quad[seen]}, expected {want_quad[i]}")
+                    if terms[seen] != want_terms[i]:
+                        report(f"{where}: (raw, dx, dy) seen {terms[seen]}, "
+                               f"expected {want_terms[i]}")
 
             for pair in range(4 if self.blocks else 0):
                 position = 4 * number + pair
@@ -275,7 +302,8 @@ class Bench:
                     report(f"{name} pair {pair}: index/tag seen {index} {seen_tag}, "
                            f"expected {pair} {tag}")
                 if seen != crossing.pairs[pair]:
-                    report(f"{name} blocks {2 * pair},{2 * pair + 1} (ET, address, quadrant): "
+                    report(f"{name} blocks {2 * pair},{2 * pair + 1} "
+                           f"(ET, address, quadrant, raw, dx, dy): "
                            f"seen {seen}, expected {crossing.pairs[pair]}")
 
         # the same delay for every crossing
