@@ -36,7 +36,7 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Units and lane receivers take their reset from separate copy flops, so
   // that no reset net spans more than one unit boundary.
-  localparam integer RST_UNITS = 13;
+  localparam integer RST_UNITS = 14;
 
   wire          rst_bx_timer_n;
   wire          rst_align_n;
@@ -44,6 +44,7 @@ module epc_top (
   wire          rst_tower_n;
   wire          rst_cluster_n;
   wire          rst_maxfind_n;
+  wire          rst_cog_n;
   wire          rst_pid_n;
   wire          rst_topn_n;
   wire          rst_hcal_comb_n;
@@ -67,6 +68,7 @@ module epc_top (
         rst_hcal_comb_n,
         rst_topn_n,
         rst_pid_n,
+        rst_cog_n,
         rst_maxfind_n,
         rst_cluster_n,
         rst_tower_n,
@@ -496,6 +498,28 @@ module epc_top (
   );
 
   // --------------------------------------------------------------------------
+  // Position refinement
+  // --------------------------------------------------------------------------
+  wire       cog_valid;
+  wire [2:0] cog_block;
+  wire [7:0] cog_pos;
+
+  epc_cog u_cog (
+      .clk           (clk),
+      .rst_n         (rst_cog_n),
+      .mxf_valid_i   (mxf_valid),
+      .mxf_pair_i    (mxf_pair),
+      .mxf_raw_i     (mxf_raw),
+      .mxf_dx_i      (mxf_dx),
+      .mxf_dy_i      (mxf_dy),
+      .mxf_epoch_i   (mxf_epoch),
+      .cfg_cluster3_i(cfg_cluster3),
+      .cog_valid_o   (cog_valid),
+      .cog_block_o   (cog_block),
+      .cog_pos_o     (cog_pos)
+  );
+
+  // --------------------------------------------------------------------------
   // Particle ID and crossing result
   // --------------------------------------------------------------------------
   wire         main_first_word = aln_main_valid & (aln_main_idx == 3'd0);
@@ -524,6 +548,9 @@ module epc_top (
       .mxf_bx_i              (mxf_bx),
       .mxf_epoch_i           (mxf_epoch),
       .mxf_degraded_i        (mxf_degraded),
+      .cog_valid_i           (cog_valid),
+      .cog_block_i           (cog_block),
+      .cog_pos_i             (cog_pos),
       .twr_ps_valid_i        (twr_ps_valid),
       .twr_ps_i              (twr_ps),
       .twr_bp_i              (twr_bp),

@@ -25,7 +25,12 @@ module epc_pid_checker (
     input logic        main_degraded_i,
     input logic        pid_degraded_s2,
     input logic [ 1:0] pid_par_err_s2,
+    input logic        cog_valid_i,
+    input logic [ 2:0] cog_block_i,
+    input logic [ 7:0] cog_pos_i,
     input logic        pid_valid_o,
+    input logic [255:0] pid_max_payload_o,
+    input logic [255:0] pid_unerased_payload_o,
     input logic [11:0] pid_bx_o,
     input logic [ 3:0] pid_epoch_o,
     input logic        pid_degraded_o,
@@ -37,6 +42,9 @@ module epc_pid_checker (
   localparam int PERIOD = 10;
   localparam int REGULAR_RUNS = 5;
   localparam int PAIR0_CYCLE = 11;
+  // block b of epc_cog at offset 18 + b, the index-0 word at offset 3
+  localparam int COG0_CYCLE = 15;
+  localparam int BLOCKS = 8;
 
   // --------------------------------------------------------------------------
   // Regular crossings
@@ -193,6 +201,103 @@ module epc_pid_checker (
       regular && pid_valid_o |-> pid_degraded_o == (own_header[0] || bad_done_q))
   else $error("pid: degraded bit %0d of a regular crossing", pid_degraded_o);
 
+  // --------------------------------------------------------------------------
+  // Offsets from epc_cog
+  // --------------------------------------------------------------------------
+  // Block b comes in its fixed cycle after an index-0 word, also in a cut
+  // crossing, and the blocks of a crossing come back to back from 0 to 7.
+  // Block 7 must land before the strobe takes the result at offset 30, and
+  // in a regular crossing the result carries exactly the offsets that its
+  // own blocks brought.
+  localparam int STROBE_TO_BLOCK0 = STROBE_DELAY - COG0_CYCLE;
+
+  // offsets of the last blocks, entry k from k + 1 cycles ago
+  logic [STROBE_TO_BLOCK0-1:0][11:0] cog_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cog_history_q <= '0;
+    else cog_history_q <= {cog_history_q[STROBE_TO_BLOCK0-2:0], cog_valid_i, cog_block_i, cog_pos_i};
+  end
+
+  logic [2:0] last_cog_block_q;
+  logic       last_cog_valid_q;
+  logic       cog_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_cog_block_q <= 3'd7;
+      last_cog_valid_q <= 1'b0;
+      cog_pending_q    <= 1'b0;
+    end else begin
+      last_cog_valid_q <= cog_valid_i;
+      if (cog_valid_i) last_cog_block_q <= cog_block_i;
+      if (cog_valid_i && cog_block_i == 3'd7) cog_pending_q <= 1'b1;
+      else if (pid_strobe_next) cog_pending_q <= 1'b0;
+    end
+  end
+
+  a_cog_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cog_valid_i |-> first_history_q[COG0_CYCLE+int'(cog_block_i)-1])
+  else $error("pid: offsets of block %0d not in their fixed cycle after an index-0 word",
+              cog_block_i);
+
+  a_cog_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && cog_valid_i && cog_block_i != 3'd0 |->
+      last_cog_valid_q && last_cog_block_q == cog_block_i - 3'd1)
+  else $error("pid: offsets of block %0d do not follow block %0d", cog_block_i, last_cog_block_q);
+
+  a_cog_before_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) regular && pid_strobe_next |-> cog_pending_q)
+  else $error("pid: result strobe before the offsets of block 7");
+
+  a_cog_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regular && cog_valid_i && cog_block_i == 3'd7 |-> !cog_pending_q || pid_strobe_next)
+  else $error("pid: offsets of a crossing overwritten before its strobe");
+
+  for (genvar word = 0; word < BLOCKS; word++) begin : g_word
+    localparam int AGE = STROBE_TO_BLOCK0 - word;
+
+    wire [31:0] max_word = pid_max_payload_o[word*32+:32];
+    wire [31:0] unerased_word = pid_unerased_payload_o[word*32+:32];
+    wire [11:0] own_block = cog_history_q[AGE-1];
+
+    a_own_offsets :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regular && pid_valid_o |-> own_block[11:8] == {1'b1, 3'(word)} &&
+        unerased_word[25:18] == own_block[7:0])
+    else $error("pid: word %0d offsets %02x are not those of its own crossing", word,
+                unerased_word[25:18]);
+
+    a_free_bits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pid_valid_o |-> max_word[31:26] == 6'd0 && unerased_word[31:26] == 6'd0)
+    else $error("pid: word %0d has bits 31:26 set", word);
+
+    a_same_address_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pid_valid_o |-> max_word[17:10] == unerased_word[17:10])
+    else $error("pid: word %0d address or flags differ between the two payloads", word);
+
+    // An erased maximum loses its offsets and any other keeps them. Erase is
+    // not seen at the ports when the maximum had ET 0 already.
+    wire erased = max_word[9:0] == 10'd0 && unerased_word[9:0] != 10'd0;
+    wire kept = max_word[9:0] != 10'd0;
+
+    a_erased_offsets :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pid_valid_o |-> (!erased || max_word[25:18] == 8'd0) &&
+        (!kept || max_word[25:18] == unerased_word[25:18]) &&
+        (max_word[25:18] == 8'd0 || max_word[25:18] == unerased_word[25:18]))
+    else $error("pid: word %0d offsets %02x in the maxima payload, %02x unerased", word,
+                max_word[25:18], unerased_word[25:18]);
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pid_valid_o && pid_max_payload_o[25:18] != 8'd0);
+
   cover property (@(posedge clk) disable iff (!rst_n) pid_parity_err_o);
   cover property (@(posedge clk) disable iff (!rst_n) pid_valid_o && !regular);
 
@@ -217,7 +322,12 @@ bind epc_pid epc_pid_checker u_pid_checker (
     .main_degraded_i (main_degraded_i),
     .pid_degraded_s2 (pid_degraded_s2),
     .pid_par_err_s2  (pid_par_err_s2),
+    .cog_valid_i     (cog_valid_i),
+    .cog_block_i     (cog_block_i),
+    .cog_pos_i       (cog_pos_i),
     .pid_valid_o     (pid_valid_o),
+    .pid_max_payload_o(pid_max_payload_o),
+    .pid_unerased_payload_o(pid_unerased_payload_o),
     .pid_bx_o        (pid_bx_o),
     .pid_epoch_o     (pid_epoch_o),
     .pid_degraded_o  (pid_degraded_o),

@@ -21,6 +21,9 @@ module epc_pid (
     input  wire [   3:0] mxf_epoch_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire          mxf_degraded_i,
+    input  wire          cog_valid_i,
+    input  wire [   2:0] cog_block_i,
+    input  wire [   7:0] cog_pos_i,
     // The image strobe and BX are checked against the lookups by the bound
     // checker only.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -328,6 +331,33 @@ module epc_pid (
   end
 
   // --------------------------------------------------------------------------
+  // Offsets of the crossing
+  // --------------------------------------------------------------------------
+  // Block b comes from epc_cog at a fixed cycle of its own crossing, and the
+  // next crossing's first blocks arrive before this crossing's strobe, so the
+  // last block moves the offsets into a completed register of their own.
+  // After a restart a later crossing can only write a block after the
+  // earlier crossing's block of the same number.
+  reg  [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_work_q;
+  reg  [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_work_next;
+  reg  [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_done_q;
+  wire                                    pid_pos_last = cog_valid_i && cog_block_i == 3'd7;
+
+  always @* begin
+    pid_pos_work_next = pid_pos_work_q;
+    pid_pos_work_next[cog_block_i*EPC_MAX_POS_W+:EPC_MAX_POS_W] = cog_pos_i;
+  end
+
+  always @(posedge clk) begin
+    if (cog_valid_i) pid_pos_work_q <= pid_pos_work_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pid_pos_done_q <= {EPC_NUM_BLOCKS * EPC_MAX_POS_W{1'b0}};
+    else if (pid_pos_last) pid_pos_done_q <= pid_pos_work_next;
+  end
+
+  // --------------------------------------------------------------------------
   // Result strobe
   // --------------------------------------------------------------------------
   reg  [STROBE_DELAY-2:0] pid_first_dly_q;
@@ -338,12 +368,14 @@ module epc_pid (
     else pid_first_dly_q <= {pid_first_dly_q[STROBE_DELAY-3:0], main_first_i};
   end
 
-  reg [EPC_NUM_BLOCKS*RES_W-1:0] pid_out_q;
+  reg [        EPC_NUM_BLOCKS*RES_W-1:0] pid_out_q;
+  reg [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_out_pos_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pid_valid_o    <= 1'b0;
       pid_out_q      <= {EPC_NUM_BLOCKS * RES_W{1'b0}};
+      pid_out_pos_q  <= {EPC_NUM_BLOCKS * EPC_MAX_POS_W{1'b0}};
       pid_bx_o       <= {EPC_BX_W{1'b0}};
       pid_epoch_o    <= {EPC_EPOCH_W{1'b0}};
       pid_degraded_o <= 1'b0;
@@ -351,6 +383,7 @@ module epc_pid (
       pid_valid_o <= pid_strobe_next;
       if (pid_strobe_next) begin
         pid_out_q <= pid_done_q;
+        pid_out_pos_q <= pid_pos_done_q;
         {pid_bx_o, pid_epoch_o, pid_degraded_o} <= pid_header_s26;
       end
     end
@@ -359,16 +392,21 @@ module epc_pid (
   // --------------------------------------------------------------------------
   // Maxima words
   // --------------------------------------------------------------------------
+  // An erased maximum is sent with ET 0 and zero offsets.
+  localparam integer FREE_W = EPC_WORD_W - EPC_MAX_POS_LSB - EPC_MAX_POS_W;
+
   genvar word;
   generate
     for (word = 0; word < EPC_NUM_BLOCKS; word = word + 1) begin : g_word
-      wire [RES_W-1:0] res = pid_out_q[word*RES_W+:RES_W];
+      wire [        RES_W-1:0] res = pid_out_q[word*RES_W+:RES_W];
+      wire [EPC_MAX_POS_W-1:0] position = pid_out_pos_q[word*EPC_MAX_POS_W+:EPC_MAX_POS_W];
 
       assign pid_unerased_payload_o[word*EPC_WORD_W+:EPC_WORD_W] = {
-        {(EPC_WORD_W - EPC_MAX_WORD_W) {1'b0}}, res[EPC_MAX_WORD_W-1:0]
+        {FREE_W{1'b0}}, position, res[EPC_MAX_WORD_W-1:0]
       };
       assign pid_max_payload_o[word*EPC_WORD_W+:EPC_WORD_W] = {
-        {(EPC_WORD_W - EPC_MAX_WORD_W) {1'b0}},
+        {FREE_W{1'b0}},
+        res[RES_ERASE_BIT] ? {EPC_MAX_POS_W{1'b0}} : position,
         res[EPC_MAX_WORD_W-1:EPC_MAX_ET_LSB+EPC_SUM_W],
         res[RES_ERASE_BIT] ? {EPC_SUM_W{1'b0}} : res[EPC_MAX_ET_LSB+:EPC_SUM_W]
       };
