@@ -31,6 +31,8 @@ module epc_hcal_comb_checker (
     input logic        hcb_par_err_h6,
     input logic        pid_degraded_i,
     input logic        hcb_degraded_o,
+    input logic [255:0] pid_max_payload_i,
+    input logic [255:0] hcb_max_payload_o,
     input logic        pid_valid_i,
     input logic [11:0] pid_bx_i,
     input logic        hcb_hcal_out,
@@ -187,6 +189,26 @@ module epc_hcal_comb_checker (
       regular && pid_valid_i && hcb_hcal_out |-> hcb_degraded_o == (pid_degraded_i || parity_done_q))
   else $error("hcal: degraded bit %0d of a regular crossing", hcb_degraded_o);
 
+  // --------------------------------------------------------------------------
+  // Offsets and free bits
+  // --------------------------------------------------------------------------
+  // The combiner replaces bits 17:0 only, and only in HCAL mode, so bits
+  // 31:18 of the particle ID result pass in every mode.
+  for (genvar word = 0; word < 8; word++) begin : g_word
+    wire [31:0] pid_word = pid_max_payload_i[word*32+:32];
+    wire [31:0] hcb_word = hcb_max_payload_o[word*32+:32];
+
+    a_upper_bits_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pid_valid_i |-> hcb_word[31:18] == pid_word[31:18])
+    else $error("hcal: bits 31:18 of word %0d changed by the combiner", word);
+
+    a_other_modes_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pid_valid_i && !hcb_hcal_out |-> hcb_word[17:0] == pid_word[17:0])
+    else $error("hcal: word %0d changed outside HCAL mode", word);
+  end
+
   a_degraded_kept :
   assert property (@(posedge clk) disable iff (!rst_n) pid_degraded_i |-> hcb_degraded_o)
   else $error("hcal: degraded particle ID result sent clean");
@@ -218,6 +240,8 @@ bind epc_hcal_comb epc_hcal_comb_checker u_hcal_comb_checker (
     .hcb_par_err_h6   (hcb_par_err_h6),
     .pid_degraded_i   (pid_degraded_i),
     .hcb_degraded_o   (hcb_degraded_o),
+    .pid_max_payload_i(pid_max_payload_i),
+    .hcb_max_payload_o(hcb_max_payload_o),
     .pid_valid_i      (pid_valid_i),
     .pid_bx_i         (pid_bx_i),
     .hcb_hcal_out     (hcb_hcal_out),

@@ -513,7 +513,8 @@ module epc_hcal_comb (
   // Maxima words at the result strobe
   // --------------------------------------------------------------------------
   // The combined crossing holds from its last block until the next crossing's
-  // last block, which spans the result strobe of the particle ID unit.
+  // last block, which spans the result strobe of the particle ID unit. Only
+  // bits 17:0 are replaced, so the HCAL cluster's offsets pass through.
   wire hcb_hcal_out = cfg_chip_mode_i[pid_bank_i*2+:2] == EPC_MODE_HCAL;
 
   reg [EPC_PAYLOAD_WORDS*EPC_WORD_W-1:0] hcb_payload;
@@ -522,7 +523,8 @@ module epc_hcal_comb (
     for (word = 0; word < EPC_NUM_BLOCKS; word = word + 1) begin
       if (hcb_hcal_out) begin
         hcb_payload[word*EPC_WORD_W+:EPC_WORD_W] = {
-          {(EPC_WORD_W - EPC_MAX_WORD_W) {1'b0}}, hcb_done_q[word*EPC_MAX_WORD_W+:EPC_MAX_WORD_W]
+          pid_max_payload_i[word*EPC_WORD_W+EPC_MAX_WORD_W+:EPC_WORD_W-EPC_MAX_WORD_W],
+          hcb_done_q[word*EPC_MAX_WORD_W+:EPC_MAX_WORD_W]
         };
       end else begin
         hcb_payload[word*EPC_WORD_W+:EPC_WORD_W] = pid_max_payload_i[word*EPC_WORD_W+:EPC_WORD_W];
