@@ -80,6 +80,7 @@ module epc_pid (
   integer                              col;
   integer                              pos;
   integer                              pair;
+  integer                              block;
 
   // --------------------------------------------------------------------------
   // Stage 1: block pair in
@@ -338,23 +339,23 @@ module epc_pid (
   // last block moves the offsets into a completed register of their own.
   // After a restart a later crossing can only write a block after the
   // earlier crossing's block of the same number.
-  reg  [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_work_q;
-  reg  [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_work_next;
-  reg  [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_done_q;
-  wire                                    pid_pos_last = cog_valid_i && cog_block_i == 3'd7;
+  localparam integer WORK_BLOCKS = EPC_NUM_BLOCKS - 1;
+  localparam [2:0] LAST_BLOCK = 3'd7;
 
-  always @* begin
-    pid_pos_work_next = pid_pos_work_q;
-    pid_pos_work_next[cog_block_i*EPC_MAX_POS_W+:EPC_MAX_POS_W] = cog_pos_i;
-  end
+  reg  [   WORK_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_work_q;
+  reg  [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_pos_done_q;
+  wire                                    pid_pos_last = cog_valid_i && cog_block_i == LAST_BLOCK;
 
   always @(posedge clk) begin
-    if (cog_valid_i) pid_pos_work_q <= pid_pos_work_next;
+    for (block = 0; block < WORK_BLOCKS; block = block + 1) begin
+      if (cog_valid_i && cog_block_i == block[2:0])
+        pid_pos_work_q[block*EPC_MAX_POS_W+:EPC_MAX_POS_W] <= cog_pos_i;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pid_pos_done_q <= {EPC_NUM_BLOCKS * EPC_MAX_POS_W{1'b0}};
-    else if (pid_pos_last) pid_pos_done_q <= pid_pos_work_next;
+    else if (pid_pos_last) pid_pos_done_q <= {cog_pos_i, pid_pos_work_q};
   end
 
   // --------------------------------------------------------------------------
