@@ -103,6 +103,24 @@ The main result strobe is generated in ``epc_pid`` by delaying the first word of
 cluster path is. The cluster path must finish its last block pair before that strobe, which a
 checker asserts.
 
+The parts of the result reach ``epc_pid`` and ``epc_hcal_comb`` at the offsets given in the
+following table, with ``p`` the block pair and ``b`` the block.
+
+============================================  ===================================  ====
+Step                                          Offset                               Last
+============================================  ===================================  ====
+Block pair from ``epc_maxfind``               ``12 + 2p`` (``EPC_MXF_PAIR0_OFS``)  18
+Flags and erase, ``epc_pid`` stage 2          ``14 + 2p``                          20
+Combined HCAL maximum, ``epc_hcal_comb`` h6   ``17 + b``                           24
+Offsets from ``epc_cog``                      ``18 + b`` (``EPC_COG_OUT_OFS``)     25
+Result strobe                                 30 (``EPC_RES_OFS``)                 30
+============================================  ===================================  ====
+
+The offsets are the last part of the result, with block 7 at offset 25, so the block pairs can come
+at most three cycles later before the offsets miss the strobe. The checker of ``epc_pid`` asserts
+that block 7 of every regular crossing has arrived when the strobe takes the result, and that the
+result carries the offsets of the blocks of its own crossing.
+
 3. Units
 ========
 
@@ -119,7 +137,7 @@ parameters that change their size are listed in the following table, with the va
      - Parameters
    * - Reset synchronizer
      - ``epc_reset_sync``
-     - ``COPIES`` = 37
+     - ``COPIES`` = 38
    * - Configuration and commit
      - ``epc_cfg`` with ``epc_cfg_apb`` (slave, address map, refused writes), ``epc_cfg_setup``
        (setup, control, status and lane registers), ``epc_cfg_bank`` (both banks and the PID LUT)
@@ -147,6 +165,9 @@ parameters that change their size are listed in the following table, with the va
    * - Maximum finder
      - ``epc_maxfind``
      -
+   * - Position refinement
+     - ``epc_cog``
+     -
    * - Particle ID
      - ``epc_pid``
      -
@@ -171,7 +192,7 @@ parameters that change their size are listed in the following table, with the va
 -------------------------------------------
 
 Two flop stages synchronize the release of ``rst_n``, and assertion is asynchronous. The first
-stage is a single flop. The last stage is copied once for each of the 13 units and once for each of
+stage is a single flop. The last stage is copied once for each of the 14 units and once for each of
 the 24 lane receivers, and each copy is the only driver of its unit's reset. All copies sample the
 same first-stage flop, so the units leave reset on the same edge, in the cycle that section 1.1 of
 the interface specification gives. A separate synchronizer per unit could resolve a release close to
@@ -442,6 +463,17 @@ tower, qualified by the local-maximum and fraction rules, and its quadrant code 
 the highest of the four 2x2 clusters containing the center (0 for ``(c-1, r-1)``, 1 for
 ``(c, r-1)``, 2 for ``(c-1, r)``, 3 for ``(c, r)``, ties to the lower code).
 
+Every candidate also carries the position terms of section 8.5 of the interface specification in
+the crossing's mode: the unsaturated raw sum of its included towers and the signed differences X
+and Y of its column and row sums. They are formed in stage 1 from the two column sums that the 2x2
+sum adds and from the left column and the two lower towers that the 3x3 side sum adds. The mode is
+applied in stage 1, where it gates the 3x3 towers and picks the inner column and row, so only one
+pair of differences is registered. The side sum is gated by the mode in stage 2, so the 12-bit raw
+register also holds the 2x2 sum. The terms leave with the ET of their candidate and add 7,168 flops
+at 16 columns (22 bits per candidate in four stages and 12 bits in two). A 3x3 center in column 0
+or row 0 is not evaluated, and its terms leave out the towers that the chip does not receive, as
+its sums do.
+
 The number of own columns is the parameter ``NUM_COLS``, 16 by default. ``epc_top`` uses the
 default, and the maximum finder is built for 16 columns only. A smaller value gives the cluster
 former of a chip with ``NUM_COLS`` columns and 32 rows. Column ``NUM_COLS`` takes the place of the
@@ -457,12 +489,16 @@ Port                                     Width        Layout
 ``clu_et_o``                             40n          Candidate ``(c, 4k+i)`` at ``[(i*n + c)*10 +: 10]``
 ``clu_qual_o``                           4n           Candidate ``(c, 4k+i)`` at bit ``i*n + c``
 ``clu_quad_o``                           8n           Candidate ``(c, 4k+i)`` at ``[(i*n + c)*2 +: 2]``
+``clu_raw_o``                            48n          Candidate ``(c, 4k+i)`` at ``[(i*n + c)*12 +: 12]``
+``clu_dx_o``, ``clu_dy_o``               44n          Candidate ``(c, 4k+i)`` at ``[(i*n + c)*11 +: 11]``
 =======================================  ===========  ======================================================
 
 A candidate depends only on the towers of its own and the two neighbouring columns and on the masks
 of its own and the left column. The expected candidates of a reduced former are therefore those of
 the reference model for columns 0 to ``n - 1`` of a full image whose columns 0 to ``n`` hold the
 reduced image with its halo column, which is how ``dv/unit/cluster_small`` checks it at ``n`` = 8.
+Both cluster benches compare the position terms of every candidate with ``position_terms`` of the
+model.
 
 3.9 Maximum finder (``epc_maxfind``)
 ------------------------------------
@@ -471,12 +507,34 @@ The maximum finder reduces each block's 64 candidates to the highest qualified s
 lower address, and presents blocks ``2p`` and ``2p+1`` together once row group ``2p+1`` is done.
 A block without a qualified candidate reports ET 0, address 0 and quadrant code 3.
 
-3.10 Particle ID (``epc_pid``)
+The winner's raw sum and differences travel through the comparison tree with its ET and address,
+and the comparison looks at the ET alone. A block without a qualified candidate reports them as
+zero. The pair presents them in ``mxf_raw_o``, ``mxf_dx_o`` and ``mxf_dy_o``, block ``2p+k`` at
+item ``k``. They add 34 bits to every tree entry and 408 flops.
+
+3.10 Position refinement (``epc_cog``)
+--------------------------------------
+
+``epc_cog`` turns the raw sum and differences of each block maximum into its offsets, X and Y in
+eighths of a tower (section 8.5 of the interface specification). It takes the block pairs of
+``epc_maxfind`` at offsets 12 to 18 and presents block ``b`` at offset ``18 + b`` on
+``cog_valid_o``, ``cog_block_o`` and ``cog_pos_o`` (``{Y, X}``), one block per cycle, with the
+numerator scaled for the mode of the crossing's bank. Its offsets are zero for a raw sum of 0.
+
+3.11 Particle ID (``epc_pid``)
 ------------------------------
 
 The PID unit looks up the flags of up to two maxima per cycle, applies erase and holds the
 complete crossing result until its strobe at offset 30. A maximum with ET 0 gets flags 0 and makes
 no LUT read. In HCAL and selector mode the flags are zero and no LUT read is made.
+
+The offsets of block ``b`` come from ``epc_cog`` at offset ``18 + b``, after the flags of the
+crossing are complete, and blocks 0 and 1 of the next crossing come at offsets 28 and 29, before
+the strobe. The offsets are therefore collected in a register of seven blocks and moved with
+block 7, at offset 25, into a completed register of their own, which the strobe copies with the
+rest of the result. Bits 25:18 of word ``b`` of the unerased payload hold the offsets of block
+``b``. The maxima payload carries them too, except for a maximum that erase reports with ET 0,
+whose offsets are zero. Bits 31:26 are zero in both payloads. The offsets add 184 flops.
 
 The PID unit keeps no copy of the preshower image. It reads the tower unit's image while the block
 pairs of the crossing pass its first stage, two to eight cycles after the crossing's
@@ -492,7 +550,13 @@ leaves stage 2 at offset ``14 + 2p`` and ORs its degraded bit and parity errors 
 holds its crossing in that cycle. The chain adds 442 flops. The payload of a cut crossing is still
 taken from the completed register and can belong to another crossing.
 
-3.11 HCAL combiner (``epc_hcal_comb``)
+The offsets need no chain of their own. Each block comes at a fixed cycle after the index-0 word
+of its own crossing, so a later crossing writes block ``b`` only after an earlier one has, and
+block 7 of the first crossing after a restart window overwrites the whole completed register.
+Outside the restart windows the strobe therefore takes the offsets of its own crossing. Inside a
+window a cut crossing can take the offsets of another crossing, as it can take its flags.
+
+3.12 HCAL combiner (``epc_hcal_comb``)
 --------------------------------------
 
 The combiner takes the ECAL maxima from words 1 to 8 of logical lanes 18 to 21 of the main stream
@@ -516,8 +580,9 @@ h6     Sum, saturation and flag into the crossing register                     `
 The crossing is complete at offset 25 and holds until offset 34, which spans the PID result strobe
 at offset 30. The block pairs may therefore come up to five cycles later than they do now before the
 combiner misses the strobe, and the checker of the unit asserts both alignments. At that strobe the
-combiner passes the PID payload through, or in HCAL mode replaces it with its own words and ORs its
-parity errors into the degraded bit, so the framer and the latency are the same in every mode.
+combiner passes the PID payload through, or in HCAL mode replaces bits 17:0 of every word with its
+own and ORs its parity errors into the degraded bit, so the framer and the latency are the same in
+every mode. Bits 31:18 always come from the PID payload, so the HCAL cluster's offsets are kept.
 
 The parity errors of a crossing do not go through the crossing register, which the next crossing
 can replace before the strobe after a timeline restart. A flag per crossing shifts down a chain of
@@ -534,7 +599,7 @@ and writes then if that cycle is free, or holds the merged row until the next fr
 has a written flag per row, reset to zero, so a row not written since reset reads as zero with
 good parity.
 
-3.12 Output framer (``epc_out_framer``)
+3.13 Output framer (``epc_out_framer``)
 ---------------------------------------
 
 The framer builds the four output lanes from the result and halo payloads, fills in the lane ID of
@@ -542,14 +607,15 @@ the crossing's bank, generates the CRC word and sends zero words with ``out_vali
 first frame of each lane is due. In selector mode the maxima and candidate lanes take the payload,
 BX ID, epoch and degraded bit of the selector result, which is strobed in the same cycle as the
 particle ID result. ``frm_out_epoch`` is the epoch of the last maxima-lane frame whose CRC word has
-been sent.
+been sent. Payload words are sent as presented at the strobe, so the offsets in bits 25:18 reach the
+maxima frame in ECAL and HCAL mode and the unerased maxima frame in ECAL mode.
 
 A timeline restart cuts the reads of the crossings in progress, so the framer sets the degraded bit
 of every frame that is not idle whose strobe comes in the cycle of ``bxt_restart`` or in the
 following 29 cycles (maxima and candidate lanes) or 11 cycles (halo lanes). An idle frame always
 carries a clear degraded bit and a zero payload.
 
-3.13 Top-n selector (``epc_topn``)
+3.14 Top-n selector (``epc_topn``)
 ----------------------------------
 
 The selector takes the main stream of logical lanes 0 to ``NUM_SOURCES - 1`` and computes every
@@ -655,7 +721,7 @@ Age chain, headers and input control    493
 Total                                   15,521
 ======================================  ======
 
-3.14 Spy and inject (``epc_spy``)
+3.15 Spy and inject (``epc_spy``)
 ---------------------------------
 
 ``epc_spy`` answers the spy and monitor registers on the window port in the cycle of the request,
@@ -691,7 +757,7 @@ SPY_CRC_KEEP, the stored word with the XOR of the two CRCs applied to bits 15:0.
 lane is SPY_INJECT while the played row is valid. The SPY_GAP row range is compared with the row
 address in the read cycle and travels with the row as a lane mask that clears the valid bit.
 
-3.15 Occupancy monitor (``epc_monitor``)
+3.16 Occupancy monitor (``epc_monitor``)
 ----------------------------------------
 
 ``epc_monitor`` taps the tower image stream. For row group ``k`` it compares the 64 own towers of
