@@ -17,7 +17,10 @@ module epc_position_checker (
     input logic [23:0] mxf_raw_i,
     input logic [21:0] mxf_dx_i,
     input logic [21:0] mxf_dy_i,
-    input logic        mxf_bank_i,
+    // only the bank bit of the epoch is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ 3:0] mxf_epoch_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ 1:0] cfg_cluster3_i,
     input logic        cog_valid_i,
     input logic [ 2:0] cog_block_i,
@@ -80,7 +83,7 @@ module epc_position_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mode3_history_q <= '0;
-    else mode3_history_q <= {mode3_history_q[ODD_DELAY-2:0], cfg_cluster3_i[mxf_bank_i]};
+    else mode3_history_q <= {mode3_history_q[ODD_DELAY-2:0], cfg_cluster3_i[mxf_epoch_i[0]]};
   end
 
   wire mode3_block = mode3_history_q[cog_block_i[0] ? ODD_DELAY - 1 : EVEN_DELAY - 1];
@@ -113,7 +116,7 @@ bind epc_top epc_position_checker u_position_checker (
     .mxf_raw_i     (mxf_raw),
     .mxf_dx_i      (mxf_dx),
     .mxf_dy_i      (mxf_dy),
-    .mxf_bank_i    (mxf_epoch[0]),
+    .mxf_epoch_i   (mxf_epoch),
     .cfg_cluster3_i(cfg_cluster3),
     .cog_valid_i   (cog_valid),
     .cog_block_i   (cog_block),
