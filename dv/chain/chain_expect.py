@@ -8,7 +8,8 @@ the chip model.
 
 from __future__ import annotations
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
+from fractions import Fraction
 from typing import Callable, Dict, Iterable, List, Optional
 
 import numpy as np
@@ -21,6 +22,7 @@ ET_SATURATED = 255
 CLUSTER_ET_MAX = 1023
 PHOTON_FLAG, ELECTRON_FLAG = 1, 2
 PHOTON, ELECTRON, HADRON = 0, 1, 2
+OFFSET_LSB = 18
 
 
 # ----------------------------------------------------------------------------
@@ -84,6 +86,43 @@ class Found:
     column: int
     row: int
     anchor: Optional[tuple] = None     # (column, row) of the PID cells in 3x3 mode
+    x: int = 0
+    y: int = 0
+
+
+# ----------------------------------------------------------------------------
+# Refined position
+# ----------------------------------------------------------------------------
+def nearest(value: Fraction) -> int:
+    """Nearest integer, halves away from zero."""
+    magnitude = int(abs(value) + Fraction(1, 2))
+    return magnitude if value >= 0 else -magnitude
+
+
+def center_of_gravity(view: np.ndarray, column: int, row: int, cluster3: bool) -> tuple:
+    """(X, Y) in eighths of a tower, all towers joined, exact.
+
+    The footprint's middle is the center tower in 3x3 mode and the corner
+    shared by the four towers in 2x2 mode.
+    """
+    if cluster3:
+        columns, rows = range(column - 1, column + 2), range(row - 1, row + 2)
+        middle = (Fraction(column), Fraction(row))
+    else:
+        columns, rows = range(column, column + 2), range(row, row + 2)
+        middle = (Fraction(2 * column + 1, 2), Fraction(2 * row + 1, 2))
+    weights = [(x, y, int(view[y, x])) for y in rows for x in columns
+               if 0 <= x < view.shape[1] and 0 <= y < view.shape[0]]
+    total = sum(weight for _, _, weight in weights)
+    if not total:
+        return 0, 0
+    mean_x = Fraction(sum(x * weight for x, _, weight in weights), total)
+    mean_y = Fraction(sum(y * weight for _, y, weight in weights), total)
+    return nearest(8 * (mean_x - middle[0])), nearest(8 * (mean_y - middle[1]))
+
+
+def offset_bits(x: int, y: int) -> int:
+    return ((y & 0xF) << 4 | (x & 0xF)) << OFFSET_LSB
 
 
 def block_maxima(et: np.ndarray) -> List[Found]:
@@ -131,13 +170,15 @@ def local_maxima(view: np.ndarray, fraction: int) -> List[Found]:
                 continue
             anchors = [(column - 1, row - 1), (column, row - 1), (column - 1, row), (column, row)]
             sums = [int(quads[r, c]) for c, r in anchors]
-            best = Found(int(et[row, column]), address, column, row, anchors[sums.index(max(sums))])
+            x, y = center_of_gravity(view, column, row, True)
+            best = Found(int(et[row, column]), address, column, row,
+                         anchors[sums.index(max(sums))], x, y)
         found.append(best or Found(0, 0, left, top))
     return found
 
 
-def maxima_word(et: int, address: int, flags: int) -> int:
-    return et | address << 10 | flags << 16
+def maxima_word(et: int, address: int, flags: int, x: int = 0, y: int = 0) -> int:
+    return et | address << 10 | flags << 16 | offset_bits(x, y)
 
 
 @dataclass
@@ -152,7 +193,9 @@ FlagRule = Callable[[str, Found], int]
 
 
 def maxima_2x2(view: np.ndarray) -> List[Found]:
-    return block_maxima(cluster_et(view))
+    found = block_maxima(cluster_et(view))
+    return [replace(item, x=x, y=y) for item in found
+            for x, y in [center_of_gravity(view, item.column, item.row, False)]]
 
 
 Finder = Callable[[np.ndarray], List[Found]]
@@ -166,9 +209,11 @@ def ecal_results(views: Dict[str, np.ndarray], flag_rule: FlagRule,
     for chip in ECAL_CHIPS:
         found = (finder or {}).get(chip, maxima_2x2)(views[chip])
         flags = [flag_rule(chip, item) if item.et else 0 for item in found]
-        unerased = [maxima_word(item.et, item.address, flag) for item, flag in zip(found, flags)]
-        maxima = [maxima_word(0 if erase and not flag else item.et, item.address,
-                              flag if item.et and (flag or not erase) else 0)
+        unerased = [maxima_word(item.et, item.address, flag, item.x, item.y)
+                    for item, flag in zip(found, flags)]
+        # an erased maximum loses its offsets with its ET
+        maxima = [maxima_word(0, item.address, 0) if erase and not flag
+                  else maxima_word(item.et, item.address, flag, item.x, item.y)
                   for item, flag in zip(found, flags)]
         results[chip] = EcalResult(found, flags, unerased, maxima)
     return results
@@ -198,9 +243,10 @@ def hcal_maxima(scene: Scene, unerased: Optional[Dict[str, List[int]]] = None,
                 if et and match[slot][row] >> (address & 0x1F) & 1:
                     added = max(added, et)
         if added:
-            words.append(maxima_word(min(item.et + added, CLUSTER_ET_MAX), item.address, 1))
+            words.append(maxima_word(min(item.et + added, CLUSTER_ET_MAX), item.address, 1,
+                                     item.x, item.y))
         else:
-            words.append(maxima_word(item.et, item.address, 0))
+            words.append(maxima_word(item.et, item.address, 0, item.x, item.y))
     return words
 
 
@@ -239,23 +285,40 @@ def particle_type(lane: int, flags: int, source_kind: int) -> Optional[int]:
     return None
 
 
-def selection(inputs: Dict[int, List[int]], source_kind: int, slots, bx: int) -> List[List[int]]:
-    """Four candidate words per type slot from the maxima of the source lanes."""
+def chosen(inputs: Dict[int, List[int]], source_kind: int, slots) -> List[List[tuple]]:
+    """(ET, type, lane, block, address, bits 25:18) of the inputs each slot selects, in order."""
     typed = []
     for lane, words in inputs.items():
         for block, word in enumerate(words):
             ptype = particle_type(lane, word >> 16 & 3, source_kind)
             if ptype is not None:
-                typed.append((word & 0x3FF, ptype, lane, block, word >> 10 & 0x3F))
+                typed.append((word & 0x3FF, ptype, lane, block, word >> 10 & 0x3F,
+                              word >> OFFSET_LSB & 0xFF))
 
     result = []
     for min_et, ptype, count in slots:
         eligible = sorted((item for item in typed if item[1] == ptype and item[0] > min_et),
                           key=lambda item: (-item[0], item[2], item[3], item[4]))
+        result.append(eligible[:count])
+    return result
+
+
+def selection(inputs: Dict[int, List[int]], source_kind: int, slots, bx: int) -> List[List[int]]:
+    """Four candidate words per type slot from the maxima of the source lanes."""
+    result = []
+    for items in chosen(inputs, source_kind, slots):
         words = [candidate_word(et, kind, lane, block, address, bx)
-                 for et, kind, lane, block, address in eligible[:count]]
+                 for et, kind, lane, block, address, _ in items]
         result.append(words + [0] * (4 - len(words)))
     return result
+
+
+def offset_words(inputs: Dict[int, List[int]], source_kind: int, slots) -> List[int]:
+    """Words 5 to 8 of the selector's maxima frame, one byte per candidate word of a slot."""
+    words = []
+    for items in chosen(inputs, source_kind, slots):
+        words.append(sum(item[5] << (8 * place) for place, item in enumerate(items)))
+    return words + [0]
 
 
 def selector_inputs(ecal: Dict[str, EcalResult], hcal: List[int]) -> Dict[int, List[int]]:

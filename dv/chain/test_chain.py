@@ -15,8 +15,8 @@ import sim
 from chain_bench import (ECAL_CHIPS, GLOBAL_COLUMNS, GLOBAL_ROWS, ORIGIN, SOURCE_LANE, Chain,
                    Plan, Scene, default_bank)
 from chain_expect import (ELECTRON, HADRON, PHOTON, block_maxima, chip_views, cluster_et,
-                    constant_flags, ecal_results, global_anchor, hcal_maxima, hcal_view,
-                    preshower_flags, selection, selector_inputs)
+                    chosen, constant_flags, ecal_results, global_anchor, hcal_maxima, hcal_view,
+                    offset_words, preshower_flags, selection, selector_inputs)
 from model import showers
 from model.frames import FrameType, OutLane
 from tb.cases import seed_of
@@ -155,12 +155,38 @@ def check_chain(chain: Chain, views_of, flags_of, erase: bool = False,
             continue
 
         bx = chain.timeline.bx(chain.scene_crossing(index))
-        slots = selection(selector_inputs(ecal, hcal), bank.source_kind, bank.sel_slots, bx)
+        inputs = selector_inputs(ecal, hcal)
+        slots = selection(inputs, bank.source_kind, bank.sel_slots, bx)
+        offsets = offset_words(inputs, bank.source_kind, bank.sel_slots)
         check_frame(chain, "sel", OutLane.CANDIDATES, index, FrameType.CANDIDATES,
                     slots[0] + slots[1], degraded("sel", OutLane.CANDIDATES, index))
         check_frame(chain, "sel", OutLane.MAXIMA, index, FrameType.CANDIDATES,
-                    slots[2] + [0] * 4, degraded("sel", OutLane.MAXIMA, index))
+                    slots[2] + offsets, degraded("sel", OutLane.MAXIMA, index))
     return results
+
+
+def check_offset_cases(chain: Chain, results) -> None:
+    """The offsets compared must include displaced maxima and full and partly full slots."""
+    bank = chain.bank("sel")
+    displaced = full = partial = 0
+    for index, ecal in enumerate(results):
+        scene = chain.plan.scenes[index]
+        hcal = hcal_maxima(scene)
+        words = [word for chip in ECAL_CHIPS for word in ecal[chip].maxima] + hcal
+        displaced += sum(1 for word in words if word >> 18)
+        for slot, items in enumerate(chosen(selector_inputs(ecal, hcal), bank.source_kind,
+                                            bank.sel_slots)):
+            if not any(item[5] for item in items):
+                continue
+            if len(items) == 4:
+                full += 1
+            else:
+                partial += 1
+    chain.dut._log.info("%d maxima with offsets, %d full and %d partly full slots with offsets",
+                        displaced, full, partial)
+    if not (displaced and full and partial):
+        chain.report(f"offset cases missing: {displaced} displaced maxima, {full} full and "
+                     f"{partial} partly full slots")
 
 
 def finish(chain: Chain):
@@ -184,7 +210,8 @@ def candidates_sent(chain: Chain) -> int:
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def boundary_showers(dut):
-    """Showers across every chip boundary and on the four-chip corner, edges driven."""
+    """Showers across every chip boundary and on the four-chip corner, edges driven, with
+    the offsets checked on every maxima frame and at the selector."""
     rng = np.random.default_rng(seed_of("test_chain", "boundary_showers"))
     scenes, placed = [], []
     for _ in range(20):
@@ -203,10 +230,23 @@ async def boundary_showers(dut):
         scenes.append(scene)
         placed.append(centers)
 
-    plan = Plan(scenes, chain_banks())
+    # one to three hadrons inside HCAL blocks, drawn apart so the ECAL scenes stay as they were
+    hadron_rng = np.random.default_rng(seed_of("test_chain", "boundary_showers") + 1)
+    for scene in scenes:
+        blocks = hadron_rng.choice(8, size=int(hadron_rng.integers(1, 4)), replace=False)
+        for block in blocks:
+            column = 8 * (block % 2) + int(hadron_rng.integers(2, 6))
+            row = 8 * (block // 2) + int(hadron_rng.integers(2, 6))
+            deposit(scene.hcal, hadron_rng, column, row, int(hadron_rng.integers(80, 400)))
+
+    # the electron slot takes fewer than it could, the hadron slot gets fewer than it takes
+    banks = chain_banks()
+    banks["sel"] = replace(banks["sel"], sel_slots=[(20, PHOTON, 4), (20, ELECTRON, 3),
+                                                    (10, HADRON, 4)])
+    plan = Plan(scenes, banks)
     chain = await run_chain(dut, plan)
-    results = check_chain(chain, lambda index, scene: chip_views(scene, True), chip_flags,
-                          selector=False)
+    results = check_chain(chain, lambda index, scene: chip_views(scene, True), chip_flags)
+    check_offset_cases(chain, results)
 
     # a 2x2 cluster belongs to the chip holding its lower-left tower
     reported = 0

@@ -15,7 +15,8 @@ import sim
 from chain_bench import (CHIPS, ECAL_CHIPS, GLOBAL_COLUMNS, GLOBAL_ROWS, LINKS, MODE, ORBIT_LEN,
                          ORIGIN, SOURCE_LANE, Chain, Plan, Scene, changed_words)
 from chain_expect import (HADRON, chip_views, constant_flags, ecal_results, hcal_maxima,
-                          local_maxima, maxima_2x2, preshower_flags, selection, selector_inputs)
+                          local_maxima, maxima_2x2, maxima_word, offset_words, preshower_flags,
+                          selection, selector_inputs)
 from model.chip import Commit
 from model.config import BankConfig
 from model.frames import FRAME_WORDS, Frame, FrameType, Mode, OutLane, input_type
@@ -59,12 +60,12 @@ def check_crossing(chain: Chain, crossing: int, scene: Scene, banks, flags_rule,
                     degraded)
     check_frame(chain, "hcal", OutLane.MAXIMA, index, FrameType.MAXIMA, hcal, degraded)
     sel = banks["sel"]
-    slots = selection(selector_inputs(ecal, hcal), sel.source_kind, sel.sel_slots,
-                      chain.timeline.bx(crossing))
+    inputs = selector_inputs(ecal, hcal)
+    slots = selection(inputs, sel.source_kind, sel.sel_slots, chain.timeline.bx(crossing))
     check_frame(chain, "sel", OutLane.CANDIDATES, index, FrameType.CANDIDATES,
                 slots[0] + slots[1], degraded)
     check_frame(chain, "sel", OutLane.MAXIMA, index, FrameType.CANDIDATES,
-                slots[2] + [0] * 4, degraded)
+                slots[2] + offset_words(inputs, sel.source_kind, sel.sel_slots), degraded)
     return hcal
 
 
@@ -197,7 +198,7 @@ async def hadron_straddles_ecal_chips(dut):
             matched = [et for slot, (et, word) in enumerate(zip(ets, words))
                        if match_bit(match, item, slot, word)]
             added = max(matched, default=0)
-            want = min(item.et + added, 1023) | item.address << 10 | 1 << 16
+            want = maxima_word(min(item.et + added, 1023), item.address, 1, item.x, item.y)
             block = straddle["block"]
             if hcal_words[block] != want or min(ets) == 0 or not matched:
                 chain.report(f"scene {index} straddle {straddle['hcal']}: expected HCAL word "

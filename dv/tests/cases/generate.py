@@ -196,6 +196,49 @@ def write_hcal(name: str, crossings) -> None:
 
 
 # ----------------------------------------------------------------------------
+# Tower images for the refined positions
+# ----------------------------------------------------------------------------
+def place(towers: np.ndarray, values) -> None:
+    for (column, row), et in values.items():
+        towers[row, column] = et
+
+
+def position_images():
+    images = {}
+
+    # offsets at their limits in blocks 0 to 3, exact halves in blocks 4 to 7
+    towers = empty_image()
+    place(towers, {(3, 3): 100})
+    place(towers, {(11, 4): 100, (12, 4): 100, (12, 5): 100, (12, 3): 99})
+    place(towers, {(4, 12): 100, (3, 12): 99, (3, 13): 100, (3, 11): 99})
+    place(towers, {(12, 12): 100, (12, 11): 99, (11, 11): 99, (13, 11): 99})
+    place(towers, {(2, 18): 4, (3, 18): 5, (2, 19): 3, (3, 19): 4})
+    place(towers, {(11, 19): 10, (12, 19): 3, (10, 19): 2, (11, 20): 1})
+    place(towers, {(4, 27): 10, (3, 27): 3, (5, 27): 2, (4, 26): 1})
+    place(towers, {(10, 26): 6, (11, 26): 3, (10, 27): 5, (11, 27): 2})
+    images["limits_and_halves"] = towers
+
+    # saturated centers, a 3x3 raw sum above 1023 without a saturated tower
+    towers = empty_image()
+    place(towers, {(3, 3): 255, (4, 3): 200, (3, 4): 150, (4, 4): 120, (2, 3): 30})
+    place(towers, {(11, 4): 254, (12, 4): 250, (12, 5): 240, (12, 3): 230, (10, 4): 100,
+                   (10, 5): 110, (10, 3): 120, (11, 5): 220, (11, 3): 210})
+    place(towers, {(3, 11): 255, (4, 11): 255, (3, 12): 255})
+    place(towers, {(12, 20): 255, (13, 20): 255, (12, 21): 255, (13, 21): 255, (11, 20): 90})
+    images["saturated_and_heavy"] = towers
+
+    # clusters that take halo towers, and a corner that no 3x3 center holds
+    towers = empty_image()
+    place(towers, {(15, 31): 200, (16, 31): 120, (15, 32): 60, (16, 32): 150, (14, 31): 30})
+    place(towers, {(15, 20): 140, (16, 20): 90, (16, 21): 40, (14, 20): 20})
+    place(towers, {(4, 31): 160, (4, 32): 70, (5, 32): 30, (3, 31): 10})
+    place(towers, {(0, 0): 50, (1, 1): 50})
+    place(towers, {(8, 8): 40, (9, 9): 40, (8, 9): 5})
+    images["halo_and_corners"] = towers
+    return images
+
+
+# ----------------------------------------------------------------------------
 # Spy playback
 # ----------------------------------------------------------------------------
 # drawn once on seed 12, kept as data so that the pattern never moves
@@ -211,6 +254,9 @@ def main() -> None:
         write_grid(f"images/ties/{name}.txt", towers, "tower ET by row 0 to 32, column 0 to 16")
     write_grid("images/fractions/boundary.txt", fraction_boundary(),
                "tower ET by row 0 to 32, column 0 to 16")
+    for name, towers in position_images().items():
+        write_grid(f"images/position/{name}.txt", towers,
+                   "tower ET by row 0 to 32, column 0 to 16")
     write_grid("pid_lut/match.txt", match_lut(), "flags by match bits 0 to 15, preshower bits 0 to 15")
     write_hcal("directed", directed_cases())
     write_grid("spy/monitor_towers.txt", monitor_towers(),

@@ -14,6 +14,7 @@ The files are listed in the following table.
 | `seeds.csv` | Seed of every random test or stimulus helper, by module and name | not generated |
 | `images/ties/*.txt` | Tower images with equal maxima, isolated towers and plateaus, 33 rows of 17 towers | `generate.py` |
 | `images/fractions/boundary.txt` | 3x3 centers at the fraction-test boundary for FRACTION 32 and 63 | `generate.py` |
+| `images/position/*.txt` | Tower images for the refined positions: offsets at their limits, exact halves, saturated and heavy clusters, halo towers and a corner without a 3x3 center | `generate.py` |
 | `pid_lut/match.txt` | PID LUT flags, electron on a match and photon on preshower only, by match bits (row) and preshower bits (column) | `generate.py` |
 | `hcal/directed.json` | Directed HCAL combiner cases with their expected outcomes | `generate.py` |
 | `hcal/directed_route.csv` | ROUTE entries that realize the directed cases, `-` for an empty slot | `generate.py` |
