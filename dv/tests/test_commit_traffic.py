@@ -133,6 +133,8 @@ class Outcome:
 class TrafficRun:
     """One chip under shower traffic with commits, checked crossing by crossing."""
 
+    knobs = MODE_KNOBS
+
     def __init__(self, bench: Bench, mode: int, seed: int, orbit: int, offset: int,
                  delay: Optional[Delay] = None, natural_bcr: bool = True,
                  max_latency: int = MAX_LATENCY):
@@ -327,7 +329,7 @@ class TrafficRun:
         """Two random changes whose effect shows in the output frames."""
         rng = self.rng
         bank = deepcopy(bank)
-        knobs = MODE_KNOBS[Mode(self.mode)]
+        knobs = self.knobs[Mode(self.mode)]
         for knob in rng.choice(knobs, size=min(2, len(knobs)), replace=False):
             if knob == "cluster":
                 bank.cluster3 ^= 1
