@@ -2,7 +2,6 @@
 # test_position.py : refined positions of the block maxima at the pins
 # ============================================================================
 from collections import Counter
-from dataclasses import replace
 from typing import Dict, List
 
 import cocotb
@@ -11,16 +10,19 @@ import pytest
 
 import sim
 from model import cluster, hcal, selector, showers
+from model.chip import OUT_MAXIMA
 from model.config import BankConfig
 from model.frames import Mode, OutLane
+from model.lanepath import PHASES
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
 from tb.cases import seed_of, tower_images
-from test_cluster_path import Plan, bank_for, random_lut, with_masks
-from test_cluster_path import ecal_lanes, run_and_check
-from test_hcal import HcalPlan, hcal_bank, hcal_crossing, random_hcal_lanes, random_tables
+from test_cluster_path import Plan, bank_for, ecal_lanes, random_lut, run_and_check, with_masks
+from test_hcal import HcalPlan, hcal_bank, random_hcal_lanes, random_tables
 from test_hcal import run_and_check as hcal_run_and_check
 from test_lane_path import random_plan
-from test_selector import SelectorPath, finish_and_check, selector_bank, selector_crossings
+from test_latency import SELECTOR_BANK, check_latency
+from test_selector import (SOURCE_LANES, SelectorPath, finish_and_check, selector_bank,
+                           selector_crossings)
 
 # ----------------------------------------------------------------------------
 # Worked example of the specification, 2x2 anchor (5, 9) in block 2
@@ -354,6 +356,58 @@ async def selector_slots(dut):
     assert cases[1]["full"] and cases[2]["partly full"] and cases[3]["partly full"], cases
 
 
+def full_offset_sources(rng, crossing: int) -> List[List[int]]:
+    """Every input nonzero, with offsets."""
+    sources = offset_sources(rng, crossing)
+    return [[word | 1 if not word & 0x3FF else word for word in lane] for lane in sources]
+
+
+def alternate_offset_sources(rng, crossing: int) -> List[List[int]]:
+    """No input and every input with offsets in turn, as the latency runs use."""
+    if crossing % 2:
+        return full_offset_sources(rng, crossing)
+    return [[0] * 8 for _ in range(selector.NUM_SOURCES)]
+
+
+@cocotb.test()
+async def selector_no_dead_time(dut):
+    """2,000 consecutive selector crossings with every input nonzero and carrying offsets."""
+    count = 2000
+    seed = seed_of("test_position", "selector_slots") + 1
+    plan = random_plan(seed, crossings=count + 20)
+    banks = [selector_bank(0x0F0F, [Slot(300, PHOTON, 4), Slot(800, ELECTRON, 3),
+                                    Slot(200, HADRON, 4)])]
+    run = SelectorPath(dut, plan, banks, full_offset_sources)
+    await run.start()
+    await run.sync()
+    await run.crossings(plan.crossings)
+    await finish_and_check(run)
+
+    crossings = selector_crossings(run)
+    assert len(crossings) >= count, f"only {len(crossings)} selector crossings"
+    headers = [run.frame(OUT_MAXIMA, n).header_cycle for n in crossings]
+    assert all(b - a == PHASES for a, b in zip(headers, headers[1:]))
+    carried = sum(1 for n in crossings if any(run.frame(OUT_MAXIMA, n).words[5:8]))
+    assert carried == len(crossings), f"{carried} of {len(crossings)} crossings with offsets"
+
+
+def _selector_latency(phase: int):
+    async def case(dut):
+        def make_run(dut_, plan, env=None):
+            return SelectorPath(dut_, plan, [SELECTOR_BANK], alternate_offset_sources, env)
+
+        await check_latency(dut, phase, make_run, SOURCE_LANES)
+
+    case.__name__ = case.__qualname__ = f"selector_latency_phase{phase}"
+    case.__doc__ = (f"Selector mode at the minimum alignment with offsets, last CRC word in "
+                    f"phase {phase}.")
+    return cocotb.test()(case)
+
+
+for _phase in range(PHASES):
+    globals()[f"selector_latency_phase{_phase}"] = _selector_latency(_phase)
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
@@ -362,7 +416,8 @@ TESTS = [
     "ecal_3x3",
     "hcal_modes",
     "selector_slots",
-]
+    "selector_no_dead_time",
+] + [f"selector_latency_phase{phase}" for phase in range(PHASES)]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
