@@ -44,6 +44,13 @@ them.
    * - ``dv/tests/test_cluster_model.py``
      - The model's 2x2 and 3x3 sums, local maxima and block maxima against SciPy ``ndimage`` on showers
        over a 5 to 10 percent background
+   * - ``dv/tests/test_position_model.py``
+     - The model's raw sums, column and row differences and offsets at every anchor and center
+       against ``scipy.ndimage.center_of_mass`` of the included towers, in both cluster modes with
+       joined, cell-size and random masks, the rounding of section 8.5 against exact fractions,
+       the worked example, zero offsets for raw sum 0, a block without a qualified candidate and
+       an erased maximum, the HCAL offsets kept through the combiner, and the selector's offset
+       words against the sources that its candidates name
    * - ``dv/unit/lane_rx``
      - Receiver unit: sync, loss of sync, CRC errors at every word, marker errors, ``phy_valid``
        drops, every counter with saturation and clear, BX latency and window checks at orbit lengths
@@ -155,12 +162,37 @@ them.
      - Chain of four ECAL chips, an HCAL chip and a selector (``doc/chain.rst``): showers across
        every chip boundary and the four-chip corner, halo disabled at a split, a CRC error two chips
        away from the selector, random showers end to end to the candidates, erase in front of an
-       HCAL cluster. Every frame of every chip is compared with its own model run
+       HCAL cluster. Every frame of every chip is compared with its own model run. The expected
+       maxima, offsets included, and the selector's offset words are also worked out over the
+       whole calorimeter image with exact fractions, and the boundary showers check them on every
+       ECAL and HCAL maxima frame and on the selector's maxima frame with one slot full and two
+       partly full
    * - ``dv/chain/test_chain_more.py``
      - The same chain: hadron showers straddling two ECAL chips with the HCAL maximum routed to
        both, 3x3 mode on every cluster chip, 52 commits under traffic at one BX ID on all chips, a
        failover on one ECAL chip with a BCR error on another, and link delays spread over the
        alignment window, each compared per chip with the model and end to end
+   * - ``dv/tests/test_position.py``
+     - Refined positions at the pins, every frame compared in full with bits 31:18: ECAL mode in
+       2x2 and 3x3 with joined, random and halo-cutting masks, FRACTION 0, 40 and 63, erase on and
+       off, saturated towers, raw sums above 1023, raw sum 0, exact halves, offsets at their
+       limits and blocks without a qualified candidate, with the section 8.5 worked example
+       checked word for word. HCAL mode in both cluster modes with and without matching ECAL
+       energy and with bits 31:18 of the ECAL maxima set. Selector mode with every slot full,
+       partly full and empty, whose offset words are also rebuilt from the candidates at the pins,
+       2,000 fully occupied crossings with offsets, and the latency at every arrival phase 0 to 9.
+       Each run requires its stimulus to hold the cases it names
+   * - ``dv/tests/test_position_restart.py``
+     - A timeline-moving BCR acting at each schedule offset 0 to 9 in ECAL 3x3, HCAL and selector
+       mode, with crossings whose offsets change from one to the next. Every frame outside the
+       restart windows is compared whole with the model, every whole frame inside one must be
+       degraded, and each restart must be followed by clean crossings
+   * - ``dv/tests/test_position_commits.py``
+     - 60 random commits under traffic in each chip mode that change MODE.CLUSTER_3X3, FRACTION,
+       the ADJ masks, erase and the combiner tables, or the selector slots, with crafted images
+       among the showers and offsets on the selector's inputs, and a run through every chip mode.
+       No crossing may be mixed, counting the offsets, and at least half of the commit boundaries
+       must change the offsets
    * - ``dv/tests/test_hcal_model.py``
      - The HCAL combination of the model against an array form of the rule and against the
        directed cases with expected outcomes derived from the specification, the failover cost of the model against the costs derived
@@ -327,14 +359,17 @@ The requirements' targets and the tests that measure them are listed in the foll
      - Test
      - State
    * - Latency at most 40 cycles in every mode, identical for every crossing
-     - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``
-     - Measured in all three modes
+     - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``,
+       ``test_position.py::selector_latency_phase0`` to ``phase9``
+     - Measured in all three modes, with the offsets compared in every mode
    * - No dead time over 2,000 fully occupied crossings
-     - ``test_cluster_path.py::no_dead_time``, ``test_selector.py::no_dead_time``
-     - Measured in ECAL and selector mode
+     - ``test_cluster_path.py::no_dead_time``, ``test_selector.py::no_dead_time``,
+       ``test_position.py::selector_no_dead_time``
+     - Measured in ECAL and selector mode, with the offsets compared in both
    * - 200 random commits under traffic with no mixed crossing
-     - ``test_commit_traffic.py::commits_ecal``, ``commits_hcal``, ``commits_selector``
-     - Measured in every chip mode
+     - ``test_commit_traffic.py::commits_ecal``, ``commits_hcal``, ``commits_selector``,
+       ``test_position_commits.py``
+     - Measured in every chip mode, whole frames with the offsets compared
    * - Failover costs at most four crossings, all degraded
      - ``test_failover.py::link_dies_mid_run``
      - Measured, 3 crossings with a spare in hunt and the sender one crossing late
@@ -1114,6 +1149,14 @@ binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffi
        than COUNT, equal ET on both sides of the COUNT cut, an input of the slot's type with ET
        equal to MIN_ET, which is not eligible
      - Selector model
+   * - Position
+     - A nonzero offset in ECAL and HCAL mode with each cluster size, a 2x2 offset of 4 and a 3x3
+       offset of 6 in either direction, a quotient exactly half way, a maximum of raw sum 0, a 3x3
+       block without a qualified candidate, a saturated maximum, a cluster with a nonzero tower cut
+       off by a mask and one that takes a halo tower, an erased maximum with offsets in the
+       unerased frame, an HCAL maximum with and without ECAL energy added, and selector slots with
+       offsets forwarded for four and for one to three candidates
+     - Cluster and selector model
    * - Masks
      - Join-right of column 15 cut (halo column split), join-up of row 31 cut (halo row split), a
        join cut inside the chip (cell size)

@@ -234,21 +234,22 @@ async def ecal_3x3(dut):
 # ----------------------------------------------------------------------------
 def hcal_position_lanes(towers, rng, crossing: int) -> List[List[int]]:
     """ECAL maxima with random upper bits, which the combiner ignores. The worked example
-    gets one ECAL maximum routed to its block, of ET 0 in every other such crossing."""
+    gets one ECAL maximum routed to its block, of ET 0 in every other such crossing, which
+    falls on every eighth."""
     lanes = random_hcal_lanes(towers, rng)
     if np.array_equal(towers, worked_image()):
-        et = ECAL_ADDED if crossing % 4 == 0 else 0
+        et = ECAL_ADDED if crossing % 16 == 0 else 0
         junk = int(rng.integers(0, 1 << 14)) << 18
         lanes[hcal.ECAL_LANE0][0] = et | WORKED_ADDRESS << 10 | junk
     return lanes
 
 
 def worked_route(route, lut):
-    """Every quadrant of block 2 routes slot 0 to ECAL maximum 0, which matches."""
+    """Every quadrant of block 2 routes slot 0 alone to ECAL maximum 0, which matches."""
     route = [list(entries) for entries in route]
     lut = [list(rows) for rows in lut]
     for quadrant in range(hcal.QUADRANTS):
-        route[hcal.QUADRANTS * WORKED_BLOCK + quadrant][0] = 0
+        route[hcal.QUADRANTS * WORKED_BLOCK + quadrant] = [0, None, None, None]
     row = hcal.lut_row(WORKED_ADDRESS, WORKED_ADDRESS)
     lut[0][row] |= 1 << (WORKED_ADDRESS & 0x1F)
     return route, lut
