@@ -168,10 +168,12 @@ def check_chain(chain: Chain, views_of, flags_of, erase: bool = False,
 def check_offset_cases(chain: Chain, results) -> None:
     """The offsets compared must include displaced maxima and full and partly full slots."""
     bank = chain.bank("sel")
+    hcal_bank = chain.bank("hcal")
     displaced = full = partial = 0
     for index, ecal in enumerate(results):
         scene = chain.plan.scenes[index]
-        hcal = hcal_maxima(scene)
+        hcal = hcal_maxima(scene, {chip: ecal[chip].unerased for chip in ECAL_CHIPS},
+                           hcal_bank.route, hcal_bank.hcal_lut)
         words = [word for chip in ECAL_CHIPS for word in ecal[chip].maxima] + hcal
         displaced += sum(1 for word in words if word >> 18)
         for slot, items in enumerate(chosen(selector_inputs(ecal, hcal), bank.source_kind,
