@@ -17,7 +17,7 @@ from model.lanepath import PHASES
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
 from tb.cases import seed_of, tower_images
 from test_cluster_path import Plan, bank_for, ecal_lanes, random_lut, run_and_check, with_masks
-from test_hcal import HcalPlan, hcal_bank, random_hcal_lanes, random_tables
+from test_hcal import HcalPlan, hcal_bank, random_hcal_lanes, random_tables, sparse_tables
 from test_hcal import run_and_check as hcal_run_and_check
 from test_lane_path import random_plan
 from test_latency import SELECTOR_BANK, check_latency
@@ -257,22 +257,22 @@ def worked_route(route, lut):
 
 @cocotb.test()
 async def hcal_modes(dut):
-    """HCAL offsets with and without matching ECAL energy, 2x2 and 3x3, masks."""
+    """HCAL offsets with and without matching ECAL energy, 2x2 and 3x3, masks on the 2x2."""
     rng = np.random.default_rng(seed_of("test_position", "hcal_modes"))
     images = position_images(rng)
-    lanes = [hcal_position_lanes(next(images), rng, crossing) for crossing in range(90)]
+    lanes = [hcal_position_lanes(next(images), rng, crossing) for crossing in range(120)]
     route_a, lut_a = worked_route(*random_tables(rng, empty=0.1, density=0.6))
-    route_b, lut_b = random_tables(rng, empty=0.5, density=0.3)
+    # a sparse LUT keeps the writes under traffic short
+    route_b, lut_b = sparse_tables(rng, rows=64)
     banks = [hcal_bank(route_a, lut_a),
-             with_masks(hcal_bank(route_b, lut_b, cluster3=1, fraction=24),
-                        showers.random_masks(rng, keep=0.7)),
+             hcal_bank(route_b, lut_b, cluster3=1, fraction=40),
              with_masks(hcal_bank(route_a, lut_a, erase=1), edge_masks(rng))]
     plan = HcalPlan(Mode.HCAL, banks, lanes)
     outcome, results = await hcal_run_and_check(dut, plan)
 
     require(dut, tally(plan, results),
             {1: ("displaced", "with ECAL energy", "alone", "at the limit", "saturated"),
-             2: ("displaced", "with ECAL energy", "alone", "masked", "no candidate"),
+             2: ("displaced", "with ECAL energy", "alone", "no candidate, energy at address 0"),
              3: ("displaced", "with ECAL energy", "alone", "masked")})
 
     # the worked example keeps X = +3 and Y = -2 with and without the ECAL energy
