@@ -36,7 +36,7 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Units and lane receivers take their reset from separate copy flops, so
   // that no reset net spans more than one unit boundary.
-  localparam integer RST_UNITS = 13;
+  localparam integer RST_UNITS = 14;
 
   wire          rst_bx_timer_n;
   wire          rst_align_n;
@@ -44,6 +44,7 @@ module epc_top (
   wire          rst_tower_n;
   wire          rst_cluster_n;
   wire          rst_maxfind_n;
+  wire          rst_cog_n;
   wire          rst_pid_n;
   wire          rst_topn_n;
   wire          rst_hcal_comb_n;
@@ -67,6 +68,7 @@ module epc_top (
         rst_hcal_comb_n,
         rst_topn_n,
         rst_pid_n,
+        rst_cog_n,
         rst_maxfind_n,
         rst_cluster_n,
         rst_tower_n,
@@ -423,6 +425,9 @@ module epc_top (
   wire [64*10-1:0] clu_et;
   wire [     63:0] clu_qual;
   wire [ 64*2-1:0] clu_quad;
+  wire [64*12-1:0] clu_raw;
+  wire [64*11-1:0] clu_dx;
+  wire [64*11-1:0] clu_dy;
   wire [     11:0] clu_bx;
   wire [      3:0] clu_epoch;
   wire             clu_degraded;
@@ -445,6 +450,9 @@ module epc_top (
       .clu_et_o        (clu_et),
       .clu_qual_o      (clu_qual),
       .clu_quad_o      (clu_quad),
+      .clu_raw_o       (clu_raw),
+      .clu_dx_o        (clu_dx),
+      .clu_dy_o        (clu_dy),
       .clu_bx_o        (clu_bx),
       .clu_epoch_o     (clu_epoch),
       .clu_degraded_o  (clu_degraded)
@@ -455,6 +463,9 @@ module epc_top (
   wire [19:0] mxf_et;
   wire [11:0] mxf_addr;
   wire [ 3:0] mxf_quad;
+  wire [23:0] mxf_raw;
+  wire [21:0] mxf_dx;
+  wire [21:0] mxf_dy;
   wire [11:0] mxf_bx;
   wire [ 3:0] mxf_epoch;
   wire        mxf_degraded;
@@ -467,6 +478,9 @@ module epc_top (
       .clu_et_i      (clu_et),
       .clu_qual_i    (clu_qual),
       .clu_quad_i    (clu_quad),
+      .clu_raw_i     (clu_raw),
+      .clu_dx_i      (clu_dx),
+      .clu_dy_i      (clu_dy),
       .clu_bx_i      (clu_bx),
       .clu_epoch_i   (clu_epoch),
       .clu_degraded_i(clu_degraded),
@@ -475,9 +489,34 @@ module epc_top (
       .mxf_et_o      (mxf_et),
       .mxf_addr_o    (mxf_addr),
       .mxf_quad_o    (mxf_quad),
+      .mxf_raw_o     (mxf_raw),
+      .mxf_dx_o      (mxf_dx),
+      .mxf_dy_o      (mxf_dy),
       .mxf_bx_o      (mxf_bx),
       .mxf_epoch_o   (mxf_epoch),
       .mxf_degraded_o(mxf_degraded)
+  );
+
+  // --------------------------------------------------------------------------
+  // Position refinement
+  // --------------------------------------------------------------------------
+  wire       cog_valid;
+  wire [2:0] cog_block;
+  wire [7:0] cog_pos;
+
+  epc_cog u_cog (
+      .clk           (clk),
+      .rst_n         (rst_cog_n),
+      .mxf_valid_i   (mxf_valid),
+      .mxf_pair_i    (mxf_pair),
+      .mxf_raw_i     (mxf_raw),
+      .mxf_dx_i      (mxf_dx),
+      .mxf_dy_i      (mxf_dy),
+      .mxf_epoch_i   (mxf_epoch),
+      .cfg_cluster3_i(cfg_cluster3),
+      .cog_valid_o   (cog_valid),
+      .cog_block_o   (cog_block),
+      .cog_pos_o     (cog_pos)
   );
 
   // --------------------------------------------------------------------------
@@ -509,6 +548,9 @@ module epc_top (
       .mxf_bx_i              (mxf_bx),
       .mxf_epoch_i           (mxf_epoch),
       .mxf_degraded_i        (mxf_degraded),
+      .cog_valid_i           (cog_valid),
+      .cog_block_i           (cog_block),
+      .cog_pos_i             (cog_pos),
       .twr_ps_valid_i        (twr_ps_valid),
       .twr_ps_i              (twr_ps),
       .twr_bp_i              (twr_bp),
