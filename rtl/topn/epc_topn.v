@@ -29,6 +29,7 @@ module epc_topn #(
   localparam integer NI = NUM_SOURCES * EPC_NUM_BLOCKS;
   localparam integer ET_W = EPC_SUM_W;
   localparam integer ADDR_W = EPC_ADDR_W;
+  localparam integer POS_W = EPC_MAX_POS_W;
   localparam integer IDX_W = EPC_SEL_IDX_W;
   localparam integer SLOTS = EPC_SEL_SLOTS;
   localparam integer WORDS = EPC_SEL_CAND_WORDS;
@@ -117,6 +118,7 @@ module epc_topn #(
   reg                         sel_valid_s1;
   reg [                  2:0] sel_idx_s1;
   reg [NS*EPC_MAX_WORD_W-1:0] sel_word_s1;
+  reg [         NS*POS_W-1:0] sel_pos_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,8 +131,10 @@ module epc_topn #(
   end
 
   always @(posedge clk) begin
-    for (src = 0; src < NS; src = src + 1)
-    sel_word_s1[src*EPC_MAX_WORD_W+:EPC_MAX_WORD_W] <= sel_in_data_i[src*EPC_WORD_W+:EPC_MAX_WORD_W];
+    for (src = 0; src < NS; src = src + 1) begin
+      sel_word_s1[src*EPC_MAX_WORD_W+:EPC_MAX_WORD_W] <= sel_in_data_i[src*EPC_WORD_W+:EPC_MAX_WORD_W];
+      sel_pos_s1[src*POS_W+:POS_W] <= sel_in_data_i[src*EPC_WORD_W+EPC_MAX_POS_LSB+:POS_W];
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -175,12 +179,15 @@ module epc_topn #(
   reg [  ET_W*NI-1:0] sel_cap_et_q;
   reg [ADDR_W*NI-1:0] sel_cap_addr_q;
   reg [ SLOTS*NI-1:0] sel_cap_eligible_q;
+  reg [ POS_W*NI-1:0] sel_cap_pos_q;
   reg [  ET_W*NI-1:0] sel_snap_et_q;
   reg [ADDR_W*NI-1:0] sel_snap_addr_q;
+  reg [ POS_W*NI-1:0] sel_snap_pos_q;
 
   // Every source field is spread over the eight block positions of its
   // source, and the block mask picks the column being written.
-  localparam integer CAP_W = ET_W + ADDR_W + SLOTS;
+  localparam integer POS_PLANE = ET_W + ADDR_W + SLOTS;
+  localparam integer CAP_W = POS_PLANE + POS_W;
 
   reg [CAP_W*NI-1:0] sel_spread_s1;
   reg [      NI-1:0] sel_block_mask_s1;
@@ -197,6 +204,9 @@ module epc_topn #(
       for (slot = 0; slot < SLOTS; slot = slot + 1)
       sel_spread_s1[(ET_W+ADDR_W+slot)*NI+src*EPC_NUM_BLOCKS+:EPC_NUM_BLOCKS] =
             {EPC_NUM_BLOCKS{sel_eligible_s1[slot*NS+src]}};
+      for (k = 0; k < POS_W; k = k + 1)
+      sel_spread_s1[(POS_PLANE+k)*NI+src*EPC_NUM_BLOCKS+:EPC_NUM_BLOCKS] =
+            {EPC_NUM_BLOCKS{sel_pos_s1[src*POS_W+k]}};
     end
   end
 
@@ -208,11 +218,14 @@ module epc_topn #(
           (sel_spread_s1[ET_W*NI+:ADDR_W*NI] & {ADDR_W{sel_block_mask_s1}});
       sel_cap_eligible_q <= (sel_cap_eligible_q & ~{SLOTS{sel_block_mask_s1}}) |
           (sel_spread_s1[(ET_W+ADDR_W)*NI+:SLOTS*NI] & {SLOTS{sel_block_mask_s1}});
+      sel_cap_pos_q <= (sel_cap_pos_q & ~{POS_W{sel_block_mask_s1}}) |
+          (sel_spread_s1[POS_PLANE*NI+:POS_W*NI] & {POS_W{sel_block_mask_s1}});
     end
 
     if (sel_age_q[CYC_SNAP-1]) begin
       sel_snap_et_q   <= sel_cap_et_q;
       sel_snap_addr_q <= sel_cap_addr_q;
+      sel_snap_pos_q  <= sel_cap_pos_q;
     end
   end
 
@@ -233,6 +246,7 @@ module epc_topn #(
   wire [  SLOTS*WORDS*ET_W-1:0] sel_et_s22;
   wire [ SLOTS*WORDS*IDX_W-1:0] sel_index_s22;
   wire [SLOTS*WORDS*ADDR_W-1:0] sel_addr_s22;
+  wire [ SLOTS*WORDS*POS_W-1:0] sel_pos_s22;
 
   genvar slot_num;
   generate
@@ -249,9 +263,11 @@ module epc_topn #(
           .select_count_i(cfg_sel_slot_i[sel_bank_s19*BANK_W+COUNT_BIT+:EPC_SEL_COUNT_W]),
           .select_et_i   (sel_snap_et_q),
           .select_addr_i (sel_snap_addr_q),
+          .select_pos_i  (sel_snap_pos_q),
           .et_o          (sel_et_s22[slot_num*WORDS*ET_W+:WORDS*ET_W]),
           .index_o       (sel_index_s22[slot_num*WORDS*IDX_W+:WORDS*IDX_W]),
-          .addr_o        (sel_addr_s22[slot_num*WORDS*ADDR_W+:WORDS*ADDR_W])
+          .addr_o        (sel_addr_s22[slot_num*WORDS*ADDR_W+:WORDS*ADDR_W]),
+          .pos_o         (sel_pos_s22[slot_num*WORDS*POS_W+:WORDS*POS_W])
       );
     end
   endgenerate
@@ -259,8 +275,12 @@ module epc_topn #(
   // --------------------------------------------------------------------------
   // Candidate words
   // --------------------------------------------------------------------------
-  // Slot s fills result words 4s to 4s + 3.
-  localparam integer RES_W = SLOTS * WORDS * EPC_WORD_W;
+  // Slot s fills result words 4s to 4s + 3 and the offsets of slot s fill
+  // word 12 + s, one byte per candidate word. A word left empty extracts
+  // nothing, so its offset byte is already zero.
+  localparam integer CAND_W = SLOTS * WORDS * EPC_WORD_W;
+  localparam integer OFS_W = SLOTS * WORDS * POS_W;
+  localparam integer RES_W = CAND_W + OFS_W;
 
   reg [EPC_SEL_TYPE_W-1:0] sel_slot_type_s22;
   reg [          ET_W-1:0] sel_word_et_s22;
@@ -285,6 +305,7 @@ module epc_topn #(
           };
       end
     end
+    sel_result_s22[CAND_W+:OFS_W] = sel_pos_s22;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -295,6 +316,8 @@ module epc_topn #(
   localparam integer HALF_W = WORDS * EPC_WORD_W;
 
   assign sel_cand_payload_o = sel_result_q[0+:2*HALF_W];
-  assign sel_max_payload_o  = {{HALF_W{1'b0}}, sel_result_q[2*HALF_W+:HALF_W]};
+  assign sel_max_payload_o = {
+    {EPC_WORD_W{1'b0}}, sel_result_q[CAND_W+:OFS_W], sel_result_q[2*HALF_W+:HALF_W]
+  };
 
 endmodule

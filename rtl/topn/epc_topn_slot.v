@@ -12,9 +12,11 @@ module epc_topn_slot #(
     input  wire [         2:0] select_count_i,
     input  wire [10*WIDTH-1:0] select_et_i,
     input  wire [ 6*WIDTH-1:0] select_addr_i,
+    input  wire [ 8*WIDTH-1:0] select_pos_i,
     output reg  [        39:0] et_o,
     output reg  [        27:0] index_o,
-    output reg  [        23:0] addr_o
+    output reg  [        23:0] addr_o,
+    output reg  [        31:0] pos_o
 );
 
   `include "epc_defs.vh"
@@ -23,6 +25,7 @@ module epc_topn_slot #(
   localparam integer ET_W = EPC_SUM_W;
   localparam integer IDX_W = EPC_SEL_IDX_W;
   localparam integer ADDR_W = EPC_ADDR_W;
+  localparam integer POS_W = EPC_MAX_POS_W;
   localparam integer WORDS = EPC_SEL_CAND_WORDS;
 
   integer i;
@@ -176,9 +179,11 @@ module epc_topn_slot #(
   reg [  WORDS*ET_W-1:0] sel_et_s21;
   reg [ WORDS*IDX_W-1:0] sel_index_s21;
   reg [WORDS*ADDR_W-1:0] sel_addr_s21;
+  reg [ WORDS*POS_W-1:0] sel_pos_s21;
   reg [  WORDS*ET_W-1:0] sel_et_s22;
   reg [ WORDS*IDX_W-1:0] sel_index_s22;
   reg [WORDS*ADDR_W-1:0] sel_addr_s22;
+  reg [ WORDS*POS_W-1:0] sel_pos_s22;
 
   always @* begin
     for (j = 0; j < WORDS; j = j + 1) begin
@@ -188,6 +193,8 @@ module epc_topn_slot #(
       sel_index_s21[j*IDX_W+plane] = |(sel_pick_s21[j*WIDTH+:WIDTH] & INDEX_PLANE[plane*WIDTH+:WIDTH]);
       for (plane = 0; plane < ADDR_W; plane = plane + 1)
       sel_addr_s21[j*ADDR_W+plane] = |(sel_pick_s21[j*WIDTH+:WIDTH] & select_addr_i[plane*WIDTH+:WIDTH]);
+      for (plane = 0; plane < POS_W; plane = plane + 1)
+      sel_pos_s21[j*POS_W+plane] = |(sel_pick_s21[j*WIDTH+:WIDTH] & select_pos_i[plane*WIDTH+:WIDTH]);
     end
   end
 
@@ -195,6 +202,7 @@ module epc_topn_slot #(
     sel_et_s22    <= sel_et_s21;
     sel_index_s22 <= sel_index_s21;
     sel_addr_s22  <= sel_addr_s21;
+    sel_pos_s22   <= sel_pos_s21;
   end
 
   // --------------------------------------------------------------------------
@@ -211,6 +219,7 @@ module epc_topn_slot #(
     et_o    = {WORDS * ET_W{1'b0}};
     index_o = {WORDS * IDX_W{1'b0}};
     addr_o  = {WORDS * ADDR_W{1'b0}};
+    pos_o   = {WORDS * POS_W{1'b0}};
     for (j = 0; j < WORDS; j = j + 1) begin
       sel_place   = 2'd0;
       sel_et_mine = sel_et_s22[j*ET_W+:ET_W];
@@ -224,6 +233,7 @@ module epc_topn_slot #(
           sel_index_s22[j*IDX_W+:IDX_W];
       addr_o[sel_place*ADDR_W+:ADDR_W] = addr_o[sel_place*ADDR_W+:ADDR_W] |
           sel_addr_s22[j*ADDR_W+:ADDR_W];
+      pos_o[sel_place*POS_W+:POS_W] = pos_o[sel_place*POS_W+:POS_W] | sel_pos_s22[j*POS_W+:POS_W];
     end
   end
 
