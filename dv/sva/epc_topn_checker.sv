@@ -119,8 +119,8 @@ module epc_topn_checker #(
   // --------------------------------------------------------------------------
   // Inputs held per crossing
   // --------------------------------------------------------------------------
-  // Bits 17:0 of input 8 * source + block are kept per entry.
-  logic [17:0] held_input_q                                  [  DEPTH] [INPUTS];
+  // Bits 25:0 of input 8 * source + block are kept per entry.
+  logic [25:0] held_input_q                                  [  DEPTH] [INPUTS];
   logic [11:0] held_bx_q                                     [  DEPTH];
   logic [ 3:0] held_epoch_q                                  [  DEPTH];
   logic        held_degr_q                                   [  DEPTH];
@@ -151,7 +151,7 @@ module epc_topn_checker #(
     end
     if (sel_in_valid_i) begin
       for (int source = 0; source < NUM_SOURCES; source++)
-      held_input_q[fill_entry][source*BLOCKS+int'(sel_in_idx_i)] <= sel_in_data_i[source*32+:18];
+      held_input_q[fill_entry][source*BLOCKS+int'(sel_in_idx_i)] <= sel_in_data_i[source*32+:26];
     end
   end
 
@@ -169,6 +169,7 @@ module epc_topn_checker #(
     BAD_SOURCE,
     BAD_BX,
     BAD_SPARE_WORDS,
+    BAD_OFFSET,
     BAD_MISSING,
     BAD_BEATEN,
     CHECKS
@@ -198,7 +199,8 @@ module epc_topn_checker #(
     logic [      22:0] prev_key;
     logic [       9:0] et;
     int                index;
-    logic [      17:0] source_word;
+    logic [      25:0] source_word;
+    logic [       7:0] offset;
     logic              typed;
     logic [       1:0] kind_type;
     logic [INPUTS-1:0] taken;
@@ -216,7 +218,7 @@ module epc_topn_checker #(
         if (sel_bx_o != held_bx_q[read_entry] || sel_epoch_o != held_epoch_q[read_entry] ||
             sel_degraded_o != held_degr_q[read_entry])
           fail[BAD_HEADER] = 1'b1;
-        if (sel_max_payload_o[255:128] != '0) fail[BAD_SPARE_WORDS] = 1'b1;
+        if (sel_max_payload_o[255:224] != '0) fail[BAD_SPARE_WORDS] = 1'b1;
 
         for (int slot = 0; slot < SLOTS; slot++) begin
           slot_cfg = cfg_sel_slot_i[bank*45+slot*15+:15];
@@ -229,7 +231,9 @@ module epc_topn_checker #(
 
           for (int pos = 0; pos < WORDS; pos++) begin
             word = slot == 2 ? sel_max_payload_o[pos*32+:32] : sel_cand_payload_o[(slot*WORDS+pos)*32+:32];
+            offset = sel_max_payload_o[(WORDS+slot)*32+pos*8+:8];
             if (word == '0) begin
+              if (offset != '0) fail[BAD_OFFSET] = 1'b1;
               gap = 1'b1;
               continue;
             end
@@ -255,6 +259,7 @@ module epc_topn_checker #(
               if (source_word[9:0] != et || source_word[15:10] != word[12:7] || !typed ||
                   kind_type != slot_type)
                 fail[BAD_SOURCE] = 1'b1;
+              if (source_word[25:18] != offset) fail[BAD_OFFSET] = 1'b1;
               taken[index] = 1'b1;
             end
           end
@@ -300,7 +305,9 @@ module epc_topn_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !fail_q[BAD_BX])
   else $error("topn: slot %0d word carries another BX ID", fail_slot_q);
   assert property (@(posedge clk) disable iff (!rst_n) !fail_q[BAD_SPARE_WORDS])
-  else $error("topn: maxima lane words 5 to 8 not zero");
+  else $error("topn: maxima lane word 8 not zero");
+  assert property (@(posedge clk) disable iff (!rst_n) !fail_q[BAD_OFFSET])
+  else $error("topn: slot %0d offset byte differs from its input's bits 25:18", fail_slot_q);
   assert property (@(posedge clk) disable iff (!rst_n) !fail_q[BAD_MISSING])
   else
     $error("topn: slot %0d sent fewer words than COUNT with enough eligible inputs", fail_slot_q);
