@@ -24,6 +24,8 @@ TESTS = Path(__file__).resolve().parent / "topn_tests.py"
     "inactive_bank_changes",
     "reset_under_traffic",
     "quiet_after_reset",
+    "offsets_per_slot",
+    "restart_cuts_crossing",
 ])
 def test_topn_unit(testcase):
     sim.run(TOPLEVEL, TESTS, testcase=testcase)

@@ -22,6 +22,7 @@ ET_MAX          = 1023
 FLAG_PHOTON     = 1
 FLAG_ELECTRON   = 2
 SHOWN           = 8
+OFFSET_BITS     = 8
 
 
 # ----------------------------------------------------------------------------
@@ -46,6 +47,7 @@ class Crossing:
     epoch: int
     degraded: int
     label: str = ""
+    cut: bool = False
 
 
 @dataclass
@@ -58,8 +60,8 @@ class Pulse:
     degraded: int
 
 
-def word(et: int, address: int = 0, flags: int = 0) -> int:
-    return et | address << 10 | flags << 16
+def word(et: int, address: int = 0, flags: int = 0, offsets: int = 0) -> int:
+    return et | address << 10 | flags << 16 | offsets << 18
 
 
 def payload_bus(words: Sequence[int]) -> int:
@@ -72,14 +74,15 @@ def block_bus(sources: Sequence[Sequence[int]], block: int, count: int = NUM_SOU
 
 def random_sources(rng, low: int = 0, high: int = ET_MAX + 1, flags_high: int = 4,
                    zero: float = 0.0, junk: bool = False) -> List[List[int]]:
-    """Random maxima words. ``junk`` sets the ignored bits 31:18."""
+    """Random maxima words with random offsets. ``junk`` sets the ignored bits 31:26."""
     et = rng.integers(low, high, size=(NUM_SOURCES, NUM_BLOCKS))
     et[rng.random(et.shape) < zero] = 0
     address = rng.integers(0, 64, size=et.shape)
     flags = rng.integers(0, flags_high, size=et.shape)
-    high_bits = rng.integers(0, 1 << 14, size=et.shape) if junk else np.zeros(et.shape, int)
-    return [[word(int(et[lane, block]), int(address[lane, block]), int(flags[lane, block]))
-             | int(high_bits[lane, block]) << 18
+    high_bits = rng.integers(0, 1 << 6, size=et.shape) if junk else np.zeros(et.shape, int)
+    offsets = rng.integers(0, 1 << OFFSET_BITS, size=et.shape)
+    return [[word(int(et[lane, block]), int(address[lane, block]), int(flags[lane, block]),
+                  int(offsets[lane, block])) | int(high_bits[lane, block]) << 26
              for block in range(NUM_BLOCKS)] for lane in range(NUM_SOURCES)]
 
 
@@ -119,9 +122,13 @@ class Bench:
     # Stimulus
     # ------------------------------------------------------------------------
     def add(self, start: int, sources, bx: Optional[int] = None, epoch: Optional[int] = None,
-            degraded: Optional[int] = None, label: str = "") -> Crossing:
+            degraded: Optional[int] = None, label: str = "", early: bool = False) -> Crossing:
+        """``early`` lets the crossing start fewer than ten cycles after the last one, as
+        after a timeline restart. It cuts the last crossing, whose payload is then undefined."""
         if self.crossings and start < self.crossings[-1].start + CROSSING_CYCLES:
-            raise ValueError(f"crossing at {start} closer than {CROSSING_CYCLES} cycles")
+            if not early or start <= self.crossings[-1].start:
+                raise ValueError(f"crossing at {start} closer than {CROSSING_CYCLES} cycles")
+            self.crossings[-1].cut = True
         # a reduced-size selector has no inputs beyond its own sources
         sources = [list(map(int, lane)) if index < self.sources else [0] * NUM_BLOCKS
                    for index, lane in enumerate(sources)]
@@ -284,6 +291,8 @@ class Bench:
                               f"no sel_valid_o in cycle {cycle}")
                 continue
             seen = (pulse.max_payload, pulse.cand_payload, pulse.bx, pulse.epoch, pulse.degraded)
+            if crossing.cut:
+                want = seen[:2] + want[2:]
             if seen != want:
                 errors.append(f"crossing at {crossing.start} {crossing.label}: "
                               f"{describe(seen, want)}")
@@ -417,8 +426,8 @@ async def all_inputs_equal(dut):
     for et in (1, 517, ET_MAX):
         for flags in (FLAG_PHOTON, FLAG_ELECTRON, FLAG_PHOTON | FLAG_ELECTRON):
             # addresses fall as lanes and blocks rise to catch an order on the address field
-            sources = [[word(et, 63 - (lane * 8 + block) % 64, flags) for block in range(8)]
-                       for lane in range(NUM_SOURCES)]
+            sources = [[word(et, 63 - (lane * 8 + block) % 64, flags, (lane * 8 + block) ^ 0xA5)
+                        for block in range(8)] for lane in range(NUM_SOURCES)]
             bench.add(start, sources, label=f"et {et} flags {flags}")
             start += CROSSING_CYCLES
     await bench.run()
@@ -446,7 +455,8 @@ async def ties_at_threshold(dut):
         flags = int(rng.choice([FLAG_PHOTON, FLAG_ELECTRON]))
         for index in tied:
             lane, block = divmod(int(index), 8)
-            sources[lane][block] = word(level, int(rng.integers(0, 64)), flags)
+            sources[lane][block] = word(level, int(rng.integers(0, 64)), flags,
+                                        int(rng.integers(0, 1 << OFFSET_BITS)))
         for index in above:
             lane, block = divmod(int(index), 8)
             sources[lane][block] = word(level + int(rng.integers(1, 24)), 0, flags)
@@ -611,3 +621,64 @@ async def quiet_after_reset(dut):
     await bench.run(tail=150)
     bench.finish()
     assert [pulse.cycle for pulse in bench.pulses] == [150 + LATENCY]
+
+
+# ----------------------------------------------------------------------------
+# Offset words
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def offsets_per_slot(dut):
+    """Offsets of every slot full, partly full and empty, with bits 31:26 of every input set."""
+    seed = seed_of("topn_tests", "offsets_per_slot")
+    bench = Bench(dut, seed)
+    rng = bench.rng
+    plans = [[Slot(100, PHOTON, 4), Slot(100, ELECTRON, 4), Slot(100, HADRON, 4)],
+             [Slot(50, HADRON, 3), Slot(50, PHOTON, 2), Slot(50, ELECTRON, 1)],
+             [Slot(0, PHOTON, 0), Slot(0, PHOTON, 4), Slot(700, PHOTON, 3)]]
+    for index, slots in enumerate(plans):
+        start = bench.drained()
+        bench.configure(start, same_banks(0xF00C, slots))
+        start += 1
+        for _ in range(6):
+            bench.add(start, random_sources(rng, junk=True), label=f"plan {index} full")
+            start += CROSSING_CYCLES
+        for _ in range(6):
+            bench.add(start, random_sources(rng, zero=0.97, junk=True),
+                      label=f"plan {index} sparse")
+            start += CROSSING_CYCLES
+
+        # every offset bit set, one to three candidates per slot
+        sources = filled(word(0, 0, FLAG_PHOTON, 0xFF) | 0x3F << 26)
+        for lane, block, flags in ((0, 1, FLAG_PHOTON), (1, 6, FLAG_ELECTRON),
+                                   (1, 7, FLAG_ELECTRON), (2, 2, 0), (3, 0, 0), (3, 5, 0)):
+            sources[lane][block] = word(800 - lane, lane, flags, 0xFF) | 0x3F << 26
+        bench.add(start, sources, label=f"plan {index} all ones")
+    await bench.run()
+    results = bench.finish()
+
+    # the stimulus must fill each offset word completely, partly and not at all
+    for slot in range(3):
+        words = [(len(r.selected[slot]), r.max_words[4 + slot]) for r in results]
+        assert any(picked == 4 and value >> 24 for picked, value in words)
+        assert any(0 < picked < 4 and value for picked, value in words)
+        assert any(picked == 0 for picked, value in words)
+    assert all(r.max_words[7] == 0 for r in results)
+
+
+@cocotb.test()
+async def restart_cuts_crossing(dut):
+    """A crossing that starts 1 to 9 cycles after the last, as after a restart, and the
+    crossings after it come out whole with their offsets. The cut crossing keeps its header."""
+    seed = seed_of("topn_tests", "restart_cuts_crossing")
+    bench = Bench(dut, seed, same_banks(0x0F00, [Slot(200, PHOTON, 4), Slot(100, ELECTRON, 3),
+                                                Slot(300, HADRON, 4)]))
+    rng = bench.rng
+    start = 2
+    for gap in range(1, CROSSING_CYCLES):
+        bench.add(start, random_sources(rng, junk=True), label="cut")
+        start += gap
+        bench.add(start, random_sources(rng, junk=True), label=f"after {gap}", early=True)
+        start = bench.series(start + CROSSING_CYCLES, [random_sources(rng) for _ in range(2)])
+    await bench.run()
+    bench.finish()
+    assert sum(crossing.cut for crossing in bench.crossings) == CROSSING_CYCLES - 1

@@ -17,6 +17,8 @@ TESTS = Path(__file__).resolve().parents[1] / "topn" / "topn_tests.py"
     "back_to_back_full",
     "inactive_bank_changes",
     "reset_under_traffic",
+    "offsets_per_slot",
+    "restart_cuts_crossing",
 ])
 def test_topn_small_unit(testcase):
     sim.run(TOPLEVEL, TESTS, testcase=testcase)
