@@ -568,7 +568,7 @@ Port                     Dir  Width            Meaning
 ``cfg_source_kind_i``    in   2 x sources      SOURCE_KIND, bank ``b`` at ``[b*NUM_SOURCES +: NUM_SOURCES]``
 ``cfg_sel_slot_i``       in   90               SEL_SLOT, bank ``b`` slot ``s`` at ``[b*45 + s*15 +: 15]``
 ``sel_valid_o``          out  1                Result strobe
-``sel_max_payload_o``    out  256              Slot 2 in words 1 to 4, word ``w`` at ``[32(w-1) +: 32]``
+``sel_max_payload_o``    out  256              Slot 2 in words 1 to 4, offsets of slots 0 to 2 in words 5 to 7, word ``w`` at ``[32(w-1) +: 32]``
 ``sel_cand_payload_o``   out  256              Slot 0 in words 1 to 4, slot 1 in words 5 to 8
 ``sel_bx_o``             out  12               BX ID of the result
 ``sel_epoch_o``          out  4                Epoch of the result
@@ -596,20 +596,20 @@ Cycle      Step
 0 to 7     Input words registered
 1 to 8     Type and per-slot eligibility of 16 inputs a cycle, written into the capture planes
 9 to 18    Threshold search, the stage of bit ``k`` in cycle ``18 - k``
-11         Snapshot of the ET and address planes taken at the end of the cycle
+11         Snapshot of the ET, address and offset planes taken at the end of the cycle
 19         Tie selection
 20         Rank of the selected inputs in address order
-21         Extraction of up to four words per slot from the snapshot
-22         Sort into descending ET and candidate word format, result register written
+21         Extraction of up to four words per slot, with their offsets, from the snapshot
+22         Sort into descending ET, candidate and offset word format, result register written
 27         ``sel_valid_o``
 =========  =================================================================================
 
 Inputs are held as bit planes, bit ``k`` of input ``i = 8 * source + block`` at ``k * 128 + i``, so
 a search stage reads one 128-bit plane. The capture is written block by block and the next crossing
-overwrites its first column at the end of cycle 11. The snapshot copies the ET and address planes in
-that cycle and holds them until the end of cycle 21. The stages of bits 9 to 7 therefore read the
-capture and the stages of bits 6 to 0 and the extraction read the snapshot. Crossings closer than
-ten cycles would break this, which the input contract excludes.
+overwrites its first column at the end of cycle 11. The snapshot copies the ET, address and offset
+planes in that cycle and holds them until the end of cycle 21. The stages of bits 9 to 7 therefore
+read the capture and the stages of bits 6 to 0 and the extraction read the snapshot. Crossings
+closer than ten cycles would break this, which the input contract excludes.
 
 Each search stage carries two bits per input and slot. ``above`` marks an eligible input whose ET
 bits above the current one exceed the threshold found so far, and ``tied`` one whose bits equal it.
@@ -627,10 +627,16 @@ to the lower half seven times, a tree of 127 adders. Tie selection takes the cou
 bits and a prefix count of the ``tied`` bits (``epc_topn_prefix``, a Kogge-Stone tree of seven
 levels with a fan-out of two) and keeps a tie while the two together stay below COUNT. The rank
 step repeats the prefix count over the selected bits and decodes ranks 0 to 3 into four one-hot
-pick vectors. Extraction ANDs each pick vector with every ET, index and address plane and ORs the
-128 results. Because the words come out in address order and a selected input has ET 1 or more,
-the sort compares the four ETs pairwise, a word moving behind an equal word only if that word came
-first, and empty words sort last.
+pick vectors. Extraction ANDs each pick vector with every ET, index, address and offset plane and
+ORs the 128 results. Because the words come out in address order and a selected input has ET 1 or
+more, the sort compares the four ETs pairwise, a word moving behind an equal word only if that word
+came first, and empty words sort last.
+
+The offsets (bits 25:18 of an input) take no part in the search. They are captured as eight more
+planes beside the address, follow it through the snapshot, the extraction and the sort, and leave
+as one byte per candidate word in words 5 to 7 of ``sel_max_payload_o``. An empty word has an empty
+pick vector, so its offset byte is zero without a mask. After a timeline restart the offsets of
+the crossing in flight are spoiled with its candidates, and those of the next crossing are whole.
 
 The search stage is the longest path: the AND-OR of the reach bit, seven adder levels, the COUNT
 select and the fan-out of the kept bit to 256 flop inputs, about twenty gate levels. Tie selection
@@ -642,18 +648,18 @@ the crossing headers, ``sel_valid_o`` and the result register are reset.
 
 The unit keeps the following storage for 16 sources.
 
-======================================  ======
-Storage                                 Flops
-======================================  ======
-Input register                          288
-Capture planes (ET, address, 3 slots)   2,432
-Snapshot planes (ET, address)           2,048
-Search stages (2 x 128 x 10 x 3)        7,680
-Selection, ranks and picks              1,920
-Extracted words and result              660
-Age chain, headers and input control    493
-Total                                   15,521
-======================================  ======
+==============================================  ======
+Storage                                         Flops
+==============================================  ======
+Input register                                  416
+Capture planes (ET, address, offsets, 3 slots)  3,456
+Snapshot planes (ET, address, offsets)          3,072
+Search stages (2 x 128 x 10 x 3)                7,680
+Selection, ranks and picks                      1,920
+Extracted words and result                      852
+Age chain, headers and input control            493
+Total                                           17,889
+==============================================  ======
 
 3.14 Spy and inject (``epc_spy``)
 ---------------------------------
