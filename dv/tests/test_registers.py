@@ -1456,8 +1456,8 @@ async def parity_interrupt(dut):
     bench.finish()
 
 
-def maxima_word(et: int, address: int, flags: int) -> int:
-    return et | address << 10 | flags << 16
+def maxima_word(et: int, address: int, flags: int, x: int = 0, y: int = 0) -> int:
+    return et | address << 10 | flags << 16 | (x & 0xF) << 18 | (y & 0xF) << 22
 
 
 @cocotb.test()
@@ -1470,7 +1470,8 @@ async def hcal_lut_parity(dut):
 
     # HCAL tower (0, 5) of 40: the block 0 maximum is the 2x2 anchored at (0, 4), ET 40 at
     # address {4, 0} = 32, quadrant {1, 0} = 2. ECAL maximum 0 has ET 25 at address 43
-    # (row 65, bit 11) and ECAL maximum 1 has ET 30 at address 7 (row 64, bit 7).
+    # (row 65, bit 11) and ECAL maximum 1 has ET 30 at address 7 (row 64, bit 7). All the
+    # energy sits in column c and row r + 1 of the anchor, so X = -4 and Y = +4.
     env.serializer.setup_mode(Mode.HCAL, latencies=0)
     first = env.timeline.locate(env.cycle)[0] + 1
     crossings = 60
@@ -1503,7 +1504,7 @@ async def hcal_lut_parity(dut):
     await env.until(bench.maxima_header(checked) + 12)
 
     received = env.monitors[OutLane.MAXIMA].by_bx().get(env.timeline.bx(checked))
-    expected = [maxima_word(65, 32, 1)] + [0] * 7
+    expected = [maxima_word(65, 32, 1, -4, 4)] + [0] * 7
     bench.check(received is not None, f"no maxima frame for crossing {checked}")
     if received is not None:
         bench.check(received.payload == expected and received.frame.degraded == 1,
@@ -1522,7 +1523,7 @@ async def hcal_lut_parity(dut):
     checked = crossing + 2
     await env.until(bench.maxima_header(checked) + 12)
     received = env.monitors[OutLane.MAXIMA].by_bx().get(env.timeline.bx(checked))
-    expected = [maxima_word(70, 32, 1)] + [0] * 7
+    expected = [maxima_word(70, 32, 1, -4, 4)] + [0] * 7
     bench.check(received is not None, f"no maxima frame for crossing {checked}")
     if received is not None:
         bench.check(received.payload == expected and received.frame.degraded == 0,
