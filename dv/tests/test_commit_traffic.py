@@ -34,9 +34,10 @@ PROBE_EVERY  = 8
 TAIL         = 6
 TWIN_SHIFT   = 11
 
-# Share of commit boundaries that must tell the banks apart. The fixed seeds give 83, 73 and
-# 80 percent, because some commits change nothing that the traffic shows. A run below its
-# floor fails, since too few of its crossings could show a mixed result.
+# Share of commit boundaries that must tell the banks apart. The fixed seeds give 84, 76 and
+# 80 percent with the refined offsets in the frames, because some commits change nothing that
+# the traffic shows. A run below its floor fails, since too few of its crossings could show a
+# mixed result.
 TELLING_FLOOR = {
     Mode.ECAL:     0.70,
     Mode.HCAL:     0.60,

@@ -27,8 +27,9 @@ POSITION_KNOBS = {
     Mode.SELECTOR: MODE_KNOBS[Mode.SELECTOR],
 }
 
-# Share of commit boundaries whose offsets alone tell the banks apart. A run below its floor
-# fails, because too few of its crossings could show offsets taken from the other bank.
+# Share of commit boundaries whose offsets alone tell the banks apart. The fixed seeds give 72,
+# 59 and 72 percent. A run below its floor fails, because too few of its crossings could show
+# offsets taken from the other bank.
 OFFSET_FLOOR = {
     Mode.ECAL:     0.50,
     Mode.HCAL:     0.50,
