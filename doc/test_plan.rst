@@ -1174,9 +1174,12 @@ binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffi
      - MON_CTRL snapshot and clear
      - Environment
 
-Every one of the 55 bins was hit by ``make coverage``. The bins of HCAL parity in slots 0 and 3 and
-of a played frame without a marker were first hit by the tests added for them
-(``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``).
+Every one of the 55 bins outside the position group was hit by ``make coverage``. The bins of HCAL
+parity in slots 0 and 3 and of a played frame without a marker were first hit by the tests added for
+them (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``). The 17 position bins were each
+hit by ``test_position.py``, ``test_position_restart.py`` and ``test_position_commits.py``, run
+with the bins recorded on plain models of the position refinement RTL. ``make coverage`` has not
+been run with them yet.
 
 4.5 Run time and CI
 -------------------
