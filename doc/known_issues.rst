@@ -52,14 +52,6 @@ None at present.
 
 The following tests are marked as expected failures.
 
-* ``test_hcal_repeated_bx[release_phase_4]`` fails. At release phase 4 a BCR error restarts the
-  timer in phase 0 on the BX ID that has just ended, so physical lane 9 (latency 0) sends two
-  frames with that BX ID ten cycles apart. Both frames are put into one slot while the
-  read-schedule crossing that began before the restart is still running, and
-  ``a_tag_slot_stays_invalid`` fires five cycles after the restart and stops the simulation. This
-  is the weakness of two consecutive frames in one slot in section 4. The model flags the crossing
-  concerned as degraded, but the simulation stops there, so the chip's frames of that crossing and
-  the rest of the run are not checked.
 * ``test_spy_timeline[first_bcr_on_header]``, ``test_spy_timeline[first_bcr_after_header]`` and
   ``test_spy_timeline[first_bcr_before_header]`` fail after an ORBIT_LEN write that lowers the
   orbit from 150 to 86, below the present BX ID of 108. In every run a few frames read around the
@@ -100,15 +92,6 @@ The following tests are marked as expected failures.
   and one gate in the aligner drives the 24 buffer RAMs (785 ps). It meets with margin but has the
   one-gate shape of the tag read path that was fixed, so wires after placement will cost more than
   this netlist shows. ``cfg_setup_moved`` is read by 25 units, with 1,441.6 ps of slack through it.
-* A BCR that moves the timeline can put two consecutive accepted frames of a lane into one slot.
-  The CRC result of the first then sets the slot's valid bit after the second has been accepted and
-  while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
-  against section 6.3 of the interface specification. The crossing is one that the BCR marks as
-  degraded. Because the tag row is written one cycle after acceptance, a check of that slot in the
-  first cycle after its valid bit rises also sees the first frame's tag, where the model holds the
-  second frame's. ``a_tag_slot_stays_invalid`` fails in that case. It fires in
-  ``test_hcal_repeated_bx.py`` and has not fired in the lane receiver, lane path, setup traffic and
-  BCR tests.
 * Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
   taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
   not been laid out whole. ``make synth`` leaves reset untimed before placement.
@@ -293,6 +276,11 @@ The following tests are marked as expected failures.
 * After an ORBIT_LEN write, headers that arrive in the write cycle can be counted differently in
   CNT_BX under the old and the new length. No read point reads the slots concerned and no test
   reads CNT_BX there, so the RTL is not checked in that cycle.
+* The reference model sets a slot valid at the CRC result of the first of two frames accepted into
+  it, holding the second frame's tag and payload, and a failed CRC of the first frame clears the
+  second frame's pending bit. Section 6.3 makes the slot valid only at the second frame's own CRC
+  result, as the receiver does. The two differ in the ten cycles between the two results.
+  ``test_hcal_repeated_bx[release_phase_4]`` puts two frames of a lane into one slot and passes.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
   failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
   within 300 s and 400 s, so they are not part of ``make formal``.

@@ -335,7 +335,9 @@ word in the same cycle as it would see the PHY word it replaces.
 * On header acceptance (cycle ``t + 2``) the slot's valid bit is cleared and its pending bit is
   set. The tag RAM row of the slot is written with the header fields in cycle ``t + 3``.
 * When the CRC word passes, the valid bit is set only if the pending bit is still set. The pending
-  bit is cleared with it in every case.
+  bit is cleared with it in every case. A header accepted into the slot while the CRC result is on
+  its way through the three result flops cancels that result, so the result neither sets the valid
+  bit nor clears the pending bit that now belongs to the later frame.
 * In the cycle at offset 0 (``EPC_OFS_MAIN_CHECK``) the valid and pending bits of slot
   ``bxt_main_seq`` are cleared. This clear wins over a set in the same cycle, so a CRC word that
   arrives after the main release of its slot can never validate the slot again.
@@ -353,10 +355,11 @@ address nor the row, which are those of the acceptance cycle.
 
 The late write is not seen by a read point because the slot's valid bit is clear from the
 acceptance edge until its CRC word passes. A read of the row in the write cycle returns the old
-row, and the valid sample that follows it is still clear. The only edge that can set the valid bit
-of that slot in the write cycle is the CRC result of the previous frame, when both frames were
-accepted into the same slot, which needs a BCR between their headers. ``a_tag_slot_stays_invalid``
-in the receiver checker fails in that case.
+row, and the valid sample that follows it is still clear. Two consecutive frames of a lane meet in
+one slot when a BCR repeats a BX ID. The CRC result of the first frame is then still in the result
+flops when the second is accepted, and it is cancelled (``rx_retake_s1`` to ``rx_retake_s3``), so
+the slot turns valid only at the second frame's own CRC result, eleven cycles after its tag write.
+``a_valid_own_frame`` in the receiver checker asserts that interval for every valid bit that rises.
 
 3.5 Delay buffers, remap and release (``epc_align``)
 ----------------------------------------------------

@@ -294,8 +294,7 @@ them.
        outside the restart windows, every whole frame inside them must be degraded, and every clean
        maxima frame must equal both the model's frame and the frame that its crossing gives from
        the data as sent. A clean frame whose BX ID was sent twice must occur and must differ from
-       the frame given by the other crossing's ECAL maxima. The release phase 4 run is an expected
-       failure (known issues, section 3)
+       the frame given by the other crossing's ECAL maxima
    * - ``dv/tests/test_spy_timeline.py``
      - A shower pattern played on tower lanes 2 to 7 beside live ECAL traffic, from reset through a
        first BCR acting 0, 1 or 2 cycles from a played header, BCR errors acting from two cycles

@@ -115,6 +115,33 @@ module epc_lane_rx_checker (
       rx_pending_q
   )) == '0);
 
+  // A slot turns valid eleven cycles after the tag write of its own frame
+  // (header at the pins in t - 9, tag row in t - 6, CRC word in t, valid seen
+  // in t + 5), and only if no later header has been written into it since.
+  logic [3:0] slot_age_q[32];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < 32; slot++) slot_age_q[slot] <= 4'd15;
+    end else begin
+      for (int slot = 0; slot < 32; slot++) begin
+        if (rx_tag_we_o && rx_tag_waddr_o == 5'(slot)) slot_age_q[slot] <= 4'd1;
+        else if (slot_age_q[slot] != 4'd15) slot_age_q[slot] <= slot_age_q[slot] + 4'd1;
+      end
+    end
+  end
+
+  logic [31:0] own_frame;
+
+  always_comb begin
+    for (int slot = 0; slot < 32; slot++) own_frame[slot] = slot_age_q[slot] == 4'd11;
+  end
+
+  a_valid_own_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_slot_valid_o & ~$past(
+      rx_slot_valid_o
+  ) & ~own_frame) == '0);
+
   a_valid_pending_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) (rx_slot_valid_o & rx_pending_q) == '0);
 

@@ -408,12 +408,6 @@ def test_judge_catches_frame_model_flags():
 TESTS = ["release_phase_0", "release_phase_7", "release_phase_4"]
 
 
-# The phase-4 run meets the listed weakness of two frames in one slot, and
-# a_tag_slot_stays_invalid stops it.
-CASES = [pytest.param(name, marks=pytest.mark.xfail(reason="two frames in one slot"))
-         if name == "release_phase_4" else name for name in TESTS]
-
-
-@pytest.mark.parametrize("testcase", CASES)
+@pytest.mark.parametrize("testcase", TESTS)
 def test_hcal_repeated_bx(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)

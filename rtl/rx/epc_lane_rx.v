@@ -402,7 +402,10 @@ module epc_lane_rx (
   // CRC result delay
   // --------------------------------------------------------------------------
   // The result is held three cycles so that the valid bit moves on the edge
-  // ending cycle t+4 for a CRC word at the pins in cycle t.
+  // ending cycle t+4 for a CRC word at the pins in cycle t. A header accepted
+  // into the same slot while the result is on its way cancels it, because the
+  // slot then belongs to the later frame, whose rows are still being written.
+  // A BCR that repeats a BX ID gives two consecutive frames one slot.
   wire                      rx_finish_s1 = rx_frame_end & rx_accept_q;
 
   reg                       rx_finish_s2;
@@ -414,6 +417,10 @@ module epc_lane_rx (
   reg  [EPC_TAG_ADDR_W-1:0] rx_fin_slot_s2;
   reg  [EPC_TAG_ADDR_W-1:0] rx_fin_slot_s3;
   reg  [EPC_TAG_ADDR_W-1:0] rx_fin_slot_s4;
+
+  wire                      rx_retake_s1 = rx_accept_s2 & (rx_slot_q == rx_slot_s2);
+  wire                      rx_retake_s2 = rx_accept_s2 & (rx_fin_slot_s2 == rx_slot_s2);
+  wire                      rx_retake_s3 = rx_accept_s2 & (rx_fin_slot_s3 == rx_slot_s2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,9 +434,9 @@ module epc_lane_rx (
       rx_fin_slot_s3 <= {EPC_TAG_ADDR_W{1'b0}};
       rx_fin_slot_s4 <= {EPC_TAG_ADDR_W{1'b0}};
     end else begin
-      rx_finish_s2   <= rx_finish_s1;
-      rx_finish_s3   <= rx_finish_s2;
-      rx_finish_s4   <= rx_finish_s3;
+      rx_finish_s2   <= rx_finish_s1 & ~rx_retake_s1;
+      rx_finish_s3   <= rx_finish_s2 & ~rx_retake_s2;
+      rx_finish_s4   <= rx_finish_s3 & ~rx_retake_s3;
       rx_pass_s2     <= rx_frame_pass;
       rx_pass_s3     <= rx_pass_s2;
       rx_pass_s4     <= rx_pass_s3;
