@@ -71,7 +71,8 @@ table. The times are wall-clock seconds on the shared eight-core machine while o
 so they are upper figures. The whole target took 91 s in that run and between 96 s and 109 s in
 two later ones, with 71 s of processor time. The two commit rows come from a later run with
 ``FORMAL_JOBS=2``, after the epoch ring fill and the second commit proof were added, in which every
-proof passed and the target took 135 s on the machine under load from other work.
+proof passed and the target took 135 s on the machine under load from other work. The BX timer
+rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its harness.
 
 .. list-table::
    :header-rows: 1
@@ -100,15 +101,17 @@ proof passed and the target took 135 s on the machine under load from other work
      - pass
      - 10.3 s
      - ``epc_lane_sync_checker``
-   * - Phase 0 to 9, BX below ORBIT_LEN, orbit wrap, BCR restart three cycles after the pin and
-       BCR error, offset steps and release-phase wait, evaluation strobes at offsets 1, 2 and 9,
-       tag read strobe and slot, disturbed window and every crossing before the first BCR
-       disturbed, ``bxt_discard`` one cycle after a setup move, read-point BX and sequence
+   * - Phase 0 to 9, BX below ORBIT_LEN once ten cycles have passed since it changed, orbit wrap
+       at the length of the cycle before the step under ORBIT_LEN writes in any cycle, BCR restart
+       three cycles after the pin and BCR error, offset steps and release-phase wait, evaluation
+       strobes at offsets 1, 2 and 9, tag read strobe and slot, disturbed window and every
+       crossing before the first BCR disturbed, ``bxt_discard`` one cycle after a setup move,
+       read-point BX and sequence
      - ``epc_bx_timer`` (RX_COPIES=1)
      - smtbmc yices
      - proof (k-induction, 14)
      - pass
-     - 3.9 s
+     - 11.7 s
      - ``epc_bx_timer_checker``, ``epc_bx_timer_rules_checker``
    * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
        epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, no crossing at a
@@ -173,7 +176,7 @@ proof passed and the target took 135 s on the machine under load from other work
 The cover tasks are listed in the following table. Each was run alone with ``sby``, one at a time,
 and the times are wall-clock seconds on the shared machine while other work ran. Every cover task
 uses smtbmc with yices. The step is the first step of the trace at which sby reached the cover,
-counted from the reset cycle as step 0. With two covers in a harness, both steps are given.
+counted from the reset cycle as step 0. With several covers in a harness, every step is given.
 
 .. list-table::
    :header-rows: 1
@@ -203,12 +206,12 @@ counted from the reset cycle as step 0. With two covers in a harness, both steps
      - 3.4 s
    * - ``bx_reaches_wrap``
      - ``epc_bx_timer`` (RX_COPIES=1)
-     - After a BCR, a crossing reaches offset 0 undisturbed, and the BX counter wraps from
-       ORBIT_LEN - 1 to 0 without a BCR
+     - After a BCR, a crossing reaches offset 0 undisturbed, the BX counter wraps from
+       ORBIT_LEN - 1 to 0 without a BCR, and a BX ID left above a shorter orbit steps to 0
      - 30
-     - 4, 14
+     - 4, 14, 24
      - pass
-     - 1.2 s
+     - 2.2 s
    * - ``commit_reaches_drain``
      - ``epc_cfg_commit`` (H_LEFT 0, H_DOWN 0, ALIGN 1)
      - With BCR low throughout, a commit fires, epoch 1 reaches OUT_EPOCH and SHADOW_FREE is set
@@ -283,8 +286,8 @@ can be met within its basecase. PDR makes no such check.
 3. Assumptions
 ==============
 
-The harnesses assume only what the specification or a neighbouring unit guarantees. The
-assumptions are listed in the following table.
+The harnesses assume only what the specification or a neighbouring unit guarantees, except for the
+two limits of the BX timer given in its row. The assumptions are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -297,9 +300,12 @@ assumptions are listed in the following table.
    * - Frame sync, monitor
      - None beyond reset in the first cycle
    * - BX timer
-     - ORBIT_LEN (64 to 4095), BCR_OFFSET (below ORBIT_LEN) and the delays
-       (H_LEFT <= H_DOWN < ALIGN) are constant at any legal value. RELEASE_PHASE (0 to 9), BCR and
-       ``cfg_setup_moved`` are free in every cycle
+     - BCR_OFFSET and the delays (H_LEFT <= H_DOWN < ALIGN) are constant at any legal value.
+       ORBIT_LEN (64 to 4095, above BCR_OFFSET), RELEASE_PHASE (0 to 9), BCR and
+       ``cfg_setup_moved`` are free in every cycle. Two limits of the timer are assumed away and
+       listed in Known Issues: ORBIT_LEN never drops to half of the lead BX ID or below, and no
+       ORBIT_LEN write completes in the cycle in which the timer judges a BCR that meets it at
+       phase 9
    * - Commit
      - The timeline steps the phase 0 to 9 with the delays of the task, and a free BCR in any cycle
        starts a crossing with a new release phase (0 to 9). Each crossing leaves the framer three
@@ -360,7 +366,8 @@ specification. A change that keeps the ports and the rules keeps them valid. The
 also asserts that its reference sequence and disturbed count equal ``bxt_seq_q`` and
 ``bxt_disturb_count_q`` of the timer one cycle earlier. k-induction needs them, because a release
 phase wait can keep the schedule away from offset 0 for longer than the depth, so renaming those
-registers breaks the harness. A new input port
+registers breaks the harness. Its bound on ORBIT_LEN reads the lead BX ID ``bxt_bx_q`` as well.
+A new input port
 is left undriven by the harness and must be added to it. ``epc_ref_failover`` also encodes the
 clear rules and the drop of a moved lane's latch at a commit, with the bank and the moved lanes as
 free inputs.

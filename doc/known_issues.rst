@@ -52,17 +52,6 @@ None at present.
 
 The following tests are marked as expected failures.
 
-* ``test_spy_timeline[first_bcr_on_header]``, ``test_spy_timeline[first_bcr_after_header]`` and
-  ``test_spy_timeline[first_bcr_before_header]`` fail after an ORBIT_LEN write that lowers the
-  orbit from 150 to 86, below the present BX ID of 108. In every run a few frames read around the
-  write carry BX IDs under the old length (107 and 108 where section 5.4 gives 20 and 21), and a
-  pattern header played in the write cycle carries its BX ID modulo the old length, which the
-  receiver then checks against the new one. Where the write completes at schedule offset 8
-  (``first_bcr_on_header``) the BX timer also takes one more step with the old length (108 to 109
-  where section 5.4 gives 108 to 0), so its BX ID runs one crossing behind the specification until
-  the next BCR, every lane sent by a front end fails its BX check and every later crossing leaves
-  degraded. In all three runs every frame that differs from the model is flagged degraded, and no
-  frame leaves clean with a wrong BX ID or payload. The BCR part of every run matches the model.
 * ``test_failover_bcr_latch[ecal_bcr_error_main]``, ``test_failover_bcr_latch[ecal_keep_bx_main]``,
   ``test_failover_bcr_latch[hcal_bcr_error_main]`` and ``test_failover_bcr_latch[hcal_keep_bx_main]``
   fail. When a BCR restarts the timer in the main point's evaluation cycle, CNT_FAILOVER read two
@@ -273,9 +262,24 @@ The following tests are marked as expected failures.
   these cases, but the specification does not state them.
 * The model accepts every ARM write, so the commit tests issue only ARM writes that the chip
   accepts. The refusals of section 12.5 are checked by ``test_registers.py`` alone.
-* After an ORBIT_LEN write, headers that arrive in the write cycle can be counted differently in
-  CNT_BX under the old and the new length. No read point reads the slots concerned and no test
-  reads CNT_BX there, so the RTL is not checked in that cycle.
+* After an ORBIT_LEN write below the present BX ID, the BX ID stays above the new length until its
+  next step, and a main BX loaded before the write can lie above it until the next point load. The
+  timer, the receivers and the spy bring such values into the orbit by subtracting the length once,
+  which is exact while they are below twice the new length. A write to half of the present BX ID
+  or less, or to half of the main BX or less (the main point has wrapped in the first ALIGN
+  crossings of an orbit), leaves them out of range for up to ten cycles. Headers checked then are
+  refused and counted in CNT_BX where section 6.2 accepts them, a played header carries a BX ID
+  above the orbit and fails its check, and a point can read a BX ID at or above ORBIT_LEN, which no
+  slot holds, and send it in the frame header. Those crossings are degraded by the write (section
+  5.4), or before the first BCR by section 5.1. The BX timer proof assumes that no write goes
+  below half of the lead BX ID. The writes below the BX ID in ``test_silent_frames.py`` and
+  ``test_spy_timeline.py`` stay above that bound.
+* A BCR pulse in cycle ``w - 1`` is judged natural or not by the BX timer in cycle ``w``, with the
+  BX ID that follows under the old length, where section 5.4 makes the step of ``w + 2`` take the
+  new one. When the two lengths disagree on the wrap there, a BCR that section 5.1 calls natural
+  counts as a BCR error, with a restart window and RELEASE_PHASE taken at once, or the reverse. The
+  BX ID and phase that follow are the same either way. The BX timer proof assumes that no ORBIT_LEN
+  write completes in that cycle, and no test aims a BCR at it.
 * The reference model sets a slot valid at the CRC result of the first of two frames accepted into
   it, holding the second frame's tag and payload, and a failed CRC of the first frame clears the
   second frame's pending bit. Section 6.3 makes the slot valid only at the second frame's own CRC
@@ -313,8 +317,9 @@ The following tests are marked as expected failures.
 * Icarus compiles the netlist without its nodangle pass, which did not finish in 18 minutes on the
   55,000 flops (test plan, section 5). The compile depends on the layout of the Icarus installation
   that ``iverilog-vpi --install-dir`` reports.
-* The BX timer proof reads two internal registers of ``epc_bx_timer`` (``bxt_seq_q`` and
-  ``bxt_disturb_count_q``), which its k-induction needs, so renaming them breaks it.
+* The BX timer proof reads three internal registers of ``epc_bx_timer`` (``bxt_seq_q`` and
+  ``bxt_disturb_count_q``, which its k-induction needs, and ``bxt_bx_q`` in its bound on
+  ORBIT_LEN), so renaming them breaks it.
 * In the cycle after a DELAY write the main tag slot is still formed with the old ALIGN. The aligner
   fails that tag, and the write has already discarded every held frame, so the crossing reads as
   zero either way. The checkers allow exactly that case.

@@ -214,7 +214,9 @@ The epoch rules are the following.
 ORBIT_LEN is held once for the configuration unit itself and once more for each of its 26 readers
 outside it (``cfg_orbit_copies``). Copies 0 to 23 go to the receivers, copy 24 to the BX timer and
 copy 25 to the spy. Every copy is written in the cycle of the register write and carries a keep
-attribute, so the copies always hold the same value.
+attribute, so the copies always hold the same value. The spy's output passes a write through in its
+own cycle, because the spy forms in that cycle the header played to the pins of that cycle, which
+the receiver checks against the new length. That output is not registered (section 4.2).
 
 The PID LUT is held in flops with one even-parity bit per entry over its two flags. Entry ``e`` of
 bank ``b`` is ``cfg_pid_lut[(b*256 + e)*3 +: 3]`` as ``{parity, electron, photon}``.
@@ -259,6 +261,14 @@ next state and registered. The point of a read delay ``D`` has BX ``(bx - D) mod
 sequence ``(seq - D) mod 32``, where ``bx`` and ``seq`` are the local values in the cycle at offset
 0. The points load in the cycle before offset 0, from the lead values and the setup values of that
 cycle.
+
+The lead's step at phase 9 stores the BX ID plus one, and the wrap is applied in the next cycle, at
+the lead's phase 0, with the ORBIT_LEN copy of that cycle. That cycle is ``w + 1`` for a units' step
+in ``w + 2``, so a write that completes in ``w`` decides the wrap of every step from ``w + 2`` on, a
+raising write included, and a step in ``w + 1`` keeps the old length. Until its step a BX ID can lie
+at or above a shorter orbit written under it. Each point then takes the orbit length off ``bx - D``
+once, which is exact while ``bx`` is below twice the new length. The lead's successor for the BCR
+check below is still wrapped with the length of the decision cycle.
 
 ``bcr`` goes straight into a flop on the timer's own reset. The lead acts on the registered pulse,
 so a pulse in cycle ``t`` restarts the lead in ``t + 2`` and the units in ``t + 3``, with the
@@ -360,6 +370,12 @@ one slot when a BCR repeats a BX ID. The CRC result of the first frame is then s
 flops when the second is accepted, and it is cancelled (``rx_retake_s1`` to ``rx_retake_s3``), so
 the slot turns valid only at the second frame's own CRC result, eleven cycles after its tag write.
 ``a_valid_own_frame`` in the receiver checker asserts that interval for every valid bit that rises.
+
+The latency check and LANE_STATUS use ``(bx - hdr_bx) mod ORBIT_LEN``, formed in stage 1 with the
+ORBIT_LEN copy of that cycle, which already holds a write completed in the header's pin cycle. The
+window distance is formed in stage 2 from the header BX plus zero, one and two orbit lengths of
+stage 1, because a main BX loaded before an ORBIT_LEN write can lie at or above the new length. Both
+are exact while the local BX ID and the main BX are below twice the new length.
 
 3.5 Delay buffers, remap and release (``epc_align``)
 ----------------------------------------------------
@@ -683,8 +699,10 @@ because the macros power up with unknown contents.
 Playback reads row 0 at phase 9, and the row read in cycle ``a`` replaces the pins of cycle
 ``a + 1``. The row is in the RAM output in cycle ``a + 1``, where ``epc_spy_play`` replaces the
 header BX ID from ``bxt_bx`` and ``bxt_phase`` of that same cycle, so no prediction is needed, and
-replaces the CRC word. Its registers present the word, a valid bit and a select per lane in cycle
-``a + 2``, beside the receiver input register that holds the pins of cycle ``a + 1`` (section 3.4).
+replaces the CRC word. The BX ID is reduced with the spy's ORBIT_LEN copy, which shows a write of
+that cycle (section 3.2), and a local BX ID at or above a shorter orbit is reduced once. Its
+registers present the word, a valid bit and a select per lane in cycle ``a + 2``, beside the
+receiver input register that holds the pins of cycle ``a + 1`` (section 3.4).
 The first read waits one cycle after PLAYING is set, so row 0 still replaces the pins no sooner than
 three cycles after the PLAYBACK write.
 
@@ -751,6 +769,7 @@ Signals                                                   Driver       Consumer 
 ========================================================  ===========  ==================  ============
 ``cfg_setup_moved``, ``cfg_force_hunt``,                  Config       BX timer,           1,250
 ``cfg_cnt_clear``, ``cfg_failover_clear``                              receivers, aligner
+``cfg_orbit_copies`` copy 25                              Config       Spy                 1,250
 ``apb_pslverr``                                           Config       Block pin           1,250
 ``cfg_ext_wr_allow``                                      Config       HCAL combiner       1,000
 ``pid_max_payload``                                       Particle ID  HCAL combiner       1,000

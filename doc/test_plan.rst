@@ -301,8 +301,7 @@ them.
        before to two after one, and ORBIT_LEN written above and below the BX ID at a header, a CRC
        word and a payload word. The played words are compared with the spy model, every frame
        outside the restart windows with the chip model, and every whole frame inside them must be
-       degraded with its lane ID and type. All three runs are expected failures (known issues,
-       section 3)
+       degraded with its lane ID and type
    * - ``dv/tests/test_hcal_parity_slots.py``
      - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with slots
        1 and 2 still matching for the ET worked out by hand, the crossing degraded, slot 0 in

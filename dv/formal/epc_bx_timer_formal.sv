@@ -5,23 +5,23 @@
 module epc_bx_timer_formal (
     input logic       clk,
     input logic       rst_n,
-    input logic       bcr_i,
-    input logic [3:0] cfg_release_phase_i,
-    input logic       cfg_setup_moved_i
+    input logic        bcr_i,
+    input logic [11:0] orbit_len,
+    input logic [ 3:0] cfg_release_phase_i,
+    input logic        cfg_setup_moved_i
 );
 
   // --------------------------------------------------------------------------
-  // Setup held constant at legal values
+  // Setup at legal values
   // --------------------------------------------------------------------------
-  // Flops without reset or input start at any value and keep it.
-  logic [11:0] orbit_len;
+  // Flops without reset or input start at any value and keep it. ORBIT_LEN
+  // can change in any cycle, as a write to it does.
   logic [11:0] bcr_offset;
   logic [ 4:0] h_left;
   logic [ 4:0] h_down;
   logic [ 4:0] align;
 
   always_ff @(posedge clk) begin
-    orbit_len  <= orbit_len;
     bcr_offset <= bcr_offset;
     h_left     <= h_left;
     h_down     <= h_down;
@@ -32,10 +32,18 @@ module epc_bx_timer_formal (
 
   always_ff @(posedge clk) init_q <= 1'b0;
 
+  // The timer takes the orbit length off a BX ID once, so ORBIT_LEN never
+  // drops to half the lead BX ID or below. A BCR on the wrap is judged with
+  // the length of the cycle before bcr_late, so no write completes then.
+  logic [11:0] past_orbit_q;
+  logic        bcr_on_wrap;
+
   always_comb begin
     assume (rst_n == !init_q);
     assume (orbit_len >= 12'd64);
     assume (bcr_offset < orbit_len);
+    assume ({1'b0, u_dut.bxt_bx_q} < {orbit_len, 1'b0});
+    assume (!bcr_on_wrap || !rst_n || orbit_len == past_orbit_q);
     assume (h_left <= h_down && h_down < align);
     assume (cfg_release_phase_i <= 4'd9);
   end
@@ -108,12 +116,18 @@ module epc_bx_timer_formal (
   // --------------------------------------------------------------------------
   // Reference arithmetic
   // --------------------------------------------------------------------------
-  function automatic logic [11:0] bx_after(input logic [11:0] value);
-    return ({1'b0, value} + 13'd1 >= {1'b0, orbit_len}) ? 12'd0 : value + 12'd1;
+  function automatic logic [11:0] bx_after(input logic [11:0] value, input logic [11:0] orbit);
+    return ({1'b0, value} + 13'd1 >= {1'b0, orbit}) ? 12'd0 : value + 12'd1;
   endfunction
 
-  function automatic logic [11:0] point_bx(input logic [11:0] value, input logic [4:0] delay);
-    return (value >= {7'd0, delay}) ? value - {7'd0, delay} : value + orbit_len - {7'd0, delay};
+  // (value - delay) mod orbit for a value below twice the orbit
+  function automatic logic [11:0] point_bx(input logic [11:0] value, input logic [4:0] delay,
+                                           input logic [11:0] orbit);
+    logic [12:0] diff;
+    diff = {1'b0, value} - {8'd0, delay};
+    if (diff[12]) return diff[11:0] + orbit;
+    if (diff >= {1'b0, orbit}) return diff[11:0] - orbit;
+    return diff[11:0];
   endfunction
 
   // A pulse on the pin in cycle t restarts the timeline in t + 3, so it is
@@ -127,8 +141,10 @@ module epc_bx_timer_formal (
 
   wire bcr_late = bcr_pipe_q[1];
 
+  assign bcr_on_wrap = bcr_late && phase == 4'd9;
+
   // A BCR on the timer's own wrap with the matching offset changes nothing.
-  wire natural = phase == 4'd9 && bx_after(bx) == bcr_offset;
+  wire natural = phase == 4'd9 && bx_after(bx, orbit_len) == bcr_offset;
   wire jump = bcr_late && !natural;
 
   // crossing sequence, advanced whenever the phase restarts
@@ -214,7 +230,22 @@ module epc_bx_timer_formal (
     past_main_seq_q  <= main_seq;
     past_count_q     <= u_dut.bxt_disturb_count_q;
     past_seq_q       <= u_dut.bxt_seq_q;
+    past_orbit_q     <= orbit_len;
   end
+
+  // Cycles since ORBIT_LEN changed. A step with the new length comes within
+  // ten cycles, so a BX ID left above a shorter orbit is gone by then.
+  localparam logic [3:0] ORBIT_SETTLED = 4'd10;
+
+  logic [3:0] orbit_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) orbit_age_q <= ORBIT_SETTLED;
+    else if (orbit_len != past_orbit_q) orbit_age_q <= 4'd1;
+    else if (orbit_age_q != ORBIT_SETTLED) orbit_age_q <= orbit_age_q + 4'd1;
+  end
+
+  wire orbit_settled = orbit_age_q == ORBIT_SETTLED && orbit_len == past_orbit_q;
 
   // --------------------------------------------------------------------------
   // Properties
@@ -222,7 +253,9 @@ module epc_bx_timer_formal (
   always_comb begin
     if (rst_n) begin
       a_phase_range : assert (phase <= 4'd9);
-      a_bx_range : assert (bx < orbit_len);
+      if (orbit_settled) begin
+        a_bx_range : assert (bx < orbit_len);
+      end
       a_offset_range : assert (offset <= 4'd10);
       a_offset_copies : assert (offsets == {4{offset}});
       a_select_order : assert (select == {offset == 4'd9, offset == 4'd2, offset == 4'd1});
@@ -230,12 +263,13 @@ module epc_bx_timer_formal (
     end
 
     if (rst_n && past_valid_q) begin
-      // phase and orbit wrap
+      // Phase and orbit wrap. The step into a cycle wraps at the orbit length
+      // of the cycle before, so a write decides the steps from w + 2 on.
       a_phase_step :
       assert (phase == ((past_bcr_late_q || past_phase_q == 4'd9) ? 4'd0 : past_phase_q + 4'd1));
       a_bx_step :
       assert (bx == (past_bcr_late_q ? bcr_offset : (past_phase_q == 4'd9) ? bx_after(
-          past_bx_q
+          past_bx_q, past_orbit_q
       ) : past_bx_q));
 
       // The reference count and sequence run one cycle behind the lead
@@ -286,9 +320,12 @@ module epc_bx_timer_formal (
 
       // read points
       if (offset == 4'd0) begin
-        a_left_point : assert (left_bx == point_bx(bx, h_left) && left_seq == seq_q - h_left);
-        a_down_point : assert (down_bx == point_bx(bx, h_down) && down_seq == seq_q - h_down);
-        a_main_point : assert (main_bx == point_bx(bx, align) && main_seq == seq_q - align);
+        a_left_point :
+        assert (left_bx == point_bx(bx, h_left, past_orbit_q) && left_seq == seq_q - h_left);
+        a_down_point :
+        assert (down_bx == point_bx(bx, h_down, past_orbit_q) && down_seq == seq_q - h_down);
+        a_main_point :
+        assert (main_bx == point_bx(bx, align, past_orbit_q) && main_seq == seq_q - align);
       end else begin
         a_points_hold :
         assert (left_bx == past_left_bx_q && down_bx == past_down_bx_q &&
@@ -309,6 +346,8 @@ module epc_bx_timer_formal (
     if (rst_n && past_valid_q) begin
       c_orbit_wrap :
       cover (synced && !past_bcr_late_q && past_bx_q == orbit_len - 12'd1 && bx == 12'd0);
+      c_orbit_lowered :
+      cover (!past_bcr_late_q && past_phase_q == 4'd9 && past_bx_q >= past_orbit_q && bx == 12'd0);
       c_clean_release : cover (offset == 4'd0 && synced && !disturbed);
     end
   end

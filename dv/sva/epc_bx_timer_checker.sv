@@ -46,6 +46,7 @@ module epc_bx_timer_checker (
     int diff;
     diff = int'(local_bx) - int'(delay);
     while (diff < 0) diff = diff + int'(orbit);
+    while (diff >= int'(orbit)) diff = diff - int'(orbit);
     return 12'(diff);
   endfunction
 
@@ -149,10 +150,10 @@ module epc_bx_timer_checker (
       seq
   ));
 
+  // The step into cycle n wraps at the orbit length of cycle n - 1, so a
+  // write that completes in n - 2 or earlier decides it (w + 2).
   a_bx_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !bcr_late && phase == 4'd9 && $stable(
-      cfg_orbit_len_i
-  ) |=> bx == bx_after(
+  assert property (@(posedge clk) disable iff (!rst_n) !bcr_late && phase == 4'd9 |=> bx == bx_after(
       $past(bx), $past(cfg_orbit_len_i)
   ) && seq == $past(
       seq

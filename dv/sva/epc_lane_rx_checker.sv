@@ -52,6 +52,17 @@ module epc_lane_rx_checker (
   // The row of a header accepted in cycle c is written in c + 1. Its slot is
   // the main sequence of c plus the distance of the written BX ID from the
   // main BX ID of c, wrapped at the orbit length of the header's stage 1.
+  // The main BX loaded before an ORBIT_LEN write can lie at or above the new
+  // length, so the distance is reduced as often as it takes.
+  function automatic logic [12:0] ahead_of(logic [11:0] tag_bx, logic [11:0] main_bx,
+                                           logic [11:0] orbit);
+    int diff;
+    diff = int'(tag_bx) - int'(main_bx);
+    while (diff < 0) diff = diff + int'(orbit);
+    while (diff >= int'(orbit)) diff = diff - int'(orbit);
+    return 13'(diff);
+  endfunction
+
   logic [11:0] main_bx_q;
   logic [ 4:0] main_seq_q;
   logic [11:0] orbit_q;
@@ -65,9 +76,7 @@ module epc_lane_rx_checker (
     orbit_qq   <= orbit_q;
   end
 
-  assign tag_ahead = (rx_tag_wdata_bx >= main_bx_q) ?
-      {1'b0, rx_tag_wdata_bx} - {1'b0, main_bx_q} :
-      {1'b0, rx_tag_wdata_bx} + {1'b0, orbit_qq} - {1'b0, main_bx_q};
+  assign tag_ahead = ahead_of(rx_tag_wdata_bx, main_bx_q, orbit_qq);
 
   a_tag_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

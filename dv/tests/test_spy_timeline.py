@@ -403,12 +403,6 @@ TESTS = [
 ]
 
 
-# Every run meets the one-crossing late wrap after an ORBIT_LEN write that is
-# listed as a known issue.
-CASES = [pytest.param(name, marks=pytest.mark.xfail(reason="late wrap after ORBIT_LEN write"))
-         for name in TESTS]
-
-
-@pytest.mark.parametrize("testcase", CASES)
+@pytest.mark.parametrize("testcase", TESTS)
 def test_spy_timeline(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)

@@ -103,14 +103,21 @@ module epc_bx_timer #(
   wire bxt_phase_last = (bxt_phase_q == PHASE_LAST);
   wire bxt_phase_enter = bxt_bcr_q | bxt_phase_last;
 
-  // successor with the orbit wrap
+  // The step stores the BX ID plus one, and the wrap is applied in the next
+  // cycle, at lead phase 0, with the orbit length of that cycle. An ORBIT_LEN
+  // write in the step cycle then decides the wrap, in either direction. A
+  // BX ID at or above a shorter orbit keeps its value until that step.
+  wire bxt_bx_wrap_due = (bxt_phase_q == PHASE_ZERO) & (bxt_bx_q >= cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_bx_now = bxt_bx_wrap_due ? {EPC_BX_W{1'b0}} : bxt_bx_q;
+
+  // successor with the orbit wrap, for the BCR check
   wire [BXE_W-1:0] bxt_bx_plus = {1'b0, bxt_bx_q} + 1'b1;
   wire bxt_bx_wrap = (bxt_bx_plus >= {1'b0, cfg_orbit_len_i});
   wire [EPC_BX_W-1:0] bxt_bx_succ = bxt_bx_wrap ? {EPC_BX_W{1'b0}} : bxt_bx_plus[EPC_BX_W-1:0];
 
   wire [EPC_PHASE_W-1:0] bxt_phase_d = bxt_phase_enter ? PHASE_ZERO : bxt_phase_q + 1'b1;
   wire [EPC_BX_W-1:0] bxt_bx_d = bxt_bcr_q ? cfg_bcr_offset_i :
-                                bxt_phase_last ? bxt_bx_succ : bxt_bx_q;
+                                bxt_phase_last ? bxt_bx_plus[EPC_BX_W-1:0] : bxt_bx_now;
   wire [EPC_SEQ_W-1:0] bxt_seq_d = bxt_phase_enter ? bxt_seq_q + 1'b1 : bxt_seq_q;
 
   // A BCR on the wrap that loads the BX ID the count reaches anyway changes
@@ -263,16 +270,26 @@ module epc_bx_timer #(
   // Read points
   // --------------------------------------------------------------------------
   // Each point subtracts its delay from the lead BX and adds the orbit length
-  // back when the difference is negative. The points load in the cycle before
-  // offset 0 with the setup values of that cycle.
+  // back when the difference is negative. After a write that lowers ORBIT_LEN
+  // below the BX ID, the difference can reach the new length, and the length
+  // is then taken off once. The points load in the cycle before offset 0 with
+  // the setup values of that cycle.
   function automatic [EPC_BX_W-1:0] point_bx;
     input [EPC_BX_W-1:0] bx;
     input [EPC_DELAY_W-1:0] delay;
     input [EPC_BX_W-1:0] orbit;
     reg [BXE_W-1:0] diff;
+    reg [BXE_W-1:0] over;
     begin
       diff = {1'b0, bx} - {{(BXE_W - EPC_DELAY_W) {1'b0}}, delay};
-      point_bx = diff[EPC_BX_W] ? diff[EPC_BX_W-1:0] + orbit : diff[EPC_BX_W-1:0];
+      over = diff - {1'b0, orbit};
+      if (diff[EPC_BX_W]) begin
+        point_bx = diff[EPC_BX_W-1:0] + orbit;
+      end else if (!over[EPC_BX_W]) begin
+        point_bx = over[EPC_BX_W-1:0];
+      end else begin
+        point_bx = diff[EPC_BX_W-1:0];
+      end
     end
   endfunction
 
@@ -283,9 +300,9 @@ module epc_bx_timer #(
   (* keep *) reg [EPC_SEQ_W-1:0] bxt_down_seq_q;
   (* keep *) reg [EPC_SEQ_W-1:0] bxt_main_seq_q;
 
-  wire [EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_q, cfg_h_left_i, cfg_orbit_len_i);
-  wire [EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_q, cfg_h_down_i, cfg_orbit_len_i);
-  wire [EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_q, cfg_align_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_left_bx_d = point_bx(bxt_bx_now, cfg_h_left_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_down_bx_d = point_bx(bxt_bx_now, cfg_h_down_i, cfg_orbit_len_i);
+  wire [EPC_BX_W-1:0] bxt_main_bx_d = point_bx(bxt_bx_now, cfg_align_i, cfg_orbit_len_i);
   wire [EPC_SEQ_W-1:0] bxt_left_seq_d = bxt_seq_q - cfg_h_left_i;
   wire [EPC_SEQ_W-1:0] bxt_down_seq_d = bxt_seq_q - cfg_h_down_i;
   wire [EPC_SEQ_W-1:0] bxt_main_seq_d = bxt_seq_q - cfg_align_i;
@@ -384,7 +401,7 @@ module epc_bx_timer #(
       bxt_cfg_offset_q <= PHASE_ZERO;
     end else begin
       bxt_spy_phase_q  <= bxt_phase_q;
-      bxt_spy_bx_q     <= bxt_bx_q;
+      bxt_spy_bx_q     <= bxt_bx_now;
       bxt_aln_read_q   <= bxt_offset_q;
       bxt_aln_stream_q <= bxt_offset_q;
       bxt_aln_check_q  <= bxt_offset_q;
@@ -425,7 +442,7 @@ module epc_bx_timer #(
           offset_q <= PHASE_ZERO;
         end else begin
           phase_q  <= bxt_phase_q;
-          bx_q     <= bxt_bx_q;
+          bx_q     <= bxt_bx_now;
           offset_q <= bxt_offset_q;
         end
       end

@@ -49,6 +49,7 @@ module epc_lane_rx (
   `include "epc_regs.vh"
 
   localparam integer BXE_W = EPC_BX_W + 1;
+  localparam integer WRAP2_W = EPC_BX_W + 2;
   localparam integer K_W = EPC_LAT_CROSS_W + 1;
   localparam integer POS_W = 4;
   localparam integer ROW_W = EPC_BUF_ADDR_W - EPC_TAG_ADDR_W;
@@ -248,9 +249,11 @@ module epc_lane_rx (
   // --------------------------------------------------------------------------
   // Header arithmetic
   // --------------------------------------------------------------------------
-  // The latency check needs hdr_bx == (bx - q - borrow) mod ORBIT_LEN. With
-  // raw = bx - hdr_bx it holds if raw == k, or if raw == k - ORBIT_LEN and
-  // the header BX lies inside the orbit.
+  // The latency check needs hdr_bx == (bx - k) mod ORBIT_LEN with k = q plus
+  // the borrow, which holds when the header BX lies inside the orbit and the
+  // distance (bx - hdr_bx) mod ORBIT_LEN equals k mod ORBIT_LEN. The local BX
+  // stays at or above a shorter orbit written under it until its next step,
+  // so the distance is taken into the orbit from either side.
   wire [    EPC_PHASE_W-1:0] rx_cfg_cycles = cfg_latency_i[EPC_LAT_CYCLES_LSB+:EPC_PHASE_W];
   wire [EPC_LAT_CROSS_W-1:0] rx_cfg_cross = cfg_latency_i[EPC_LAT_CROSS_LSB+:EPC_LAT_CROSS_W];
   wire [          BXE_W-1:0] rx_orbit_ext = {1'b0, cfg_orbit_len_i};
@@ -258,29 +261,39 @@ module epc_lane_rx (
 
   wire                       rx_borrow_s1 = (rx_phase_s1 < rx_cfg_cycles);
   wire [            K_W-1:0] rx_k_s1 = rx_borrow_s1 ? rx_cross_ext + 1'b1 : rx_cross_ext;
-  wire [          BXE_W-1:0] rx_k_wrap0 = {{(BXE_W - K_W) {1'b0}}, rx_cross_ext} - rx_orbit_ext;
-  wire [          BXE_W-1:0] rx_k_wrap1 = rx_k_wrap0 + 1'b1;
-  wire [          BXE_W-1:0] rx_k_wrap_s1 = rx_borrow_s1 ? rx_k_wrap1 : rx_k_wrap0;
+  // k is at most 64, the shortest orbit, so k mod ORBIT_LEN is k or 0
+  wire                       rx_k_full_s1 = ({{(BXE_W - K_W) {1'b0}}, rx_k_s1} >= rx_orbit_ext);
+  wire [            K_W-1:0] rx_k_mod_s1 = rx_k_full_s1 ? {K_W{1'b0}} : rx_k_s1;
+
   wire [          BXE_W-1:0] rx_raw_s1 = {1'b0, rx_bx_s1} - {1'b0, rx_hdr_bx_s1};
+  wire [       EPC_BX_W-1:0] rx_raw_low_s1 = rx_raw_s1[EPC_BX_W-1:0];
+  wire [       EPC_BX_W-1:0] rx_raw_up_s1 = rx_raw_low_s1 + cfg_orbit_len_i;
+  wire [       EPC_BX_W-1:0] rx_raw_down_s1 = rx_raw_low_s1 - cfg_orbit_len_i;
+  wire                       rx_raw_neg_s1 = rx_raw_s1[BXE_W-1];
+  wire                       rx_raw_over_s1 = (rx_raw_low_s1 >= cfg_orbit_len_i);
+  wire [       EPC_BX_W-1:0] rx_raw_in_s1 = rx_raw_over_s1 ? rx_raw_down_s1 : rx_raw_low_s1;
+  wire [       EPC_BX_W-1:0] rx_raw_mod_s1 = rx_raw_neg_s1 ? rx_raw_up_s1 : rx_raw_in_s1;
+
   wire [          BXE_W-1:0] rx_hdr_wrap_s1 = {1'b0, rx_hdr_bx_s1} + rx_orbit_ext;
+  wire [        WRAP2_W-1:0] rx_hdr_wrap2_s1 = {2'b00, rx_hdr_bx_s1} + {rx_orbit_ext, 1'b0};
   wire                       rx_in_orbit_s1 = (rx_hdr_bx_s1 < cfg_orbit_len_i);
 
   reg  [     EPC_WORD_W-1:0] rx_data_s2;
   reg  [    EPC_PHASE_W-1:0] rx_phase_s2;
-  reg  [          BXE_W-1:0] rx_raw_s2;
-  reg  [            K_W-1:0] rx_k_s2;
-  reg  [          BXE_W-1:0] rx_k_wrap_s2;
+  reg  [       EPC_BX_W-1:0] rx_lat_bx_s2;
+  reg  [            K_W-1:0] rx_k_mod_s2;
   reg  [          BXE_W-1:0] rx_hdr_wrap_s2;
+  reg  [        WRAP2_W-1:0] rx_hdr_wrap2_s2;
   reg                        rx_in_orbit_s2;
 
   always @(posedge clk) begin
-    rx_data_s2     <= rx_data_s1;
-    rx_phase_s2    <= rx_phase_s1;
-    rx_raw_s2      <= rx_raw_s1;
-    rx_k_s2        <= rx_k_s1;
-    rx_k_wrap_s2   <= rx_k_wrap_s1;
-    rx_hdr_wrap_s2 <= rx_hdr_wrap_s1;
-    rx_in_orbit_s2 <= rx_in_orbit_s1;
+    rx_data_s2      <= rx_data_s1;
+    rx_phase_s2     <= rx_phase_s1;
+    rx_lat_bx_s2    <= rx_raw_mod_s1;
+    rx_k_mod_s2     <= rx_k_mod_s1;
+    rx_hdr_wrap_s2  <= rx_hdr_wrap_s1;
+    rx_hdr_wrap2_s2 <= rx_hdr_wrap2_s1;
+    rx_in_orbit_s2  <= rx_in_orbit_s1;
   end
 
   // header flags
@@ -309,17 +322,19 @@ module epc_lane_rx (
   wire rx_hdr_degr_s2 = rx_data_s2[EPC_HDR_DEGR_BIT];
   wire [EPC_EPOCH_W-1:0] rx_hdr_epoch_s2 = rx_data_s2[EPC_HDR_EPOCH_LSB+:EPC_EPOCH_W];
 
-  wire rx_bx_ok_s2 = (rx_raw_s2 == {{(BXE_W - K_W) {1'b0}}, rx_k_s2}) |
-                     (rx_in_orbit_s2 & (rx_raw_s2 == rx_k_wrap_s2));
+  wire rx_bx_ok_s2 = rx_in_orbit_s2 & (rx_lat_bx_s2 == {{(EPC_BX_W - K_W) {1'b0}}, rx_k_mod_s2});
 
-  // window distance, both wrap cases in parallel
-  wire [BXE_W-1:0] rx_main_ext = {1'b0, bxt_main_bx_i};
-  wire [BXE_W-1:0] rx_dist_low = {1'b0, rx_hdr_bx_s2} - rx_main_ext;
-  wire [BXE_W-1:0] rx_dist_high = rx_hdr_wrap_s2 - rx_main_ext;
-  wire rx_dist_neg = rx_dist_low[BXE_W-1];
-  wire [BXE_W-1:0] rx_dist = rx_dist_neg ? rx_dist_high : rx_dist_low;
+  // Window distance, the wrap cases in parallel. The main BX loaded before an
+  // ORBIT_LEN write can lie at or above the new length, which the second wrap
+  // covers.
+  wire [WRAP2_W-1:0] rx_main_ext = {2'b00, bxt_main_bx_i};
+  wire [WRAP2_W-1:0] rx_dist_low = {2'b00, rx_hdr_bx_s2} - rx_main_ext;
+  wire [WRAP2_W-1:0] rx_dist_high = {1'b0, rx_hdr_wrap_s2} - rx_main_ext;
+  wire [WRAP2_W-1:0] rx_dist_twice = rx_hdr_wrap2_s2 - rx_main_ext;
+  wire [WRAP2_W-1:0] rx_dist = !rx_dist_low[WRAP2_W-1] ? rx_dist_low :
+                               !rx_dist_high[WRAP2_W-1] ? rx_dist_high : rx_dist_twice;
   wire [EPC_TAG_ADDR_W-1:0] rx_slot_s2 = bxt_main_seq_i + rx_dist[EPC_TAG_ADDR_W-1:0];
-  wire rx_win_ok_s2 = (rx_dist[BXE_W-1:EPC_TAG_ADDR_W] == {(BXE_W - EPC_TAG_ADDR_W) {1'b0}}) &
+  wire rx_win_ok_s2 = (rx_dist[WRAP2_W-1:EPC_TAG_ADDR_W] == {(WRAP2_W - EPC_TAG_ADDR_W) {1'b0}}) &
                       (rx_dist[EPC_TAG_ADDR_W-1:0] != {EPC_TAG_ADDR_W{1'b0}});
 
   wire rx_checks_ok_s2 = rx_bx_ok_s2 & rx_win_ok_s2;
@@ -372,9 +387,6 @@ module epc_lane_rx (
   assign rx_tag_wdata_o = {{TAG_PAD_W{1'b0}}, rx_tag_fields_s3};
 
   // last observed latency
-  wire [EPC_BX_W-1:0] rx_lat_bx_s2 = rx_raw_s2[BXE_W-1] ?
-      rx_raw_s2[EPC_BX_W-1:0] + cfg_orbit_len_i : rx_raw_s2[EPC_BX_W-1:0];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_last_latency_o <= {EPC_LAT_W{1'b0}};

@@ -60,7 +60,11 @@ module epc_spy_play (
       } + {{(EPC_BX_W - 1) {1'b0}}, bxt_phase_i < lat_cycles};
       wire [EPC_BX_W:0] bx_diff = {1'b0, bxt_bx_i} - {1'b0, behind};
       wire [EPC_BX_W-1:0] bx_wrap = bx_diff[EPC_BX_W-1:0] + cfg_orbit_len_i;
-      wire [EPC_BX_W-1:0] bx_new = bx_diff[EPC_BX_W] ? bx_wrap : bx_diff[EPC_BX_W-1:0];
+      // A BX ID left at or above a shorter orbit by an ORBIT_LEN write is
+      // taken into it once. The orbit copy already holds a write of this cycle.
+      wire [EPC_BX_W:0] bx_over = bx_diff - {1'b0, cfg_orbit_len_i};
+      wire [EPC_BX_W-1:0] bx_in = bx_over[EPC_BX_W] ? bx_diff[EPC_BX_W-1:0] : bx_over[EPC_BX_W-1:0];
+      wire [EPC_BX_W-1:0] bx_new = bx_diff[EPC_BX_W] ? bx_wrap : bx_in;
 
       wire marker = word_in[EPC_HDR_MARKER_LSB+:EPC_HDR_MARKER_W] == EPC_MARKER;
 
