@@ -44,51 +44,7 @@ None at present.
 3. Known test failures
 ======================
 
-The following tests are marked as expected failures.
-
-* ``test_hcal_repeated_bx[release_phase_4]`` fails. At release phase 4 a BCR error restarts the
-  timer in phase 0 on the BX ID that has just ended, so physical lane 9 (latency 0) sends two
-  frames with that BX ID ten cycles apart. Both frames are put into one slot while the
-  read-schedule crossing that began before the restart is still running, and
-  ``a_tag_slot_stays_invalid`` fires five cycles after the restart and stops the simulation. This
-  is the weakness of two consecutive frames in one slot in section 4. The model flags the crossing
-  concerned as degraded, but the simulation stops there, so the chip's frames of that crossing and
-  the rest of the run are not checked.
-* ``test_spy_timeline[first_bcr_on_header]``, ``test_spy_timeline[first_bcr_after_header]`` and
-  ``test_spy_timeline[first_bcr_before_header]`` fail after an ORBIT_LEN write that lowers the
-  orbit from 150 to 86, below the present BX ID of 108. In every run a few frames read around the
-  write carry BX IDs under the old length (107 and 108 where section 5.4 gives 20 and 21), and a
-  pattern header played in the write cycle carries its BX ID modulo the old length, which the
-  receiver then checks against the new one. Where the write completes at schedule offset 8
-  (``first_bcr_on_header``) the BX timer also takes one more step with the old length (108 to 109
-  where section 5.4 gives 108 to 0), so its BX ID runs one crossing behind the specification until
-  the next BCR, every lane sent by a front end fails its BX check and every later crossing leaves
-  degraded. In all three runs every frame that differs from the model is flagged degraded, and no
-  frame leaves clean with a wrong BX ID or payload. The BCR part of every run matches the model.
-* ``test_restart_same_bx[phase1_latency0]``, ``test_restart_same_bx[phase3_latency0]``,
-  ``test_restart_same_bx[phase4_latency0]``, ``test_restart_same_bx[phase5_latency0]``,
-  ``test_restart_same_bx[phase6_latency0]``, ``test_restart_same_bx[phase7_latency0]``,
-  ``test_restart_same_bx[phase8_latency0]``, ``test_restart_same_bx[phase9_latency0]`` fail. A BCR
-  error restarts the timer in phase 0 on the BX ID that has just ended, so every lane with less than
-  one crossing of LANE_LATENCY sends two frames with that BX ID ten cycles apart. At release phases
-  1 and 3 to 9 both frames are put into one slot, and ``a_tag_slot_stays_invalid`` stops the
-  simulation 5 to 14 cycles after the restart, before the frames are compared. This is the weakness of
-  two consecutive frames in one slot in section 4. At release phases 0 and 2, and at every release
-  phase with the lanes one or two crossings late, every frame equals the model.
-* ``test_orbit_len_sweep[phase2_offset6]``, ``test_orbit_len_sweep[phase2_offset7]``,
-  ``test_orbit_len_sweep[phase2_offset8]``, ``test_orbit_len_sweep[phase7_offset1]``,
-  ``test_orbit_len_sweep[phase7_offset2]``, ``test_orbit_len_sweep[phase7_offset3]``,
-  ``test_orbit_len_sweep[phase7_offset4]``, ``test_orbit_len_sweep[phase7_offset5]``,
-  ``test_orbit_len_sweep[phase7_offset6]``, ``test_orbit_len_sweep[phase7_offset7]``,
-  ``test_orbit_len_sweep[phase7_offset8]`` fail. Each run lowers ORBIT_LEN from 150 to 97 while the
-  BX ID lies between 110 and 139, at one schedule offset. Where the write completes in timer phase 8
-  (``phase2_offset6`` and ``phase7_offset1``) the BX timer steps with the old length at w + 2 (110
-  to 111 where section 5.4 gives 0), so its BX ID runs one crossing behind the specification until
-  the next BCR and every crossing read after the window of the write is degraded. In the other nine
-  runs the first schedule crossing that starts in w + 2 or later begins before the BX ID wraps, and
-  the degraded headers of the crossings read in it carry BX IDs modulo the old length (107 and 108
-  where section 5.4 gives 10 and 11). Every frame that differs from the model is flagged degraded,
-  and the writes that lower ORBIT_LEN above the BX ID or raise it match the model.
+No test is marked as an expected failure.
 
 4. Weaknesses
 =============
@@ -111,16 +67,6 @@ The following tests are marked as expected failures.
   and one gate in the aligner drives the 24 buffer RAMs (785 ps). It meets with margin but has the
   one-gate shape of the tag read path that was fixed, so wires after placement will cost more than
   this netlist shows. ``cfg_setup_moved`` is read by 25 units, with 1,441.6 ps of slack through it.
-* A BCR that moves the timeline can put two consecutive accepted frames of a lane into one slot.
-  The CRC result of the first then sets the slot's valid bit after the second has been accepted and
-  while it is still writing its rows, so a read point can pass a slot that holds parts of two frames,
-  against section 6.3 of the interface specification. The crossing is one that the BCR marks as
-  degraded. Because the tag row reaches its register file two cycles after acceptance, a check of
-  that slot in the first two cycles after its valid bit rises also sees the first frame's tag, where
-  the model holds the second frame's. ``a_tag_slot_stays_invalid`` of the receiver checker fails in
-  that case, and so do the three write assertions of the aligner checker. The receiver's assertion
-  fires in ``test_hcal_repeated_bx.py`` and stops it first. It has not fired in the lane receiver,
-  lane path, setup traffic and BCR tests, and the aligner's have not fired in the top-level ones.
 * Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
   taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
   not been laid out whole. ``make synth`` leaves reset untimed before placement.
@@ -320,9 +266,29 @@ The following tests are marked as expected failures.
   these cases, but the specification does not state them.
 * The model accepts every ARM write, so the commit tests issue only ARM writes that the chip
   accepts. The refusals of section 12.5 are checked by ``test_registers.py`` alone.
-* After an ORBIT_LEN write, headers that arrive in the write cycle can be counted differently in
-  CNT_BX under the old and the new length. No read point reads the slots concerned and no test
-  reads CNT_BX there, so the RTL is not checked in that cycle.
+* After an ORBIT_LEN write below the present BX ID, the BX ID stays above the new length until its
+  next step, and a main BX loaded before the write can lie above it until the next point load. The
+  timer, the receivers and the spy bring such values into the orbit by subtracting the length once,
+  which is exact while they are below twice the new length. A write to half of the present BX ID
+  or less, or to half of the main BX or less (the main point has wrapped in the first ALIGN
+  crossings of an orbit), leaves them out of range for up to ten cycles. Headers checked then are
+  refused and counted in CNT_BX where section 6.2 accepts them, a played header carries a BX ID
+  above the orbit and fails its check, and a point can read a BX ID at or above ORBIT_LEN, which no
+  slot holds, and send it in the frame header. Those crossings are degraded by the write (section
+  5.4), or before the first BCR by section 5.1. The BX timer proof assumes that no write goes
+  below half of the lead BX ID. The writes below the BX ID in ``test_silent_frames.py`` and
+  ``test_spy_timeline.py`` stay above that bound.
+* A BCR pulse in cycle ``w - 1`` is judged natural or not by the BX timer in cycle ``w``, with the
+  BX ID that follows under the old length, where section 5.4 makes the step of ``w + 2`` take the
+  new one. When the two lengths disagree on the wrap there, a BCR that section 5.1 calls natural
+  counts as a BCR error, with a restart window and RELEASE_PHASE taken at once, or the reverse. The
+  BX ID and phase that follow are the same either way. The BX timer proof assumes that no ORBIT_LEN
+  write completes in that cycle, and no test aims a BCR at it.
+* The reference model sets a slot valid at the CRC result of the first of two frames accepted into
+  it, holding the second frame's tag and payload, and a failed CRC of the first frame clears the
+  second frame's pending bit. Section 6.3 makes the slot valid only at the second frame's own CRC
+  result, as the receiver does. The two differ in the ten cycles between the two results.
+  ``test_hcal_repeated_bx[release_phase_4]`` puts two frames of a lane into one slot and passes.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
   failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
   within 300 s and 400 s, so they are not part of ``make formal``.
@@ -355,8 +321,9 @@ The following tests are marked as expected failures.
 * Icarus compiles the netlist without its nodangle pass, which did not finish in 18 minutes on the
   55,000 flops (test plan, section 5). The compile depends on the layout of the Icarus installation
   that ``iverilog-vpi --install-dir`` reports.
-* The BX timer proof reads two internal registers of ``epc_bx_timer`` (``bxt_seq_q`` and
-  ``bxt_disturb_count_q``), which its k-induction needs, so renaming them breaks it.
+* The BX timer proof reads three internal registers of ``epc_bx_timer`` (``bxt_seq_q`` and
+  ``bxt_disturb_count_q``, which its k-induction needs, and ``bxt_bx_q`` in its bound on
+  ORBIT_LEN), so renaming them breaks it.
 * In the cycle after a DELAY write the main tag slot is still formed with the old ALIGN. The aligner
   fails that tag, and the write has already discarded every held frame, so the crossing reads as
   zero either way. The checkers allow exactly that case.

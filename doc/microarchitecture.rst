@@ -254,7 +254,9 @@ The epoch rules are the following.
 ORBIT_LEN is held once for the configuration unit itself and once more for each of its 26 readers
 outside it (``cfg_orbit_copies``). Copies 0 to 23 go to the receivers, copy 24 to the BX timer and
 copy 25 to the spy. Every copy is written in the cycle of the register write and carries a keep
-attribute, so the copies always hold the same value.
+attribute, so the copies always hold the same value. The spy's output passes a write through in its
+own cycle, because the spy forms in that cycle the header played to the pins of that cycle, which
+the receiver checks against the new length. That output is not registered (section 4.2).
 
 The PID LUT is held in flops with one even-parity bit per entry over its two flags. Entry ``e`` of
 bank ``b`` is ``cfg_pid_lut[(b*256 + e)*3 +: 3]`` as ``{parity, electron, photon}``.
@@ -299,6 +301,14 @@ next state and registered. The point of a read delay ``D`` has BX ``(bx - D) mod
 sequence ``(seq - D) mod 32``, where ``bx`` and ``seq`` are the local values in the cycle at offset
 0. The points load in the cycle before offset 0, from the lead values and the setup values of that
 cycle.
+
+The lead's step at phase 9 stores the BX ID plus one, and the wrap is applied in the next cycle, at
+the lead's phase 0, with the ORBIT_LEN copy of that cycle. That cycle is ``w + 1`` for a units' step
+in ``w + 2``, so a write that completes in ``w`` decides the wrap of every step from ``w + 2`` on, a
+raising write included, and a step in ``w + 1`` keeps the old length. Until its step a BX ID can lie
+at or above a shorter orbit written under it. Each point then takes the orbit length off ``bx - D``
+once, which is exact while ``bx`` is below twice the new length. The lead's successor for the BCR
+check below is still wrapped with the length of the decision cycle.
 
 ``bcr`` goes straight into a flop on the timer's own reset. The lead acts on the registered pulse,
 so a pulse in cycle ``t`` restarts the lead in ``t + 2`` and the units in ``t + 3``, with the
@@ -376,7 +386,9 @@ word in the same cycle as it would see the PHY word it replaces.
   set. The receiver presents the tag row of the slot with the header fields in cycle ``t + 3``,
   and the aligner writes it in cycle ``t + 4``.
 * When the CRC word passes, the valid bit is set only if the pending bit is still set. The pending
-  bit is cleared with it in every case.
+  bit is cleared with it in every case. A header accepted into the slot while the CRC result is on
+  its way through the three result flops cancels that result, so the result neither sets the valid
+  bit nor clears the pending bit that now belongs to the later frame.
 * In the cycle at offset 0 (``EPC_OFS_MAIN_CHECK``) the valid and pending bits of slot
   ``bxt_main_seq`` are cleared. This clear wins over a set in the same cycle, so a CRC word that
   arrives after the main release of its slot can never validate the slot again.
@@ -394,11 +406,17 @@ address nor the row, which are those of the acceptance cycle.
 
 The late write is not seen by a read point because the slot's valid bit is clear from the
 acceptance edge until its CRC word passes. A read of the row in the write cycle returns the old
-row, and the valid sample that follows it is still clear. The only edge that can set the valid bit
-of that slot before the new row can be read is the CRC result of the previous frame, when both
-frames were accepted into the same slot, which needs a BCR between their headers.
-``a_tag_slot_stays_invalid`` in the receiver checker and the three write assertions of the aligner
-checker (section 3.5) fail in that case.
+row, and the valid sample that follows it is still clear. Two consecutive frames of a lane meet in
+one slot when a BCR repeats a BX ID. The CRC result of the first frame is then still in the result
+flops when the second is accepted, and it is cancelled (``rx_retake_s1`` to ``rx_retake_s3``), so
+the slot turns valid only at the second frame's own CRC result, eleven cycles after its tag write.
+``a_valid_own_frame`` in the receiver checker asserts that interval for every valid bit that rises.
+
+The latency check and LANE_STATUS use ``(bx - hdr_bx) mod ORBIT_LEN``, formed in stage 1 with the
+ORBIT_LEN copy of that cycle, which already holds a write completed in the header's pin cycle. The
+window distance is formed in stage 2 from the header BX plus zero, one and two orbit lengths of
+stage 1, because a main BX loaded before an ORBIT_LEN write can lie at or above the new length. Both
+are exact while the local BX ID and the main BX are below twice the new length.
 
 3.5 Delay buffers, remap and release (``epc_align``)
 ----------------------------------------------------
@@ -790,8 +808,10 @@ because the macros power up with unknown contents.
 Playback reads row 0 at phase 9, and the row read in cycle ``a`` replaces the pins of cycle
 ``a + 1``. The row is in the RAM output in cycle ``a + 1``, where ``epc_spy_play`` replaces the
 header BX ID from ``bxt_bx`` and ``bxt_phase`` of that same cycle, so no prediction is needed, and
-replaces the CRC word. Its registers present the word, a valid bit and a select per lane in cycle
-``a + 2``, beside the receiver input register that holds the pins of cycle ``a + 1`` (section 3.4).
+replaces the CRC word. The BX ID is reduced with the spy's ORBIT_LEN copy, which shows a write of
+that cycle (section 3.2), and a local BX ID at or above a shorter orbit is reduced once. Its
+registers present the word, a valid bit and a select per lane in cycle ``a + 2``, beside the
+receiver input register that holds the pins of cycle ``a + 1`` (section 3.4).
 The first read waits one cycle after PLAYING is set, so row 0 still replaces the pins no sooner than
 three cycles after the PLAYBACK write.
 
@@ -858,6 +878,7 @@ Signals                                                   Driver       Consumer 
 ========================================================  ===========  ==================  ============
 ``cfg_setup_moved``, ``cfg_force_hunt``,                  Config       BX timer,           1,250
 ``cfg_cnt_clear``, ``cfg_failover_clear``                              receivers, aligner
+``cfg_orbit_copies`` copy 25                              Config       Spy                 1,250
 ``apb_pslverr``                                           Config       Block pin           1,250
 ``cfg_ext_wr_allow``                                      Config       HCAL combiner       1,000
 ``pid_max_payload``                                       Particle ID  HCAL combiner       1,000

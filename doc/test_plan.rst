@@ -338,16 +338,14 @@ them.
        outside the restart windows, every whole frame inside them must be degraded, and every clean
        maxima frame must equal both the model's frame and the frame that its crossing gives from
        the data as sent. A clean frame whose BX ID was sent twice must occur and must differ from
-       the frame given by the other crossing's ECAL maxima. The release phase 4 run is an expected
-       failure (known issues, section 3)
+       the frame given by the other crossing's ECAL maxima
    * - ``dv/tests/test_spy_timeline.py``
      - A shower pattern played on tower lanes 2 to 7 beside live ECAL traffic, from reset through a
        first BCR acting 0, 1 or 2 cycles from a played header, BCR errors acting from two cycles
        before to two after one, and ORBIT_LEN written above and below the BX ID at a header, a CRC
        word and a payload word. The played words are compared with the spy model, every frame
        outside the restart windows with the chip model, and every whole frame inside them must be
-       degraded with its lane ID and type. All three runs are expected failures (known issues,
-       section 3)
+       degraded with its lane ID and type
    * - ``dv/tests/test_restart_same_bx.py``
      - ECAL shower traffic from senders running from reset, a first BCR on the timer's own phase 0
        and BX ID, then a BCR error whose restart acts in timer phase 0 and loads the BX ID of the
@@ -356,8 +354,7 @@ them.
        crossing, odd lanes 1 to 9 cycles later). Every frame of the four output lanes is compared
        with the model word for word in both directions, degraded bit included, and every whole frame
        in a restart window must be flagged with its lane ID and type. The bound checkers hold
-       section 6.3, and the lane counters, BCR_ERRORS and the interrupt bits are checked. Eight
-       cases with lanes under one crossing late are expected failures (known issues, section 3)
+       section 6.3, and the lane counters, BCR_ERRORS and the interrupt bits are checked
    * - ``dv/tests/test_orbit_len_sweep.py``
      - ECAL shower traffic with no BCR after the first, and three ORBIT_LEN writes completing at one
        schedule offset: 211 lowered to 150 above the BX ID, 150 lowered to 97 below it, and 97
@@ -365,8 +362,7 @@ them.
        release phases 2 and 7, so every offset meets two timer phases. Every frame is compared with
        the model word for word in both directions, flagged frames included, the clean frames must not
        repeat, reorder or skip a crossing, and after every write's window the crossings must leave
-       clean again with BX IDs under the new length. Eleven cases are expected failures (known
-       issues, section 3)
+       clean again with BX IDs under the new length
    * - ``dv/tests/test_hcal_parity_slots.py``
      - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with slots
        1 and 2 still matching for the ET worked out by hand, the crossing degraded, slot 0 in

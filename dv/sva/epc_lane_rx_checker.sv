@@ -52,6 +52,17 @@ module epc_lane_rx_checker (
   // The row of a header accepted in cycle c is written in c + 1. Its slot is
   // the main sequence of c plus the distance of the written BX ID from the
   // main BX ID of c, wrapped at the orbit length of the header's stage 1.
+  // The main BX loaded before an ORBIT_LEN write can lie at or above the new
+  // length, so the distance is reduced as often as it takes.
+  function automatic logic [12:0] ahead_of(logic [11:0] tag_bx, logic [11:0] main_bx,
+                                           logic [11:0] orbit);
+    int diff;
+    diff = int'(tag_bx) - int'(main_bx);
+    while (diff < 0) diff = diff + int'(orbit);
+    while (diff >= int'(orbit)) diff = diff - int'(orbit);
+    return 13'(diff);
+  endfunction
+
   logic [11:0] main_bx_q;
   logic [ 4:0] main_seq_q;
   logic [11:0] orbit_q;
@@ -65,9 +76,7 @@ module epc_lane_rx_checker (
     orbit_qq   <= orbit_q;
   end
 
-  assign tag_ahead = (rx_tag_wdata_bx >= main_bx_q) ?
-      {1'b0, rx_tag_wdata_bx} - {1'b0, main_bx_q} :
-      {1'b0, rx_tag_wdata_bx} + {1'b0, orbit_qq} - {1'b0, main_bx_q};
+  assign tag_ahead = ahead_of(rx_tag_wdata_bx, main_bx_q, orbit_qq);
 
   a_tag_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,6 +123,33 @@ module epc_lane_rx_checker (
   ) & ~$past(
       rx_pending_q
   )) == '0);
+
+  // A slot turns valid eleven cycles after the tag write of its own frame
+  // (header at the pins in t - 9, tag row in t - 6, CRC word in t, valid seen
+  // in t + 5), and only if no later header has been written into it since.
+  logic [3:0] slot_age_q[32];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < 32; slot++) slot_age_q[slot] <= 4'd15;
+    end else begin
+      for (int slot = 0; slot < 32; slot++) begin
+        if (rx_tag_we_o && rx_tag_waddr_o == 5'(slot)) slot_age_q[slot] <= 4'd1;
+        else if (slot_age_q[slot] != 4'd15) slot_age_q[slot] <= slot_age_q[slot] + 4'd1;
+      end
+    end
+  end
+
+  logic [31:0] own_frame;
+
+  always_comb begin
+    for (int slot = 0; slot < 32; slot++) own_frame[slot] = slot_age_q[slot] == 4'd11;
+  end
+
+  a_valid_own_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_slot_valid_o & ~$past(
+      rx_slot_valid_o
+  ) & ~own_frame) == '0);
 
   a_valid_pending_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) (rx_slot_valid_o & rx_pending_q) == '0);

@@ -163,14 +163,7 @@ for _phase in RELEASE_PHASES:
 # ----------------------------------------------------------------------------
 TESTS = [case_name(phase, offset) for phase in RELEASE_PHASES for offset in range(PHASES)]
 
-# A write below the BX ID in timer phase 8 wraps one crossing late, and one whose next schedule
-# crossing starts before the wrap reads BX IDs under the old length.
-OLD_LENGTH = [case_name(2, offset) for offset in (6, 7, 8)] + \
-    [case_name(7, offset) for offset in range(1, 9)]
-CASES = [pytest.param(name, marks=pytest.mark.xfail(reason="ORBIT_LEN taken late", strict=True))
-         if name in OLD_LENGTH else name for name in TESTS]
 
-
-@pytest.mark.parametrize("testcase", CASES)
+@pytest.mark.parametrize("testcase", TESTS)
 def test_orbit_len_sweep(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)

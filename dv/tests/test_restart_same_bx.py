@@ -154,13 +154,7 @@ for _phase in range(PHASES):
 # ----------------------------------------------------------------------------
 TESTS = [case_name(phase, crossings) for phase in range(PHASES) for crossings in LANE_CROSSINGS]
 
-# Lanes without a crossing of latency put both frames of the repeated BX ID into one slot, and
-# a_tag_slot_stays_invalid stops the run.
-TWO_FRAMES_IN_ONE_SLOT = [case_name(phase, 0) for phase in (1, 3, 4, 5, 6, 7, 8, 9)]
-CASES = [pytest.param(name, marks=pytest.mark.xfail(reason="two frames in one slot", strict=True))
-         if name in TWO_FRAMES_IN_ONE_SLOT else name for name in TESTS]
 
-
-@pytest.mark.parametrize("testcase", CASES)
+@pytest.mark.parametrize("testcase", TESTS)
 def test_restart_same_bx(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)

@@ -167,18 +167,10 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   path runs from a BX timer flop to the aligner's buffer register files across an unbuffered net,
   so it will cost more after placement.
 * The top-n selector is 119,606 cells, about three times the 40,000 planned for it.
-* A BCR that moves the timeline can put parts of two frames of a lane into one buffer slot, and
-  that crossing is flagged degraded. A crossing that the BCR cuts keeps its own header, but the
+* A crossing that a BCR cuts keeps its own header, but the
   payload of its maxima and candidate frames is not defined, and frames near the cut can be left
   out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
   every such frame as degraded or missing.
-* Twenty-three runs are expected failures. A BCR error that repeats the BX ID just ended puts two
-  frames into one slot and stops nine runs on a bound checker. An ORBIT_LEN write below the
-  present BX ID that completes in timer phase 8 makes the BX timer wrap one crossing late, so every
-  crossing is degraded until the next BCR, and one whose next schedule crossing starts before the
-  wrap sends degraded headers with BX IDs modulo the old length. In the runs that complete, every frame that
-  differs from the model is flagged degraded. The repeated-BX runs stop before their frames are
-  compared.
 * Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
   spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
   every crossing until FAILOVER_CLEAR.
