@@ -324,8 +324,10 @@ following.
   orbit length from its first step in cycle ``w + 2`` or later (a BX ID at or above the new
   ORBIT_LEN - 1 steps to 0), and the read points take the new
   values from the first schedule crossing that starts in cycle ``w + 2`` or later. A header that the
-  spy plays to the pins of cycle ``w`` or later (section 15.3) takes its BX ID modulo the new length,
-  as the receiver checks it. A point whose
+  spy plays to the pins of cycle ``w + 1`` or later (section 15.3) takes its BX ID modulo the new
+  length. One played to the pins of cycle ``w`` takes it modulo the old length and is checked against
+  the new one, so after a write below the present BX ID it can fail its check. The crossing it
+  carries is then one that the write marks as degraded. A point whose
   delay grows by ``k`` reads its last ``k`` crossings again, and a point whose delay shrinks by ``k``
   skips ``k`` crossings, which then have no frame from that point.
 * A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress, or at the end of

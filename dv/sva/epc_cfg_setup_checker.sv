@@ -9,15 +9,8 @@ module epc_cfg_setup_checker (
     input logic [311:0] cfg_orbit_copies_o
 );
 
-  // The spy's copy (25) shows a write in its own cycle, the others after it.
   a_orbit_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_orbit_copies_o[299:0] == {25{cfg_orbit_len_o}});
-
-  a_orbit_spy_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> $past(
-      cfg_orbit_copies_o[311:300]
-  ) == cfg_orbit_len_o);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_orbit_copies_o == {26{cfg_orbit_len_o}});
 
 endmodule
 

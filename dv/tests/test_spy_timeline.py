@@ -239,16 +239,17 @@ class PlayRun(TrafficRun):
         self.bench.check(first == self.first_play, f"row 0 played in cycle {first}, "
                          f"{self.first_play} expected from the timer after reset")
         count = env.cycle - first
-        orbits = sorted(set(timeline.rx_orbit[first - origin:]))
+        orbits = sorted(set(timeline.rx_orbit[max(first - origin - 1, 0):]))
 
-        # the header takes its BX ID modulo the orbit length that its receiver checks with
+        # The header takes its BX ID modulo the orbit length that its receiver checked with in
+        # the cycle before, because the spy's copy takes a write one cycle late.
         wrong = []
         for lane in PLAYED_LANES:
             plays = {orbit: spy.play_lane(self.stored[lane], first, count, bx_of, phase_of,
                                           self.latencies[lane], orbit) for orbit in orbits}
             for cycle in range(first, first + count):
                 header = cycle - (cycle - first) % spy.PLAY_ROWS % FRAME_WORDS
-                word = plays[timeline.rx_orbit[header - origin]][cycle]
+                word = plays[timeline.rx_orbit[max(header - origin - 1, 0)]][cycle]
                 if self.presented.get(cycle, {}).get(lane) != (1, 1, word):
                     wrong.append((cycle, lane, (cycle - first) % spy.PLAY_ROWS, hex(word),
                                   self.presented.get(cycle, {}).get(lane)))

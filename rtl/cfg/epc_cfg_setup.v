@@ -163,8 +163,6 @@ module epc_cfg_setup (
 
   // Every reader of ORBIT_LEN outside this unit gets a copy written in the
   // same cycle, so no single net reaches all of them.
-  wire cfg_wr_orbit_len = cfg_wr_global && (cfg_wr_word == GW_ORBIT_LEN);
-
   genvar reader;
   generate
     for (reader = 0; reader < EPC_ORBIT_COPIES; reader = reader + 1) begin : g_orbit
@@ -173,20 +171,12 @@ module epc_cfg_setup (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           orbit_q <= EPC_RST_ORBIT_LEN;
-        end else if (cfg_wr_orbit_len) begin
+        end else if (cfg_wr_global && cfg_wr_word == GW_ORBIT_LEN) begin
           orbit_q <= cfg_wr_data_i[EPC_BX_W-1:0];
         end
       end
 
-      // The spy plays a header for the pins of this cycle, which the receiver
-      // checks against the length written in this cycle, so its copy passes a
-      // write straight through. This output is not registered.
-      if (reader == EPC_ORBIT_SPY) begin : g_through
-        assign cfg_orbit_copies_o[reader*EPC_BX_W+:EPC_BX_W] = cfg_wr_orbit_len ?
-            cfg_wr_data_i[EPC_BX_W-1:0] : orbit_q;
-      end else begin : g_held
-        assign cfg_orbit_copies_o[reader*EPC_BX_W+:EPC_BX_W] = orbit_q;
-      end
+      assign cfg_orbit_copies_o[reader*EPC_BX_W+:EPC_BX_W] = orbit_q;
     end
   endgenerate
 

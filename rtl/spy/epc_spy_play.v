@@ -61,7 +61,8 @@ module epc_spy_play (
       wire [EPC_BX_W:0] bx_diff = {1'b0, bxt_bx_i} - {1'b0, behind};
       wire [EPC_BX_W-1:0] bx_wrap = bx_diff[EPC_BX_W-1:0] + cfg_orbit_len_i;
       // A BX ID left at or above a shorter orbit by an ORBIT_LEN write is
-      // taken into it once. The orbit copy already holds a write of this cycle.
+      // taken into it once. The orbit copy takes a write one cycle after the
+      // receivers do, so a header played in the write cycle keeps the old length.
       wire [EPC_BX_W:0] bx_over = bx_diff - {1'b0, cfg_orbit_len_i};
       wire [EPC_BX_W-1:0] bx_in = bx_over[EPC_BX_W] ? bx_diff[EPC_BX_W-1:0] : bx_over[EPC_BX_W-1:0];
       wire [EPC_BX_W-1:0] bx_new = bx_diff[EPC_BX_W] ? bx_wrap : bx_in;
