@@ -8,7 +8,10 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
                        $(REPO_HOME)/rtl/rx/epc_rx_counter.v \
                        $(REPO_HOME)/rtl/common/epc_ram_1r1w.v
 PNR_MACROS           = fakeregfile_128x64 fakeregfile_32x46
-PNR_DIE_SIDE         = 165
+# With the write register in front of the register files, hold repair at
+# 165 um (60 % utilization) fixed every path with 7,784 buffers, and detailed
+# placement then failed on 620 cells, so the die is sized for about 45 %.
+PNR_DIE_SIDE         = 190
 
 # A reduced layout sets the lane count on the command line, for example
 # ALIGN_LANES=12, which keeps two register files per lane.
