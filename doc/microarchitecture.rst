@@ -574,8 +574,33 @@ item ``k``. They add 34 bits to every tree entry and 408 flops.
 ``epc_cog`` turns the raw sum and differences of each block maximum into its offsets, X and Y in
 eighths of a tower (section 8.5 of the interface specification). It takes the block pairs of
 ``epc_maxfind`` at offsets 12 to 18 and presents block ``b`` at offset ``18 + b`` on
-``cog_valid_o``, ``cog_block_o`` and ``cog_pos_o`` (``{Y, X}``), one block per cycle, with the
-numerator scaled for the mode of the crossing's bank. Its offsets are zero for a raw sum of 0.
+``cog_valid_o``, ``cog_block_o`` and ``cog_pos_o`` (``{Y, X}``), one block per cycle.
+
+The even block of a pair enters the dividers with its pair and the odd block one cycle later from a
+holding register, which also keeps the pair's MODE.CLUSTER_3X3 bit, read from the bank of
+``mxf_epoch_i[0]``. There are two shift-and-subtract dividers, one for X and one for Y. The
+dividend ``2|N|`` is ``16|d|`` in 3x3 mode and ``8|d|`` in 2x2 mode, each step is a 13-bit compare
+and subtract against the raw sum, and the five quotient bits give ``q = floor(2|N| / S)``. The
+magnitude ``(q + 1) >> 1`` then takes the sign of ``d``. A raw sum of 0 gives zero offsets, and
+magnitudes are held to -8 and +7, which only a numerator outside a qualified maximum's range
+reaches. The stages of block ``2p`` are given in the following table, and block ``2p + 1`` runs one
+cycle behind.
+
+=====  ==============  ==============================================================
+Stage  Offset          Work
+=====  ==============  ==============================================================
+s0     ``12 + 2p``     Block select, odd block held, bank bit
+s1     ``13 + 2p``     Signs, magnitudes and dividends
+s2     ``14 + 2p``     Quotient bits 4 and 3
+s3     ``15 + 2p``     Quotient bits 2 and 1
+s4     ``16 + 2p``     Quotient bit 0 and rounding
+s5     ``17 + 2p``     Sign, range hold and raw sum 0
+out    ``18 + 2p``     ``cog_valid_o``, ``cog_block_o``, ``cog_pos_o``
+=====  ==============  ==============================================================
+
+Block 7 leaves at offset 25, five cycles before the result strobe at offset 30. Pairs must come at
+least two cycles apart. A pair that arrives one cycle after another takes the dividers, and the
+earlier pair's odd block is lost, which can happen only to a crossing cut by a restart.
 
 3.11 Particle ID (``epc_pid``)
 ------------------------------
