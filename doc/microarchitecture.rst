@@ -911,7 +911,6 @@ Signals                                                   Driver       Consumer 
 ``hcb_ext_ready``, ``hcb_ext_rdata``                      HCAL comb.   Config (bus mux)    1,400
 ``spy_ext_ready``, ``spy_ext_rdata``, ``spy_ext_err``     Spy          Config (bus mux)    1,400
 Register-bus multiplexer in ``epc_top``                   Top          Config              1,500
-``mon_snapshot``, ``mon_clear``                           Spy          Monitor             1,250
 ``rx_buf_waddr``, ``rx_buf_wdata``                        Receivers    Aligner             1,000
 ``rx_buf_we``                                             Receivers    Aligner             1,750
 ========================================================  ===========  ==================  ============
