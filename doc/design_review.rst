@@ -146,7 +146,8 @@ The findings of both readings are listed in the following table.
 
 The cases below were not found by an independent review. They came from case work during the design
 of the selector, HCAL combiner, failover, setup writes and spy, and from test failures checked
-against the specification. Each is kept with its fix and the test that covers it.
+against the specification. Rows 27 to 29 were expected failures of release 1.0 that were fixed in
+the RTL afterwards. Each is kept with its fix and the test that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -254,3 +255,75 @@ against the specification. Each is kept with its fix and the test that covers it
      - ``test_cut_header_pid.py`` (ECAL and HCAL crossings cut with gaps of 3, 6, 8 and 9 cycles),
        ``test_cut_crossing_header.py`` (gaps 1 to 9 at every release phase below the gap, in every
        chip mode)
+   * - 27
+     - A BCR error restarts the timeline onto the BX ID that has just ended, so a lane with less
+       than a crossing of latency sends two frames with that BX ID ten cycles apart. Both land in one
+       slot, and the first frame's CRC result sets the valid bit while the second is still writing.
+     - High
+     - A CRC result still in the receiver's result flops when a later header is accepted into the
+       same slot is cancelled, so the valid bit rises only from the CRC result of the frame last
+       accepted into the slot.
+     - ``test_restart_same_bx.py`` (release phases 0 to 9, lanes 0, 1 and 2 crossings late),
+       ``test_hcal_repeated_bx.py::release_phase_4``, assertion ``a_valid_own_frame`` of
+       ``epc_lane_rx_checker`` in every top-level test
+   * - 28
+     - An ORBIT_LEN write below the present BX ID that completes in timer phase 8 lets the timer
+       wrap one crossing late, and the read points of the next schedule crossing take BX IDs under
+       the old length.
+     - High
+     - The timer applies the wrap one cycle after its step with the length of that cycle, and the
+       read points and the receivers reduce a BX ID left above a shorter orbit once.
+     - ``test_orbit_len_sweep.py`` (a write at every schedule offset at release phases 2 and 7,
+       below, above and raising), ``test_spy_timeline.py::first_bcr_on_header``,
+       ``first_bcr_after_header`` and ``first_bcr_before_header``
+   * - 29
+     - A BCR that restarts the timer in the main point's evaluation cycle leaves CNT_FAILOVER at 0
+       until a later evaluation, and a restart onto another point's evaluation offset makes a point
+       evaluate a check that is not its own.
+     - Medium
+     - A point evaluates only in the cycle after its own check cycle, so a restart cancels the
+       evaluation it lands on (section 7.3 of the interface specification).
+     - ``test_failover_bcr_latch.py`` (restarts one cycle before, in and after each point's
+       evaluation, and at another point's evaluation offset), proof ``failover_latches``
+
+3. Position Refinement
+======================
+
+The plan of the position refinement was reviewed from the requirements and the plan alone, with
+the same rules as the architecture. Its findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 30
+     - A four-chip ECAL chain and selector in 2x2 mode with towers (5, 9) = 20, (6, 9) = 150,
+       (5, 10) = 10 and (6, 10) = 60. The ECAL chip reports X = +3 and Y = -2, but the selector
+       ignores bits 31:18 and its candidate words are full, so the photon leaves with tower
+       resolution only.
+     - Medium
+     - The selector carries bits 25:18 of each selected input through its compaction and sends the
+       offsets of slots 0, 1 and 2 in words 5, 6 and 7 of its maxima frame.
+     - ``test_chain.py::boundary_showers`` (offsets on the ECAL and selector maxima frames),
+       ``test_position.py::selector_slots``, ``dv/unit/topn::offsets_per_slot``
+   * - 31
+     - The same towers in an HCAL chip give X = +3 and Y = -2, but the combiner replaces the whole
+       word at the result strobe, so bits 25:18 leave as zero.
+     - Medium
+     - In HCAL mode the combiner replaces bits 17:0 of the result only.
+     - ``test_position.py::hcal_modes`` (the worked case with and without matching ECAL energy)
+   * - 32
+     - A restart eight cycles after crossing A's offset 0 lets crossing B's maxima complete before
+       A's strobe while B's offsets complete after it, so A's frame pairs B's maxima with older
+       offsets.
+     - Low
+     - The offsets are guaranteed for their own crossing outside the restart windows of section 5.1
+       of the interface specification, as every other field, and a frame inside a window is
+       degraded.
+     - ``test_position_restart.py`` (a restart at every schedule offset 0 to 9 in ECAL, HCAL and
+       selector mode, every frame after the windows compared with the offsets)
