@@ -44,6 +44,7 @@ module epc_bx_timer_checker (
   function automatic logic [11:0] point_bx(logic [11:0] local_bx, logic [4:0] delay,
                                            logic [11:0] orbit);
     int diff;
+    if (orbit == 12'd0) return 12'd0;
     diff = int'(local_bx) - int'(delay);
     while (diff < 0) diff = diff + int'(orbit);
     while (diff >= int'(orbit)) diff = diff - int'(orbit);

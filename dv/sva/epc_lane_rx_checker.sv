@@ -53,10 +53,13 @@ module epc_lane_rx_checker (
   // the main sequence of c plus the distance of the written BX ID from the
   // main BX ID of c, wrapped at the orbit length of the header's stage 1.
   // The main BX loaded before an ORBIT_LEN write can lie at or above the new
-  // length, so the distance is reduced as often as it takes.
+  // length, so the distance is reduced as often as it takes. The copy of the
+  // orbit length here has no reset and starts at zero in the chain, where the
+  // loops would never end.
   function automatic logic [12:0] ahead_of(logic [11:0] tag_bx, logic [11:0] main_bx,
                                            logic [11:0] orbit);
     int diff;
+    if (orbit == 12'd0) return 13'd0;
     diff = int'(tag_bx) - int'(main_bx);
     while (diff < 0) diff = diff + int'(orbit);
     while (diff >= int'(orbit)) diff = diff - int'(orbit);
