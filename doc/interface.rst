@@ -325,9 +325,11 @@ following.
   ORBIT_LEN - 1 steps to 0), and the read points take the new
   values from the first schedule crossing that starts in cycle ``w + 2`` or later. A header that the
   spy plays to the pins of cycle ``w + 1`` or later (section 15.3) takes its BX ID modulo the new
-  length. One played to the pins of cycle ``w`` takes it modulo the old length and is checked against
-  the new one, so after a write below the present BX ID it can fail its check. The crossing it
-  carries is then one that the write marks as degraded. A point whose
+  length. The spy takes the write one cycle after the receivers, so a header played to the pins of
+  cycle ``w`` takes it modulo the old length and is checked against the new one. After a write
+  below the present BX ID it can fail its check, and the crossing it carries is then one that the
+  write marks as degraded. A header played in the cycle of a LANE_LATENCY write of its lane is
+  likewise numbered with the old latency. A point whose
   delay grows by ``k`` reads its last ``k`` crossings again, and a point whose delay shrinks by ``k``
   skips ``k`` crossings, which then have no frame from that point.
 * A new RELEASE_PHASE takes effect at the end of the schedule crossing in progress, or at the end of
