@@ -254,9 +254,9 @@ The epoch rules are the following.
 ORBIT_LEN is held once for the configuration unit itself and once more for each of its 26 readers
 outside it (``cfg_orbit_copies``). Copies 0 to 23 go to the receivers, copy 24 to the BX timer and
 copy 25 to the spy. Every copy is written in the cycle of the register write and carries a keep
-attribute, so the copies always hold the same value. The spy's output passes a write through in its
-own cycle, because the spy forms in that cycle the header played to the pins of that cycle, which
-the receiver checks against the new length. That output is not registered (section 4.2).
+attribute, so the copies always hold the same value. Every copy is registered, so the spy, which
+forms in cycle ``w`` the header played to the pins of that cycle, still numbers it with the old
+length (section 5.4 of the interface specification).
 
 The PID LUT is held in flops with one even-parity bit per entry over its two flags. Entry ``e`` of
 bank ``b`` is ``cfg_pid_lut[(b*256 + e)*3 +: 3]`` as ``{parity, electron, photon}``.
@@ -833,8 +833,8 @@ because the macros power up with unknown contents.
 Playback reads row 0 at phase 9, and the row read in cycle ``a`` replaces the pins of cycle
 ``a + 1``. The row is in the RAM output in cycle ``a + 1``, where ``epc_spy_play`` replaces the
 header BX ID from ``bxt_bx`` and ``bxt_phase`` of that same cycle, so no prediction is needed, and
-replaces the CRC word. The BX ID is reduced with the spy's ORBIT_LEN copy, which shows a write of
-that cycle (section 3.2), and a local BX ID at or above a shorter orbit is reduced once. Its
+replaces the CRC word. The BX ID is reduced with the spy's ORBIT_LEN copy, which shows a write from
+the cycle after it (section 3.2), and a local BX ID at or above a shorter orbit is reduced once. Its
 registers present the word, a valid bit and a select per lane in cycle ``a + 2``, beside the
 receiver input register that holds the pins of cycle ``a + 1`` (section 3.4).
 The first read waits one cycle after PLAYING is set, so row 0 still replaces the pins no sooner than
@@ -903,7 +903,6 @@ Signals                                                   Driver       Consumer 
 ========================================================  ===========  ==================  ============
 ``cfg_setup_moved``, ``cfg_force_hunt``,                  Config       BX timer,           1,250
 ``cfg_cnt_clear``, ``cfg_failover_clear``                              receivers, aligner
-``cfg_orbit_copies`` copy 25                              Config       Spy                 1,250
 ``apb_pslverr``                                           Config       Block pin           1,250
 ``cfg_ext_wr_allow``                                      Config       HCAL combiner       1,000
 ``pid_max_payload``                                       Particle ID  HCAL combiner       1,000
