@@ -284,11 +284,6 @@ No test is marked as an expected failure.
   counts as a BCR error, with a restart window and RELEASE_PHASE taken at once, or the reverse. The
   BX ID and phase that follow are the same either way. The BX timer proof assumes that no ORBIT_LEN
   write completes in that cycle, and no test aims a BCR at it.
-* The reference model sets a slot valid at the CRC result of the first of two frames accepted into
-  it, holding the second frame's tag and payload, and a failed CRC of the first frame clears the
-  second frame's pending bit. Section 6.3 makes the slot valid only at the second frame's own CRC
-  result, as the receiver does. The two differ in the ten cycles between the two results.
-  ``test_hcal_repeated_bx[release_phase_4]`` puts two frames of a lane into one slot and passes.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
   failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
   within 300 s and 400 s, so they are not part of ``make formal``.

@@ -415,7 +415,7 @@ def run_receiver(timeline: Timeline, words: Sequence[int], valid: Sequence[int],
         trace.slot_valid = [0] * cycles
 
     slot_valid = [False] * SLOTS
-    slot_pending = [False] * SLOTS
+    slot_pending: List[Optional[Frame]] = [None] * SLOTS
     slot_tag: List[Optional[Tag]] = [None] * SLOTS
     slot_payload: List[Optional[List[int]]] = [None] * SLOTS
     edges: Dict[int, list] = {}
@@ -508,30 +508,33 @@ def run_receiver(timeline: Timeline, words: Sequence[int], valid: Sequence[int],
         state = next_state
 
         # edge at the end of the cycle, the main clear last so that it wins
+        # A CRC result acts only on the frame last accepted into its slot, so the result of an
+        # earlier frame with the same slot neither sets it valid nor drops the later frame.
         for kind, event_frame in edges.pop(t, ()):
             slot = event_frame.slot
             if kind == "accept":
                 slot_valid[slot] = False
-                slot_pending[slot] = True
+                slot_pending[slot] = event_frame
                 slot_tag[slot] = event_frame.tag
                 slot_payload[slot] = event_frame.payload
                 trace.tag_writes.append((t, slot, event_frame.tag.word()))
+            elif slot_pending[slot] is not event_frame:
+                continue
             elif kind == "pass":
-                if slot_pending[slot]:
-                    slot_valid[slot] = True
-                    trace.valid_sets.append((t + 1, slot))
-                slot_pending[slot] = False
+                slot_valid[slot] = True
+                trace.valid_sets.append((t + 1, slot))
+                slot_pending[slot] = None
             else:
-                slot_pending[slot] = False
+                slot_pending[slot] = None
         if offset == main_check:
             slot = tl_main_seq[t]
             slot_valid[slot] = False
-            slot_pending[slot] = False
+            slot_pending[slot] = None
 
         # a write that moves the timeline discards every frame whose header came before it
         if t in flushes:
             slot_valid = [False] * SLOTS
-            slot_pending = [False] * SLOTS
+            slot_pending = [None] * SLOTS
             for cycle in list(edges):
                 edges[cycle] = [event for event in edges[cycle] if event[1].header_cycle >= t]
 
