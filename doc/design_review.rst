@@ -265,7 +265,8 @@ the RTL afterwards. Each is kept with its fix and the test that covers it.
        accepted into the slot.
      - ``test_restart_same_bx.py`` (release phases 0 to 9, lanes 0, 1 and 2 crossings late),
        ``test_hcal_repeated_bx.py::release_phase_4``, assertion ``a_valid_own_frame`` of
-       ``epc_lane_rx_checker`` in every top-level test
+       ``epc_lane_rx_checker`` in every top-level test, and ``test_lanepath_model.py`` for the
+       model's slot validity
    * - 28
      - An ORBIT_LEN write below the present BX ID that completes in timer phase 8 lets the timer
        wrap one crossing late, and the read points of the next schedule crossing take BX IDs under
