@@ -51,6 +51,11 @@ them.
        the worked example, zero offsets for raw sum 0, a block without a qualified candidate and
        an erased maximum, the HCAL offsets kept through the combiner, and the selector's offset
        words against the sources that its candidates name
+   * - ``dv/tests/test_lanepath_model.py``
+     - The model's slot validity when two frames of a lane land in one slot after a BCR error that
+       repeats a BX ID, at release phases 6, 7 and 9 and lane latencies of 0 and 2 cycles: the valid
+       bit rises only at the second frame's CRC result, a failed first CRC leaves the slot valid from
+       the second frame, and a failed second CRC leaves it invalid
    * - ``dv/unit/lane_rx``
      - Receiver unit: sync, loss of sync, CRC errors at every word, marker errors, ``phy_valid``
        drops, every counter with saturation and clear, BX latency and window checks at orbit lengths
