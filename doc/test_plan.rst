@@ -75,11 +75,20 @@ them.
      - Top-n selector unit: random crossings with a random epoch each, crossings 10 to 16 cycles
        apart, every input nonzero back to back, 128 equal inputs, ties at the threshold, COUNT 0 to
        4 with fewer eligible inputs, ET at and above MIN_ET, saturated inputs, slot types, changes of
-       the bank not in use, reset in mid-crossing and a crossing in the first cycle after it, and
-       no output pulse from random initial state before the first crossing
+       the bank not in use, reset in mid-crossing and a crossing in the first cycle after it, no
+       output pulse from random initial state before the first crossing, the offset words of every
+       slot full, partly full and empty (``offsets_per_slot``), and crossings started 1 to 9 cycles
+       after the one before (``restart_cuts_crossing``)
    * - ``dv/unit/topn_small``
      - The same selector at four sources (``NUM_SOURCES`` = 4): random crossings, gaps, back to back,
-       changes of the bank not in use and reset under traffic
+       changes of the bank not in use, reset under traffic, ``offsets_per_slot`` and
+       ``restart_cuts_crossing``
+   * - ``dv/unit/cog``
+     - Position refinement unit: every raw sum from 0 to 2,295 with every difference that the
+       cluster rules allow in each mode, both signs, X and Y, against integer division in the bench
+       (``divider_sweep``, 5,015,342 blocks), the worked example, crossings at the schedule's pair
+       spacing, pairs 2 to 9 cycles apart after a restart, the bank selection of MODE.CLUSTER_3X3,
+       raw sum 0, numerators beyond the cluster rules held to -8 and +7, and reset under traffic
    * - ``dv/tests/test_smoke.py``
      - Reset, ID registers, idle output framing and lane lock
    * - ``dv/tests/test_registers.py``
@@ -422,7 +431,9 @@ a second top-up draw then gave the aligner row m42. Row m42 (the aligner's tag r
 when the tag read strobe moved into the BX timer, and a third top-up draw gave the aligner row m43.
 Row m06 (the particle ID's degraded bit carried from one block pair to the next) left when the
 crossing header moved to a shift chain of its own, and a fourth top-up draw gave the particle ID
-row m44.
+row m44. The position refinement unit, the first unit of a later feature, drew its share (m45 and
+m46) at the first release's rate of rows per line with a floor of two rows, one control and one
+data, when its own tests first passed.
 
 3.1 Draw
 --------
@@ -807,6 +818,18 @@ the test drawn for its unit was given the test named in its result.
      - Constant by one
      - ``test_cluster_path.py::pid_lut_and_erase``
      - Killed, built alone
+   * - m45
+     - Position refinement
+     - Control
+     - Invert condition
+     - ``dv/unit/cog::divider_sweep``
+     - Killed
+   * - m46
+     - Position refinement
+     - Data
+     - Constant by one
+     - Proof ``m46.eqy``
+     - Equivalent, proved
 
 The last run of the whole table was ``make mutants JOBS=2`` on an eight-core machine shared with
 layout runs. It took 596 s of wall time and 1,417 s of processor time, killed all 31 active rows,
@@ -816,8 +839,8 @@ and the ``epc_top`` builds, while a mutant run takes 2 to 20 s, because a killed
 3.4 Equivalent rows
 -------------------
 
-The eight rows in the following table change nothing that can be seen at a port or by a bound
-checker, and each is shown equivalent by its eqy proof in ``dv/mutants/equiv``. Six of them give a
+The nine rows in the following table change nothing that can be seen at a port or by a bound
+checker, and each is shown equivalent by its eqy proof in ``dv/mutants/equiv``. Seven of them give a
 register that is read only under a valid or a write strobe a different reset value. Their proofs
 keep the register and its valid out of the match points, so that the two are proved together by
 induction, and leave the units that the fault cannot reach as black boxes. The proof of m10 takes
@@ -861,8 +884,13 @@ the APB and setup state as one partition with eqy's SAT strategy.
      - ``mxf_group_s1 <= 3'd0``
      - The maximum finder group index is read only with its stage valid, which is low until a
        stream word has loaded both.
+   * - m46
+     - ``cog_odd_pair_q <= 2'd0``
+     - The held pair of the position refinement is read only while its held-block flag is set,
+       which needs a pair strobe that loads it first. The proof keeps the flag and the block
+       numbers and valids of every stage out of the match points, at a depth of 8.
 
-A row settled by a passing proof is not a waiver, so none of the eight counts against the limit of
+A row settled by a passing proof is not a waiver, so none of the nine counts against the limit of
 two waived rows, and no row of the table is waived.
 
 4. Coverage
