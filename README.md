@@ -79,8 +79,8 @@ it. A target marked missed or partly run is described in the release notes with 
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 39 rows, 31 killed, 8 equivalent and waived with passing eqy proofs | missed, 6 waivers over the limit | `make mutants` |
 | CI run time | within 30 minutes | 14 min 20 s from a fresh clone with an empty HOME on 8 cores, beside a six-thread layout run | met | `bash .ci/run` |
-| Clock | one 400 MHz clock on ASAP7 | +726.9 ps worst setup slack at the slow corner before placement (`u_align`), and no net between units under 300 ps | met before placement | `make synth` |
-| Synthesis of the full-size design | `epc_top` synthesized and timed | 392,581 cells, 55,253.0 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
+| Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
+| Synthesis of the full-size design | `epc_top` synthesized and timed | 452,133 cells, 65,046.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 12 of 14 partitions met every target. `align` missed hold at its second attempt (-68.5 ps after clock tree synthesis, not routed), and `spy` missed setup at its second attempt (-53.6 ps at WC, routed with no DRC violation) | partly met | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 79 s of simulation | met | `make gatesim` |
@@ -91,29 +91,30 @@ The cells, area and worst slack of each unit from `make synth` are given below. 
 receivers are counted together, and macro area is not included. No net between units is buffered
 before placement, so every path that crosses a unit boundary is timed with the single gate that
 drives it. The timing report also lists every net read by three or more units with the worst
-slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,441.6 ps), and every
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,377.1 ps), and every
 net between units with less than 300 ps of slack (none). The worst path of the design starts at a
-BX timer flop and ends at a buffer register file of the aligner.
+BX timer flop and ends at a flop of the spy's playback.
 
 | Unit                                | Cells   | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 | ----------------------------------- | ------: | ---------: | --------------------: | ---------------: |
-| Top-n selector (`u_topn`)           | 119,606 |   16,353.6 |               5,663.6 |         +1,500.6 |
-| Cluster former (`u_cluster`)        |  58,611 |    8,196.6 |               2,436.3 |         +1,243.0 |
-| Lane receivers (`u_lane_rx`, 24)    |  43,965 |    6,700.5 |               3,084.2 |         +1,085.5 |
-| Configuration (`u_cfg`)             |  38,623 |    5,225.2 |               2,478.4 |           +764.4 |
-| Aligner and failover (`u_align`)    |  34,343 |    4,627.6 |               1,161.9 |           +726.9 |
-| Spy (`u_spy`)                       |  26,725 |    4,034.6 |               1,484.4 |           +846.4 |
-| HCAL combiner (`u_hcal_comb`)       |  19,725 |    2,721.7 |               1,194.9 |         +1,565.3 |
-| Tower image (`u_tower`)             |  17,434 |    2,714.8 |               1,537.8 |         +1,865.8 |
-| Particle ID (`u_pid`)               |  13,755 |    1,608.4 |                 393.8 |         +1,583.9 |
+| Top-n selector (`u_topn`)           | 135,133 |   18,666.3 |               6,528.2 |         +1,510.4 |
+| Cluster former (`u_cluster`)        |  87,217 |   13,191.0 |               5,056.3 |         +1,174.2 |
+| Lane receivers (`u_lane_rx`, 24)    |  48,071 |    7,137.9 |               3,075.4 |         +1,173.7 |
+| Configuration (`u_cfg`)             |  38,519 |    5,213.0 |               2,478.4 |           +746.3 |
+| Aligner and failover (`u_align`)    |  36,906 |    5,529.0 |               2,064.8 |           +726.9 |
+| Spy (`u_spy`)                       |  27,861 |    4,189.9 |               1,485.1 |           +711.0 |
+| HCAL combiner (`u_hcal_comb`)       |  19,562 |    2,709.7 |               1,194.9 |         +1,577.1 |
+| Tower image (`u_tower`)             |  17,442 |    2,716.2 |               1,537.8 |         +1,850.5 |
+| Particle ID (`u_pid`)               |  14,763 |    1,753.0 |                 462.7 |         +1,569.9 |
+| Maximum finder (`u_maxfind`)        |  10,312 |    1,190.3 |                 240.3 |         +1,144.0 |
 | Output framer (`u_out_framer`)      |   4,868 |      877.0 |                 506.7 |         +1,636.2 |
-| Monitor (`u_monitor`)               |   4,040 |      599.4 |                 251.7 |         +1,260.4 |
-| BX timer (`u_bx_timer`)             |   3,335 |      575.0 |                 407.9 |         +1,178.8 |
-| Maximum finder (`u_maxfind`)        |   5,207 |      567.0 |                  89.6 |         +1,059.5 |
+| Monitor (`u_monitor`)               |   4,029 |      597.7 |                 251.7 |         +1,261.6 |
+| BX timer (`u_bx_timer`)             |   3,552 |      597.5 |                 407.9 |         +1,010.5 |
 | Halo transmitter (`u_halo_tx`)      |   2,267 |      435.7 |                 295.3 |         +1,988.4 |
-| Reset synchronizer (`u_reset_sync`) |      77 |       16.1 |                  14.4 |         +2,215.2 |
+| Position refinement (`u_cog`)       |   1,552 |      225.7 |                  89.4 |         +1,346.6 |
+| Reset synchronizer (`u_reset_sync`) |      79 |       16.5 |                  14.8 |         +2,211.2 |
 
-The last `make synth`, on the present RTL, took 29 min 08 s and 1.87 GB resident on a shared
+The last `make synth`, on the present RTL, took 29 min 16 s and 2.11 GB resident on a shared
 machine. The last `make gatesim`, on that netlist, took 5 min 47 s and 5.53 GB.
 Both were measured with `/usr/bin/time -v`.
 
@@ -121,7 +122,7 @@ Both were measured with `/usr/bin/time -v`.
 
 Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
 ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
-budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 393,000 cells with
+budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 452,000 cells with
 56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it is
 not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
 the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`).
