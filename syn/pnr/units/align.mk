@@ -10,8 +10,9 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
 PNR_MACROS           = fakeregfile_128x64 fakeregfile_32x46
 # With the write register in front of the register files, hold repair at
 # 165 um (60 % utilization) fixed every path with 7,784 buffers, and detailed
-# placement then failed on 620 cells, so the die is sized for about 45 %.
-PNR_DIE_SIDE         = 190
+# placement then failed on 620 cells. At 190 um the power grid could not
+# repair the channels that macro placement left, so the die is 180 um.
+PNR_DIE_SIDE         = 180
 
 # A reduced layout sets the lane count on the command line, for example
 # ALIGN_LANES=12, which keeps two register files per lane.
