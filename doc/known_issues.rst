@@ -9,7 +9,9 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-None at present.
+* Four features of the requirements' later work are not built: the two-cluster neutral-pion tag,
+  triple-voted control registers with LUT scrubbing, the isolation sum per candidate and the
+  crate-level merge of selector outputs. They follow one at a time after the position refinement.
 
 2. Targets not yet measured or missed
 =====================================
@@ -20,25 +22,18 @@ None at present.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* ``make pnr`` has taken twelve partitions through every layout target under the present
-  constraints: the halo transmitter, output framer, tower image, monitor, lane receiver, maximum
-  finder, BX timer, particle ID, HCAL combiner, top-n selector (4 of 16 sources), cluster former
-  (8 of 16 columns) and configuration unit. The aligner misses hold at its second attempt. Both
-  attempts stopped in clock tree synthesis, where hold repair on the write pins of its 48 register
-  files reached the flow's buffer limit, so it has no routed figure. Its best is -68.5 ps of hold
-  slack (-12.6 ns in all) after 9,943 hold buffers, with two register files per clock leaf. The
-  register files' clock arrives up to about 150 ps after that of the flop that the boundary delays
-  are taken against. Both attempts ran on RTL whose register-file write pins were driven from the
-  partition's input pins. The aligner now registers them (microarchitecture specification,
-  section 3.5), and that RTL has not been laid out. The read enables and addresses still reach the
-  register files from input pins, driven by flops of the timer. The spy partition misses setup at WC at its
-  second attempt, by 53.6 ps (107.0 ps in all), routed with no DRC violation. Its register-bus
-  address pins are timed as registered inputs and its monitor strobes as unregistered outputs, which
-  leaves the window decode between them 730 ps, and the decode takes about 784 ps after routing. The
-  smallest hold margins among the partitions that met are 0.9 ps (top-n selector), 2.0 ps (particle
-  ID), 2.6 ps (cluster former) and 2.8 ps (tower image) at BC, and the cluster former has -0.13 ps
-  of hold slack on one path at WC, which is not a target. The configuration partition meets setup by
-  16.8 ps on a path from an input to an unregistered output, and its router needed 20.8 GB.
+* The position refinement is built and tested, but its layout closure is not complete. Its own
+  unit (``cog``) meets every layout target, and the cluster former, maximum finder, particle ID,
+  HCAL combiner and top-n selector, whose RTL it changed, have not been laid out on the present RTL
+  (``syn/pnr/README.rst``, section 4). MAXFIND_KI
+* The aligner and the spy have not met their layout targets on the present RTL. LAYOUT_KI
+* ``make pnr`` has met every layout target on the present RTL for the halo transmitter, output
+  framer, tower image, monitor, lane receiver, BX timer, configuration unit and position
+  refinement unit. The monitor's run took its strobe inputs as unregistered at 1,250 ps, where
+  they now come from flops. The smallest hold margins among the partitions that met are 0.9 ps
+  (top-n selector), 2.0 ps (particle ID), 2.6 ps (cluster former) and 2.8 ps (tower image) at BC,
+  all on the RTL before the position refinement. The configuration partition meets setup by 16.8
+  ps on a path from an input to an unregistered output, and its router needed 20.8 GB.
   ``syn/pnr/README.rst`` gives the figures.
 
 3. Known test failures

@@ -2,12 +2,12 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-This is release 1.0.1 of the Level-0 calorimeter trigger processor. It fixes in the RTL the three
-deviations that release 1.0 listed as expected failures and the two layout misses whose causes lay
-in the RTL, and it holds the position refinement, the first of the later features, in the RTL,
-specification, model and tests. No test is marked as an expected failure. The layout closure of the
-position refinement is not complete, and the figures that the release still misses are listed in
-section 3.
+``VERSION`` reads 1.0. These notes give the changes made since release 1.0, which are to form
+release 1.0.1. They fix in the RTL the three deviations that release 1.0 listed as expected
+failures and the two layout misses whose causes lay in the RTL, and they add the position
+refinement, the first of the later features, in the RTL, specification, model and tests. No test is
+marked as an expected failure. ``VERSION`` moves to 1.0.1 once the aligner and the spy have been
+laid out on the present RTL. Section 3 lists the closure figures still missing.
 
 1. Contents
 ===========
@@ -150,4 +150,5 @@ left out, or cut short before its CRC word, so a receiving chip never takes it a
 Release 1.0 held every unit of the requirements at the top level and met the four performance
 targets in simulation. It listed eight expected failures, missed the limit on waived mutants as
 then counted, the hold target of the aligner partition and the setup target of the spy partition.
-Release 1.0.1 fixes each of these.
+The changes since fix each of these in the RTL, and the layouts of the aligner and the spy on the
+new RTL are given in section 3.

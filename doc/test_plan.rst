@@ -1419,10 +1419,12 @@ the netlist, because the signals they name do not survive synthesis.
 5.3 Results
 -----------
 
-``make gatesim`` passed on the netlist of the present RTL (392,581 cells and 56 macros) in 5 min
-47 s on the eight-core machine, shared with layout runs, with a peak of 5.53 GB in the Icarus
-compiles. The netlist was written from commit ``0cf6447``, and the RTL has changed since only in
-comments. The steps of that run are given in the following table.
+``make gatesim`` passed on the netlist of the present RTL (452,133 cells and 56 macros) in 16 min
+04 s on the eight-core machine, shared with layout and CI runs, with a peak of 6.29 GB in the Icarus
+compiles. The netlist was written from commit ``7870ba7``, and the RTL has not changed since. The
+reset check left reset in cycle 7 with every output known in all 407 samples, and
+``test_cluster_path.py::latency_ecal`` passed on the netlist in 623 s. The steps of that run are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1434,21 +1436,21 @@ comments. The steps of that run are given in the following table.
      - Peak memory
    * - Cell models and netlist checks
      - No latch, clock gate or scan flop, and every clock pin on ``clk``
-     - 69 s
-     - 3.66 GB
+     - 103 s
+     - 4.18 GB
    * - Reset check
      - Passed. Outputs unknown before reset, and every output known in all 407 samples from the
        first reset cycle to 400 cycles after the release
-     - 49 s compile, 66 s run
-     - 5.53 GB compile, 1.88 GB run
+     - 70 s compile, 100 s run
+     - 6.29 GB compile, 2.15 GB run
    * - ``latency_ecal``
-     - Passed. 40 crossings equal to the model with commits at crossings 2 and 18, latency 38
-       cycles, 600 cycles (1,505 ns) simulated in 79 s
-     - 44 s compile, 162 s in all
-     - 5.53 GB
+     - Passed. 40 crossings equal to the model, offsets included, with commits at crossings 2 and
+       18, latency 38 cycles, 1,505 ns simulated in 560 s
+     - 67 s compile, 690 s in all
+     - 6.29 GB
 
-The same test took 32 s of simulation on the RTL in Icarus in an earlier run, so the netlist runs
-about two and a half times slower. A copy of the reset testbench that never asserts ``rst_n``
+The machine ran layouts and a CI run beside it, so these times are upper figures. An earlier run
+on an idle machine simulated the same test in 79 s. A copy of the reset testbench that never asserts ``rst_n``
 fails on every sample.
 
 6. CI Run Time

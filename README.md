@@ -29,10 +29,13 @@ the block through `sw/epc_regs.h`.
                  +-------------------------------------------------------------------+
 ```
 
-## Release 1.0
+## Release 1.0 and the work since
 
-`VERSION` reads 1.0. What the release contains, the closure figures that it misses and the record
-of its CI run are given in `doc/release_notes.rst`.
+`VERSION` reads 1.0. Since that release the three deviations it listed as expected failures and the
+causes of its two layout misses have been fixed in the RTL, and the position refinement has been
+added. `doc/release_notes.rst` lists the changes, the closure figures still missing and the record
+of the last CI run. `VERSION` moves to 1.0.1 once the aligner and the spy are laid out on the
+present RTL.
 
 ### Features
 
@@ -58,8 +61,13 @@ of its CI run are given in `doc/release_notes.rst`.
   frame-aligned playback in place of chosen lanes with the header BX ID and CRC regenerated or
   the stored CRC word kept, valid gaps on a chosen lane, and per-block occupancy counts with an
   atomic snapshot.
+* Position refinement: every block maximum of ECAL and HCAL mode carries the center of gravity of
+  its cluster as signed X and Y offsets in eighths of a tower (bits 21:18 and 25:22 of the maxima
+  word), formed by two pipelined shift-and-subtract dividers in `epc_cog`, and the selector sends
+  the offsets of its candidates in words 5 to 7 of its maxima frame. The latency is unchanged.
 
-Every unit of the requirements is built and runs at the top level.
+Every unit of the requirements is built and runs at the top level. Of the later work, the position
+refinement is built and tested at the top level, and its layout closure is not complete.
 
 ### Targets and measured results
 
@@ -83,7 +91,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 452,133 cells, 65,046.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 12 of 14 partitions met every target. `align` missed hold at its second attempt (-68.5 ps after clock tree synthesis, not routed), and `spy` missed setup at its second attempt (-53.6 ps at WC, routed with no DRC violation) | partly met | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
-| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed, 40 crossings equal to the model, latency 38 cycles, in 79 s of simulation | met | `make gatesim` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 623 s on a loaded machine | met | `make gatesim` |
 
 ### Synthesis by unit
 
@@ -115,7 +123,7 @@ BX timer flop and ends at a flop of the spy's playback.
 | Reset synchronizer (`u_reset_sync`) |      79 |       16.5 |                  14.8 |         +2,211.2 |
 
 The last `make synth`, on the present RTL, took 29 min 16 s and 2.11 GB resident on a shared
-machine. The last `make gatesim`, on that netlist, took 5 min 47 s and 5.53 GB.
+machine. The last `make gatesim`, on that netlist, took 16 min 04 s and 6.29 GB, beside layout and CI runs.
 Both were measured with `/usr/bin/time -v`.
 
 ### Layout partitions
@@ -157,17 +165,17 @@ and the aligner's two attempts.
 
 Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
-* The aligner partition misses hold at its second attempt, because hold repair on its register
-  files' write pins reached the flow's buffer limit in clock tree synthesis with -68.5 ps left. The
-  spy partition misses setup by 53.6 ps at its second attempt, on the window decode from its
-  bus address pins to the unregistered monitor strobes. `epc_top` is not laid out whole. The
-  smallest hold margin among the partitions that met is 0.9 ps (top-n selector).
-* Eight mutant rows are equivalent and waived, where at most two may be.
+* The aligner and the spy have not yet met their layout targets on the present RTL, whose fixes
+  remove the causes of their misses in release 1.0 (`syn/pnr/README.rst`, section 3.3). The
+  partitions whose RTL the position refinement changed (cluster former, maximum finder, particle
+  ID, HCAL combiner and top-n selector) have not been laid out again. `epc_top` is not laid out
+  whole.
 * `make synth` times the netlist before placement and lists, without failing, every net between
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
   path runs from a BX timer flop to the aligner's buffer register files across an unbuffered net,
   so it will cost more after placement.
-* The top-n selector is 119,606 cells, about three times the 40,000 planned for it.
+* The top-n selector is 135,133 cells, over three times the 40,000 planned for it, and the cluster
+  former 87,217 since it forms the position terms.
 * A crossing that a BCR cuts keeps its own header, but the
   payload of its maxima and candidate frames is not defined, and frames near the cut can be left
   out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
