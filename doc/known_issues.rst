@@ -23,10 +23,15 @@ expected failure names its line here.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
 * The position refinement is built and tested, but its layout closure is not complete. Its own
-  unit (``cog``) meets every layout target, and the cluster former, maximum finder, particle ID,
+  unit (``cog``) meets every layout target, and the cluster former, particle ID,
   HCAL combiner and top-n selector, whose RTL it changed, have not been laid out on the present RTL
-  (``syn/pnr/README.rst``, section 4). MAXFIND_KI
-* The aligner and the spy have not met their layout targets on the present RTL. LAYOUT_KI
+  (``syn/pnr/README.rst``, section 4). The maximum finder, whose RTL it also changed, meets every
+  target on the present RTL.
+* The aligner and the spy have not met their layout targets on the present RTL, whose fixes remove
+  the causes of their misses in release 1.0. The aligner's first run on it fixed every hold path in
+  clock tree synthesis with 7,784 buffers, and detailed placement then failed on 620 cells at 60 %
+  utilization. A 190 um die stopped in the power grid step, and a 180 um die had not finished. The spy's first
+  run on the present RTL was in detailed routing when the figures were taken.
 * ``make pnr`` has met every layout target on the present RTL for the halo transmitter, output
   framer, tower image, monitor, lane receiver, BX timer, configuration unit and position
   refinement unit. The monitor's run took its strobe inputs as unregistered at 1,250 ps, where

@@ -101,9 +101,10 @@ The figures that the release misses are listed in the following table with their
 =======================================  ================  ==========================================  ===========================
 Figure                                   Target            Best value                                  Measured by
 =======================================  ================  ==========================================  ===========================
-Layouts of the position refinement       Every partition   ``cog`` met every target, the others not    ``make pnr UNIT=<name>``
-                                         whose RTL         run on the present RTL (section 3 of the
-                                         changed           Partition Layout document)
+Layouts of the position refinement       Every partition   ``cog`` and ``maxfind`` met every target,   ``make pnr UNIT=<name>``
+                                         whose RTL         ``cluster``, ``pid``, ``hcal_comb`` and
+                                         changed           ``topn`` not run on the present RTL
+Layouts of the aligner and the spy       Every target met  No figure on the present RTL yet            ``make pnr UNIT=<name>``
 Slack between units before placement     At least 300 ps   No net under 300 ps                         ``make synth``
 =======================================  ================  ==========================================  ===========================
 

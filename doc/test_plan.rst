@@ -945,8 +945,7 @@ way only (section 4.5), so a test that fails in ``make test`` fails CI whatever 
 
 The figures of the following table were measured by ``make coverage`` in the CI run of section 4.5,
 after the exclusions of section 4.3. Every unit reaches 100 % of its lines, and of its branches
-where it has any, and all 55
-functional bins are hit.
+where it has any, and all 72 functional bins are hit.
 
 .. list-table::
    :header-rows: 1
@@ -1008,12 +1007,12 @@ functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``rx/epc_lane_rx.v``
-     - 163 of 163
-     - 61 of 61
+     - 164 of 164
+     - 65 of 65
      - 100.0 %
      - 100.0 %
    * - ``align/epc_bx_timer.v``
-     - 145 of 145
+     - 153 of 153
      - 50 of 50
      - 100.0 %
      - 100.0 %
@@ -1023,13 +1022,13 @@ functional bins are hit.
      - 100.0 %
      - \-
    * - ``align/epc_align_failover.v``
-     - 33 of 33
-     - 18 of 18
+     - 42 of 42
+     - 20 of 20
      - 100.0 %
      - 100.0 %
    * - ``align/epc_align.v``
-     - 128 of 128
-     - 88 of 88
+     - 140 of 140
+     - 90 of 90
      - 100.0 %
      - 100.0 %
    * - ``align/epc_halo_tx.v``
@@ -1043,18 +1042,23 @@ functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``cluster/epc_cluster.v``
-     - 87 of 87
-     - 20 of 20
+     - 98 of 98
+     - 22 of 22
      - 100.0 %
      - 100.0 %
    * - ``pid/epc_maxfind.v``
-     - 89 of 89
+     - 104 of 104
      - 18 of 18
      - 100.0 %
      - 100.0 %
+   * - ``pid/epc_cog.v``
+     - 124 of 124
+     - 54 of 54
+     - 100.0 %
+     - 100.0 %
    * - ``pid/epc_pid.v``
-     - 116 of 116
-     - 36 of 36
+     - 125 of 125
+     - 40 of 40
      - 100.0 %
      - 100.0 %
    * - ``topn/epc_topn_count.v``
@@ -1073,12 +1077,12 @@ functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``topn/epc_topn_slot.v``
-     - 54 of 54
+     - 59 of 59
      - 7 of 7
      - 100.0 %
      - 100.0 %
    * - ``topn/epc_topn.v``
-     - 86 of 86
+     - 93 of 93
      - 22 of 22
      - 100.0 %
      - 100.0 %
@@ -1088,7 +1092,7 @@ functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``hcal/epc_hcal_comb.v``
-     - 186 of 186
+     - 187 of 187
      - 72 of 72
      - 100.0 %
      - 100.0 %
@@ -1098,13 +1102,13 @@ functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - ``spy/epc_spy_play.v``
-     - 26 of 26
-     - 14 of 14
+     - 27 of 27
+     - 16 of 16
      - 100.0 %
      - 100.0 %
    * - ``spy/epc_spy.v``
-     - 181 of 181
-     - 86 of 86
+     - 188 of 188
+     - 88 of 88
      - 100.0 %
      - 100.0 %
    * - ``spy/epc_monitor_popcount.v``
@@ -1123,15 +1127,15 @@ functional bins are hit.
      - 100.0 %
      - 100.0 %
    * - Total
-     - 2,102 of 2,102
-     - 822 of 822
+     - 2,312 of 2,312
+     - 894 of 894
      - 100.0 %
      - 100.0 %
 
 Note that Verilator places line points in always blocks only, so a continuous assignment counts
 through the conditional operators it holds and not as a line. The run, in ``bash .ci/run`` from a
-fresh clone, passed 729 tests with 8 expected failures and read 279 coverage files of the unit,
-top-level and chain models and the bin files of 224 simulations. No unit was below the target and no bin was unhit.
+fresh clone, passed 955 tests with no expected failure and read 368 coverage files of the unit,
+top-level and chain models and the bin files of 306 simulations. No unit was below the target and no bin was unhit.
 
 4.3 Exclusions
 --------------

@@ -83,13 +83,13 @@ it. A target marked missed or partly run is described in the release notes with 
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
-| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,102 lines in every unit and of 822 branches in every unit that has any, after 12 excluded points and files, 55 of 55 functional bins, 729 tests passed and 8 expected failures | met | `make coverage` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,312 lines in every unit and of 894 branches in every unit that has any, after 12 excluded points and files, 72 of 72 functional bins, 955 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 39 rows, 31 killed, 8 equivalent and waived with passing eqy proofs | missed, 6 waivers over the limit | `make mutants` |
-| CI run time | within 30 minutes | 14 min 20 s from a fresh clone with an empty HOME on 8 cores, beside a six-thread layout run | met | `bash .ci/run` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 41 rows, 32 killed and 9 proved equivalent by eqy, none waived | met | `make mutants` |
+| CI run time | within 30 minutes | CI_RUN_TIME from a fresh clone with an empty HOME on 8 cores, beside layout runs | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 452,133 cells, 65,046.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 12 of 14 partitions met every target. `align` missed hold at its second attempt (-68.5 ps after clock tree synthesis, not routed), and `spy` missed setup at its second attempt (-53.6 ps at WC, routed with no DRC violation) | partly met | `make pnr UNIT=<partition>` |
+| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | On the present RTL, `lane_rx`, `bx_timer`, `maxfind` and `cog` met every target, and `halo_tx`, `out_framer`, `tower`, `monitor` and `cfg` keep their earlier rows on unchanged RTL. `align` and `spy` are not yet laid out to a figure on the present RTL, and `cluster`, `pid`, `hcal_comb` and `topn` not on the RTL of the position refinement | partly run | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 623 s on a loaded machine | met | `make gatesim` |
 
@@ -138,28 +138,31 @@ the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns
 The partitions are listed below. Besides the targets of the requirements, each partition must
 show no negative recovery or removal slack at either corner. The constraints time `rst_n` as a
 registered input and take every boundary delay against a clock leaf of the partition. The attempt
-counts the runs of a partition under these constraints on the RTL of its row. The aligner's hold
-figure is the worst over both corners when hold repair stopped in clock tree synthesis.
+counts the runs of a partition under these constraints on the RTL of its row. Rows marked earlier
+RTL were laid out before the position refinement changed the unit, and the aligner and the spy have
+no figure on the present RTL yet.
 
-| Partition    | Size                    | Attempt | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
-| ------------ | ----------------------- | ------- | -------------------------: | ------------------: | ----------------------: | ----------: | ------- |
-| `halo_tx`    | full                    | first   |                 +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met     |
-| `out_framer` | full                    | first   |                 +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met     |
-| `tower`      | full                    | first   |                 +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met     |
-| `monitor`    | full                    | first   |                 +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met     |
-| `lane_rx`    | one of 24               | first   |                 +135.3 / 0 |                +5.6 |        +1,696.7 / +24.2 |           0 | met     |
-| `maxfind`    | full                    | first   |                 +338.6 / 0 |               +21.4 |        +1,750.9 / +22.5 |           0 | met     |
-| `bx_timer`   | full                    | first   |                 +191.1 / 0 |               +11.0 |        +1,795.7 / +10.0 |           0 | met     |
-| `pid`        | full, 120 um die        | first   |                 +306.8 / 0 |                +2.0 |        +1,383.4 / +15.6 |           0 | met     |
-| `hcal_comb`  | full, 4 SRAMs           | first   |                 +279.8 / 0 |                +3.5 |         +1,329.1 / +3.7 |           0 | met     |
-| `topn`       | 4 of 16 sources         | first   |                 +321.1 / 0 |                +0.9 |         +1,263.1 / +9.3 |           0 | met     |
-| `cluster`    | 8 of 16 columns         | first   |                 +339.0 / 0 |                +2.6 |         +1,697.9 / +9.9 |           0 | met     |
-| `cfg`        | full, 150 um die        | first   |                  +16.8 / 0 |               +16.8 |        +1,010.2 / +20.6 |           0 | met     |
-| `spy`        | full, 4 SRAMs, 175 um   | second  |             -53.6 / -107.0 |                +2.0 |        +1,239.9 / +68.1 |           0 | missed  |
-| `align`      | full, 48 register files | second  |                 not routed |     -68.5 after CTS |              not routed |  not routed | missed  |
+| Partition    | Size                    | RTL      | Attempt | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
+| ------------ | ----------------------- | -------- | ------- | -------------------------: | ------------------: | ----------------------: | ----------: | ------- |
+| `halo_tx`    | full                    | present  | first   |                 +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met     |
+| `out_framer` | full                    | present  | first   |                 +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met     |
+| `tower`      | full                    | present  | first   |                 +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met     |
+| `monitor`    | full                    | present  | first   |                 +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met     |
+| `lane_rx`    | one of 24               | present  | first   |                 +144.3 / 0 |                +5.8 |        +1,666.0 / +15.2 |           0 | met     |
+| `bx_timer`   | full                    | present  | first   |                 +203.8 / 0 |               +10.2 |         +1,646.4 / +9.2 |           0 | met     |
+| `cfg`        | full, 150 um die        | present  | first   |                  +16.8 / 0 |               +16.8 |        +1,010.2 / +20.6 |           0 | met     |
+| `cog`        | full                    | present  | first   |                 +333.6 / 0 |               +17.8 |        +1,808.3 / +21.9 |           0 | met     |
+| `maxfind`    | full, 100 um die        | present  | first   |                 +312.1 / 0 |               +18.5 |        +1,713.6 / +23.1 |           0 | met     |
+| `pid`        | full, 120 um die        | earlier  | first   |                 +306.8 / 0 |                +2.0 |        +1,383.4 / +15.6 |           0 | met     |
+| `hcal_comb`  | full, 4 SRAMs           | earlier  | first   |                 +279.8 / 0 |                +3.5 |         +1,329.1 / +3.7 |           0 | met     |
+| `topn`       | 4 of 16 sources         | earlier  | first   |                 +321.1 / 0 |                +0.9 |         +1,263.1 / +9.3 |           0 | met     |
+| `cluster`    | 8 of 16 columns         | earlier  | first   |                 +339.0 / 0 |                +2.6 |         +1,697.9 / +9.9 |           0 | met     |
+| `spy`        | full, 4 SRAMs, 175 um   | present  | none    |                 not routed |          not routed |              not routed |  not routed | no figure yet |
+| `align`      | full, 48 register files | present  | none    |                 not routed |          not routed |              not routed |  not routed | no figure yet |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
-and the aligner's two attempts.
+the runs of the aligner and the spy on the RTL of release 1.0, and the aligner's runs on the
+present RTL.
 
 ### Known issues
 
@@ -167,8 +170,8 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
 * The aligner and the spy have not yet met their layout targets on the present RTL, whose fixes
   remove the causes of their misses in release 1.0 (`syn/pnr/README.rst`, section 3.3). The
-  partitions whose RTL the position refinement changed (cluster former, maximum finder, particle
-  ID, HCAL combiner and top-n selector) have not been laid out again. `epc_top` is not laid out
+  partitions whose RTL the position refinement changed, apart from the maximum finder (cluster
+  former, particle ID, HCAL combiner and top-n selector), have not been laid out again. `epc_top` is not laid out
   whole.
 * `make synth` times the netlist before placement and lists, without failing, every net between
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
