@@ -115,12 +115,13 @@ The findings of both readings are listed in the following table.
      - Medium
      - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
        at reduced size.
-     - ``make synth`` (392,581 cells, the top-n selector at 119,606 and the cluster former at
-       58,611 past 40,000), ``make pnr UNIT=halo_tx``, ``UNIT=out_framer``, ``UNIT=tower``,
-       ``UNIT=monitor``, ``UNIT=lane_rx``, ``UNIT=maxfind``, ``UNIT=bx_timer``, ``UNIT=pid``,
-       ``UNIT=hcal_comb``, ``UNIT=topn`` (4 of 16 sources), ``UNIT=cluster`` (8 of 16 columns) and
-       ``UNIT=cfg``, each meeting every target, ``UNIT=align``, which misses hold at its second
-       attempt, and ``UNIT=spy``, which misses setup at its second attempt (``syn/pnr/README.rst``)
+     - ``make synth`` (452,133 cells, the top-n selector at 135,133 and the cluster former at
+       87,217 past 40,000), ``make pnr UNIT=halo_tx``, ``UNIT=out_framer``, ``UNIT=tower``,
+       ``UNIT=monitor``, ``UNIT=lane_rx``, ``UNIT=maxfind``, ``UNIT=bx_timer``, ``UNIT=cog``,
+       ``UNIT=pid``, ``UNIT=hcal_comb``, ``UNIT=topn`` (4 of 16 sources), ``UNIT=cluster`` (8 of 16
+       columns) and ``UNIT=cfg``, each meeting every target, the last four on the RTL before the
+       position refinement, and ``UNIT=align`` and ``UNIT=spy``, which have no figure yet on the
+       present RTL (``syn/pnr/README.rst``)
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,
