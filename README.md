@@ -214,7 +214,7 @@ with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Si
 | `make lint` | Verilator `-Wall` and slang on the design, and Verilator on the design with the bound checkers |
 | `make test` | Builds the Verilator models and runs every unit and top-level test with pytest |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | Builds one copy of the RTL per model with every deliberate fault of `dv/mutants/mutants.tsv` selectable by plusarg, runs each fault's catching test, and runs the eqy proof of each waived fault |
+| `make mutants` | Builds one copy of the RTL per model with every deliberate fault of `dv/mutants/mutants.tsv` selectable by plusarg, runs each fault's catching test, and runs the eqy proof of each row marked equivalent |
 | `make coverage` | Runs `make test` on models built with line coverage in `build/cov`, then reports line and branch coverage per unit and the functional coverage bins. It fails on a failed test, a unit below 90 % of its lines or branches, or an unhit bin of the test plan, except for the rows of `dv/coverage/exclusions.tsv` |
 | `make formal` | Runs the SymbiYosys proofs of `dv/formal` and prints one line per proof (`doc/formal.rst`) |
 
