@@ -118,21 +118,22 @@ with the top-n selector and the cluster former at reduced size.
 4. Continuous integration run
 =============================
 
-The figures of the release's run of ``bash .ci/run`` are given in the following table. It ran
-from a fresh clone with an empty HOME on the eight-core machine, while layouts ran beside it.
+The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
+fresh clone of commit ``fdd9745`` with an empty HOME on the eight-core machine, while the aligner
+and spy layouts ran beside it. The commits after it change documents only.
 
-==============================  ======================================  ======================
-Figure                          Result                                  Measured by
-==============================  ======================================  ======================
-Run time                        CI_TIME                                 ``bash .ci/run``
-Tests passed                    CI_TESTS                                ``make coverage``
-Line coverage                   CI_LINES                                ``make coverage``
-Branch coverage                 CI_BRANCHES                             ``make coverage``
-Functional bins hit             CI_BINS                                 ``make coverage``
-Proofs passed                   CI_PROOFS                               ``make formal``
-Mutant rows                     CI_MUTANTS                              ``make mutants``
-Lint and elaboration            No finding                              ``make lint``, ``make elab``
-==============================  ======================================  ======================
+====================  =====================================  ============================
+Figure                Result                                 Measured by
+====================  =====================================  ============================
+Run time              20 min 52 s, within the 30 minutes     ``bash .ci/run``
+Tests passed          955, and no expected failure           ``make coverage``
+Line coverage         100 % of 2,312 in every unit           ``make coverage``
+Branch coverage       100 % of 894 in every unit             ``make coverage``
+Functional bins hit   72 of 72                               ``make coverage``
+Proofs passed         19 of 19 (10 proofs and 9 covers)      ``make formal``
+Mutant rows           41, 32 killed and 9 proved equivalent  ``make mutants``
+Lint and elaboration  No finding                             ``make lint``, ``make elab``
+====================  =====================================  ============================
 
 The tests run once, on the models built with line coverage, and lint, elaboration, the proofs and
 the mutants run beside them.

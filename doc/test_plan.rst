@@ -1295,8 +1295,8 @@ plain builds and tests already keep the eight cores busy. That is past the half 
 at, so CI builds only the coverage models. The first CI run in this form, from a fresh clone on
 eight idle cores, took 10 min 54 s in all, of which pytest on the coverage models took 4 min 47 s,
 well inside the estimate. The last run, from a fresh clone with an empty HOME on the eight cores
-while a layout ran on six threads beside it, took 14 min 20 s, of which pytest took 5 min 31 s
-for 729 tests and 8 expected failures.
+while two layouts ran beside it on five threads, took 20 min 52 s, of which pytest took 10 min 01 s
+for 955 tests and no expected failure.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
 there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial

@@ -86,7 +86,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,312 lines in every unit and of 894 branches in every unit that has any, after 12 excluded points and files, 72 of 72 functional bins, 955 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 41 rows, 32 killed and 9 proved equivalent by eqy, none waived | met | `make mutants` |
-| CI run time | within 30 minutes | CI_RUN_TIME from a fresh clone with an empty HOME on 8 cores, beside layout runs | met | `bash .ci/run` |
+| CI run time | within 30 minutes | 20 min 52 s from a fresh clone with an empty HOME on 8 cores, beside two layout runs | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 452,133 cells, 65,046.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | On the present RTL, `lane_rx`, `bx_timer`, `maxfind` and `cog` met every target, and `halo_tx`, `out_framer`, `tower`, `monitor` and `cfg` keep their earlier rows on unchanged RTL. `align` and `spy` are not yet laid out to a figure on the present RTL, and `cluster`, `pid`, `hcal_comb` and `topn` not on the RTL of the position refinement | partly run | `make pnr UNIT=<partition>` |
