@@ -349,4 +349,6 @@ No test is marked as an expected failure.
   ``test_hcal_lut_bcr.py``, as ``duplicates`` lists them. ``test_failover_bcr_latch.py`` repeats the
   BCR_OFFSET helper of ``test_cut_crossing_header.py`` and ``test_hcal_lut_bcr.py`` and the
   hand-driven APB access of ``test_failover.py``, and ``test_delay_after_commit.py`` and
-  ``test_remap_hunting_spare.py`` each keep a frame judge of the same shape.
+  ``test_remap_hunting_spare.py`` each keep a frame judge of the same shape. ``test_position.py``
+  repeats a few lines of the selector run set-up of ``test_selector.py``, and the cases of
+  ``dv/unit/cog/cog_tests.py`` repeat their stimulus loops, as ``duplicates`` lists them.
