@@ -19,14 +19,18 @@ from model.lanepath import BCR_EFFECT, NUM_LANES, OUT_AFTER_CHECK, PHASES, expec
 from tb.cases import seed_of
 from tb.env import BCR_PHASE, Delay, model_inputs
 from tb.serializer import Fault
-from test_lane_path import LanePath, Plan, at_cycle, delays_for, restart_skip, schedule_starts
+from test_lane_path import (RESET_SYNC, LanePath, Plan, at_cycle, delays_for, restart_skip,
+                            schedule_starts)
 
 SPARE          = 23
 TARGET_COST    = 4
 DEATH          = 16
 CLEAR_OFFSET   = 4
-HCAL_ROWS      = 3
 NEAR_COMMIT    = 6
+# On the fixed seeds every one of the 14 to 17 checked crossings after an HCAL
+# commit shows ROUTE alone and the match LUT alone. The floor keeps two in hand
+# for a crossing whose maxima meet no routed ECAL maximum.
+SHOWN_AFTER    = 12
 
 
 def used_lanes(mode: int) -> List[int]:
@@ -84,61 +88,30 @@ def hcal_tables(rng: np.random.Generator):
     return route, lut
 
 
-def hcal_reads(run: "FailoverRun", crossing: int, bank: BankConfig) -> List[Tuple[int, int, int]]:
-    """(slot, row, bit) of every match LUT read that can add ECAL energy in ``crossing``."""
-    lanes = run.ideal(crossing, bank)
-    unmatched = replace(bank, hcal_lut=[[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)])
-    words = cluster.crossing_result(lanes, unmatched).max_words
-    ecal = hcal.ecal_maxima(lanes)
-    reads = []
-    for block, word in enumerate(words):
-        address = (word >> 10) & 0x3F
-        if word & 0x3FF == 0:
-            continue
-        for slot in range(hcal.SLOTS):
-            entry = hcal.route_entry(bank, block, address, slot)
-            if entry is not None and ecal[entry].et > 0:
-                reads.append((slot, hcal.lut_row(address, ecal[entry].address),
-                              ecal[entry].address & 0x1F))
-    return reads
-
-
-def hcal_commit_tables(run: "FailoverRun", change: int) -> Dict[str, list]:
+def hcal_commit_tables(run: "HcalCommitRun", change: int) -> Dict[str, list]:
     """ROUTE and match LUT of a second HCAL bank committed at ``change``.
 
-    Every route entry names another ECAL maximum than the first bank's. The LUT
-    holds HCAL_ROWS rows, each read by a crossing from ``change`` on, because
-    every row is written under traffic with up to 11 wait states before the ARM.
-    The crossings around the commit must tell the two banks apart.
+    Every route entry names another ECAL maximum than the first bank's, and
+    every match LUT row holds other bits. The crossings around the commit must
+    tell the two banks apart, and so must many crossings after it.
     """
     plan = run.plan
     rng = np.random.default_rng((plan.seed, 2))
     assert all(entry is not None for entries in plan.route for entry in entries)
     route = [[(entry + int(rng.integers(1, hcal.ECAL_MAXIMA))) % hcal.ECAL_MAXIMA
               for entry in entries] for entries in plan.route]
+    lut = [[row ^ int(rng.integers(1, 1 << 32)) for row in rows] for rows in plan.hcal_lut]
 
     # images in the order the senders first take them
     for crossing in range(plan.pool):
         run.payloads(crossing)
 
     first = run.bank()
-    second = replace(first, route=route,
-                     hcal_lut=[[0] * hcal.LUT_ROWS for _ in range(hcal.SLOTS)])
-    used = set()
-    for crossing in range(change, checked_range(run)[1]):
-        fresh = [read for read in hcal_reads(run, crossing, second) if read[:2] not in used]
-        if not fresh:
-            continue
-        slot, row, bit = fresh[0]
-        used.add((slot, row))
-        second.hcal_lut[slot][row] = int(rng.integers(0, 1 << 32)) | 1 << bit
-        if len(used) == HCAL_ROWS:
-            break
-    assert len(used) == HCAL_ROWS, used
-
+    second = replace(first, route=route, hcal_lut=lut)
     errors = same_under_both_banks(run, first, second, change)
     assert not errors, "\n".join(errors)
-    return {"route": second.route, "hcal_lut": second.hcal_lut}
+    run.second_lut = lut
+    return {"route": route, "hcal_lut": lut}
 
 
 def same_under_both_banks(run: "FailoverRun", first: BankConfig, second: BankConfig,
@@ -147,6 +120,8 @@ def same_under_both_banks(run: "FailoverRun", first: BankConfig, second: BankCon
 
     Every crossing must change under the other bank's ROUTE and match LUT
     together, and on each side of the commit some crossing under either one alone.
+    After the commit, SHOWN_AFTER crossings must change under the first bank's
+    ROUTE alone, and as many under its match LUT alone.
     """
     errors = []
     shown = {"ROUTE": set(), "match LUT": set()}
@@ -165,6 +140,22 @@ def same_under_both_banks(run: "FailoverRun", first: BankConfig, second: BankCon
         for after, side in ((False, "before"), (True, "after")):
             if after not in sides:
                 errors.append(f"no crossing {side} the commit shows the other bank's {name}")
+
+    # the second bank's tables alone, in every checked crossing after the commit
+    span = range(change, checked_range(run)[1])
+    counts = {name: 0 for name in shown}
+    for crossing in span:
+        lanes = run.ideal(crossing, second)
+        words = cluster.crossing_result(lanes, second).max_words
+        for name, alone in (("ROUTE", replace(second, route=first.route)),
+                            ("match LUT", replace(second, hcal_lut=first.hcal_lut))):
+            if cluster.crossing_result(lanes, alone).max_words != words:
+                counts[name] += 1
+    run.dut._log.info(f"of {len(span)} crossings after the commit, {counts['ROUTE']} show "
+                      f"ROUTE alone and {counts['match LUT']} the match LUT alone")
+    for name, count in counts.items():
+        if count < SHOWN_AFTER:
+            errors.append(f"{count} crossings after the commit show the {name} alone")
     return errors
 
 
@@ -415,12 +406,15 @@ class FailoverRun(LanePath):
         self.origin = self.find_origin()
         words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         plan = self.plan
-        commits = [Commit(arm_cycle=self.model_cycle(self.arm_cycle),
-                          commit_bx=(plan.bcr_offset + self.commit_crossing) % plan.orbit)]
-        banks = {0: BankConfig(), 1: self.bank()}
-        for index, (arm, commit_bx, bank) in enumerate(self.commits):
-            commits.append(Commit(arm_cycle=self.model_cycle(arm), commit_bx=commit_bx))
-            banks[2 + index] = bank
+
+        # banks in arming order
+        first_bx = (plan.bcr_offset + self.commit_crossing) % plan.orbit
+        armed = sorted([(self.arm_cycle, first_bx, self.bank())] + self.commits,
+                       key=lambda commit: commit[0])
+        commits = [Commit(arm_cycle=self.model_cycle(arm), commit_bx=commit_bx)
+                   for arm, commit_bx, _ in armed]
+        banks = {0: BankConfig()}
+        banks.update((count, bank) for count, (_, _, bank) in enumerate(armed, start=1))
         model = ChipModel(self.setup_config(), banks, commits)
         self.result = model.run(words, valid, bcr,
                                 failover_clears=[self.model_cycle(c) for c in self.clears])
@@ -474,6 +468,51 @@ class FailoverRun(LanePath):
                 if lane == OutLane.MAXIMA and flagged:
                     degraded.append(crossing)
         return errors, degraded
+
+
+# ----------------------------------------------------------------------------
+# HCAL commit with a preloaded match LUT
+# ----------------------------------------------------------------------------
+class HcalCommitRun(FailoverRun):
+    """HCAL mode whose second match LUT is written before the BCR."""
+
+    def __init__(self, dut, plan: FailoverPlan, env=None):
+        super().__init__(dut, plan, env)
+        self.second_lut: Optional[List[List[int]]] = None
+
+    async def start(self):
+        await super().start()
+        if self.second_lut is not None:
+            await self.preload()
+
+    async def preload(self):
+        """Second match LUT into bank 0, with two commits on the timer from reset.
+
+        Under traffic every row waits up to 11 cycles for its RAM, so the 512
+        rows are written while no lookup runs. The first commit frees bank 0
+        and the second hands it back, so the commits that follow land on the
+        banks they always use.
+        """
+        env, regs = self.env, self.regs
+        await self.commit_from_reset(self.bank())
+        for slot in range(hcal.SLOTS):
+            for row in range(hcal.LUT_ROWS):
+                await env.write(hcal.lut_address(regs.HLUT_SHADOW_BASE, slot, row),
+                                self.second_lut[slot][row])
+        await self.commit_from_reset(replace(BankConfig(), hcal_lut=self.second_lut))
+        self.shadow_lut = self.second_lut
+
+    async def commit_from_reset(self, bank: BankConfig):
+        """Commit three crossings on, then wait until the old bank is free."""
+        env, regs = self.env, self.regs
+        origin = self.last_reset() + 1 + RESET_SYNC
+        commit_bx = ((env.cycle - origin) // PHASES + 3) % self.plan.orbit
+        await env.write(regs.REG_COMMIT_BX, commit_bx)
+        await env.write(regs.REG_CONTROL, 1 << regs.CONTROL_ARM_SHIFT)
+        self.commits.append((env.cycle, commit_bx, bank))
+        free = 1 << regs.STATUS_SHADOW_FREE_SHIFT
+        while await env.read(regs.REG_STATUS) & (free | 1 << regs.STATUS_ARMED_SHIFT) != free:
+            await env.cycles(PHASES)
 
 
 async def finished(run: FailoverRun):
@@ -759,7 +798,7 @@ async def spare_changed_by_commit(dut):
     """HCAL mode: a commit names another spare while a lane is latched, which latches again."""
     seed = seed_of("test_failover", "spare_changed_by_commit")
     plan = failover_plan(seed, mode=Mode.HCAL, crossings=64, spare_idle=True)
-    run = FailoverRun(dut, plan)
+    run = HcalCommitRun(dut, plan)
     other = plan.remap[22]
     change = DEATH + 24
     tables = hcal_commit_tables(run, change)

@@ -12,8 +12,8 @@ from model.frames import FrameType, Mode, OutLane
 from model.lanepath import BCR_EFFECT, CHECK_OFFSET, CONFIRM, OUT_AFTER_CHECK, PHASES
 from tb.cases import seed_of
 from tb.env import Delay
-from test_failover import (DEATH, SPARE, TARGET_COST, FailoverRun, checked_range, failover_plan,
-                           finished, hcal_commit_tables, used_lanes)
+from test_failover import (DEATH, SPARE, TARGET_COST, FailoverRun, HcalCommitRun, checked_range,
+                           failover_plan, finished, hcal_commit_tables, used_lanes)
 from test_failover_commit import (CHANGE, CROSSINGS, HCAL_UNUSED, POINTS, check_clean, expect,
                                   users)
 from test_lane_path import restart_flags, restart_skip, schedule_starts
@@ -71,11 +71,11 @@ def widen_align(run: FailoverRun, gap: int):
                            align=max(delay.align, delay.h_down + gap), phase=delay.phase)
 
 
-def hcal_run(dut, seed: int) -> FailoverRun:
+def hcal_run(dut, seed: int) -> HcalCommitRun:
     """HCAL mode with full random ROUTE and match LUT in the first bank."""
     plan = failover_plan(seed, mode=Mode.HCAL, crossings=CROSSINGS, spare_idle=True)
     assert HCAL_UNUSED not in used_lanes(Mode.HCAL)
-    return FailoverRun(dut, plan)
+    return HcalCommitRun(dut, plan)
 
 
 def check_no_degraded(run: FailoverRun):
