@@ -136,11 +136,12 @@ No test is marked as an expected failure.
   while the spare confirms its first frame, never in hunt proper, and none moves a lane that is
   already latched.
 * The HCAL commits of ``test_failover.py::spare_changed_by_commit`` and ``test_failover_more.py``
-  give the second bank a different ROUTE entry in every slot but only three match LUT rows, because
-  each row is written under traffic before the ARM. The first bank holds full random tables, and
-  the tests require every crossing within six of the commit to read differently under the other
-  bank's tables. After the commit, ROUTE alone is seen only in the few crossings that read those
-  three rows.
+  write the second bank's 512 match LUT rows into bank 0 before the BCR, between two commits from
+  reset, while no lookup reads the RAMs. Those tests therefore write no LUT row under traffic, which
+  ``test_hcal.py`` and ``test_remap_hunting_spare.py`` do. The second bank differs from the first in
+  every ROUTE entry and every LUT row, every crossing within six of the commit must read
+  differently under the two banks, and at least 12 checked crossings after it must change under
+  each table alone.
   ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its commit, and
   ``test_remap_hunting_spare.py`` writes full random tables.
 * The top-n selector is 119,606 cells in ``make synth``, about three times the 40,000 that the

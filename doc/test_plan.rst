@@ -233,8 +233,9 @@ them.
        primary healthy again and in the evaluation cycle that sets a latch, a commit in the failover
        crossing, a commit that names another spare while a lane is latched, a BCR error while a
        lane is latched, HCAL and selector mode. The HCAL commit gives the second bank a different
-       ROUTE entry in every slot and three match LUT rows, and every crossing within six of it must
-       read differently under the two banks
+       ROUTE entry in every slot and a match LUT that differs in every row, written before the BCR.
+       Every crossing within six of it must read differently under the two banks, and at least 12
+       checked crossings after it must change under each table alone
    * - ``dv/tests/test_failover_commit.py``
      - Commits that move a latched lane, against the chip model and the data as sent: SPARE moved
        away from a latched lane to a lane that carries another failed lane, SPARE moved from a
