@@ -12,14 +12,14 @@ from model import frames, showers, spy
 from model.chip import OutFrame, RESTART_FIRST, RESTART_HALO_LAST, RESTART_MAIN_LAST
 from model.config import SetupConfig
 from model.frames import FrameType, Mode, OutLane, output_type
-from model.lanepath import Timeline as ModelTimeline, build_frame
+from model.lanepath import SetupWrite, Timeline as ModelTimeline, build_frame
 from tb import spy as access
 from tb.cases import seed_of
 from tb.env import BCR_EFFECT, Delay, model_inputs
 from tb.monitor import Received
 from test_commit_traffic import ARM_LEAD, TrafficRun
 from test_registers import PHASES, started
-from test_silent_frames import orbit_at
+from test_silent_frames import timed_write
 
 # ----------------------------------------------------------------------------
 # Setup
@@ -36,6 +36,16 @@ LANDINGS      = (-2, -1, 0, 1, 2)
 SHORT_ORBIT   = 150
 FRAME_WORDS   = frames.FRAME_WORDS
 HALO_LANES    = (OutLane.HALO_LEFT, OutLane.HALO_DOWN)
+POSITIONS     = tuple(range(FRAME_WORDS))
+ROUND_LANDING = (3, -2)
+WRITE_LEAD    = 2 * PHASES
+
+# (name, new ORBIT_LEN, lowest and highest BX ID + 1 in the crossing of the write)
+ORBIT_WRITES = (
+    ("lowered above the BX ID", 150, 20, 100),
+    ("lowered below the BX ID", 97, 110, 140),
+    ("raised", ORBIT, 20, 80),
+)
 
 # The monitors drop the frame in progress when a BCR is driven, and the frames
 # in flight when the timeline moves may be cut (section 5.1), so a model frame
@@ -205,14 +215,33 @@ class PlayRun(TrafficRun):
 
     async def orbit_write(self, orbit: int, position: int) -> int:
         """ORBIT_LEN completing ``position`` cycles after a played header."""
-        env = self.env
-        completes = self.header_after(env.cycle + 2 * PHASES) + position
+        completes = self.header_after(self.env.cycle + WRITE_LEAD) + position
+        return await self.orbit_at(orbit, completes)
 
-        # the tb timeline takes the new length from the next crossing, which is right
-        # for the step in cycle w + 1 only when that step does not wrap
-        while env.timeline.locate(completes)[1] == PHASES - 1:
-            completes += FRAME_WORDS
-        return await orbit_at(self, orbit, completes)
+    def position_cycle(self, position: int, low: int, high: int, lead: int) -> int:
+        """First cycle ``position`` cycles after a played header, at least ``lead`` cycles
+        ahead, in a crossing whose BX ID is from ``low`` to ``high - 1``."""
+        timeline = self.env.timeline
+
+        def fits(cycle: int) -> bool:
+            crossing, _ = timeline.locate(cycle)
+            return ((cycle - self.first_play) % FRAME_WORDS == position
+                    and low <= timeline.bx(crossing) < high)
+
+        return self.env.next_cycle(fits, lead)
+
+    async def orbit_at(self, orbit: int, completes: int) -> int:
+        """ORBIT_LEN for the block and the senders alike.
+
+        The tb timeline takes the new length from the first step in cycle w + 2 or
+        later, so a write in phase 9 leaves the step of cycle w + 1 on the old length.
+        """
+        timeline = self.env.timeline
+        done = await timed_write(self, self.regs.REG_ORBIT_LEN, orbit,
+                                 SetupWrite(0, orbit_len=orbit), completes)
+        timeline.set_orbit(orbit, timeline.locate(done + 1)[0] + 1)
+        self.orbit = orbit
+        return done
 
     # ------------------------------------------------------------------------
     # Model
@@ -307,9 +336,52 @@ async def play_through(dut, name: str, first_landing: int, landings: Sequence[in
     bench.check(bx > 64 + 4, f"BX {bx} too low for an ORBIT_LEN below it")
     await run.orbit_write(64 + (bx - 64) // 2, position)
     await env.cycles(SPACING * PHASES)
+    await close_run(run, name, len(landings))
+
+
+async def orbit_rounds(dut, name: str, position: int):
+    """Playback through a first BCR and one BCR error, with three ORBIT_LEN writes after each
+    completing ``position`` cycles after a played header.
+
+    The two restarts put the played headers at different timer phases, so every
+    position is written at two phases.
+    """
+    bench = await started(dut, seed_of(MODULE, name))
+    run = PlayRun(bench, seed_of(MODULE, name))
+    env = run.env
+    await run.start_playing()
+
+    for index, landing in enumerate(ROUND_LANDING):
+        if index == 0:
+            await run.first_bcr(landing)
+        else:
+            await run.bcr_error(landing)
+        await env.cycles(SPACING * PHASES)
+
+        for label, orbit, low, high in ORBIT_WRITES:
+            completes = run.position_cycle(position, low, high, WRITE_LEAD)
+            crossing, phase = env.timeline.locate(completes)
+            bx = env.timeline.bx(crossing)
+            main_bx = env.timeline.bx(crossing - run.delay.align)
+            env.dut._log.info(f"ORBIT_LEN {run.orbit} to {orbit}, {label}, at played position "
+                              f"{position}, phase {phase}, BX {bx}, main BX {main_bx}")
+
+            # the timer, receivers and spy subtract the new length only once
+            bench.check(2 * orbit > max(bx, main_bx),
+                        f"ORBIT_LEN {orbit} at BX {bx}, main BX {main_bx}, is at or below half")
+
+            await run.orbit_at(orbit, completes)
+            await env.cycles(SPACING * PHASES)
+
+    await close_run(run, name, len(ROUND_LANDING) - 1)
+
+
+async def close_run(run: PlayRun, name: str, bcr_errors: int):
+    """Counters and lock, then every frame and played word against the models."""
+    bench, env, regs = run.bench, run.env, run.regs
     run.running = False
 
-    await bench.expect(regs.REG_BCR_ERRORS, len(landings), what="one error per moving BCR")
+    await bench.expect(regs.REG_BCR_ERRORS, bcr_errors, what="one error per moving BCR")
     for lane in PLAYED_LANES:
         await bench.expect(bench.map.lane(lane, regs.LANE_STATUS), 2, mask=3,
                            what=f"lane {lane} locked on the pattern")
@@ -324,7 +396,7 @@ async def play_through(dut, name: str, first_landing: int, landings: Sequence[in
     for cycle, text in env.monitor_errors()[:8]:
         bench.note(f"monitor, cycle {cycle}: {text}")
     bench.check(tally.played >= 200, f"only {tally.played} clean frames with played data")
-    bench.check(tally.flagged >= 5 * (len(landings) + 1),
+    bench.check(tally.flagged >= 5 * (bcr_errors + 1),
                 f"only {tally.flagged} flagged frames in restart windows")
     bench.finish()
 
@@ -345,6 +417,25 @@ async def first_bcr_after_header(dut):
 async def first_bcr_before_header(dut):
     """First BCR acting two cycles before a played header, ORBIT_LEN within the payload."""
     await play_through(dut, "first_bcr_before_header", -2, LANDINGS[2:] + LANDINGS[:2], 4)
+
+
+def position_name(position: int) -> str:
+    return f"orbit_at_position_{position}"
+
+
+def _position_case(position: int):
+    async def case(dut):
+        await orbit_rounds(dut, position_name(position), position)
+
+    where = {0: "on a played header", FRAME_WORDS - 1: "on the CRC word, the cycle before a header"}
+    case.__name__ = case.__qualname__ = position_name(position)
+    case.__doc__ = (f"ORBIT_LEN lowered above and below the BX ID and raised, "
+                    f"{where.get(position, f'on payload word {position}')}, at two timer phases.")
+    return cocotb.test()(case)
+
+
+for _position in POSITIONS:
+    globals()[position_name(_position)] = _position_case(_position)
 
 
 # ----------------------------------------------------------------------------
@@ -401,7 +492,7 @@ TESTS = [
     "first_bcr_on_header",
     "first_bcr_after_header",
     "first_bcr_before_header",
-]
+] + [position_name(position) for position in POSITIONS]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
