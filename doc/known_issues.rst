@@ -49,7 +49,12 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-No test is marked as an expected failure.
+``test_spy_timeline.py::test_spy_timeline[orbit_at_position_7]`` is marked as an expected failure.
+Its ORBIT_LEN write from 150 to 97 completes at BX 110 in timer phase 9, which is schedule offset 0
+at RELEASE_PHASE 9, and with ALIGN 4 the main point then reads BX 106, 10 and 93 in consecutive
+schedule crossings. The frames equal the model's and the last two are degraded, but
+``epc_out_framer_checker`` stops the simulation at the jump from 10 to 93. It checks BX order once
+four crossings have passed after the write, and that header leaves 52 cycles after it.
 
 4. Weaknesses
 =============
