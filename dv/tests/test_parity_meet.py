@@ -38,9 +38,9 @@ STATUS_LUT_BANK = 0x1F
 WORD            = 0xFFFFFFFF
 
 # Blocks whose reads fail on either side of the mode change, as (first, second,
-# gap). At a plain mode change the error of PID block pair p reaches the status
-# 16 + 2p cycles after its crossing's main release check and that of HCAL block
-# b 18 + b cycles after it, so the two would arrive together at the gap given if
+# gap). At a plain mode change irq rises 16 + 2p cycles after a crossing's main
+# release check for a PID error in block pair p, and 18 + b cycles after it for
+# an HCAL error in block b, so the two would arrive together at the gap given if
 # the crossing cut by the restart made every read. Each is swept one gap either
 # side.
 HCAL_FIRST = [(gap - 2, 0, gap) for gap in range(2, PLAIN)] + [(1, 2, 1)]
