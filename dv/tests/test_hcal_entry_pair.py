@@ -3,21 +3,23 @@
 # ============================================================================
 import random
 from dataclasses import dataclass, field
-from typing import Dict, List, Optional, Sequence, Tuple
+from typing import Dict, List, Sequence, Tuple
 
 import cocotb
 import numpy as np
 import pytest
 
 import sim
-from model import hcal
-from model.chip import OUT_MAXIMA, RESTART_FIRST, RESTART_MAIN_LAST, RESTART_HALO_LAST
+from model import hcal, showers
+from model.chip import RESTART_FIRST, RESTART_HALO_LAST, RESTART_MAIN_LAST, OutFrame
+from model.config import BankConfig
 from model.frames import FRAME_WORDS, FrameType, Mode, OutLane, output_type, parse_frame
-from model.lanepath import NUM_LANES, PHASES
+from model.lanepath import NUM_LANES, PHASES, build_frame
 from tb.cases import seed_of
 from tb.env import MAIN_TO_HEADER
+from tb.monitor import Received
 from test_failover import failover_plan
-from test_hcal_repeated_bx import RepeatRun, combined, match_tables
+from test_hcal_repeated_bx import RepeatRun, combined, ecal_words, match_tables
 from test_lane_path import delays_for
 
 MODULE         = "test_hcal_entry_pair"
@@ -42,9 +44,9 @@ KINDS = {
     "back":   2,
 }
 
-# Combiner timing of the microarchitecture, counted from the main release check. The
-# entry of a crossing is filled with word 8 of the main stream and is seen from the cycle
-# after, and block b is looked up at offset LOOKUP_FIRST + b.
+# Combiner timing from the main release check. A crossing's entry is filled with word 8
+# of the main stream and is seen from the cycle after, and block b is looked up at
+# offset LOOKUP_FIRST + b.
 ENTRY_SEEN     = 11
 LOOKUP_FIRST   = 13
 LOOKUP_LAST    = 20
@@ -54,7 +56,7 @@ LOOKUP_LAST    = 20
 # Plan
 # ----------------------------------------------------------------------------
 def entry_plan(seed: int, release_phase: int, ecal_latency: int):
-    """HCAL lanes a crossing or two late, the ECAL maxima lanes at ``ecal_latency`` cycles.
+    """Other lanes about a crossing late, the ECAL maxima lanes at ``ecal_latency`` cycles.
 
     The read delays are the smallest the latest lane allows, so a restart meets the
     latest frames close to their check.
@@ -333,6 +335,14 @@ async def entry_pairs(dut, release_phase: int, latency_name: str):
     dut._log.info(f"HCAL crossings on the entries that another entry would change, by restart "
                   f"kind: {by_kind}, and {unlit} crossings without HCAL energy on them")
     assert not problems, f"{len(problems)} problems:\n" + "\n".join(problems[:24])
+    assert tally.clean >= 40, f"only {tally.clean} clean frames"
+
+    # At RELEASE_PHASE 9 the first main check after a restart comes nine cycles after it,
+    # so no main stream is cut and no crossing with HCAL energy can be placed.
+    if release_phase == PHASES - 1:
+        lit = [placed.check for placed in found if placed.hcal_energy]
+        assert not lit, f"crossings placed at RELEASE_PHASE 9, main checks {lit}"
+        return
     repeat = by_kind["repeat"]
     assert repeat["same"] + repeat["other"], "no restart onto the BX ID just sent placed an " \
         "HCAL crossing on another crossing's entry with its BX ID"
@@ -340,7 +350,6 @@ async def entry_pairs(dut, release_phase: int, latency_name: str):
         assert by_kind[name]["neither"], f"no {name} restart placed an HCAL crossing on " \
             "two entries of other BX IDs"
     assert by_kind["keep"]["both"], "no HCAL crossing met two held entries with ECAL energy"
-    assert tally.clean >= 40, f"only {tally.clean} clean frames"
 
 
 # ----------------------------------------------------------------------------
@@ -363,6 +372,108 @@ def _case(release_phase: int, latency_name: str):
 for _phase in range(PHASES):
     for _name in ECAL_LATENCIES:
         globals()[case_name(_phase, _name)] = _case(_phase, _name)
+
+
+# ----------------------------------------------------------------------------
+# Probes of the placement finder and the judge
+# ----------------------------------------------------------------------------
+@dataclass
+class ProbeRelease:
+    check_cycle: int
+    bx: int
+    lanes: List[List[int]]
+    bank: BankConfig
+
+
+def probe_releases(checks: Sequence[int], bx_ids: Sequence[int]) -> List[ProbeRelease]:
+    """HCAL releases with showers and new ECAL maxima, at the given checks and BX IDs."""
+    rng = np.random.default_rng(seed_of(MODULE, "probes"))
+    route, lut = match_tables(rng)
+    bank = BankConfig(chip_mode=Mode.HCAL, route=route, hcal_lut=lut,
+                      lane_enable=sum(1 << lane for lane in range(22)))
+    releases = []
+    for check, bx in zip(checks, bx_ids):
+        lanes = showers.crossing_payloads(showers.shower_image(rng, showers=8, max_energy=350))
+        for lane in ECAL_LANES:
+            lanes[lane] = ecal_words(rng)
+        releases.append(ProbeRelease(check, bx, lanes, bank))
+    return releases
+
+
+def test_no_placement_in_steady_running():
+    assert placements(probe_releases(range(0, 80, 10), range(100, 108))) == []
+
+
+def test_placement_after_repeat():
+    checks = [0, 10, 20, 23, 33, 43, 53]
+    found = placements(probe_releases(checks, [100, 101, 102, 102, 103, 104, 105]))
+    assert [placed.check for placed in found] == [20]
+    assert "other" in found[0].kinds and found[0].shows
+
+
+def test_placement_after_kept_bx():
+    checks = [0, 10, 20, 23, 33, 43, 53]
+    found = placements(probe_releases(checks, [100, 101, 102, 103, 104, 105, 106]))
+    assert [placed.check for placed in found] == [20]
+    assert found[0].kinds == {"neither"} and found[0].both_energy and found[0].shows
+
+
+def test_placement_on_two_entries_of_one_bx():
+    checks = [0, 10, 20, 30, 40, 50]
+    found = placements(probe_releases(checks, [100, 101, 101, 102, 103, 104]))
+    assert [placed.check for placed in found] == [20]
+    assert found[0].kinds == {"same"}
+
+
+def probe_lanes(header: int, degraded: int = 0, payload_change: int = 0):
+    """One maxima frame of epoch 1, as the model and as the pins give it."""
+    bank = BankConfig(chip_mode=Mode.HCAL)
+    payload = [0x1234 + word for word in range(8)]
+    words = build_frame(77, bank.out_lane_id[0], FrameType.MAXIMA, payload, 0, 1)
+    model = OutFrame(lane=0, header_cycle=header, words=words, bx=77,
+                     frame_type=FrameType.MAXIMA, degraded=False, epoch=1)
+    payload[2] ^= payload_change
+    seen = build_frame(77, bank.out_lane_id[0], FrameType.MAXIMA, payload, degraded, 1)
+    received = Received(header, parse_frame(seen).frame, True, seen)
+    return model, received, {1: bank}
+
+
+def probe_judge(model, received, banks, pulses=(), pins=None):
+    expected = [{model.header_cycle: model}] if model else [{}]
+    seen = [[received]] if received else [[]]
+    return judge(expected, seen, list(pulses), banks, 0, 1000,
+                 lambda lane, cycle: pins or ([0] * FRAME_WORDS, [0] * FRAME_WORDS))
+
+
+def test_judge_passes_equal_frame():
+    model, received, banks = probe_lanes(500)
+    tally = probe_judge(model, received, banks)
+    assert tally.problems == [] and tally.clean == 1
+
+
+def test_judge_catches_changed_missing_and_extra_frames():
+    model, received, banks = probe_lanes(500, payload_change=1)
+    assert len(probe_judge(model, received, banks).problems) == 1
+    assert len(probe_judge(model, None, banks).problems) == 1
+    assert len(probe_judge(None, received, banks).problems) == 1
+
+
+def test_judge_window_needs_the_flag():
+    model, received, banks = probe_lanes(500)
+    assert len(probe_judge(None, received, banks, pulses=[480]).problems) == 1
+    _, flagged, _ = probe_lanes(500, degraded=1, payload_change=1)
+    tally = probe_judge(None, flagged, banks, pulses=[480])
+    assert tally.problems == [] and tally.flagged == 1
+
+
+def test_judge_reads_frames_beside_a_pulse_at_the_pins():
+    model, _, banks = probe_lanes(500)
+    _, changed, _ = probe_lanes(500, payload_change=1)
+    whole = (changed.words, [1] * FRAME_WORDS)
+    assert len(probe_judge(model, None, banks, pulses=[502], pins=whole).problems) == 1
+    assert probe_judge(model, None, banks, pulses=[502]).cut == 1
+    equal = (model.words, [1] * FRAME_WORDS)
+    assert probe_judge(model, None, banks, pulses=[502], pins=equal).checked == 1
 
 
 # ----------------------------------------------------------------------------
