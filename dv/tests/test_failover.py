@@ -8,7 +8,6 @@ from typing import Dict, List, Optional, Tuple
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import RisingEdge
 
 import sim
 from model import cluster, frames, hcal, selector, showers
@@ -18,6 +17,7 @@ from model.frames import Frame, FrameType, Mode, OutLane
 from model.lanepath import BCR_EFFECT, NUM_LANES, OUT_AFTER_CHECK, PHASES, expected_types
 from tb.cases import seed_of
 from tb.env import BCR_PHASE, Delay, model_inputs
+from tb.pin_apb import PinTransfer
 from tb.serializer import Fault
 from test_lane_path import LanePath, Plan, at_cycle, delays_for, restart_skip, schedule_starts
 
@@ -341,29 +341,11 @@ class FailoverRun(LanePath):
 
     async def failover_clear_at(self, cycle: int):
         """FAILOVER_CLEAR driven by hand so that its second access cycle is ``cycle``."""
-        dut, regs = self.dut, self.regs
-        seen = []
-
-        def watch(now: int):
-            if (seen == [] and int(dut.apb_psel.value) and int(dut.apb_penable.value)
-                    and int(dut.apb_pready.value) and int(dut.apb_pwrite.value)):
-                seen.append(now)
-
-        self.env.add_sampler(watch)
+        regs = self.regs
+        clear = PinTransfer(self.env, regs.REG_CONTROL, 1 << regs.CONTROL_FAILOVER_CLEAR_SHIFT)
         await at_cycle(self.env, cycle - 3)
-        await RisingEdge(dut.clk)
-        dut.apb_psel.value = 1
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 1
-        dut.apb_paddr.value = regs.REG_CONTROL
-        dut.apb_pwdata.value = 1 << regs.CONTROL_FAILOVER_CLEAR_SHIFT
-        dut.apb_pstrb.value = 0xF
-        await RisingEdge(dut.clk)
-        dut.apb_penable.value = 1
-        await RisingEdge(dut.clk)
-        await RisingEdge(dut.clk)
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
+        await clear.drive()
+        seen = [done for done, _, _ in clear.completions]
         assert seen == [cycle], f"FAILOVER_CLEAR completed in cycle {seen}, not {cycle}"
         self.clears.append(cycle)
 
