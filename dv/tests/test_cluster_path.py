@@ -296,15 +296,15 @@ async def execute(dut, plan: Plan) -> Outcome:
 # Checks
 # ----------------------------------------------------------------------------
 def expected_results(plan: Plan, outcome: Outcome):
-    """Model result and bank of every crossing."""
+    """(epoch, bank, model result, degraded) of every crossing."""
     results = []
     for _, lanes, epoch, bank in outcome.crossings(plan):
-        mode = bank.chip_mode
-        results.append((epoch, bank, cluster.crossing_result(released(lanes, bank, mode), bank)))
+        result = cluster.crossing_result(released(lanes, bank, bank.chip_mode), bank)
+        results.append((epoch, bank, result, result.parity_error))
     return results
 
 
-def check_frames(plan: Plan, outcome: Outcome, results) -> None:
+def check_frames(outcome: Outcome, results) -> None:
     """Maxima and candidate lanes of every crossing, at their fixed header cycle."""
     env = outcome.env
     for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
@@ -314,12 +314,11 @@ def check_frames(plan: Plan, outcome: Outcome, results) -> None:
                 outcome.report(f"cycle {cycle}: {text}")
         received = {item.cycle: item for item in env.monitors[lane].frames}
 
-        for crossing, (epoch, bank, result) in enumerate(results):
-            ecal = bank.chip_mode == Mode.ECAL
+        for crossing, (epoch, bank, result, degraded) in enumerate(results):
             if lane == OutLane.MAXIMA:
-                want = (int(FrameType.MAXIMA), int(result.parity_error), result.max_words)
-            elif ecal:
-                want = (int(FrameType.UNERASED), int(result.parity_error), result.unerased_words)
+                want = (int(FrameType.MAXIMA), int(degraded), result.max_words)
+            elif bank.chip_mode == Mode.ECAL:
+                want = (int(FrameType.UNERASED), int(degraded), result.unerased_words)
             else:
                 want = (int(FrameType.IDLE), 0, [0] * 8)
             want = (env.timeline.bx(crossing), bank.out_lane_id[lane], epoch) + want
@@ -351,7 +350,7 @@ def finish(outcome: Outcome) -> None:
 async def run_and_check(dut, plan: Plan):
     outcome = await execute(dut, plan)
     results = expected_results(plan, outcome)
-    check_frames(plan, outcome, results)
+    check_frames(outcome, results)
     finish(outcome)
     dut._log.info("%d crossings checked, commits at crossings %s", len(plan.lanes),
                   outcome.commits)
@@ -381,7 +380,7 @@ def tied_blocks(lanes, bank: BankConfig) -> int:
 def count_fields(results, epochs):
     """(maxima with ET, erased maxima, photon flags, electron flags) over some epochs."""
     totals = [0, 0, 0, 0]
-    for epoch, _, result in results:
+    for epoch, _, result, _ in results:
         if epoch not in epochs:
             continue
         for kept, found in zip(result.max_words, result.unerased_words):
@@ -434,7 +433,7 @@ async def equal_maxima_and_saturation(dut):
     # the stimulus must hold blocks whose highest ET is reached at several addresses
     for epoch in (1, 2):
         ties = sum(tied_blocks(plan.lanes[crossing], bank)
-                   for crossing, (crossing_epoch, bank, _) in enumerate(results)
+                   for crossing, (crossing_epoch, bank, _, _) in enumerate(results)
                    if crossing_epoch == epoch)
         assert ties, f"epoch {epoch}: no block with equal maxima"
 
@@ -525,7 +524,7 @@ async def magnet_polarity(dut):
     # the stimulus must tell the two sides apart in every epoch
     for epoch in range(1, len(banks) + 1):
         differ = 0
-        for crossing, (crossing_epoch, bank, result) in enumerate(results):
+        for crossing, (crossing_epoch, bank, result, _) in enumerate(results):
             if crossing_epoch != epoch:
                 continue
             flipped = replace(bank, polarity=1 - bank.polarity)
@@ -580,10 +579,11 @@ async def parity_error_in_active_bank(dut):
     env = outcome.env
 
     # only the chosen crossing reads a bad entry
-    degraded = [crossing for crossing, (_, _, result) in enumerate(results) if result.parity_error]
+    degraded = [crossing for crossing, (_, _, result, _) in enumerate(results)
+                if result.parity_error]
     assert degraded == [hit] and results[hit][2].parity_addresses == [bad_entry], \
         f"stimulus reads bad entries in crossings {degraded}"
-    check_frames(plan, outcome, results)
+    check_frames(outcome, results)
 
     status = await env.read(REG_PARITY_STATUS)
     want = PARITY_VALID | 0 << 1 | (results[hit][0] & 1) << 4 | bad_entry << 8
@@ -631,7 +631,7 @@ async def no_dead_time(dut):
     plan = Plan(Mode.ECAL, banks, lanes, commit_gap=count // 2)
     _, results = await run_and_check(dut, plan)
 
-    checked = [crossing for crossing, (epoch, _, _) in enumerate(results) if epoch]
+    checked = [crossing for crossing, (epoch, _, _, _) in enumerate(results) if epoch]
     assert len(checked) >= count, f"only {len(checked)} crossings under a programmed bank"
 
 

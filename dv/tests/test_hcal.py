@@ -11,14 +11,14 @@ import pytest
 import sim
 from model import cluster, frames, hcal, showers
 from model.config import BankConfig
-from model.frames import FrameType, Mode, OutLane
+from model.frames import Mode
 from tb.cases import hcal_case_tables, hcal_directed, seed_of
 from tb.env import Env
 from tb.serializer import Fault
 from test_cluster_path import (CTRL_ARM, IRQ_PARITY, PARITY_VALID, REG_COMMIT_BX, REG_CONTROL,
                                REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS, RESET_BANK_WORDS,
                                SHADOW, STAT_ARMED, STAT_PARITY_INJ, STAT_SHADOW_FREE, Outcome,
-                               Plan, bank_for, commit_banks, describe, finish, irq_record,
+                               Plan, bank_for, check_frames, commit_banks, finish, irq_record,
                                outcome_at_end, plan_env, program, used_lanes, wait_shadow_free,
                                with_masks)
 
@@ -137,35 +137,6 @@ def expected_results(plan: HcalPlan, outcome: Outcome):
             at == crossing and lane in enabled for lane, at in plan.sender_degraded)
         results.append((epoch, bank, result, flagged or result.parity_error))
     return results
-
-
-def check_frames(outcome: Outcome, results) -> None:
-    """Maxima and candidate lanes of every crossing against the model."""
-    env = outcome.env
-    for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
-        for cycle, text in env.monitors[lane].errors:
-            if cycle >= outcome.bcr_cycle:
-                outcome.report(f"cycle {cycle}: {text}")
-        received = {item.cycle: item for item in env.monitors[lane].frames}
-        for crossing, (epoch, bank, result, degraded) in enumerate(results):
-            if lane == OutLane.MAXIMA:
-                want = (int(FrameType.MAXIMA), int(degraded), result.max_words)
-            elif bank.chip_mode == Mode.ECAL:
-                want = (int(FrameType.UNERASED), int(degraded), result.unerased_words)
-            else:
-                want = (int(FrameType.IDLE), 0, [0] * 8)
-            want = (env.timeline.bx(crossing), bank.out_lane_id[lane], epoch) + want
-            item = received.get(env.header_cycle(lane, crossing))
-            if item is None:
-                outcome.report(f"{lane.name} crossing {crossing}: no frame")
-                continue
-            frame = item.frame
-            seen = (frame.bx, frame.lane_id, frame.epoch, frame.ftype, frame.degraded,
-                    frame.payload)
-            if seen != want:
-                outcome.report(f"{lane.name} crossing {crossing} (bx, lane id, epoch, type, "
-                               f"degraded, payload): seen {describe(seen)}, "
-                               f"expected {describe(want)}")
 
 
 async def run_and_check(dut, plan: HcalPlan, during=None):

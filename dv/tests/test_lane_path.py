@@ -19,6 +19,7 @@ from model.lanepath import (BCR_EFFECT, CHECK_OFFSET, NUM_LANES, PHASES, RX_VALI
                             consumed_lanes, counter_value, expected_types, latency_register)
 from tb.cases import seed_of, seeds_of
 from tb.env import BCR_PHASE, Delay, Env, at_cycle, model_inputs
+from tb.reset import pulse_reset
 from tb.serializer import Fault
 
 ECAL_LANES = [lane for lane, kind in enumerate(expected_types(Mode.ECAL)) if kind is not None]
@@ -921,27 +922,13 @@ async def reset_under_traffic(dut):
     run = await clean_run(dut, plan)
     env, regs = run.env, run.regs
     await run.crossings(20)
-    await RisingEdge(dut.clk)
 
     def pins():
         return (dut.out_valid.value.to_unsigned(), dut.out_data.value.to_unsigned(),
                 int(dut.irq.value), int(dut.apb_pready.value))
 
     # reset in the middle of the frames, with an access held against it
-    dut.rst_n.value = 0
-    dut.apb_psel.value = 1
-    dut.apb_penable.value = 1
-    for monitor in env.monitors:
-        monitor.reset()
-    quiet = []
-    for _ in range(6):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        quiet.append(pins())
-    await RisingEdge(dut.clk)
-    dut.apb_psel.value = 0
-    dut.apb_penable.value = 0
-    dut.rst_n.value = 1
+    quiet = await pulse_reset(env, 6, pins, hold_access=True)
 
     # rst_n is sampled high at the next edge and the block leaves reset two edges later,
     # so the setup phase goes out in the second cycle from here

@@ -7,7 +7,6 @@ from typing import Callable, List, Optional, Sequence
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ReadOnly, RisingEdge
 
 import sim
 from model import frames, selector
@@ -19,6 +18,7 @@ from model.selector import ELECTRON, HADRON, PHOTON, Slot
 from tb.cases import seed_of, seeds_of
 from tb.commits import commit_in_turn
 from tb.env import model_inputs
+from tb.reset import pulse_reset
 from tb.serializer import Fault
 from test_lane_path import LanePath, Plan, random_plan
 
@@ -444,18 +444,11 @@ async def reset_under_traffic(dut):
     env = run.env
     assert run.pins[env.cycle - 1][5], "no output frame in flight"
 
+    def outputs():
+        return dut.out_valid.value.to_unsigned(), dut.out_data.value.to_unsigned()
+
     # rst_n low for four cycles in the middle of the frames, then two cycles of synchronization
-    await RisingEdge(dut.clk)
-    dut.rst_n.value = 0
-    for monitor in env.monitors:
-        monitor.reset()
-    quiet = []
-    for cycle in range(7):
-        await RisingEdge(dut.clk)
-        if cycle == 4:
-            dut.rst_n.value = 1
-        await ReadOnly()
-        quiet.append((dut.out_valid.value.to_unsigned(), dut.out_data.value.to_unsigned()))
+    quiet = await pulse_reset(env, 4, outputs, after=3)
     assert all(sample == (0, 0) for sample in quiet), quiet
 
     after = SelectorPath(dut, random_plan(seeds[1], crossings=40),
