@@ -337,6 +337,16 @@ def check_frames(outcome: Outcome, results) -> None:
                                f"expected {describe(want)}")
 
 
+async def check_parity_clear(outcome: Outcome) -> None:
+    """irq high after a parity error, then PARITY_STATUS cleared by writing 1 to VALID."""
+    env = outcome.env
+    if not int(env.dut.irq.value):
+        outcome.report("irq low after the parity error")
+    await env.write(REG_PARITY_STATUS, PARITY_VALID)
+    if await env.read(REG_PARITY_STATUS):
+        outcome.report("PARITY_STATUS not cleared by writing 1 to VALID")
+
+
 def describe(fields) -> str:
     *head, payload = fields
     return f"{tuple(head)} [{' '.join(f'{word:05x}' for word in payload)}]"
@@ -597,13 +607,7 @@ async def parity_error_in_active_bank(dut):
     early = [cycle for cycle, value in outcome.irq_samples.items() if value and cycle < release]
     if early:
         outcome.report(f"irq high in cycle {early[0]}, before crossing {hit} was released")
-    if not int(dut.irq.value):
-        outcome.report("irq low after the parity error")
-
-    # clearing VALID clears the register
-    await env.write(REG_PARITY_STATUS, PARITY_VALID)
-    if await env.read(REG_PARITY_STATUS):
-        outcome.report("PARITY_STATUS not cleared by writing 1 to VALID")
+    await check_parity_clear(outcome)
     finish(outcome)
 
 

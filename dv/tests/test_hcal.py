@@ -18,9 +18,9 @@ from tb.serializer import Fault
 from test_cluster_path import (CTRL_ARM, IRQ_PARITY, PARITY_VALID, REG_COMMIT_BX, REG_CONTROL,
                                REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS, RESET_BANK_WORDS,
                                SHADOW, STAT_ARMED, STAT_PARITY_INJ, STAT_SHADOW_FREE, Outcome,
-                               Plan, bank_for, check_frames, commit_banks, finish, irq_record,
-                               outcome_at_end, plan_env, program, used_lanes, wait_shadow_free,
-                               with_masks)
+                               Plan, bank_for, check_frames, check_parity_clear, commit_banks,
+                               finish, irq_record, outcome_at_end, plan_env, program, used_lanes,
+                               wait_shadow_free, with_masks)
 
 BK_ROUTE0      = 0x100
 HLUT_SHADOW    = 0x4000
@@ -285,7 +285,6 @@ async def parity_error_in_active_bank(dut):
     hit = 18
     case = directed_cases()[0][2]
     outcome, results = await parity_run(dut, rng, case, (2, 1), hit)
-    env = outcome.env
 
     reads = [crossing for crossing, (_, _, result, _) in enumerate(results) if result.parity_error]
     assert reads == [hit], f"stimulus reads the bad row in crossings {reads}"
@@ -296,11 +295,7 @@ async def parity_error_in_active_bank(dut):
     error = hcal.first_parity_error(results[hit][2].combined)
     assert error.slot == 1
     await check_parity_report(outcome, error, results[hit][0])
-    if not int(dut.irq.value):
-        outcome.report("irq low after the parity error")
-    await env.write(REG_PARITY_STATUS, PARITY_VALID)
-    if await env.read(REG_PARITY_STATUS):
-        outcome.report("PARITY_STATUS not cleared by writing 1 to VALID")
+    await check_parity_clear(outcome)
     finish(outcome)
 
 
