@@ -11,16 +11,16 @@ import pytest
 import sim
 from model import cluster, frames, hcal, showers
 from model.config import BankConfig
-from model.frames import FrameType, Mode, OutLane
+from model.frames import Mode
 from tb.cases import hcal_case_tables, hcal_directed, seed_of
 from tb.env import Env
 from tb.serializer import Fault
 from test_cluster_path import (CTRL_ARM, IRQ_PARITY, PARITY_VALID, REG_COMMIT_BX, REG_CONTROL,
                                REG_IRQ_STATUS, REG_PARITY_STATUS, REG_STATUS, RESET_BANK_WORDS,
                                SHADOW, STAT_ARMED, STAT_PARITY_INJ, STAT_SHADOW_FREE, Outcome,
-                               Plan, bank_for, commit_banks, describe, finish, irq_record,
-                               outcome_at_end, plan_env, program, used_lanes, wait_shadow_free,
-                               with_masks)
+                               Plan, bank_for, check_frames, check_parity_clear, commit_banks,
+                               finish, irq_record, outcome_at_end, plan_env, program, used_lanes,
+                               wait_shadow_free, with_masks)
 
 BK_ROUTE0      = 0x100
 HLUT_SHADOW    = 0x4000
@@ -137,35 +137,6 @@ def expected_results(plan: HcalPlan, outcome: Outcome):
             at == crossing and lane in enabled for lane, at in plan.sender_degraded)
         results.append((epoch, bank, result, flagged or result.parity_error))
     return results
-
-
-def check_frames(outcome: Outcome, results) -> None:
-    """Maxima and candidate lanes of every crossing against the model."""
-    env = outcome.env
-    for lane in (OutLane.MAXIMA, OutLane.CANDIDATES):
-        for cycle, text in env.monitors[lane].errors:
-            if cycle >= outcome.bcr_cycle:
-                outcome.report(f"cycle {cycle}: {text}")
-        received = {item.cycle: item for item in env.monitors[lane].frames}
-        for crossing, (epoch, bank, result, degraded) in enumerate(results):
-            if lane == OutLane.MAXIMA:
-                want = (int(FrameType.MAXIMA), int(degraded), result.max_words)
-            elif bank.chip_mode == Mode.ECAL:
-                want = (int(FrameType.UNERASED), int(degraded), result.unerased_words)
-            else:
-                want = (int(FrameType.IDLE), 0, [0] * 8)
-            want = (env.timeline.bx(crossing), bank.out_lane_id[lane], epoch) + want
-            item = received.get(env.header_cycle(lane, crossing))
-            if item is None:
-                outcome.report(f"{lane.name} crossing {crossing}: no frame")
-                continue
-            frame = item.frame
-            seen = (frame.bx, frame.lane_id, frame.epoch, frame.ftype, frame.degraded,
-                    frame.payload)
-            if seen != want:
-                outcome.report(f"{lane.name} crossing {crossing} (bx, lane id, epoch, type, "
-                               f"degraded, payload): seen {describe(seen)}, "
-                               f"expected {describe(want)}")
 
 
 async def run_and_check(dut, plan: HcalPlan, during=None):
@@ -314,7 +285,6 @@ async def parity_error_in_active_bank(dut):
     hit = 18
     case = directed_cases()[0][2]
     outcome, results = await parity_run(dut, rng, case, (2, 1), hit)
-    env = outcome.env
 
     reads = [crossing for crossing, (_, _, result, _) in enumerate(results) if result.parity_error]
     assert reads == [hit], f"stimulus reads the bad row in crossings {reads}"
@@ -325,11 +295,7 @@ async def parity_error_in_active_bank(dut):
     error = hcal.first_parity_error(results[hit][2].combined)
     assert error.slot == 1
     await check_parity_report(outcome, error, results[hit][0])
-    if not int(dut.irq.value):
-        outcome.report("irq low after the parity error")
-    await env.write(REG_PARITY_STATUS, PARITY_VALID)
-    if await env.read(REG_PARITY_STATUS):
-        outcome.report("PARITY_STATUS not cleared by writing 1 to VALID")
+    await check_parity_clear(outcome)
     finish(outcome)
 
 
