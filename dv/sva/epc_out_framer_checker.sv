@@ -29,7 +29,7 @@ module epc_out_framer_checker (
   localparam int LANES = 4;
   localparam int FRAME_WORDS = 10;
   localparam int START_TO_HEADER = 2;
-  localparam int SETTLE = 4 * FRAME_WORDS;
+  localparam int SETTLE = 7 * FRAME_WORDS;
   localparam logic [6:0] MARKER = 7'h59;
   localparam logic [1:0] MODE_SEL = 2'd2;
 
@@ -52,14 +52,16 @@ module epc_out_framer_checker (
   // --------------------------------------------------------------------------
   // A BCR, a new delay, release phase or orbit length moves the timeline, and
   // frames already in flight still leave on the old one. Spacing and BX order
-  // are checked once the BX counter is synced and four crossings have passed
-  // without such an event. A BCR moves the timeline three cycles after the
-  // pin, so it counts as an event two cycles after the pin.
+  // are checked once the BX counter is synced and seven crossings have passed
+  // without such an event. A shorter orbit reaches the main point at its next
+  // load, and that header can leave about six crossings after the write,
+  // behind the release wait and the result latency. A BCR moves the timeline
+  // three cycles after the pin, so it counts as an event two cycles after it.
   logic [330:0] timeline_q;
-  logic [ 5:0] settle_q;
+  logic [ 6:0] settle_q;
   logic [ 1:0] bcr_pipe_q;
   wire         timeline_event = bcr_pipe_q[1] || timeline_i != timeline_q || !synced_i;
-  wire         steady = settle_q == 6'(SETTLE);
+  wire         steady = settle_q == 7'(SETTLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,7 +72,7 @@ module epc_out_framer_checker (
       timeline_q <= timeline_i;
       bcr_pipe_q <= {bcr_pipe_q[0], bcr_i};
       if (timeline_event) settle_q <= '0;
-      else if (!steady) settle_q <= settle_q + 6'd1;
+      else if (!steady) settle_q <= settle_q + 7'd1;
     end
   end
 

@@ -496,19 +496,7 @@ TESTS = [
     "first_bcr_before_header",
 ] + [position_name(position) for position in POSITIONS]
 
-EXPECTED_FAILURES = {
-    position_name(7): "epc_out_framer_checker checks BX order four crossings after an ORBIT_LEN "
-                      "write, before the degraded frames of a write below the BX ID at schedule "
-                      "offset 0 have left",
-}
 
-
-def case_param(name: str):
-    if name not in EXPECTED_FAILURES:
-        return name
-    return pytest.param(name, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[name], strict=True))
-
-
-@pytest.mark.parametrize("testcase", [case_param(name) for name in TESTS])
+@pytest.mark.parametrize("testcase", TESTS)
 def test_spy_timeline(testcase):
     sim.run(sim.TOP, __file__, testcase=testcase)
