@@ -49,12 +49,7 @@ expected failure names its line here.
 3. Known test failures
 ======================
 
-``test_spy_timeline.py::test_spy_timeline[orbit_at_position_7]`` is marked as an expected failure.
-Its ORBIT_LEN write from 150 to 97 completes at BX 110 in timer phase 9, which is schedule offset 0
-at RELEASE_PHASE 9, and with ALIGN 4 the main point then reads BX 106, 10 and 93 in consecutive
-schedule crossings. The frames equal the model's and the last two are degraded, but
-``epc_out_framer_checker`` stops the simulation at the jump from 10 to 93. It checks BX order once
-four crossings have passed after the write, and that header leaves 52 cycles after it.
+No test is marked as an expected failure.
 
 4. Weaknesses
 =============
@@ -184,9 +179,15 @@ four crossings have passed after the write, and that header leaves 52 cycles aft
   arrives, so the crossing is lost there rather than taken as clean.
 * The HCAL combiner holds the ECAL maxima of two crossings and takes the entry whose BX ID equals
   that of the HCAL block pair, or the other entry when neither does. Only a BCR that moves the
-  timeline can give both entries the same BX ID, or neither the right one. Those crossings should
-  fall inside the flagged restart window, but no test places an HCAL crossing on such a pair of
-  entries.
+  timeline can give both entries the same BX ID, or neither the right one.
+  ``test_hcal_entry_pair.py`` places HCAL crossings on such entries after BCRs that repeat the BX
+  ID just sent, keep it running, jump it ahead by seven or take it back by two, in every timer
+  phase, at release phases 0 to 9, with the ECAL maxima lanes 2, 15 and 28 cycles late. Every
+  crossing so placed that has HCAL energy is one whose main stream the restart cut, and its maxima
+  header leaves inside the flagged window. Two entries with one BX ID never both hold ECAL energy,
+  because the second read of a BX ID finds its slot invalid (sections 6.2 and 6.3). The placed
+  crossings are found from the combiner timing of the Microarchitecture, not from signals inside
+  the combiner, and each case runs on one seed.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
 * The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an
@@ -194,9 +195,15 @@ four crossings have passed after the write, and that header leaves 52 cycles aft
   header is checked at every strobe.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
-* A PID and an HCAL parity error never reach the status in the same cycle at a plain mode change
-  (``test_silent_frames.py::parity_at_mode_change``, one cycle apart one way and six the other).
-  Only a BCR restart could make them meet, and no test tries it.
+* A PID and an HCAL parity error reach the status in the same cycle only when a BCR restart starts
+  an ECAL crossing nine cycles after the main release check of an HCAL crossing, with the HCAL
+  error in block 7 and the PID error in block pair 0 (``test_parity_meet.py``). At a plain mode
+  change they stay one cycle apart one way and six the other
+  (``test_silent_frames.py::parity_at_mode_change``). The specification does not give the cycle in
+  which a parity error reaches the status, so the test measures it at the ``irq`` pin.
+* A crossing cut by a restart one to eight cycles after its main release check reports none of its
+  parity errors. Section 5.1 allows it, because the crossing is flagged, but a bad LUT entry read
+  only by that crossing is not reported until another crossing reads it.
 * The chain tests run every tower joined (ADJ at its reset value). The commits along the chain
   (``test_chain_more.py::commits_along_chain``) change CLUSTER_3X3, FRACTION, ERASE, SEL_SLOT and
   SOURCE_KIND only, so a commit that changes the PID LUT, ADJ, REMAP, LANE_ENABLE, ROUTE or the
@@ -233,7 +240,9 @@ four crossings have passed after the write, and that header leaves 52 cycles aft
   writing the live counts through the simulator, and ``make formal`` proves that the counts
   saturate and hold at a count width of 8 (``monitor_saturation``).
 * Headers without the marker are played only from unwritten rows (``test_spy_unmarked.py``).
-  ``test_spy_timeline.py`` writes ORBIT_LEN only at three positions within a played frame.
+  ``test_spy_timeline.py`` writes ORBIT_LEN at every position of a played frame, lowered above and
+  below the BX ID and raised, each position at two timer phases, so 20 of the 100 pairs of frame
+  position and timer phase are run.
 * The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
 * A MON_CTRL write with SNAPSHOT and CLEAR both set that completes 14 cycles after the main
   release check of a crossing acts in the add cycle of that crossing, which is then left out of the
@@ -349,15 +358,12 @@ four crossings have passed after the write, and that header leaves 52 cycles aft
   there. The two builds differ only in line coverage, and the random initial state is seeded per
   variable name, so both start from the same state.
 * Some testbench code is still repeated between tests, as ``duplicates`` lists it. Every failover
-  test lists the kills and moves of its run in full, ``test_cluster_path.py`` and ``test_hcal.py``
-  each keep their own frame check, and ``test_cluster_path.py`` and ``test_position.py`` each pick
-  the qualified candidates of a block for the cluster size. ``test_commit.py`` writes a subset of
-  the banked registers that ``test_commit_traffic.py`` writes, and the chain bench
-  (``dv/chain/chain_bench.py``) packs the same registers and keeps its own copy of the cycle waits
-  of ``dv/tb/env.py``. ``test_cluster_path.py``, ``test_registers.py`` and ``dv/tb/spy.py`` type
-  their own register fields. ``test_failover.py`` drives FAILOVER_CLEAR on the APB pins with its own
-  copy of the transfer in ``dv/tb/pin_apb.py``, and ``test_lane_path.py`` and ``test_selector.py``
-  each drive their own reset under traffic. The other rows are cocotb tests, pytest entries and
-  test openings (seed, environment and generator) of the same shape, among them the test lists of
-  ``test_cut_header_pid.py``, ``test_failover_bcr_latch.py``, ``test_delay_after_commit.py`` and
+  test lists the kills and moves of its run in full, and ``test_cluster_path.py`` and
+  ``test_position.py`` each pick the qualified candidates of a block for the cluster size.
+  ``test_commit.py`` writes a subset of the banked registers that ``test_commit_traffic.py`` writes,
+  and the chain bench (``dv/chain/chain_bench.py``) packs the same registers and keeps its own copy
+  of the cycle waits of ``dv/tb/env.py``. ``test_cluster_path.py``, ``test_registers.py`` and
+  ``dv/tb/spy.py`` type their own register fields. The other rows are cocotb tests, pytest entries
+  and test openings (seed, environment and generator) of the same shape, among them the test lists
+  of ``test_cut_header_pid.py``, ``test_failover_bcr_latch.py``, ``test_delay_after_commit.py`` and
   ``test_remap_hunting_spare.py`` and the test bodies of ``dv/unit/cog/cog_tests.py``.

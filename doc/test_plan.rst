@@ -377,9 +377,10 @@ them.
      - A shower pattern played on tower lanes 2 to 7 beside live ECAL traffic, from reset through a
        first BCR acting 0, 1 or 2 cycles from a played header, BCR errors acting from two cycles
        before to two after one, and ORBIT_LEN written above and below the BX ID at a header, a CRC
-       word and a payload word. The played words are compared with the spy model, every frame
-       outside the restart windows with the chip model, and every whole frame inside them must be
-       degraded with its lane ID and type
+       word and a payload word. Ten further cases lower ORBIT_LEN above and below the BX ID and
+       raise it at every position of a played frame, each at two timer phases. The played words
+       are compared with the spy model, every frame outside the restart windows with the chip
+       model, and every whole frame inside them must be degraded with its lane ID and type
    * - ``dv/tests/test_restart_same_bx.py``
      - ECAL shower traffic from senders running from reset, a first BCR on the timer's own phase 0
        and BX ID, then a BCR error whose restart acts in timer phase 0 and loads the BX ID of the
@@ -401,6 +402,22 @@ them.
      - Match LUT parity errors in slots 0 and 3 of a block that routes all four slots, with slots
        1 and 2 still matching for the ET worked out by hand, the crossing degraded, slot 0 in
        PARITY_STATUS and PARITY_STATUS cleared by writing VALID
+   * - ``dv/tests/test_parity_meet.py``
+     - HCAL and ECAL commits alternate, with one bad PID or match LUT read marked on each side of a
+       mode change, and a restart that keeps the BX ID is swept over gaps of 1 to 10 cycles between
+       the two main release checks. Each gap runs the last crossing's error alone, the first
+       crossing's alone and both. PARITY_STATUS, IRQ_STATUS, ``irq`` and BCR_ERRORS are checked
+       against the model and the arrival order, the two errors must meet in at least one case, and
+       every frame outside the restart windows is compared word for word in both directions
+   * - ``dv/tests/test_hcal_entry_pair.py``
+     - HCAL traffic with new ECAL maxima in every crossing, one case per release phase 0 to 9 and
+       ECAL maxima lane latency of 2, 15 or 28 cycles. A first BCR and 39 BCR errors repeat the BX
+       ID just sent, keep it running, jump it ahead by seven or take it back by two, in every timer
+       phase. Every frame is compared with the model in both directions, every frame in a restart
+       window must be flagged, and every HCAL crossing with energy that meets combiner entries of
+       the same BX ID, or of neither, must leave its header inside a window. Eight probes show that
+       the placement finder and the frame judge fail on changed, missing, extra and unflagged
+       frames
    * - ``dv/tests/test_spy_unmarked.py``
      - A lane replaced by spy rows never written, whose presented words are compared with the spy
        model as zero words with ``phy_valid`` high, so the lane loses lock once and every maxima
