@@ -64,14 +64,16 @@ No test is marked as an expected failure.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN reaches one unit, and the BX timer sends the tag read
-  strobe and slot from flops, one copy per six lanes, since ``bcr`` goes into a flop at the pin.
-  The last ``make synth``, on the present RTL, leaves every unit at +726.9 ps or more, and no net
-  between units under 300 ps. Its worst path starts at a BX timer flop and ends at a buffer
-  register file of the aligner. In the run before, at the same slack, that path was the buffer read
-  enable, where one inverter in the timer drives the read offset copy across the aligner (595 ps)
-  and one gate in the aligner drives the 24 buffer RAMs (785 ps). It meets with margin but has the
-  one-gate shape of the tag read path that was fixed, so wires after placement will cost more than
-  this netlist shows. ``cfg_setup_moved`` is read by 25 units, with 1,441.6 ps of slack through it.
+  strobe and slot from flops, one copy per six lanes, since ``bcr`` goes into a flop at the pin. The
+  last ``make synth``, on the present RTL, leaves every unit at +711.0 ps or more, and no net
+  between units under 300 ps. Its worst path starts at a BX timer flop and ends at a flop of the
+  spy's playback, and like every path between units it is timed with the single gate that drives the
+  boundary net. In the run before, the worst path (+726.9 ps) ended at a buffer register file of the
+  aligner. In the run before that, at the same slack, it was the buffer read enable, where one
+  inverter in the timer drives the read offset copy across the aligner (595 ps) and one gate in the
+  aligner drives the 24 buffer RAMs (785 ps). These paths meet with margin but have the one-gate
+  shape of the tag read path that was fixed, so wires after placement will cost more than this
+  netlist shows. ``cfg_setup_moved`` is read by 25 units, with 1,377.1 ps of slack through it.
 * Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
   taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
   not been laid out whole. ``make synth`` leaves reset untimed before placement.
@@ -93,8 +95,14 @@ No test is marked as an expected failure.
   crossings whose data were complete before the BCR are flagged as well.
 * The bound stream checkers of the tower, cluster former and maximum finder hold their order checks
   off for 40 cycles after a stream is cut, so a fault in those cycles is not seen by them.
-* The output framer checker is bound to ``epc_top``, so a testbench of the framer alone needs its own
-  bind.
+* The output framer checker (``dv/sva/epc_out_framer_checker.sv``) checks header spacing and BX
+  order only once seven crossings (70 cycles) have passed after a BCR or a DELAY, RELEASE_PHASE or
+  ORBIT_LEN write. An ORBIT_LEN write below the BX ID sends a header through the main point that can
+  leave about six crossings after the write, and ``test_spy_timeline.py::orbit_at_position_7`` met
+  one 52 cycles after it. A fault in the spacing or order of those headers is not seen by the
+  checker.
+* The output framer checker is bound to ``epc_top``, so a testbench of the framer alone needs its
+  own bind.
 * It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
   The aligner captures every read in the cycle it arrives, so it does not depend on it.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
@@ -111,16 +119,16 @@ No test is marked as an expected failure.
   links until the clear moves it back without loss, and the failover tests use that procedure.
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
-* A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once
-  between the left point's latch and the main point's with a standby spare and a BCR in phase 7,
-  whose restart falls on the natural phase 0, and once while a spare in hunt confirms its second
-  frame. ``test_failover_bcr_latch.py`` aims BCR errors, one jumping the BX ID and one keeping
-  it, with the restart one cycle before, in and after the evaluation in which each point latches
-  lane 0 onto a standby spare, in ECAL and HCAL mode, on one seed each. Four more BCR errors
-  restart the timer in one point's evaluation cycle at the evaluation offset of another point
-  (release phases 9, 8 and 1), with the BX ID jumping only. A FAILOVER_CLEAR in an
-  evaluation cycle is run once per point and chip mode (main for a new latch in ECAL mode, each
-  point for a drop in HCAL mode), and at the down point only for a drop by REMAP.
+* A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once between
+  the left point's latch and the main point's with a standby spare and a BCR in phase 7, whose
+  restart falls on the natural phase 0, and once while a spare in hunt confirms its second frame.
+  ``test_failover_bcr_latch.py`` aims BCR errors, one jumping the BX ID and one keeping it, with the
+  restart one cycle before, in and after the evaluation in which each point latches lane 0 onto a
+  standby spare, in ECAL and HCAL mode, on one seed each. Four more BCR errors restart the timer in
+  one point's evaluation cycle at the evaluation offset of another point (release phases 9, 8 and
+  1), with the BX ID jumping only. A FAILOVER_CLEAR in an evaluation cycle is run once per point and
+  chip mode (main for a new latch in ECAL mode, each point for a drop in HCAL mode), and at the down
+  point only for a drop by REMAP.
 * ``test_halo_restart_check.py`` runs the halo checks that a BCR restart leaves without their
   own read (section 7.1 of the interface specification) with one seed per case. A restart in the
   evaluation cycle of the left or down point repeats that point's check in ECAL and HCAL mode. The
@@ -139,14 +147,13 @@ No test is marked as an expected failure.
   write the second bank's 512 match LUT rows into bank 0 before the BCR, between two commits from
   reset, while no lookup reads the RAMs. Those tests therefore write no LUT row under traffic, which
   ``test_hcal.py`` and ``test_remap_hunting_spare.py`` do. The second bank differs from the first in
-  every ROUTE entry and every LUT row, every crossing within six of the commit must read
-  differently under the two banks, and at least 12 checked crossings after it must change under
-  each table alone.
-  ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its commit, and
+  every ROUTE entry and every LUT row, every crossing within six of the commit must read differently
+  under the two banks, and at least 12 checked crossings after it must change under each table
+  alone. ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its commit, and
   ``test_remap_hunting_spare.py`` writes full random tables.
-* The top-n selector is 119,606 cells in ``make synth``, about three times the 40,000 that the
-  architecture planned for it, mostly in the ten threshold stages of each of the three slots. It
-  is laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at
+* The top-n selector is 135,133 cells in ``make synth``, more than three times the 40,000 that the
+  architecture planned for it, mostly in the ten threshold stages of each of the three slots. It is
+  laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at
   full size is timed only by ``make synth``, before placement.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
@@ -265,8 +272,8 @@ No test is marked as an expected failure.
   reads that still see the event (two when a meeting event is lost, three when it is kept).
 * In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
   HCAL mode and 20 percent in selector mode give the same payloads under both banks. There a
-  crossing computed with the old bank under the new epoch would not be seen. On the fixed seeds 167, 146
-  and 160 of 201 commit boundaries tell the banks apart, and a run below 70, 60 or 65 percent
+  crossing computed with the old bank under the new epoch would not be seen. On the fixed seeds 167,
+  146 and 160 of 201 commit boundaries tell the banks apart, and a run below 70, 60 or 65 percent
   fails.
 * A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
   happens for few of the rows that the random commits change.
@@ -305,9 +312,10 @@ No test is marked as an expected failure.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
   failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
   within 300 s and 400 s, so they are not part of ``make formal``.
-* The commit proofs drive the epoch ring with two delay settings (H_LEFT, H_DOWN and ALIGN of 0, 0, 1
-  and 1, 2, 4) and a free BCR, which alone changes the release phase there, so a release-phase wait
-  is not modelled. No proof covers which bank ``epc_cfg_bank`` writes, which only simulation checks.
+* The commit proofs drive the epoch ring with two delay settings (H_LEFT, H_DOWN and ALIGN of
+  0, 0, 1 and 1, 2, 4) and a free BCR, which alone changes the release phase there, so a
+  release-phase wait is not modelled. No proof covers which bank ``epc_cfg_bank`` writes, which only
+  simulation checks.
 * The commit proofs name two internal registers of ``epc_cfg_commit`` (``cfg_ring_q`` and
   ``cfg_left_next_q``) in their lemmas, so renaming them breaks the proofs.
 * ``a_error_offset_bound`` of ``epc_bx_timer_checker`` bounds the first offset 0 after a BCR error
@@ -357,13 +365,13 @@ No test is marked as an expected failure.
 * CI builds only the coverage models, so a fault that only a plain build would show is not seen
   there. The two builds differ only in line coverage, and the random initial state is seeded per
   variable name, so both start from the same state.
-* Some testbench code is still repeated between tests, as ``duplicates`` lists it. Every failover
-  test lists the kills and moves of its run in full, and ``test_cluster_path.py`` and
-  ``test_position.py`` each pick the qualified candidates of a block for the cluster size.
-  ``test_commit.py`` writes a subset of the banked registers that ``test_commit_traffic.py`` writes,
-  and the chain bench (``dv/chain/chain_bench.py``) packs the same registers and keeps its own copy
-  of the cycle waits of ``dv/tb/env.py``. ``test_cluster_path.py``, ``test_registers.py`` and
-  ``dv/tb/spy.py`` type their own register fields. The other rows are cocotb tests, pytest entries
-  and test openings (seed, environment and generator) of the same shape, among them the test lists
-  of ``test_cut_header_pid.py``, ``test_failover_bcr_latch.py``, ``test_delay_after_commit.py`` and
+* Some testbench code is still repeated between tests. Every failover test lists the kills and moves
+  of its run in full, and ``test_cluster_path.py`` and ``test_position.py`` each pick the qualified
+  candidates of a block for the cluster size. ``test_commit.py`` writes a subset of the banked
+  registers that ``test_commit_traffic.py`` writes, and the chain bench
+  (``dv/chain/chain_bench.py``) packs the same registers and keeps its own copy of the cycle waits
+  of ``dv/tb/env.py``. ``test_cluster_path.py``, ``test_registers.py`` and ``dv/tb/spy.py`` type
+  their own register fields. The other repeated parts are cocotb tests, pytest entries and test
+  openings (seed, environment and generator) of the same shape, among them the test lists of
+  ``test_cut_header_pid.py``, ``test_failover_bcr_latch.py``, ``test_delay_after_commit.py`` and
   ``test_remap_hunting_spare.py`` and the test bodies of ``dv/unit/cog/cog_tests.py``.
