@@ -59,8 +59,9 @@ them.
    * - ``dv/unit/lane_rx``
      - Receiver unit: sync, loss of sync, CRC errors at every word, marker errors, ``phy_valid``
        drops, every counter with saturation and clear, BX latency and window checks at orbit lengths
-       from 40 to 3564, slot valid and pending rules, tag rows one cycle after acceptance, the sync state at the one-cycle lag of the input register,
-       and every counter counting again after its clear
+       from 40 to 3564, slot valid and pending rules, tag rows one cycle after acceptance, the sync
+       state at the one-cycle lag of the input register, and every counter counting again after its
+       clear
    * - ``dv/unit/cluster``
      - Cluster former with maximum finder: sums, saturation, local maxima, fraction test, block
        maxima and ties in both modes
@@ -92,12 +93,12 @@ them.
    * - ``dv/tests/test_smoke.py``
      - Reset, ID registers, idle output framing and lane lock
    * - ``dv/tests/test_registers.py``
-     - Reset values, both bank views, refused writes (DELAY among them while a commit is armed or its
-       bank in use), byte strobes, wait states, pulse and clear
-       registers, interrupts, reset under traffic and an access in the first cycle after reset, the
-       HCAL match LUT window (views, strobes, refusals, wait states against lookups, a write waiting
-       across a commit), an HCAL lookup parity error, and the width of every stored field with
-       every bit outside the header's fields written as 1
+     - Reset values, both bank views, refused writes (DELAY among them while a commit is armed or
+       its bank in use), byte strobes, wait states, pulse and clear registers, interrupts, reset
+       under traffic and an access in the first cycle after reset, the HCAL match LUT window (views,
+       strobes, refusals, wait states against lookups, a write waiting across a commit), an HCAL
+       lookup parity error, and the width of every stored field with every bit outside the header's
+       fields written as 1
    * - ``dv/tests/test_reset_release.py``
      - The reset input of every unit and lane receiver, released in the same cycle as the others
        for an early, a middle and a late rise of ``rst_n``, and cleared at once by a fall of
@@ -217,9 +218,10 @@ them.
        recomputed. Every maxima word of every crossing is compared, and each run requires its
        stimulus to hold the cases it names
    * - ``dv/tests/test_hcal_model.py``
-     - The HCAL combination of the model against an array form of the rule and against the
-       directed cases with expected outcomes derived from the specification, the failover cost of the model against the costs derived
-       in the specification, and a FAILOVER_CLEAR in the evaluation cycle of a point
+     - The HCAL combination of the model against an array form of the rule and against the directed
+       cases with expected outcomes derived from the specification, the failover cost of the model
+       against the costs derived in the specification, and a FAILOVER_CLEAR in the evaluation cycle
+       of a point
    * - ``dv/tests/test_hcal.py``
      - HCAL combiner at the pins: a cluster at a block edge routed by quadrant, no match, the
        highest of several matches, equal ECAL ETs, saturation, an empty route slot, an ECAL maximum
@@ -570,7 +572,7 @@ top-up, got one row beside m02. A line that holds a condition or a valid, enable
 strobe, counter or lock signal is a control line, and every other logic line is a data line. The
 share draw alternates the odd row of each unit between the two pools, and the top-up draws first the
 kind that a unit lacks. The halo transmitter has no data line, so both of its rows are control
-rows. Of the 39 rows in the table, 20 carry the control label and 19 the data label. Row m18
+rows. Of the 41 rows in the table, 21 carry the control label and 20 the data label. Row m18
 (``hcb_block_h3``) was labelled a control row because the draw then matched lock inside block, and
 by the rule above it is a data line. ``draw.py`` now matches these names only as whole parts of a
 signal name. Each row's fault is
@@ -637,8 +639,8 @@ the test drawn for its unit was given the test named in its result.
      - Tower image
      - Data
      - Constant by one
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m04.eqy``
+     - Equivalent, proved
    * - m05
      - Cluster former
      - Control
@@ -667,8 +669,8 @@ the test drawn for its unit was given the test named in its result.
      - Configuration
      - Data
      - Constant by one
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m10.eqy``
+     - Equivalent, proved
    * - m11
      - Top-n selector
      - Control
@@ -709,14 +711,14 @@ the test drawn for its unit was given the test named in its result.
      - Top-n selector
      - Data
      - Constant by one
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m17.eqy``
+     - Equivalent, proved
    * - m18
      - HCAL combiner
      - Control
      - Constant by one
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m18.eqy``
+     - Equivalent, proved
    * - m19
      - HCAL combiner
      - Control
@@ -727,8 +729,8 @@ the test drawn for its unit was given the test named in its result.
      - HCAL combiner
      - Data
      - Change compare
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m20.eqy``
+     - Equivalent, proved
    * - m21
      - Spy
      - Control
@@ -751,8 +753,8 @@ the test drawn for its unit was given the test named in its result.
      - Monitor
      - Data
      - Constant by one
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m25.eqy``
+     - Equivalent, proved
    * - m26
      - Spare failover
      - Control
@@ -763,8 +765,8 @@ the test drawn for its unit was given the test named in its result.
      - Configuration
      - Control
      - Change compare
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m28.eqy``
+     - Equivalent, proved
    * - m29
      - Configuration
      - Control
@@ -823,8 +825,8 @@ the test drawn for its unit was given the test named in its result.
      - Maximum finder
      - Data
      - Constant by one
-     - None
-     - Waived, equivalent, proof passed
+     - Proof ``m38.eqy``
+     - Equivalent, proved
    * - m39
      - Particle ID
      - Control
@@ -868,9 +870,10 @@ the test drawn for its unit was given the test named in its result.
      - Proof ``m46.eqy``
      - Equivalent, proved
 
-The last run of the whole table was ``make mutants JOBS=2`` on an eight-core machine shared with
-layout runs. It took 596 s of wall time and 1,417 s of processor time, killed all 31 active rows,
-and all eight proofs of the equivalent rows passed. Most of the processor time goes to the eqy proofs
+The last run of the whole table, in the CI run of section 4.5, killed all 32 rows that have a
+catching test, and the nine proofs of the equivalent rows passed. An earlier run of the 39 rows
+before m45 and m46, ``make mutants JOBS=2`` on an eight-core machine shared with layout runs, took
+596 s of wall time and 1,417 s of processor time. Most of the processor time goes to the eqy proofs
 and the ``epc_top`` builds, while a mutant run takes 2 to 20 s, because a killed mutant fails early.
 
 3.4 Equivalent rows
@@ -975,7 +978,8 @@ folder with every point and bin hit passed.
 coverage in ``build/cov`` and records the functional bins, and then the report. It fails when the
 test run fails and when the report fails, and prints which of the two did. CI runs the suite this
 way only (section 4.5), so a test that fails in ``make test`` fails CI whatever the coverage.
-``make test`` without ``LINE_COVERAGE=1`` builds the plain models and runs the suite without coverage.
+``make test`` without ``LINE_COVERAGE=1`` builds the plain models and runs the suite without
+coverage.
 
 4.2 Results
 -----------
@@ -1197,7 +1201,7 @@ line and, where the line holds several points, by its arm.
        branch point.
    * - ``epc_topn_count.v`` lines 12 and 17
      - Body and loop of the constant function ``levels_for``, evaluated at elaboration only
-   * - ``epc_topn_slot.v`` lines 162, 168 and 169
+   * - ``epc_topn_slot.v`` lines 165, 171 and 172
      - Body and loops of the constant function ``index_planes``, evaluated at elaboration only
    * - ``epc_out_framer.v`` line 124, else arm
      - Chip mode 3 is refused by every MODE write and both banks reset to mode 0, so a crossing
@@ -1276,22 +1280,21 @@ binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffi
      - MON_CTRL snapshot and clear
      - Environment
 
-Every one of the 55 bins outside the position group was hit by ``make coverage``. The bins of HCAL
-parity in slots 0 and 3 and of a played frame without a marker were first hit by the tests added for
-them (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``). The 17 position bins were each
-hit by ``test_position.py``, ``test_position_restart.py`` and ``test_position_commits.py``, run
-with the bins recorded on plain models of the position refinement RTL. ``make coverage`` has not
-been run with them yet.
+The bins of HCAL parity in slots 0 and 3 and of a played frame without a marker were first hit by
+the tests added for them (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``). The 17
+position bins were first hit by ``test_position.py``, ``test_position_restart.py`` and
+``test_position_commits.py``, run with the bins recorded on plain models of the position refinement
+RTL.
 
 4.5 Run time and CI
 -------------------
 
 CI runs the test suite once, as ``make coverage``, which runs ``make test`` on the coverage models.
-The requirements allow this when both targets run and check the same tests, which holds because
-one target runs the other. The choice rests on the cost of the coverage models, given in the following
+The requirements allow this when both targets run and check the same tests, which holds because one
+target runs the other. The choice rests on the cost of the coverage models, given in the following
 table. Each row was run side by side in both forms, at the same load, on the shared eight-core
-machine while other builds and layouts kept its load between 4 and 21. The figures therefore
-compare the two kinds of model and are not CI times.
+machine while other builds and layouts kept its load between 4 and 21. The figures therefore compare
+the two kinds of model and are not CI times.
 
 .. list-table::
    :header-rows: 1
@@ -1324,7 +1327,7 @@ compare the two kinds of model and are not CI times.
 
 A coverage model takes about 1.6 times the processor time of a plain one to build, and its tests run
 8 to 26 percent slower. Recording the bins costs nothing that these runs could separate from the
-noise of the load. The last CI run took 13 min 22 s on eight idle cores, of which pytest took
+noise of the load. An earlier CI run took 13 min 22 s on eight idle cores, of which pytest took
 6 min 14 s after the model builds. With the ratios above, one run on the coverage models comes to
 about 11 minutes of builds and 8 minutes of tests, 20 minutes in all. Two runs would add the
 coverage builds and a second pass of the suite to the 13 min 22 s, about 33 minutes, because the
@@ -1343,7 +1346,7 @@ The bins are recorded by reading the design and the model only, and no check dep
 The steps of an earlier run of ``make coverage``, which passed 628 tests and read 194 coverage
 files, were timed as given in the following table. At most three processes of this run worked at a
 time, so the models were built with one compile job each and in groups, not by the build step of
-``make coverage``, which builds all seven models at once with ``JOBS`` compile jobs each. The steps
+``make coverage``, which builds all eight models at once with ``JOBS`` compile jobs each. The steps
 overlapped and took 24 min 18 s of wall time in all, beside the plain model and test runs of the
 table above. ``make coverage`` was then run as one command on the built models, with
 ``SIM_MODELS=top`` so that its build step only found the ``epc_top`` model up to date, and gave the
@@ -1490,9 +1493,9 @@ given in the following table.
      - 67 s compile, 690 s in all
      - 6.29 GB
 
-The machine ran layouts and a CI run beside it, so these times are upper figures. An earlier run
-on an idle machine simulated the same test in 79 s. A copy of the reset testbench that never asserts ``rst_n``
-fails on every sample.
+The machine ran layouts and a CI run beside it, so these times are upper figures. An earlier run on
+an idle machine simulated the same test in 79 s. A copy of the reset testbench that never asserts
+``rst_n`` fails on every sample.
 
 6. CI Run Time
 ==============
@@ -1504,15 +1507,15 @@ fails on every sample.
 background and then runs ``make coverage`` in the foreground, which builds the coverage models and
 runs every test of ``make test`` on them (section 4.5). The figures of this section were measured
 while the foreground target was still ``make test``, so the run ended with ``make test`` unless a
-background target took longer. ``make mutants`` took 620 s of a run of 13 min 22 s from a fresh
-clone, after the changes of section 6.2, which made ``make test`` the critical path. In the first
-run with ``make coverage`` in the foreground (10 min 54 s) it took 453 s. ``make test`` builds its
-seven models side by side and starts pytest only when the last of them is done, and pytest ends
+background target took longer. ``make mutants`` took 620 s of an earlier CI run of 13 min 22 s from
+a fresh clone, after the changes of section 6.2, which made ``make test`` the critical path. In the
+first run with ``make coverage`` in the foreground (10 min 54 s) it took 453 s. ``make test`` builds
+its eight models side by side and starts pytest only when the last of them is done, and pytest ends
 when the worker with the longest list of long tests ends.
 
 Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
 and the chain model of ``make test``, and the copy of ``epc_top`` with the mutant schemata for
-``make mutants``. The eight eqy proofs and the proofs of ``make formal`` run beside them, so the
+``make mutants``. The nine eqy proofs and the proofs of ``make formal`` run beside them, so the
 eight cores are shared by all of these until the builds are done. Verilator takes about 20 s to
 write the ``epc_top`` model, and almost all of the rest of its build is the C++ compile of the model
 code, which ran at -O2. At -O1 that compile takes about half the processor time, and the
@@ -1530,11 +1533,11 @@ the model code at -O1.
 6.2 Measurements
 ----------------
 
-Each piece was timed alone with two jobs on the shared eight-core machine, while other work kept
-its load between 7 and 26, so the figures compare settings rather than give the times of an idle
+Each piece was timed alone with two jobs on the shared eight-core machine, while other work kept its
+load between 7 and 26, so the figures compare settings rather than give the times of an idle
 machine. On the -O1 models the tests of the four unit testbenches, the ten long tests,
-``inject_showers`` and ``random_crossings_2x2`` passed, and the rest of ``make test`` was not run. A whole CI run was not timed after the changes. The results are given in
-the following table.
+``inject_showers`` and ``random_crossings_2x2`` passed, and the rest of ``make test`` was not run. A
+whole CI run was not timed after the changes. The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
