@@ -4,8 +4,8 @@ Epicenter-L0CALO Design Review
 
 Before design work the architecture was checked against concrete cases worked through it from the
 requirements alone, and only faults that a case could show were kept. A second reading of the
-architecture against the requirements added two more cases. The table below keeps each finding with its
-failing case, its severity, the fix taken into the design and the test or run that covers it.
+architecture against the requirements added two more cases. The table below keeps each finding with
+its failing case, its severity, the fix taken into the design and the test or run that covers it.
 
 1. Findings
 ===========
@@ -292,8 +292,8 @@ the RTL afterwards. Each is kept with its fix and the test that covers it.
 3. Position Refinement
 ======================
 
-The plan of the position refinement was reviewed from the requirements and the plan alone, with
-the same rules as the architecture. Its findings are listed in the following table.
+The position refinement was reviewed against the requirements, with the same rules as the
+architecture. Its findings are listed in the following table.
 
 .. list-table::
    :header-rows: 1

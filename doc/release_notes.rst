@@ -29,12 +29,14 @@ Specifications and test documents  ``doc``
 =================================  ======================================================
 
 The documents are the Interface Specification, the Microarchitecture, the Design Review, the Test
-Plan, Formal Verification, the Chain Testbench, Known Issues and these notes. The register map
-version read from VERSION is 0x00010000, because no register was added or moved.
+Plan, Formal Verification, the Chain Testbench, Known Issues, Partition layout
+(``syn/pnr/README.rst``) and these notes. The register map version read from VERSION is 0x00010000,
+because no register was added or moved.
 
 The figure of every target, with the make target that measured it, is given in the README. The
 figures of ``make synth``, ``make gatesim`` and ``make pnr`` come from runs outside CI, each on the
-RTL of its own run. The RTL commit of each layout is given in the Partition Layout document.
+RTL of its own run. The RTL commit of each layout is given in ``syn/pnr/README.rst`` (Partition
+layout).
 
 2. Changes since release 1.0
 ============================
@@ -93,13 +95,12 @@ restart tests moved into ``dv/tb``.
 2.2 Position refinement
 -----------------------
 
-Every block maximum of ECAL and HCAL mode carries the center of gravity of its cluster as two
-signed offsets in eighths of a tower, in bits 21:18 and 25:22 of its maxima word, and the selector
-forwards the offsets of its candidates in words 5 to 7 of its maxima frame (sections 8.5 and 10.5).
-The new unit ``epc_cog`` divides them with two pipelined shift-and-subtract dividers. The latency
-stays 38 cycles in every mode and no register is added. ``make synth``, coverage and mutants
-include it, and four of the six partitions whose RTL it changed have been laid out on it
-(section 3).
+Every block maximum of ECAL and HCAL mode carries the center of gravity of its cluster as two signed
+offsets in eighths of a tower, in bits 21:18 and 25:22 of its maxima word, and the selector forwards
+the offsets of its candidates in words 5 to 7 of its maxima frame (sections 8.5 and 10.5). The new
+unit ``epc_cog`` divides them with two pipelined shift-and-subtract dividers. The latency stays 38
+cycles in every mode and no register is added. ``make synth``, coverage and mutants include it, and
+four of the six partitions whose RTL it changed have been laid out on it (section 3).
 ``test_position_probe.py`` checks the offsets against a calculation written from the specification
 alone.
 
