@@ -124,8 +124,8 @@ BX timer flop and ends at a flop of the spy's playback.
 | Reset synchronizer (`u_reset_sync`) |      79 |       16.5 |                  14.8 |         +2,211.2 |
 
 The last `make synth`, on the present RTL, took 29 min 16 s and 2.11 GB resident on a shared
-machine. The last `make gatesim`, on that netlist, took 16 min 04 s and 6.29 GB, beside layout and CI runs.
-Both were measured with `/usr/bin/time -v`.
+machine. The last `make gatesim`, on that netlist, took 16 min 04 s and 6.29 GB, beside layout and
+CI runs. Both were measured with `/usr/bin/time -v`.
 
 ### Layout partitions
 
@@ -200,10 +200,10 @@ make lint elab formal mutants coverage
 ```
 
 with the packages of `dv/requirements.txt` installed in the Python that runs it. `make coverage`
-runs `make test` on models built with line coverage (`make LINE_COVERAGE=1 test`) and then the coverage
-report, so the suite runs once and a failed test fails it as well as a coverage shortfall. The test
-inputs that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see its
-README), and nothing is taken from elsewhere. `bash .ci/run` creates that environment in
+runs `make test` on models built with line coverage (`make LINE_COVERAGE=1 test`) and then the
+coverage report, so the suite runs once and a failed test fails it as well as a coverage shortfall.
+The test inputs that the project writes itself, seeds among them, are kept in `dv/tests/cases` (see
+its README), and nothing is taken from elsewhere. `bash .ci/run` creates that environment in
 `build/venv` from a clean checkout and runs the same targets, with lint, elaboration, the proofs and
 the mutants beside the model builds and tests. The targets need Verilator 5.052 with
 `verilator_coverage`, slang and Yosys with `read_slang` on the path. `make mutants` also needs eqy
@@ -219,11 +219,11 @@ with the Yices solver, and `make formal` needs SymbiYosys (`sby`) with yices. Si
 | `make formal` | Runs the SymbiYosys proofs of `dv/formal` and prints one line per proof (`doc/formal.rst`) |
 
 `make synth` runs outside CI. It synthesizes `epc_top` with Yosys on the ASAP7 RVT cells at the slow
-corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at 400 MHz.
-It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it reads, and
-writes the netlist, the timing report and a per-unit summary to `build/syn/`. It leaves reset
-untimed: before placement each reset copy drives its whole unit with no buffer tree, so recovery
-and removal are checked per partition after routing by `make pnr` instead.
+corner, with the register-file and SRAM macros as black boxes, and times the netlist with OpenSTA at
+400 MHz. It needs `FLOW_HOME` pointing at the OpenROAD flow scripts, whose ASAP7 platform files it
+reads, and writes the netlist, the timing report and a per-unit summary to `build/syn/`. It leaves
+reset untimed. Before placement each reset copy drives its whole unit with no buffer tree, so
+recovery and removal are checked per partition after routing by `make pnr` instead.
 
 `make gatesim` runs outside CI on that netlist and needs Icarus Verilog and Yosys. It refuses a
 netlist that is missing or older than the RTL. Yosys writes Icarus models of the ASAP7 cells from
