@@ -175,8 +175,8 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   `epc_top` is not laid out whole.
 * `make synth` times the netlist before placement and lists, without failing, every net between
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
-  path runs from a BX timer flop to the aligner's buffer register files across an unbuffered net,
-  so it will cost more after placement.
+  path runs from a BX timer flop to a flop of the spy's playback across an unbuffered net, so it
+  will cost more after placement.
 * The top-n selector is 135,133 cells, over three times the 40,000 planned for it, and the cluster
   former 87,217 since it forms the position terms.
 * A crossing that a BCR cuts keeps its own header, but the
