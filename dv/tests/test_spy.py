@@ -26,37 +26,68 @@ BK_LANE_ENABLE  = 0x008
 TOWER_LANES     = 16
 LATENCIES       = (0, 3, 9, 12, 17)
 SAMPLED_ROWS    = 10
+TRIGGER_AHEAD   = 6
+LOCK_CROSSINGS  = 40
+FULL_READ_POST  = 120
+MIN_UNWRITTEN   = 64
+MAX_ZERO_ROWS   = 8
+LIVE_PRESHOWER  = 0.4
 SPY_WAITS       = 2
 SYNC_LOCKED     = 2
+LISTED_ERRORS   = 16
 
 
-async def check_window(env, pins: Pins, window: spy.Window, rng, errors: list):
-    """Compare SPY_STATUS and sampled rows of all four RAMs with the pins."""
+def expected_row(pins: Pins, window: spy.Window, ram: int, row: int) -> int:
+    """Row contents after the capture, zero for a row not written since reset."""
+    cycle = window.rows.get(row)
+    if cycle is None:
+        return 0
+    if ram == spy.OUTPUT_RAM:
+        return pins.out[cycle]
+    return pins.input_row(cycle, ram)
+
+
+async def check_window(env, pins: Pins, window: spy.Window, rng, errors: list,
+                       full: bool = False):
+    """Compare SPY_STATUS and the rows of all four RAMs with the pins.
+
+    Sampled rows are read unless ``full`` is set, which reads all 256 rows.
+    """
     status = await env.read(env.regs.REG_SPY_STATUS)
     if status != window.status():
         errors.append(f"SPY_STATUS 0x{status:08x}, model 0x{window.status():08x}")
         return
 
-    rows = {window.start, window.end, int(rng.integers(0, spy.ROWS))}
-    rows |= {int(row) for row in rng.choice(sorted(window.rows), SAMPLED_ROWS, replace=False)}
-    if window.trigger_cycle is not None:
-        rows.add([row for row, cycle in window.rows.items() if cycle == window.trigger_cycle][0])
+    if full:
+        rows = set(range(spy.ROWS))
+    else:
+        rows = {window.start, window.end, int(rng.integers(0, spy.ROWS))}
+        rows |= {int(row) for row in rng.choice(sorted(window.rows), SAMPLED_ROWS, replace=False)}
+        if window.trigger_cycle is not None:
+            rows.add([row for row, cycle in window.rows.items()
+                      if cycle == window.trigger_cycle][0])
+
+    mismatches = 0
     for row in sorted(rows):
         cycle = window.rows.get(row)
         for ram in range(spy.INPUT_RAMS + 1):
             seen = await access.read_row(env, ram, row)
+            if seen == expected_row(pins, window, ram, row):
+                continue
+            mismatches += 1
+            if mismatches > LISTED_ERRORS:
+                continue
             if cycle is None:
-                expected = 0
-            elif ram == spy.OUTPUT_RAM:
-                expected = pins.out[cycle]
-            else:
-                expected = pins.input_row(cycle, ram)
-            if seen != expected:
-                near = [offset for offset in range(-3, 4) if cycle is not None
-                        and (pins.out[cycle + offset] if ram == spy.OUTPUT_RAM
-                             else pins.input_row(cycle + offset, ram)) == seen]
-                errors.append(f"RAM {ram} row {row}: expected cycle {cycle}, "
-                              f"matches cycle offsets {near}")
+                errors.append(f"RAM {ram} row {row}: not written since reset, "
+                              f"reads 0x{seen:x}")
+                continue
+            near = [offset for offset in range(-3, 4)
+                    if (pins.out[cycle + offset] if ram == spy.OUTPUT_RAM
+                        else pins.input_row(cycle + offset, ram)) == seen]
+            errors.append(f"RAM {ram} row {row}: expected cycle {cycle}, "
+                          f"matches cycle offsets {near}")
+    if mismatches > LISTED_ERRORS:
+        errors.append(f"{mismatches} rows differ in all, the first {LISTED_ERRORS} listed")
 
 
 # ----------------------------------------------------------------------------
@@ -83,6 +114,47 @@ async def capture_on_orbit_wrap(dut):
     assert await env.read(regs.REG_SPY_CTRL) == 0
     errors = []
     await check_window(env, pins, window, rng, errors)
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def capture_read_in_full(dut):
+    """A triggered window under shower traffic, shorter than the RAMs, read back in full."""
+    seed = seed_of("test_spy", "capture_read_in_full")
+    env, rng, pins = await recorded(dut, seed)
+    regs = env.regs
+    orbit = env.timeline.orbit
+
+    # live ECAL lanes, so that the output lanes carry maxima and halo words
+    env.serializer.setup_mode(Mode.ECAL, [latency(lane) for lane in range(frames.NUM_LANES)])
+    env.serializer.set_source(live_source(rng, {}, preshower=LIVE_PRESHOWER))
+    crossing, _ = env.timeline.locate(env.cycle)
+    env.serializer.start(crossing + 1)
+    await start_ecal(env, (1 << TOWER_LANES) - 1)
+    await env.cycles(LOCK_CROSSINGS * frames.PHASES)
+
+    crossing, _ = env.timeline.locate(env.cycle)
+    trigger_bx = env.timeline.bx(crossing + TRIGGER_AHEAD)
+    await env.write(regs.REG_SPY_TRIGGER_BX, trigger_bx)
+    await env.write(regs.REG_SPY_POST, FULL_READ_POST)
+    await env.write(regs.REG_SPY_CTRL, CAPTURE)
+    start = pins.last_write(regs.REG_SPY_CTRL)
+
+    window = spy.capture(start, local_bx(env), trigger_bx, FULL_READ_POST, orbit)
+    await env.until(max(window.rows.values()) + 20)
+    unwritten = spy.ROWS - len(window.rows)
+    assert window.triggered and not window.wrapped, f"model status 0x{window.status():08x}"
+    assert unwritten >= MIN_UNWRITTEN, f"only {unwritten} rows left unwritten"
+
+    # Captured rows must be nearly all nonzero, because a written row that holds zero
+    # cannot be told from an unwritten one.
+    for ram in range(spy.INPUT_RAMS + 1):
+        zero = [row for row in window.rows if not expected_row(pins, window, ram, row)]
+        assert len(zero) <= MAX_ZERO_ROWS, \
+            f"RAM {ram}: {len(zero)} of {len(window.rows)} captured rows are zero"
+
+    errors = []
+    await check_window(env, pins, window, rng, errors, full=True)
     assert not errors, "\n".join(errors)
 
 
@@ -117,7 +189,7 @@ async def capture_without_trigger(dut):
     window = spy.capture(start, local_bx(env), env.timeline.orbit, 0, env.timeline.orbit,
                          stop_write=stop)
     errors = []
-    await check_window(env, pins, window, rng, errors)
+    await check_window(env, pins, window, rng, errors, full=True)
     waits = {key: set(values) for key, values in pins.waits.items()
              if regs.REG_SPY_CTRL <= key[0] < regs.REG_MON_COUNT0 + 32}
     expected = {key: {1 if key == (regs.REG_SPY_STATUS, True) else SPY_WAITS} for key in waits}
@@ -211,14 +283,19 @@ def pattern_lanes(rng, lanes):
     return images, words
 
 
-def live_source(rng, images):
-    """Serializer frames of the live lanes, from a random image per crossing."""
+def live_source(rng, images, preshower: float = 0.0):
+    """Serializer frames of the live lanes, from a random image per crossing.
+
+    ``preshower`` is the occupancy of the preshower and bi-pad bits, none when 0.
+    """
     payloads = {}
 
     def source(lane, crossing, bx):
         if crossing not in images:
             images[crossing] = showers.shower_image(rng, showers=int(rng.integers(2, 8)))
-            payloads[crossing] = showers.crossing_payloads(images[crossing])
+            bits = (showers.preshower_bits(rng, images[crossing], occupancy=preshower)
+                    if preshower else (None, None))
+            payloads[crossing] = showers.crossing_payloads(images[crossing], *bits)
         payload = payloads[crossing][lane]
         return frames.Frame(bx=bx, lane_id=lane, ftype=frames.input_type(Mode.ECAL, lane),
                             payload=payload)
@@ -557,6 +634,7 @@ async def reset_in_capture_and_playback(dut):
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [
+    "capture_read_in_full",
     "capture_on_orbit_wrap",
     "capture_without_trigger",
     "capture_rearmed",
