@@ -126,11 +126,7 @@ async def capture_read_in_full(dut):
     orbit = env.timeline.orbit
 
     # live ECAL lanes, so that the output lanes carry maxima and halo words
-    env.serializer.setup_mode(Mode.ECAL, [latency(lane) for lane in range(frames.NUM_LANES)])
-    env.serializer.set_source(live_source(rng, {}, preshower=LIVE_PRESHOWER))
-    crossing, _ = env.timeline.locate(env.cycle)
-    env.serializer.start(crossing + 1)
-    await start_ecal(env, (1 << TOWER_LANES) - 1)
+    await start_live(env, rng, {}, preshower=LIVE_PRESHOWER)
     await env.cycles(LOCK_CROSSINGS * frames.PHASES)
 
     crossing, _ = env.timeline.locate(env.cycle)
@@ -315,6 +311,15 @@ async def start_ecal(env, lane_enable: int):
     await env.write(env.regs.REG_CONTROL, 1)
 
 
+async def start_live(env, rng, images, preshower: float = 0.0):
+    """Shower frames on every ECAL lane, with the tower lanes enabled by a commit."""
+    env.serializer.setup_mode(Mode.ECAL, [latency(lane) for lane in range(frames.NUM_LANES)])
+    env.serializer.set_source(live_source(rng, images, preshower))
+    crossing, _ = env.timeline.locate(env.cycle)
+    env.serializer.start(crossing + 1)
+    await start_ecal(env, (1 << TOWER_LANES) - 1)
+
+
 def compare_maxima(env, expected_lanes, since: int, bank: BankConfig, errors: list) -> int:
     """Compare maxima and unerased frames from ``since`` on. Returns the count compared."""
     compared = 0
@@ -352,11 +357,7 @@ async def inject_showers(dut):
     orbit = env.timeline.orbit
 
     await access.store_pattern(env, stored, spy.PLAY_ROWS)
-    env.serializer.setup_mode(Mode.ECAL, [latency(lane) for lane in range(frames.NUM_LANES)])
-    env.serializer.set_source(live_source(rng, live_images))
-    crossing, _ = env.timeline.locate(env.cycle)
-    env.serializer.start(crossing + 1)
-    await start_ecal(env, (1 << TOWER_LANES) - 1)
+    await start_live(env, rng, live_images)
 
     # every tower lane injected
     await env.write(regs.REG_SPY_INJECT, (1 << TOWER_LANES) - 1)
