@@ -92,6 +92,7 @@ class Timeline:
         self.orbit = orbit
         self.offset = offset
         self.segments = []
+        self.segment_orbits = {}
 
     @property
     def synced(self) -> bool:
@@ -103,6 +104,7 @@ class Timeline:
         first = 0 if not self.segments else self.locate(effect - 1)[0] + 1
         self.segments = [segment for segment in self.segments if segment[0] < first]
         self.segments.append((first, effect, self.offset))
+        self.segment_orbits[first] = self.orbit
         return first
 
     def set_orbit(self, orbit: int, crossing: int):
@@ -114,8 +116,11 @@ class Timeline:
         previous = self.bx(crossing - 1)
         bx = 0 if previous + 1 >= orbit else previous + 1
         start = self.start(crossing)
+        for first, _, _ in self.segments:
+            self.segment_orbits.setdefault(first, self.orbit)
         self.segments = [segment for segment in self.segments if segment[0] < crossing]
         self.segments.append((crossing, start, bx))
+        self.segment_orbits[crossing] = orbit
         self.orbit = orbit
 
     def _segment(self, crossing: int):
@@ -133,8 +138,9 @@ class Timeline:
         return cycle + PHASES * (crossing - first)
 
     def bx(self, crossing: int) -> int:
+        # each segment counts under the orbit length it started with
         first, _, offset = self._segment(crossing)
-        return (offset + crossing - first) % self.orbit
+        return (offset + crossing - first) % self.segment_orbits.get(first, self.orbit)
 
     def locate(self, cycle: int) -> tuple:
         """(crossing, phase) of a cycle."""
