@@ -250,7 +250,12 @@ No test is marked as an expected failure.
   ``test_spy_timeline.py`` writes ORBIT_LEN at every position of a played frame, lowered above and
   below the BX ID and raised, each position at two timer phases, so 20 of the 100 pairs of frame
   position and timer phase are run.
-* The spy capture tests read back a sample of about 15 rows of each RAM per window, not all 256.
+* ``test_spy.py::capture_read_in_full`` and ``capture_without_trigger`` read back all 256 rows of
+  the four spy RAMs, the first a triggered window of 165 rows under ECAL shower traffic with 91
+  rows unwritten since reset, the second a wrapped ring under random PHY words. The other capture
+  tests of ``test_spy.py`` and ``test_spy_smoke.py`` read about 15 rows of each RAM per window. No
+  test checks that a row written by an earlier capture keeps its data when a later capture leaves
+  it alone.
 * A MON_CTRL write with SNAPSHOT and CLEAR both set that completes 14 cycles after the main
   release check of a crossing acts in the add cycle of that crossing, which is then left out of the
   snapshot and out of the measurement that the clear starts (section 15.4 of the interface

@@ -329,11 +329,12 @@ them.
        wrong BX IDs and CRC words, which must lock every lane without errors and give monitor counts
        in whole crossings, before and after a snapshot with a clear
    * - ``dv/tests/test_spy.py``
-     - Captures checked at sampled rows of all four RAMs against the pins and ``out_data``, and in
-       SPY_STATUS against the window of the model: a trigger on BX 0 after the wrap of a
-       100-crossing orbit, a trigger that never comes stopped by software, SPY_TRIGGER_BX and
-       SPY_POST rewritten before and after the trigger, a stop write in the last captured cycle and
-       one cycle earlier. Refused SPY_ADDR, SPY_DATA and SPY_CTRL writes and the wait states. Shower
+     - Captures checked against the pins and ``out_data``, and in SPY_STATUS against the window of
+       the model. All 256 rows of the four RAMs are read for a 165-row triggered window under
+       shower traffic, whose unwritten rows must read zero, and for a trigger that never comes,
+       whose ring is stopped by software. The other captures read sampled rows: a trigger on BX 0
+       after the wrap of a 100-crossing orbit, SPY_TRIGGER_BX and SPY_POST rewritten before and
+       after the trigger, a stop write in the last captured cycle and one cycle earlier. Refused SPY_ADDR, SPY_DATA and SPY_CTRL writes and the wait states. Shower
        frames with a stale BX ID and a bad CRC played into 16 tower lanes at five lane latencies,
        across a BCR that moves the timeline, then into 8 of them beside 8 live lanes, then stopped,
        with the maxima and unerased frames compared with the model every time. ECAL shower maxima
