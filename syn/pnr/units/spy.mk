@@ -19,3 +19,9 @@ PNR_UNREGISTERED_IN  = spy_req_i          600
 PNR_UNREGISTERED_OUT = spy_ready_o        1100 \
                        spy_rdata_o*       1100 \
                        spy_err_o          1100
+
+# The first layout missed setup by 13.5 ps at WC on the read path and hold by
+# 7.0 ps at BC on an output-lane SRAM write pin, where repair before routing had
+# closed both, so repair keeps a margin for the routed wires.
+export SETUP_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN  = 20
