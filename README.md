@@ -158,7 +158,7 @@ taken after clock tree synthesis, because its second attempt was stopped in glob
 | `hcal_comb`  | full, 4 SRAMs           | present  | first   |                 +280.7 / 0 |                +9.0 |        +1,239.6 / +21.1 |           0 | met     |
 | `topn`       | 4 of 16 sources         | present  | first   |                 +323.6 / 0 |                +3.6 |        +1,562.9 / +11.9 |           0 | met     |
 | `cluster`    | 8 of 16 columns         | present  | first   |                 +331.4 / 0 |                +0.1 |         +1,661.0 / +9.7 |           0 | met     |
-| `spy`        | full, 4 SRAMs, 175 um   | present  | first   |              -13.5 / -26.3 |                -7.0 |        +1,184.6 / +21.0 |           0 | missed  |
+| `spy`        | full, 4 SRAMs, 175 um   | present  | second  |                 +21.3 / 0 |               +13.4 |        +1,153.3 / +33.7 |           0 | met     |
 | `align`      | full, 48 register files | present  | second  |                 not routed |    +0.002 after CTS |              not routed |  not routed | not routed |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
