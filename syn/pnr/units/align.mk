@@ -24,9 +24,13 @@ export PRE_CTS_TCL          = $(PNR_HOME)/units/align_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/units/align_repair.tcl
 
 # A reduced layout sets the lane count on the command line, for example
-# ALIGN_LANES=12, which keeps two register files per lane.
+# ALIGN_LANES=12, which keeps two register files per lane. At 12 lanes the
+# register files and logic take half the area, so the die side is 130 um.
 ALIGN_LANES              ?= 24
 export VERILOG_TOP_PARAMS = LANES $(ALIGN_LANES)
+ifeq ($(strip $(ALIGN_LANES)),12)
+PNR_DIE_SIDE         = 130
+endif
 
 # Two register files within 30 um per clock leaf brought their clock closer
 # to the flops' than the default of four per leaf. A cluster size of one
