@@ -22,28 +22,21 @@ expected failure names its line here.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* The position refinement is built and tested, but its layout closure is not complete. Its own
-  unit (``cog``), the maximum finder, the particle ID and the HCAL combiner meet every layout target
-  on the present RTL. The detailed routing of the cluster former and the top-n selector on it was
-  stopped when the machine's memory ran out, so their rows describe the RTL before the refinement
-  (``syn/pnr/README.rst``, section 4).
-* The aligner and the spy have not met their layout targets on the present RTL, whose fixes remove
-  the causes of their misses in release 1.0. The spy's first attempt routed every net with no DRC
-  violation and missed setup at WC by 13.5 ps, on the path from the register-bus address through
-  the read decode to the unregistered read data, and hold at BC by 7.0 ps, on a write-data pin of
-  the output-lane SRAM. Its second attempt has not been run. The aligner's first attempt stopped in
-  clock tree synthesis at the flow's cap on hold buffers with -14.1 ps left, and its second, with a
-  larger cap, closed hold at +0.002 ps and was stopped in global routing, still removing overflow,
-  to free the machine's memory. The aligner has no routed figure (``syn/pnr/README.rst``, section
-  3.3).
-* ``make pnr`` has met every layout target on the present RTL for the halo transmitter, output
-  framer, tower image, monitor, lane receiver, BX timer, configuration unit, position refinement
-  unit, maximum finder, particle ID and HCAL combiner. The monitor's run took its strobe inputs as
-  unregistered at 1,250 ps, where they now come from flops. The smallest hold margins among the
-  partitions that met are 0.9 ps (top-n selector) and 2.6 ps (cluster former), both on the RTL
-  before the position refinement, and 2.0 ps (particle ID) and 2.8 ps (tower image) at BC. The
-  configuration partition meets setup by 16.8
-  ps on a path from an input to an unregistered output, and its router needed 20.8 GB.
+* The full aligner (48 register files) missed its layout targets at both attempts on the present
+  RTL. The first stopped in clock tree synthesis at the flow's cap on hold buffers with -14.1 ps
+  left. The second, with a larger cap, closed hold at +0.002 ps with 10,804 buffers, and global
+  routing then stopped on congestion with 818 overflowing edges after 122 minutes. That is its best
+  figure, and it has no routed figure. The aligner at 12 of its 24 lanes meets every target
+  (``syn/pnr/README.rst``, section 3.3), which shows the write ports close but not that the
+  channels between 48 register files route. A full layout is likely to need a larger die or a
+  macro placement with wider channels.
+* ``make pnr`` has met every layout target on the present RTL for every other partition, the spy
+  at its second attempt with a margin in its timing repair. The monitor's run took its strobe
+  inputs as unregistered at 1,250 ps, where they now come from flops. The smallest hold margins at
+  BC among the partitions that met are 0.1 ps (cluster former), 2.0 ps (particle ID), 2.8 ps (tower
+  image) and 3.6 ps (top-n selector and the aligner at 12 lanes). The aligner at 12 lanes misses hold
+  at WC, which is not a target, by 3.4 ps. The configuration partition meets setup by 16.8 ps on a
+  path from an input to an unregistered output, and its router needed 20.8 GB.
   ``syn/pnr/README.rst`` gives the figures.
 
 3. Known test failures
@@ -61,6 +54,9 @@ No test is marked as an expected failure.
   sizes, but the mode, fraction and row-group registers of its pipeline drive twice as many
   candidates at full size, so their fan-out at full size is timed only by ``make synth``, before
   placement.
+* The aligner's routed layout is at 12 of its 24 lanes. Its crossbar, failover and read logic
+  serve twice as many lanes at full size, so their fan-out and wires at full size are timed only by
+  ``make synth``, before placement.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN reaches one unit, and the BX timer sends the tag read

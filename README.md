@@ -29,13 +29,12 @@ the block through `sw/epc_regs.h`.
                  +-------------------------------------------------------------------+
 ```
 
-## Release 1.0 and the work since
+## Release 1.1
 
-`VERSION` reads 1.0. Since that release the three deviations it listed as expected failures and the
-causes of its two layout misses have been fixed in the RTL, and the position refinement has been
-added. `doc/release_notes.rst` lists the changes, the closure figures still missing and the record
-of the last CI run. The next release waits for the layouts of the aligner and the spy on the fixed
-RTL and of the top-n selector and the cluster former on the RTL of the position refinement.
+`VERSION` reads 1.1. The release fixes in the RTL the three deviations that release 1.0 listed as
+expected failures and the causes of its two layout misses, and adds the position refinement, the
+first of the later features. `doc/release_notes.rst` lists the changes, the closure figures and the
+record of the last CI run, and what is still missed.
 
 ### Features
 
@@ -67,8 +66,8 @@ RTL and of the top-n selector and the cluster former on the RTL of the position 
   the offsets of its candidates in words 5 to 7 of its maxima frame. The latency is unchanged.
 
 Every unit of the requirements is built and runs at the top level. Of the later work, the position
-refinement is built and tested at the top level, and four of the six partitions whose RTL it
-changed have been laid out on it.
+refinement is built and tested at the top level, and every partition whose RTL it changed has been
+laid out on it.
 
 ### Targets and measured results
 
@@ -90,7 +89,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | CI run time | within 30 minutes | 13 min 16 s from a fresh clone with an empty HOME on 8 cores, with no layout beside it | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 452,133 cells, 65,046.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 11 of 15 partitions met every target on the present RTL. `topn` and `cluster` met on the RTL before the position refinement and have no figure on its RTL. `spy` missed setup by 13.5 ps and hold by 7.0 ps at its first attempt, with every net routed and no DRC violation, and `align` has no routed figure | missed for `spy` and `align`, not run for `topn` and `cluster` | `make pnr UNIT=<partition>` |
+| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 14 of 15 partitions met every target on the present RTL, `spy` at its second attempt and `align` at 12 of its 24 lanes. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met at reduced size, missed for the full `align` | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 623 s on a loaded machine | met | `make gatesim` |
 
@@ -134,14 +133,16 @@ ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with th
 budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 452,000 cells with
 56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it is
 not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
-the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`).
+the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`). The
+full aligner did not route on this machine, so it is also laid out at 12 of its 24 lanes
+(`make pnr UNIT=align ALIGN_LANES=12`), with two register files per lane as at full size.
 
 The partitions are listed below. Besides the targets of the requirements, each partition must
 show no negative recovery or removal slack at either corner. The constraints time `rst_n` as a
 registered input and take every boundary delay against a clock leaf of the partition. The attempt
-counts the runs of a partition under these constraints on the RTL of its row. Rows marked earlier
-RTL were laid out before the position refinement changed the unit. The aligner's hold figure is
-taken after clock tree synthesis, because its second attempt was stopped in global routing.
+counts the runs of a partition under these constraints on the RTL of its row. The full aligner's
+hold figure is taken after clock tree synthesis, because its second attempt stopped in global
+routing.
 
 | Partition    | Size                    | RTL      | Attempt | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
 | ------------ | ----------------------- | -------- | ------- | -------------------------: | ------------------: | ----------------------: | ----------: | ------- |
@@ -159,7 +160,8 @@ taken after clock tree synthesis, because its second attempt was stopped in glob
 | `topn`       | 4 of 16 sources         | present  | first   |                 +323.6 / 0 |                +3.6 |        +1,562.9 / +11.9 |           0 | met     |
 | `cluster`    | 8 of 16 columns         | present  | first   |                 +331.4 / 0 |                +0.1 |         +1,661.0 / +9.7 |           0 | met     |
 | `spy`        | full, 4 SRAMs, 175 um   | present  | second  |                 +21.3 / 0 |               +13.4 |        +1,153.3 / +33.7 |           0 | met     |
-| `align`      | full, 48 register files | present  | second  |                 not routed |    +0.002 after CTS |              not routed |  not routed | not routed |
+| `align`      | full, 48 register files | present  | second  |                 not routed |    +0.002 after CTS |              not routed |  not routed | missed  |
+| `align`      | 12 of 24 lanes          | present  | first   |                 +270.5 / 0 |                +3.6 |        +1,499.0 / +24.6 |           0 | met     |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
 and the runs of the aligner and the spy on the RTL of release 1.0 and on the present RTL.
@@ -168,10 +170,9 @@ and the runs of the aligner and the spy on the RTL of release 1.0 and on the pre
 
 Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
-* The aligner and the spy have not yet met their layout targets on the present RTL, whose fixes
-  remove the causes of their misses in release 1.0 (`syn/pnr/README.rst`, section 3.3). The spy
-  misses setup by 13.5 ps and hold by 7.0 ps, and the aligner has not been routed. The top-n
-  selector and the cluster former have not been laid out on the RTL of the position refinement.
+* The full aligner missed its layout targets at both attempts on the present RTL. Hold repair
+  closed at +0.002 ps, but global routing stopped on congestion between its 48 register files
+  (`syn/pnr/README.rst`, section 3.3). The aligner meets every target at 12 of its 24 lanes.
   `epc_top` is not laid out whole.
 * `make synth` times the netlist before placement and lists, without failing, every net between
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
