@@ -2,11 +2,12 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-``VERSION`` reads 1.0. These notes give the changes made since release 1.0, which are to form the
-next release. They fix in the RTL the three deviations that release 1.0 listed as expected failures
-and the causes of its two layout misses, and they add the position refinement, the first of the
-later features, in the RTL, specification, model and tests. No test is marked as an expected
-failure. ``VERSION`` moves once the layouts that section 3 lists as open are complete.
+``VERSION`` reads 1.1. Release 1.1 fixes in the RTL the three deviations that release 1.0 listed
+as expected failures and the causes of its two layout misses, and adds the position refinement,
+the first of the later features, in the RTL, specification, model and tests. The fixes were planned
+as release 1.0.1 and are contained in this release, which has no separate 1.0.1 version. No test is
+marked as an expected failure. The full aligner still misses its layout targets, and the aligner
+is laid out at 12 of its 24 lanes instead (section 3).
 
 1. Contents
 ===========
@@ -100,7 +101,7 @@ offsets in eighths of a tower, in bits 21:18 and 25:22 of its maxima word, and t
 the offsets of its candidates in words 5 to 7 of its maxima frame (sections 8.5 and 10.5). The new
 unit ``epc_cog`` divides them with two pipelined shift-and-subtract dividers. The latency stays 38
 cycles in every mode and no register is added. ``make synth``, coverage and mutants include it, and
-four of the six partitions whose RTL it changed have been laid out on it (section 3).
+every partition whose RTL it changed has been laid out on it and meets every target (section 3).
 ``test_position_probe.py`` checks the offsets against a calculation written from the specification
 alone.
 
@@ -108,20 +109,22 @@ alone.
 ==================
 
 The synthesis and layout figures are listed in the following table. Every figure was read from a
-run on the present RTL, and ``syn/pnr/README.rst`` gives the runs. The detailed routing of the
-top-n selector and the cluster former was stopped when the machine's memory ran out, and those two
-layouts are still to be run.
+run on the present RTL, and ``syn/pnr/README.rst`` gives the runs.
 
 =====================================  ================  ============================================  ========================
 Figure                                 Target            Value                                         Measured by
 =====================================  ================  ============================================  ========================
-Layouts whose RTL the refinement       Every target met  Met by ``cog``, ``maxfind``, ``pid`` and      ``make pnr UNIT=<name>``
-changed                                                  ``hcal_comb``. ``topn`` and ``cluster`` not
-                                                         routed on the present RTL
-Layout of the spy                      Every target met  Missed at the first attempt: setup -13.5 ps   ``make pnr UNIT=spy``
-                                                         at WC, hold -7.0 ps at BC, 0 DRC
-Layout of the aligner                  Every target met  Not routed: hold +0.002 ps after clock tree   ``make pnr UNIT=align``
-                                                         synthesis at the second attempt
+Layouts whose RTL the refinement       Every target met  Met by ``cog``, ``maxfind``, ``pid``,         ``make pnr UNIT=<name>``
+changed                                                  ``hcal_comb``, ``topn`` (4 sources) and
+                                                         ``cluster`` (8 columns)
+Layouts of the receiver and BX timer   Every target met  Met by ``lane_rx`` and ``bx_timer``           ``make pnr UNIT=<name>``
+Layout of the spy                      Every target met  Met at the second attempt, setup +21.3 ps at  ``make pnr UNIT=spy``
+                                                         WC, hold +13.4 ps at BC, 0 DRC
+Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``
+                                                         after clock tree synthesis at the second,
+                                                         whose global routing stopped on congestion
+Layout of the aligner at 12 lanes      Every target met  Met, setup +270.5 ps at WC, hold +3.6 ps at   ``make pnr UNIT=align``
+                                                         BC, 0 DRC                                     with ``ALIGN_LANES=12``
 Slack between units before placement   At least 300 ps   No net under 300 ps                           ``make synth``
 =====================================  ================  ============================================  ========================
 
@@ -130,7 +133,7 @@ below it without failing. Figures before placement carry no wire load.
 
 The whole ``epc_top`` (about 452,000 cells and 56 macros) is not laid out as one block, because
 60,000 cells already take 18 GB of the 24 GB layout machine. It is laid out unit by unit instead,
-with the top-n selector and the cluster former at reduced size.
+with the top-n selector, the cluster former and the aligner at reduced size.
 
 4. Continuous integration run
 =============================
@@ -159,7 +162,8 @@ the mutants run beside them.
 ===============
 
 Every open item is listed in Known Issues, and the README summarizes the main ones. No test is
-marked as an expected failure. The deviations of frame contents listed there follow a BCR that
+marked as an expected failure. The full aligner misses its layout targets after two attempts, its
+global routing stopped on congestion, and only its 12-lane layout meets them. The deviations of frame contents listed there follow a BCR that
 moves the timeline or a setup write under traffic. A frame that they affect is flagged degraded,
 left out, or cut short before its CRC word, so a receiving chip never takes it as a clean crossing.
 
@@ -169,5 +173,5 @@ left out, or cut short before its CRC word, so a receiving chip never takes it a
 Release 1.0 held every unit of the requirements at the top level and met the four performance
 targets in simulation. It listed eight expected failures, missed the limit on waived mutants as
 then counted, the hold target of the aligner partition and the setup target of the spy partition.
-The changes since fix each of these in the RTL, and the layouts of the aligner and the spy on the
-new RTL are given in section 3.
+The changes since fix each of these in the RTL. On the new RTL the spy meets its layout targets,
+and the aligner meets them at 12 of its 24 lanes but not at full size (section 3).
