@@ -119,10 +119,9 @@ The findings of both readings are listed in the following table.
        87,217 past 40,000), ``make pnr UNIT=halo_tx``, ``UNIT=out_framer``, ``UNIT=tower``,
        ``UNIT=monitor``, ``UNIT=lane_rx``, ``UNIT=maxfind``, ``UNIT=bx_timer``, ``UNIT=cog``,
        ``UNIT=pid``, ``UNIT=hcal_comb``, ``UNIT=topn`` (4 of 16 sources), ``UNIT=cluster`` (8 of 16
-       columns) and ``UNIT=cfg``, each meeting every target, the top-n selector and the cluster
-       former on the RTL before the position refinement, ``UNIT=spy``, which misses setup by
-       13.5 ps and hold by 7.0 ps at its first attempt on the present RTL, and ``UNIT=align``, which
-       has no routed figure on it (``syn/pnr/README.rst``)
+       columns), ``UNIT=cfg``, ``UNIT=spy`` and ``UNIT=align ALIGN_LANES=12``, each meeting every
+       target on the present RTL, and ``UNIT=align`` at full size, which missed at both attempts
+       when its global routing stopped on congestion (``syn/pnr/README.rst``)
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,
