@@ -372,7 +372,9 @@ No test is marked as an expected failure.
   registers that ``test_commit_traffic.py`` writes, and the chain bench
   (``dv/chain/chain_bench.py``) packs the same registers and keeps its own copy of the cycle waits
   of ``dv/tb/env.py``. ``test_cluster_path.py``, ``test_registers.py`` and ``dv/tb/spy.py`` type
-  their own register fields. The other repeated parts are cocotb tests, pytest entries and test
+  their own register fields. ``test_hcal_entry_pair.py`` keeps its own frame judge, which differs
+  from ``judge_lanes`` of ``test_spy_timeline.py`` in its idle frames, its lane IDs taken from each
+  epoch's bank and the frames it reads from the pins beside a BCR. The other repeated parts are cocotb tests, pytest entries and test
   openings (seed, environment and generator) of the same shape, among them the test lists of
   ``test_cut_header_pid.py``, ``test_failover_bcr_latch.py``, ``test_delay_after_commit.py`` and
   ``test_remap_hunting_spare.py`` and the test bodies of ``dv/unit/cog/cog_tests.py``.
