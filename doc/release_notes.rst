@@ -139,14 +139,14 @@ with the top-n selector, the cluster former and the aligner at reduced size.
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
-fresh clone of commit ``413ff89`` with an empty HOME on the eight-core machine, with no layout
+fresh clone of commit ``4de0e81`` with an empty HOME on the eight-core machine, with no layout
 beside it. The commits after it change documents only.
 
 ====================  =====================================  ============================
 Figure                Result                                 Measured by
 ====================  =====================================  ============================
-Run time              13 min 16 s, within the 30 minutes     ``bash .ci/run``
-Tests passed          969, and no expected failure           ``make coverage``
+Run time              10 min 53 s, within the 30 minutes     ``bash .ci/run``
+Tests passed          1,019, and no expected failure         ``make coverage``
 Line coverage         100 % of 2,312 in every unit           ``make coverage``
 Branch coverage       100 % of 894 in every unit             ``make coverage``
 Functional bins hit   72 of 72                               ``make coverage``

@@ -1176,8 +1176,8 @@ where it has any, and all 72 functional bins are hit.
 
 Note that Verilator places line points in always blocks only, so a continuous assignment counts
 through the conditional operators it holds and not as a line. The run, in ``bash .ci/run`` from a
-fresh clone, passed 969 tests with no expected failure and read 380 coverage files of the unit,
-top-level and chain models and the bin files of 316 simulations. No unit was below the target and no bin was unhit.
+fresh clone, passed 1,019 tests with no expected failure and read 422 coverage files of the unit,
+top-level and chain models and the bin files of 358 simulations. No unit was below the target and no bin was unhit.
 
 4.3 Exclusions
 --------------
@@ -1336,7 +1336,7 @@ plain builds and tests already keep the eight cores busy. That is past the half 
 at, so CI builds only the coverage models. The first CI run in this form, from a fresh clone on
 eight idle cores, took 10 min 54 s in all, of which pytest on the coverage models took 4 min 47 s,
 well inside the estimate. The last run, from a fresh clone with an empty HOME on the eight cores
-with no layout beside it, took 13 min 16 s, of which pytest took 5 min 44 s for 969 tests and no
+with no layout beside it, took 10 min 53 s, of which pytest took 5 min 46 s for 1,019 tests and no
 expected failure.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
