@@ -90,8 +90,16 @@ has no slot read of its own, so every lane fails that check (``test_halo_restart
 the reference model follows it. Section 15.4 gives the add cycle of the occupancy monitor, 15 cycles
 after the main release check, and ``test_monitor.py`` judges every snapshot by it. Section 5.3 says
 which crossings the read points keep after a restart past offset 0. The HCAL commits of the
-failover tests run with bank tables that differ in every ROUTE entry, and the shared helpers of the
-restart tests moved into ``dv/tb``.
+failover tests run with bank tables that differ in every ROUTE entry and every match LUT row, and
+the shared helpers of the restart tests moved into ``dv/tb``.
+
+Four tests were added or widened after the fixes. ``test_hcal_entry_pair.py`` places HCAL crossings
+on combiner entries that a BCR left with the same BX ID or with neither right, and
+``test_parity_meet.py`` makes a PID and an HCAL parity error reach the status in the same cycle.
+``test_spy_timeline.py`` writes ORBIT_LEN at every position of a played frame, and two spy tests
+read all 256 rows of every spy RAM. The output framer checker now starts its BX order check seven
+crossings after a timeline event, where it started after four, because a degraded header that an
+ORBIT_LEN write sends through the main point can leave 52 cycles after the write.
 
 2.2 Position refinement
 -----------------------
