@@ -100,6 +100,10 @@ module epc_top (
   wire [            39:0] cfg_out_lane_id;
   wire [            31:0] cfg_source_kind;
   wire [            89:0] cfg_sel_slot;
+  wire [             1:0] cfg_pi0_enable;
+  wire [            19:0] cfg_pi0_min_et;
+  wire [            61:0] cfg_pi0_mass_lo;
+  wire [            61:0] cfg_pi0_mass_hi;
   wire [      2*NL*5-1:0] cfg_remap;
   wire [          1023:0] cfg_join_right;
   wire [          1023:0] cfg_join_up;
@@ -743,6 +747,10 @@ module epc_top (
       .cfg_out_lane_id_o      (cfg_out_lane_id),
       .cfg_source_kind_o      (cfg_source_kind),
       .cfg_sel_slot_o         (cfg_sel_slot),
+      .cfg_pi0_enable_o       (cfg_pi0_enable),
+      .cfg_pi0_min_et_o       (cfg_pi0_min_et),
+      .cfg_pi0_mass_lo_o      (cfg_pi0_mass_lo),
+      .cfg_pi0_mass_hi_o      (cfg_pi0_mass_hi),
       .cfg_remap_o            (cfg_remap),
       .cfg_route_o            (cfg_route),
       .cfg_join_right_o       (cfg_join_right),

@@ -100,6 +100,9 @@ module epc_cfg_apb (
   localparam [BANK_WORD_W-1:0] BW_SPARE = EPC_BK_SPARE[9:2];
   localparam [BANK_WORD_W-1:0] BW_OUT_LANE_ID = EPC_BK_OUT_LANE_ID[9:2];
   localparam [BANK_WORD_W-1:0] BW_SOURCE_KIND = EPC_BK_SOURCE_KIND[9:2];
+  localparam [BANK_WORD_W-1:0] BW_PI0_CTRL = EPC_BK_PI0_CTRL[9:2];
+  localparam [BANK_WORD_W-1:0] BW_PI0_MASS_LO = EPC_BK_PI0_MASS_LO[9:2];
+  localparam [BANK_WORD_W-1:0] BW_PI0_MASS_HI = EPC_BK_PI0_MASS_HI[9:2];
   localparam [BANK_WORD_W-1:0] BW_SEL = EPC_BK_SEL_SLOT0[9:2];
   localparam [BANK_WORD_W-1:0] BW_SEL_END = BW_SEL + EPC_NUM_SEL_SLOTS[BANK_WORD_W-1:0];
   localparam [BANK_WORD_W-1:0] BW_REMAP = EPC_BK_REMAP0[9:2];
@@ -118,7 +121,6 @@ module epc_cfg_apb (
   localparam [EPC_BX_W-1:0] ORBIT_MIN = EPC_ORBIT_MIN[EPC_BX_W-1:0];
   localparam [2:0] SLOT_COUNT_MAX = EPC_SLOT_COUNT_MAX[2:0];
   localparam [1:0] MODE_RESERVED = 2'd3;
-  localparam [1:0] TYPE_RESERVED = 2'd3;
 
   // --------------------------------------------------------------------------
   // Address regions
@@ -166,7 +168,6 @@ module epc_cfg_apb (
   wire [EPC_PHASE_W-1:0] apb_new_cycles = apb_merged[EPC_LAT_CYCLES_LSB+:EPC_PHASE_W];
   wire [1:0] apb_new_mode = apb_merged[EPC_MODE_CHIP_LSB+:2];
   wire [EPC_LANE_IDX_W-1:0] apb_new_lane = apb_merged[EPC_LANE_IDX_W-1:0];
-  wire [1:0] apb_new_type = apb_merged[EPC_SLOT_TYPE_LSB+:2];
   wire [2:0] apb_new_count = apb_merged[EPC_SLOT_COUNT_LSB+:3];
 
   // --------------------------------------------------------------------------
@@ -231,7 +232,8 @@ module epc_cfg_apb (
     if (apb_in_shadow || apb_in_active) begin
       apb_mapped = apb_bank_sel | apb_bank_remap | apb_bank_route | apb_bank_adj | apb_bank_pid;
       case (apb_bank_word)
-        BW_MODE, BW_FRACTION, BW_LANE_ENABLE, BW_SPARE, BW_OUT_LANE_ID, BW_SOURCE_KIND: begin
+        BW_MODE, BW_FRACTION, BW_LANE_ENABLE, BW_SPARE, BW_OUT_LANE_ID, BW_SOURCE_KIND,
+            BW_PI0_CTRL, BW_PI0_MASS_LO, BW_PI0_MASS_HI: begin
           apb_mapped = 1'b1;
         end
         default: ;
@@ -244,7 +246,7 @@ module epc_cfg_apb (
         apb_bad_value = apb_new_lane > LANE_LAST;
       end
       if (apb_bank_sel) begin
-        apb_bad_value = (apb_new_type == TYPE_RESERVED) || (apb_new_count > SLOT_COUNT_MAX);
+        apb_bad_value = apb_new_count > SLOT_COUNT_MAX;
       end
 
       apb_read_only = apb_in_active;

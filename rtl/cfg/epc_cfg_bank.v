@@ -29,6 +29,10 @@ module epc_cfg_bank (
     output wire [  39:0] cfg_out_lane_id_o,
     output wire [  31:0] cfg_source_kind_o,
     output wire [  89:0] cfg_sel_slot_o,
+    output wire [   1:0] cfg_pi0_enable_o,
+    output wire [  19:0] cfg_pi0_min_et_o,
+    output wire [  61:0] cfg_pi0_mass_lo_o,
+    output wire [  61:0] cfg_pi0_mass_hi_o,
     output wire [ 239:0] cfg_remap_o,
     output wire [1535:0] cfg_route_o,
     output wire [1023:0] cfg_join_right_o,
@@ -55,6 +59,7 @@ module epc_cfg_bank (
   localparam integer MIN_ET_W = EPC_SUM_W;
   localparam integer SLOT_W = 3 + 2 + MIN_ET_W;
   localparam integer SEL_W = EPC_NUM_SEL_SLOTS * SLOT_W;
+  localparam integer MASS_W = EPC_PI0_MASS_W;
   localparam integer REMAP_W = NL * ID_W;
   localparam integer ROUTE_SLOTS = 4;
   localparam integer ROUTE_ENTRY_W = 6;
@@ -74,6 +79,9 @@ module epc_cfg_bank (
   localparam [BANK_WORD_W-1:0] BW_SPARE = EPC_BK_SPARE[9:2];
   localparam [BANK_WORD_W-1:0] BW_OUT_LANE_ID = EPC_BK_OUT_LANE_ID[9:2];
   localparam [BANK_WORD_W-1:0] BW_SOURCE_KIND = EPC_BK_SOURCE_KIND[9:2];
+  localparam [BANK_WORD_W-1:0] BW_PI0_CTRL = EPC_BK_PI0_CTRL[9:2];
+  localparam [BANK_WORD_W-1:0] BW_PI0_MASS_LO = EPC_BK_PI0_MASS_LO[9:2];
+  localparam [BANK_WORD_W-1:0] BW_PI0_MASS_HI = EPC_BK_PI0_MASS_HI[9:2];
   localparam [BANK_WORD_W-1:0] BW_SEL = EPC_BK_SEL_SLOT0[9:2];
   localparam [BANK_WORD_W-1:0] BW_SEL_END = BW_SEL + EPC_NUM_SEL_SLOTS[BANK_WORD_W-1:0];
   localparam [BANK_WORD_W-1:0] BW_REMAP = EPC_BK_REMAP0[9:2];
@@ -121,6 +129,10 @@ module epc_cfg_bank (
   reg [2*OUT_ID_W-1:0] bnk_out_id_q;
   reg [2*KIND_W-1:0] bnk_kind_q;
   reg [2*SEL_W-1:0] bnk_sel_q;
+  reg [1:0] bnk_pi0_enable_q;
+  reg [2*MIN_ET_W-1:0] bnk_pi0_min_et_q;
+  reg [2*MASS_W-1:0] bnk_pi0_lo_q;
+  reg [2*MASS_W-1:0] bnk_pi0_hi_q;
 
   reg [OUT_ID_W-1:0] bnk_out_id_wdata;
 
@@ -142,6 +154,10 @@ module epc_cfg_bank (
       bnk_out_id_q      <= {2 * OUT_ID_W{1'b0}};
       bnk_kind_q        <= {2 * KIND_W{1'b0}};
       bnk_sel_q         <= {2 * SEL_W{1'b0}};
+      bnk_pi0_enable_q  <= 2'b00;
+      bnk_pi0_min_et_q  <= {2 * MIN_ET_W{1'b0}};
+      bnk_pi0_lo_q      <= {2 * MASS_W{1'b0}};
+      bnk_pi0_hi_q      <= {2 * MASS_W{1'b0}};
     end else begin
       if (bnk_wr_shadow) begin
         case (bnk_wr_word)
@@ -156,6 +172,17 @@ module epc_cfg_bank (
           end
           BW_OUT_LANE_ID: bnk_out_id_q[bnk_wr_bank*OUT_ID_W+:OUT_ID_W] <= bnk_out_id_wdata;
           BW_SOURCE_KIND: bnk_kind_q[bnk_wr_bank*KIND_W+:KIND_W] <= cfg_wr_data_i[KIND_W-1:0];
+          BW_PI0_CTRL: begin
+            bnk_pi0_enable_q[bnk_wr_bank] <= cfg_wr_data_i[EPC_PI0_ENABLE];
+            bnk_pi0_min_et_q[bnk_wr_bank*MIN_ET_W+:MIN_ET_W] <=
+                cfg_wr_data_i[EPC_PI0_MIN_ET_LSB+:MIN_ET_W];
+          end
+          BW_PI0_MASS_LO: begin
+            bnk_pi0_lo_q[bnk_wr_bank*MASS_W+:MASS_W] <= cfg_wr_data_i[EPC_PI0_MASS_LSB+:MASS_W];
+          end
+          BW_PI0_MASS_HI: begin
+            bnk_pi0_hi_q[bnk_wr_bank*MASS_W+:MASS_W] <= cfg_wr_data_i[EPC_PI0_MASS_LSB+:MASS_W];
+          end
           default:        ;
         endcase
       end
@@ -317,6 +344,10 @@ module epc_cfg_bank (
   assign cfg_out_lane_id_o = bnk_out_id_q;
   assign cfg_source_kind_o = bnk_kind_q;
   assign cfg_sel_slot_o    = bnk_sel_q;
+  assign cfg_pi0_enable_o  = bnk_pi0_enable_q;
+  assign cfg_pi0_min_et_o  = bnk_pi0_min_et_q;
+  assign cfg_pi0_mass_lo_o = bnk_pi0_lo_q;
+  assign cfg_pi0_mass_hi_o = bnk_pi0_hi_q;
   assign cfg_remap_o       = bnk_remap;
   assign cfg_route_o       = bnk_route;
 
@@ -376,6 +407,17 @@ module epc_cfg_bank (
       end
       BW_OUT_LANE_ID: cfg_rd_data_o = bnk_rd_out_id_word;
       BW_SOURCE_KIND: cfg_rd_data_o[KIND_W-1:0] = bnk_rd_kind;
+      BW_PI0_CTRL: begin
+        cfg_rd_data_o[EPC_PI0_MIN_ET_LSB+:MIN_ET_W] =
+            bnk_pi0_min_et_q[bnk_rd_bank*MIN_ET_W+:MIN_ET_W];
+        cfg_rd_data_o[EPC_PI0_ENABLE] = bnk_pi0_enable_q[bnk_rd_bank];
+      end
+      BW_PI0_MASS_LO: begin
+        cfg_rd_data_o[EPC_PI0_MASS_LSB+:MASS_W] = bnk_pi0_lo_q[bnk_rd_bank*MASS_W+:MASS_W];
+      end
+      BW_PI0_MASS_HI: begin
+        cfg_rd_data_o[EPC_PI0_MASS_LSB+:MASS_W] = bnk_pi0_hi_q[bnk_rd_bank*MASS_W+:MASS_W];
+      end
       default:        ;
     endcase
 

@@ -111,6 +111,10 @@ localparam integer EPC_MAX_X_LSB      = 18;
 localparam integer EPC_MAX_Y_LSB      = 22;
 localparam integer EPC_MAX_POS_LSB    = 18;
 localparam integer EPC_MAX_POS_W      = 8;
+localparam integer EPC_MAX_PI0_LSB    = 26;
+localparam integer EPC_MAX_PI0_W      = 4;
+localparam integer EPC_MAX_PI0_LEAD   = 26;
+localparam integer EPC_MAX_PARTNER_LSB = 27;
 
 // ---------------------------------------------------------------------------
 // Position refinement
@@ -124,6 +128,20 @@ localparam integer EPC_COG_NUM_W      = 13;
 // block b leaves epc_cog at schedule offset EPC_COG_OUT_OFS + b
 localparam integer EPC_COG_OUT_OFS    = 18;
 
+// ---------------------------------------------------------------------------
+// Neutral-pion tag
+// ---------------------------------------------------------------------------
+// tower column 4 bits, row 5 bits, squared distance up to 15^2 + 31^2
+localparam integer EPC_PI0_COL_W      = 4;
+localparam integer EPC_PI0_ROW_W      = 5;
+localparam integer EPC_PI0_DIST_W     = 11;
+localparam integer EPC_PI0_PROD_W     = 20;
+localparam integer EPC_PI0_MASS_W     = 31;
+// tag of a crossing: {tagged, lead block, partner block}
+localparam integer EPC_PI0_TAG_W      = 7;
+// the tag leaves epc_pi0 at schedule offset EPC_PI0_OUT_OFS
+localparam integer EPC_PI0_OUT_OFS    = 25;
+
 // candidate word fields
 localparam integer EPC_CAND_ET_LSB    = 22;
 localparam integer EPC_CAND_TYPE_LSB  = 20;
@@ -135,6 +153,7 @@ localparam integer EPC_CAND_BX_W      = 7;
 localparam [1:0]   EPC_PT_PHOTON      = 2'd0;
 localparam [1:0]   EPC_PT_ELECTRON    = 2'd1;
 localparam [1:0]   EPC_PT_HADRON      = 2'd2;
+localparam [1:0]   EPC_PT_PI0         = 2'd3;
 
 // flag bits
 localparam integer EPC_FLAG_PHOTON    = 0;

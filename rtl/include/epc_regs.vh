@@ -63,6 +63,9 @@ localparam [15:0] EPC_BK_OUT_LANE_ID     = 16'h0010;
 localparam [15:0] EPC_BK_SOURCE_KIND     = 16'h0014;
 localparam [15:0] EPC_BK_SEL_SLOT0       = 16'h0020;
 localparam integer EPC_NUM_SEL_SLOTS     = 3;
+localparam [15:0] EPC_BK_PI0_CTRL        = 16'h0030;
+localparam [15:0] EPC_BK_PI0_MASS_LO     = 16'h0034;
+localparam [15:0] EPC_BK_PI0_MASS_HI     = 16'h0038;
 localparam [15:0] EPC_BK_REMAP0          = 16'h0080;
 localparam [15:0] EPC_BK_ROUTE0          = 16'h0100;
 localparam integer EPC_NUM_ROUTE_WORDS   = 32;
@@ -84,7 +87,7 @@ localparam integer EPC_HLUT_ROWS         = 128;
 // Field positions and values
 // ---------------------------------------------------------------------------
 localparam [31:0] EPC_ID_VALUE           = 32'h4550_4330;
-localparam [31:0] EPC_VERSION_VALUE      = 32'h0001_0000;
+localparam [31:0] EPC_VERSION_VALUE      = 32'h0001_0100;
 
 // CONTROL, write-one pulses
 localparam integer EPC_CTRL_ARM          = 0;
@@ -138,6 +141,11 @@ localparam integer EPC_SLOT_MIN_ET_LSB   = 0;
 localparam integer EPC_SLOT_TYPE_LSB     = 16;
 localparam integer EPC_SLOT_COUNT_LSB    = 20;
 localparam integer EPC_SLOT_COUNT_MAX    = 4;
+
+// PI0_CTRL, PI0_MASS_LO and PI0_MASS_HI
+localparam integer EPC_PI0_MIN_ET_LSB    = 0;
+localparam integer EPC_PI0_ENABLE        = 16;
+localparam integer EPC_PI0_MASS_LSB      = 0;
 
 // SPY_CTRL, SPY_ADDR, SPY_STATUS and SPY_GAP
 localparam integer EPC_SPY_CTRL_CAPTURE_SHIFT     = 0;
