@@ -162,7 +162,7 @@ and rows 0 to 32. The five payloads form one 1280-bit vector, in which word ``w`
 ----------
 
 Payload word ``k`` of a maxima or unerased maxima frame carries block ``k - 1`` in the format given
-in the following table. Bits 31:26 are zero.
+in the following table. Bits 31:30 are zero.
 
 =======  ========  ===================================================================
 Bits     Field     Meaning
@@ -172,6 +172,8 @@ Bits     Field     Meaning
 17:16    Flags     Cluster mode: bit 16 photon, bit 17 electron. HCAL mode: section 9.5
 21:18    X         Column offset of the cluster's center of gravity (section 8.5)
 25:22    Y         Row offset of the cluster's center of gravity (section 8.5)
+26       PI0_LEAD  ECAL mode: the maximum leads a neutral-pion pair (section 9.8)
+29:27    Partner   ECAL mode: block of the pair's partner when bit 26 is set, else 0
 =======  ========  ===================================================================
 
 The 16 x 32 towers of a chip form eight blocks of 8 x 8. Tower ``(c, r)`` lies in block
@@ -187,7 +189,7 @@ Bits     Field     Meaning
 =======  ========  ===================================================================
 6:0      BX        Bits 6:0 of the crossing's BX ID
 19:7     Address   ``{source lane[3:0], block[2:0], address[5:0]}``
-21:20    Type      0 photon, 1 electron, 2 hadron
+21:20    Type      0 photon, 1 electron, 2 hadron, 3 neutral pion
 31:22    ET        Candidate ET
 =======  ========  ===================================================================
 
@@ -802,6 +804,49 @@ A crossing computed in HCAL mode is degraded by any failed check of an enabled l
 error in any lookup of the crossing. The ECAL chips' own degraded bits therefore reach the HCAL
 maxima frame.
 
+9.8 Neutral-pion tag
+--------------------
+
+In ECAL mode the chip pairs its two leading photon clusters of each crossing and tags the pair as a
+neutral-pion candidate when its mass figure lies in a programmed window. The registers PI0_CTRL,
+PI0_MASS_LO and PI0_MASS_HI (section 12.4) of the crossing's bank are used.
+
+A block maximum is a photon when its flags after the LUT read are 01 (bit 16 set, bit 17 clear) and
+its ET (bits 9:0) is greater than PI0_CTRL.MIN_ET. The photon of highest ET is the lead and the
+photon of next highest ET is the partner, ties going to the lower block number. When
+PI0_CTRL.ENABLE is clear or fewer than two maxima are photons, no pair is formed.
+
+The maximum of block ``b`` at address ``a`` lies in tower column ``8 * (b mod 2) + a[2:0]`` and
+tower row ``8 * (b div 2) + a[5:3]``. With ``dc`` and ``dr`` the absolute differences of the two
+photons' columns and rows and ``E_lead`` and ``E_partner`` their ETs, the mass figure is
+
+    ``M = E_lead * E_partner * (dc * dc + dr * dr)``
+
+an exact integer of at most 1023 x 1023 x 1186, below 2^31. The pair is tagged when
+``PI0_MASS_LO <= M <= PI0_MASS_HI``. The window is in the units of ``M``, so it takes in the cell
+size and the distance from the target. A window from 0 to 2^31 - 1 tags every pair. For example, a
+lead of ET 300 in block 0 at address ``{2, 3}`` (column 3, row 2) and a partner of ET 200 in block 3
+at address ``{1, 4}`` (column 12, row 9) give ``dc`` = 9, ``dr`` = 7 and ``M`` = 7,800,000.
+
+A tagged pair sets bit 26 of the lead's maxima word and writes the partner's block number into bits
+29:27 of that word. Every other maxima word of the crossing has bits 29:26 zero. The tag appears in
+the maxima frame and in the unerased maxima frame alike. Both photons carry a flag, so erase never
+removes them. A PID LUT read that fails its parity check gives flags 0 (section 9.3), so that maximum
+is not a photon. The tag is formed from the data of the crossing as received, also in a degraded
+crossing. It follows the rest of the maxima word in time, so outside the restart windows of
+section 5.1 it always belongs to its own crossing. Inside a window the payload of a cut crossing is
+undefined and its frame is degraded.
+
+In HCAL mode bits 29:26 of every maxima word are zero, whether or not ECAL energy was added, and
+PI0_CTRL has no effect. The selector's frames keep the formats of section 10.5.
+
+The tag has these limits:
+
+* Both photons must have their maxima on the same chip and in different blocks, so a pion whose
+  photons fall in one cluster or on two chips is not tagged.
+* The window assumes one cell size over the chip. A chip whose towers span a cell-size boundary must
+  keep PI0_CTRL.ENABLE clear.
+
 10. Output Lanes
 ================
 
@@ -846,7 +891,8 @@ presents zero words. Payload word ``w`` of logical lane ``l`` is input ``i = 8l 
 block ``w - 1`` of source chip ``l``. Because every source block has one maximum, the input index
 is also the address order ``(lane, block, address)`` in which ties are broken. The ET, address and
 flags of an input are bits 9:0, 15:10 and 17:16 of its word (section 3.4). Its offsets, bits 25:18,
-take no part in the selection and are passed on (section 10.5). Bits 31:26 are ignored.
+take no part in the selection and are passed on (section 10.5). Bit 26 (PI0_LEAD) and bits 29:27
+(partner block) are read for the neutral-pion type only. Bits 31:30 are ignored.
 MODE.CLUSTER_3X3, ERASE and MAGNET_POLARITY have no effect in selector mode.
 
 Each input takes its type from the SOURCE_KIND bit of its lane and from its flags, both of the
@@ -861,14 +907,25 @@ SOURCE_KIND  Flags 17:16  Type
 0 (ECAL)     00           None
 ===========  ===========  ============
 
+The neutral-pion type (3) does not replace these types, so a pion's lead is also a photon. An input
+is a neutral-pion input when its lane's SOURCE_KIND bit is 0 (ECAL) and its bit 26 is set, whatever
+its flags. Its pair ET is its ET plus the ET of payload word ``p + 1`` of the same lane and crossing,
+where ``p`` is its bits 29:27, saturated at 1023. The partner word is read as received, so a word
+naming its own block adds its own ET. A sender that sets bit 26 in several words of one crossing
+gives several neutral-pion inputs.
+
 10.4 Type slots and selection
 -----------------------------
 
 The three type slots SEL_SLOT0 to SEL_SLOT2 of the crossing's bank each give a type, a count ``n``
-(COUNT, 0 to 4) and a minimum ET (MIN_ET). An input is eligible for a slot when its type equals the
-slot's type and its ET is greater than MIN_ET. An input with ET 0 or without a type is never
-eligible, so a zeroed or disabled lane contributes nothing. The slots select independently, and
-two slots of the same type select from the same inputs.
+(COUNT, 0 to 4) and a minimum ET (MIN_ET). For a slot of type 0, 1 or 2, an input is eligible when its
+type equals the slot's type and its ET is greater than MIN_ET, and the slot ranks inputs by their ET.
+For a slot of type 3, an input is eligible when it is a neutral-pion input and its pair ET is greater
+than MIN_ET, and the slot ranks inputs by their pair ET. In the rest of this section and in section
+10.5, the ET of an input is its pair ET when the slot has type 3. An input with ET 0 or without a
+type is never eligible, so a zeroed or disabled lane contributes nothing. The slots select
+independently, and two slots select from the same inputs, so one input can be selected by a photon
+slot and a neutral-pion slot alike.
 
 The threshold ``T`` of a slot is the highest value from 0 to 1023 for which at least ``n`` eligible
 inputs have an ET of ``T`` or more, and 0 when no value qualifies. It is found one bit at a time from
@@ -887,7 +944,8 @@ are eligible, ``T`` is 0 and all of them are selected. A slot with COUNT 0 selec
 The inputs selected by a slot fill its four candidate words in descending ET, and inputs of equal
 ET in increasing input index, starting with word 1. Words left over are zero. Each candidate word
 has the layout of section 3.5, with the input's ET, the slot's type, the address ``{l, w - 1,
-address}`` and bits 6:0 of the crossing's BX ID.
+address}`` and bits 6:0 of the crossing's BX ID. A candidate word of a type-3 slot therefore carries
+the pair ET and the address of the lead.
 
 The slots are placed in the output frames as given in the following table.
 
@@ -902,7 +960,8 @@ Slot  Lane        Payload words
 The candidate words have no room for the refined position, so the maxima frame carries it. Words 5,
 6 and 7 of the maxima frame belong to slots 0, 1 and 2. Bits ``8k - 1`` to ``8k - 8`` of such a
 word hold bits 25:18 of the input in candidate word ``k`` of its slot (``k`` from 1 to 4), that is
-its Y offset in the upper and its X offset in the lower four bits. The places of unused candidate
+its Y offset in the upper and its X offset in the lower four bits. For a type-3 slot these are the
+offsets of the lead. The places of unused candidate
 words are zero, and word 8 is zero.
 
 Both frames have type 6 and are sent for every crossing in selector mode, also when all their words
@@ -968,7 +1027,7 @@ The global registers are listed in the following table.
 Offset   Name              Access  Reset        Fields
 =======  ================  ======  ===========  =================================================================
 0x000    ID                RO      0x45504330   Block identifier
-0x004    VERSION           RO      0x00010000   Register map version
+0x004    VERSION           RO      0x00010100   Register map version
 0x008    CONTROL           W1P     0            0 ARM, 1 DISARM, 2 PARITY_INJECT, 3 FAILOVER_CLEAR, 4 COUNTER_CLEAR
 0x00C    STATUS            RO      see below    0 ARMED, 1 SHADOW_FREE, 2 ACTIVE_BANK, 3 BX_SYNCED, 7:4 EPOCH,
                                                 11:8 OUT_EPOCH, 12 PARITY_INJECT pending
@@ -1035,8 +1094,11 @@ Offset       Name             Reset        Fields
 0x00C        SPARE            0x17         4:0 physical spare lane, 8 SPARE_EN
 0x010        OUT_LANE_ID      0            4:0 maxima, 12:8 halo down, 20:16 halo left, 28:24 candidates
 0x014        SOURCE_KIND      0            15:0 selector source kind per lane (0 ECAL, 1 HCAL)
-0x020-0x028  SEL_SLOT0-2      0            9:0 MIN_ET, 17:16 type (0 photon, 1 electron, 2 hadron),
-                                           22:20 COUNT (0 to 4)
+0x020-0x028  SEL_SLOT0-2      0            9:0 MIN_ET, 17:16 type (0 photon, 1 electron, 2 hadron,
+                                           3 neutral pion), 22:20 COUNT (0 to 4)
+0x030        PI0_CTRL         0            9:0 MIN_ET, 16 ENABLE (section 9.8)
+0x034        PI0_MASS_LO      0            30:0 lowest mass figure of the window
+0x038        PI0_MASS_HI      0            30:0 highest mass figure of the window
 0x080-0x0DC  REMAP0-23        ``l``        4:0 physical lane of logical lane ``l``
 0x100-0x17C  ROUTE0-31        0            HCAL routing, word ``4B + Q`` for block ``B`` and quadrant ``Q``,
                                            byte ``s`` for slot ``s``: 5 valid, 4:0 ECAL maximum index
@@ -1064,7 +1126,7 @@ DELAY                             Not H_LEFT <= H_DOWN < ALIGN, RELEASE_PHASE > 
 LANE_LATENCY                      Cycles field > 9
 MODE                              Chip mode 3
 SPARE, REMAP                      Lane > 23
-SEL_SLOT                          Type 3, or COUNT > 4
+SEL_SLOT                          COUNT > 4
 SPY_CTRL                          CAPTURE and PLAYBACK both set, or one set while the other mode runs
 SPY_ADDR, SPY_DATA0-7             CAPTURING or PLAYING is set
 Read-only registers               Always

@@ -45,9 +45,9 @@
 
 // reset values
 #define EPC_ID_VALUE                        0x45504330u
-#define EPC_VERSION_VALUE                   0x00010000u
+#define EPC_VERSION_VALUE                   0x00010100u
 #define EPC_ID_RESET                        0x45504330u
-#define EPC_VERSION_RESET                   0x00010000u
+#define EPC_VERSION_RESET                   0x00010100u
 #define EPC_CONTROL_RESET                   0x00000000u
 #define EPC_STATUS_RESET                    0x00000002u
 #define EPC_COMMIT_BX_RESET                 0x00000000u
@@ -246,6 +246,9 @@
 #define EPC_BK_SOURCE_KIND                  0x0014u
 #define EPC_BK_SEL_SLOT0                    0x0020u
 #define EPC_NUM_SEL_SLOTS                   3
+#define EPC_BK_PI0_CTRL                     0x0030u
+#define EPC_BK_PI0_MASS_LO                  0x0034u
+#define EPC_BK_PI0_MASS_HI                  0x0038u
 #define EPC_BK_REMAP0                       0x0080u
 #define EPC_NUM_REMAP_WORDS                 24
 #define EPC_BK_ROUTE0                       0x0100u
@@ -264,6 +267,9 @@
 #define EPC_BK_OUT_LANE_ID_RESET            0x00000000u
 #define EPC_BK_SOURCE_KIND_RESET            0x00000000u
 #define EPC_BK_SEL_SLOT_RESET               0x00000000u
+#define EPC_BK_PI0_CTRL_RESET               0x00000000u
+#define EPC_BK_PI0_MASS_LO_RESET            0x00000000u
+#define EPC_BK_PI0_MASS_HI_RESET            0x00000000u
 #define EPC_BK_ROUTE_RESET                  0x00000000u
 #define EPC_BK_ADJ_RESET                    0xFFFFFFFFu
 #define EPC_BK_PID_LUT_RESET                0x00000000u
@@ -317,6 +323,15 @@
 #define EPC_TYPE_PHOTON                     0
 #define EPC_TYPE_ELECTRON                   1
 #define EPC_TYPE_HADRON                     2
+#define EPC_TYPE_PI0                        3
+
+// PI0_CTRL, PI0_MASS_LO and PI0_MASS_HI
+#define EPC_BK_PI0_CTRL_MIN_ET_SHIFT        0
+#define EPC_BK_PI0_CTRL_MIN_ET_MASK         0x000003FFu
+#define EPC_BK_PI0_CTRL_ENABLE_SHIFT        16
+#define EPC_BK_PI0_CTRL_ENABLE_MASK         0x00010000u
+#define EPC_BK_PI0_MASS_LO_MASK             0x7FFFFFFFu
+#define EPC_BK_PI0_MASS_HI_MASK             0x7FFFFFFFu
 
 // REMAP
 #define EPC_BK_REMAP_LANE_MASK              0x0000001Fu
@@ -395,6 +410,9 @@
 #define EPC_SLOT_TYPE_LSB                   16
 #define EPC_SLOT_COUNT_LSB                  20
 #define EPC_SLOT_COUNT_MAX                  4
+
+#define EPC_PI0_MIN_ET_LSB                  0
+#define EPC_PI0_ENABLE                      16
 
 #define EPC_LAT_CYCLES_LSB                  0
 #define EPC_LAT_CROSS_LSB                   4

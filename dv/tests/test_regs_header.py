@@ -26,7 +26,7 @@ COUNT_NAMES = {
 # registers whose upper-case field names are checked against the header
 FIELD_REGISTERS = {
     "CONTROL", "STATUS", "DELAY", "IRQ_STATUS", "PARITY_STATUS", "MON_CTRL",
-    "LANE_CTRL", "MODE", "SPARE", "SEL_SLOT",
+    "LANE_CTRL", "MODE", "SPARE", "SEL_SLOT", "PI0_CTRL",
 }
 
 # RTL field names and the header field they must equal
@@ -75,6 +75,9 @@ RTL_FIELDS = {
     "EPC_PT_PHOTON": "EPC_TYPE_PHOTON",
     "EPC_PT_ELECTRON": "EPC_TYPE_ELECTRON",
     "EPC_PT_HADRON": "EPC_TYPE_HADRON",
+    "EPC_PT_PI0": "EPC_TYPE_PI0",
+    "EPC_PI0_MIN_ET_LSB": "EPC_BK_PI0_CTRL_MIN_ET_SHIFT",
+    "EPC_PI0_ENABLE": "EPC_BK_PI0_CTRL_ENABLE_SHIFT",
     "EPC_SYNC_HUNT": "EPC_SYNC_HUNT",
     "EPC_SYNC_CONFIRM": "EPC_SYNC_CONFIRM",
     "EPC_SYNC_LOCKED": "EPC_SYNC_LOCKED",
@@ -492,6 +495,8 @@ WORDED_FIELDS = {
                     "candidates": "EPC_BK_OUT_LANE_ID_CANDIDATES"},
     "SOURCE_KIND": {"selector": "EPC_BK_SOURCE_KIND_MASK"},
     "SEL_SLOT": {"type": "EPC_BK_SEL_SLOT_TYPE"},
+    "PI0_MASS_LO": {"lowest": "EPC_BK_PI0_MASS_LO_MASK"},
+    "PI0_MASS_HI": {"highest": "EPC_BK_PI0_MASS_HI_MASK"},
     "REMAP": {"physical": "EPC_BK_REMAP_LANE_MASK"},
     "ROUTE": {"valid": "EPC_BK_ROUTE_VALID", "ECAL": "EPC_BK_ROUTE_INDEX"},
     "ADJ": {"join-right": "EPC_BK_ADJ_JOIN_RIGHT", "join-up": "EPC_BK_ADJ_JOIN_UP"},
@@ -509,7 +514,8 @@ ENUMERATIONS = {
                                    "selector": "EPC_CHIP_MODE_SELECTOR"},
     ("SEL_SLOT", "EPC_BK_SEL_SLOT_TYPE"): {"photon": "EPC_TYPE_PHOTON",
                                            "electron": "EPC_TYPE_ELECTRON",
-                                           "hadron": "EPC_TYPE_HADRON"},
+                                           "hadron": "EPC_TYPE_HADRON",
+                                           "neutral": "EPC_TYPE_PI0"},
     ("SOURCE_KIND", "EPC_BK_SOURCE_KIND_MASK"): {"ECAL": "EPC_SOURCE_ECAL",
                                                  "HCAL": "EPC_SOURCE_HCAL"},
     ("LANE_STATUS", "EPC_LANE_STATUS_SYNC"): {"hunt": "EPC_SYNC_HUNT",

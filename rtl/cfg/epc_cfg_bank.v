@@ -178,10 +178,10 @@ module epc_cfg_bank (
                 cfg_wr_data_i[EPC_PI0_MIN_ET_LSB+:MIN_ET_W];
           end
           BW_PI0_MASS_LO: begin
-            bnk_pi0_lo_q[bnk_wr_bank*MASS_W+:MASS_W] <= cfg_wr_data_i[EPC_PI0_MASS_LSB+:MASS_W];
+            bnk_pi0_lo_q[bnk_wr_bank*MASS_W+:MASS_W] <= cfg_wr_data_i[MASS_W-1:0];
           end
           BW_PI0_MASS_HI: begin
-            bnk_pi0_hi_q[bnk_wr_bank*MASS_W+:MASS_W] <= cfg_wr_data_i[EPC_PI0_MASS_LSB+:MASS_W];
+            bnk_pi0_hi_q[bnk_wr_bank*MASS_W+:MASS_W] <= cfg_wr_data_i[MASS_W-1:0];
           end
           default:        ;
         endcase
@@ -413,10 +413,10 @@ module epc_cfg_bank (
         cfg_rd_data_o[EPC_PI0_ENABLE] = bnk_pi0_enable_q[bnk_rd_bank];
       end
       BW_PI0_MASS_LO: begin
-        cfg_rd_data_o[EPC_PI0_MASS_LSB+:MASS_W] = bnk_pi0_lo_q[bnk_rd_bank*MASS_W+:MASS_W];
+        cfg_rd_data_o[MASS_W-1:0] = bnk_pi0_lo_q[bnk_rd_bank*MASS_W+:MASS_W];
       end
       BW_PI0_MASS_HI: begin
-        cfg_rd_data_o[EPC_PI0_MASS_LSB+:MASS_W] = bnk_pi0_hi_q[bnk_rd_bank*MASS_W+:MASS_W];
+        cfg_rd_data_o[MASS_W-1:0] = bnk_pi0_hi_q[bnk_rd_bank*MASS_W+:MASS_W];
       end
       default:        ;
     endcase

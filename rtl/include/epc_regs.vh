@@ -145,7 +145,6 @@ localparam integer EPC_SLOT_COUNT_MAX    = 4;
 // PI0_CTRL, PI0_MASS_LO and PI0_MASS_HI
 localparam integer EPC_PI0_MIN_ET_LSB    = 0;
 localparam integer EPC_PI0_ENABLE        = 16;
-localparam integer EPC_PI0_MASS_LSB      = 0;
 
 // SPY_CTRL, SPY_ADDR, SPY_STATUS and SPY_GAP
 localparam integer EPC_SPY_CTRL_CAPTURE_SHIFT     = 0;
