@@ -72,6 +72,12 @@ them.
    * - ``dv/tests/test_selector_model.py``
      - The selector model's sort against a threshold count of the highest eligible inputs, typing,
        the candidate word layout and the SEL_SLOT fields
+   * - ``dv/tests/test_pi0_model.py``
+     - The neutral-pion tag of the model against a search over every ordered block pair and a mass
+       figure taken from the tower map, with the window on, beside and around M, the worked example,
+       the largest M, the wrap of a signed difference at columns 0 and 15 and rows 0 and 31, ties,
+       the photon rule, the chip's ECAL and HCAL words, and type-3 slots against the bit-serial
+       threshold of the specification (section 1.1)
    * - ``dv/unit/topn``
      - Top-n selector unit: random crossings with a random epoch each, crossings 10 to 16 cycles
        apart, every input nonzero back to back, 128 equal inputs, ties at the threshold, COUNT 0 to
@@ -426,6 +432,210 @@ them.
        model as zero words with ``phy_valid`` high, so the lane loses lock once and every maxima
        frame while it hunts is degraded. The lane returns to its PHY input in the cycle after
        PLAYBACK is cleared and locks again
+   * - ``dv/unit/pi0``
+     - Neutral-pion tag unit with a reference of its own: the worked example, the mass boundaries,
+       separations, ties, the photon rule, both banks, restarts and reset under traffic (section
+       1.1)
+   * - ``dv/tests/test_pi0.py``
+     - Neutral-pion tag at the pins in ECAL mode: the mass window in both cluster modes, the photon
+       rule, ranking and ties, the largest separations (section 1.1)
+   * - ``dv/tests/test_pi0_paths.py``
+     - The tag with ENABLE clear, with erase, under a PID LUT parity error, in HCAL mode and under
+       random settings (section 1.1)
+   * - ``dv/tests/test_pi0_selector.py``
+     - Type-3 slots of the selector at the pins: pair ET, saturation, ties, several leads per
+       sender, HCAL sources and type-3 slots beside photon slots (section 1.1)
+   * - ``dv/tests/test_pi0_commits.py``
+     - 200 random commits of the pion settings under ECAL and selector traffic (section 1.1)
+   * - ``dv/tests/test_pi0_timing.py``
+     - Restart sweeps, latency in every mode and 2,000 fully occupied crossings with pions tagged
+       (section 1.1)
+   * - ``dv/chain/test_chain_pi0.py``
+     - Pions on the four ECAL chips of the chain, ranked by the selector's type-3 slots (section
+       1.1)
+
+1.1 Neutral-pion tag
+--------------------
+
+The model forms the tag of section 9.8 of the interface specification in ``dv/model/pi0.py`` with
+exact integers. The cluster model calls it for every ECAL crossing and places the tag in both
+maxima frames, so every frame comparison of an ECAL test also compares bits 29:26. HCAL words keep
+bits 29:26 zero. The selector model takes the neutral-pion inputs and the type-3 slots of sections
+10.3 to 10.5, and the candidate word of a type-3 slot carries the pair ET, type 3 and the lead's
+address. Tests can call ``pi0.pair`` and ``pi0.mass`` to build a stimulus of known M, while the
+expected frames come from the chip and selector models.
+
+``test_pi0_model.py`` checks the model against forms of its own, written from the specification.
+The lead and partner are found by a search over every ordered pair of blocks, and M is taken from
+the block and address of every tower in a NumPy map of section 3.4, so neither shares code with
+the model. Type-3 slots are checked against the bit-serial threshold of section 10.4 rather than
+the model's sort.
+
+The tests of the feature are listed by file and function in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - File
+     - Function
+     - Checks
+   * - ``test_pi0_model.py``
+     - ``test_random_against_brute_force``
+     - Random words with ETs from narrow and full ranges, all four flag values and bits 31:18 set
+       at random, under random MIN_ET and ENABLE. The photons, the pair, M and the tag are
+       compared with the search and the tower map, the window on, beside and around M
+   * -
+     - ``test_worked_example``
+     - M = 7,800,000 for the example of section 9.8, tagged in a window of M alone and missed at
+       LO = M + 1 and HI = M - 1
+   * -
+     - ``test_largest_mass``
+     - ETs of 1023 at columns 0 and 15 and rows 0 and 31 give 1023 x 1023 x 1186 =
+       1,241,183,394, below 2^31, in both orders of lead and partner
+   * -
+     - ``test_wrap_of_signed_differences``
+     - Columns 0 and 15 give dc = 15 and rows 0 and 31 give dr = 31, in both orders, where a
+       4-bit or 5-bit signed difference would read 1
+   * -
+     - ``test_ties_go_to_the_lower_block``
+     - Equal lead and partner, three equal photons and a partner tied with a third photon
+   * -
+     - ``test_photon_rule``
+     - Flags 00, 10 and 11 are no photons, ET at MIN_ET is none and MIN_ET + 1 is one, an
+       electron above both photons is passed over
+   * -
+     - ``test_enable_and_photon_count``
+     - ENABLE clear, one photon and no photon give no pair, three photons pair the two leading
+   * -
+     - ``test_register_widths``
+     - MIN_ET is taken in 10 bits and the window in 31 bits
+   * -
+     - ``test_chip_words_random``
+     - Shower crossings through the cluster model in both cluster modes, with erase and a random
+       PID LUT. Bits 29:26 of both frames match the pair of their own bits 17:0, and no other bit
+       moves against ENABLE clear
+   * -
+     - ``test_chip_worked_example``
+     - The worked example built from towers, with erase on, in both cluster modes
+   * -
+     - ``test_chip_parity_takes_the_tag``
+     - A PID LUT parity error gives flags 0, so no photon and no tag
+   * -
+     - ``test_hcal_mode_sends_no_tag``
+     - HCAL words with flag bit 16 set by the combination and ECAL inputs with bits 31:18 set keep
+       bits 29:26 zero, with and without ECAL energy added
+   * -
+     - ``test_pair_et_saturates``
+     - ETs 700 and 700 give a type-3 candidate of ET 1023 with the lead's address and offsets
+   * -
+     - ``test_pair_et_ties_and_order``
+     - Equal pair ETs in input order, COUNT 1 and 4, MIN_ET at and below a pair ET
+   * -
+     - ``test_pion_eligibility``
+     - Bit 26 makes a neutral-pion input whatever the flags, an HCAL lane never does, and types 0
+       to 2 are unchanged
+   * -
+     - ``test_own_block_and_several_leads``
+     - A word naming its own block adds its own ET, and three leads of one sender are three inputs
+   * -
+     - ``test_random_type3_against_bit_search``
+     - Random inputs with random tags and partners, COUNT 0 to 4, against the bit-serial
+       threshold, with the offset words and a photon slot that bit 26 must not change
+   * -
+     - ``test_chip_to_selector``
+     - Tagged words of the cluster model give the lead's pair ET in a type-3 slot
+   * -
+     - ``test_cover_points_of_the_tag``, ``test_cover_points_of_the_selector``
+     - Each pion bin of section 4.4 is hit by a case of its own, and a tag inside a wide window
+       hits no boundary bin
+   * - ``dv/unit/pi0``
+     - ``worked_case``, ``mass_boundaries``, ``largest_separation``, ``largest_mass``
+     - The worked example, M at LO - 1, LO, HI and HI + 1, columns 0 and 15 and rows 0 and 31 in
+       both orders, and the largest M at both ends of the window
+   * -
+     - ``equal_ets``, ``many_photons``, ``fewer_than_two``
+     - Ties to the lower block, three to eight photons from a narrow ET range, no photon and one
+   * -
+     - ``min_et_boundary``, ``flag_values``
+     - ET at MIN_ET and MIN_ET + 1 for MIN_ET 0 to 1023, and flags 00, 10 and 11
+   * -
+     - ``enable_per_bank``, ``bank_registers``
+     - ENABLE, MIN_ET and the window of the crossing's bank, the other bank set to differ
+   * -
+     - ``random_crossings``, ``restarts``, ``reset_under_traffic``
+     - 3,000 crossings ten cycles apart, crossings cut after any pair, and resets in mid-crossing
+   * - ``test_pi0.py``
+     - ``mass_window_2x2``, ``mass_window_3x3``
+     - The worked example in both orders and pairs of M 7,800,560 to 7,800,562 under windows that
+       put M at LO - 1, LO, HI and HI + 1, in each cluster mode
+   * -
+     - ``photon_rule``
+     - Electron, both-flag and no-flag maxima and ET at MIN_ET are no photons, in both cluster
+       modes and magnet polarities
+   * -
+     - ``ranking``
+     - Two to eight photons, equal ETs in two, three and eight blocks, one photon and none
+   * -
+     - ``largest_separations``
+     - Columns 0 and 15, rows 0 and 31 and the four corners in both orders, in windows of one M
+   * - ``test_pi0_paths.py``
+     - ``enable_clear``
+     - ENABLE clear tags nothing and leaves every other bit of both frames unchanged
+   * -
+     - ``erase``
+     - Erase keeps both photons, and the tag is in the maxima and unerased frames
+   * -
+     - ``parity_error``
+     - A photon whose PID LUT read fails parity is no photon, and its crossing is degraded
+   * -
+     - ``hcal_mode``
+     - HCAL maxima send bits 29:26 as zero, with and without ECAL energy, PI0 enabled
+   * -
+     - ``random_crossings``
+     - Several photons per crossing under random settings and windows, LO above HI among them
+   * - ``test_pi0_selector.py``
+     - ``consecutive_crossings``
+     - Type-3 slots on consecutive crossings whose leads and partners change every crossing
+   * -
+     - ``pair_et_saturation``, ``min_et_at_pair_et``
+     - Pair ETs at and past 1023, 1022 below them, and MIN_ET at and below a pair ET near 600 and
+       near 1023
+   * -
+     - ``pion_beside_photon_slots``, ``counts_and_ties``
+     - A lead selected by a photon slot and a type-3 slot in one crossing, COUNT 0 to 4 with pair
+       ETs tied across the cut
+   * -
+     - ``et_bits_7_to_4``
+     - Candidate ETs with bits 7:4 set on both selector frames, compared in full
+   * -
+     - ``two_leads_per_sender``, ``partner_corners``, ``lead_of_et_zero``
+     - Two or three leads of one sender, partners in and naming block 7, partners of ET 0, words
+       naming their own block, a lead of ET 0 ranked by its pair ET and a pair ET of 0
+   * -
+     - ``hcal_lanes_with_bit_26``
+     - Words of HCAL sources with bit 26 set are hadrons, never neutral-pion inputs
+   * -
+     - ``random_tags``
+     - Random crossings of 16 sources with random tags and slot types 0 to 3 over six commits
+   * - ``test_pi0_commits.py``
+     - ``commits_ecal``, ``commits_selector``
+     - 200 random commits of PI0_CTRL, the window and the other settings under ECAL traffic, and of
+       slot types 0 to 3 under tagged selector inputs, no crossing mixed
+   * - ``test_pi0_timing.py``
+     - ``restart_ecal``, ``restart_selector``
+     - Restart sweeps in ECAL mode with pairs left untagged by the window, and in selector mode with
+       two type-3 slots beside a photon slot
+   * -
+     - ``latency_ecal``, ``latency_hcal``, ``latency_selector``
+     - 38 cycles at every arrival phase with ENABLE set, tagged ECAL inputs or a type-3 slot
+   * -
+     - ``no_dead_time_ecal``, ``no_dead_time_selector``
+     - 2,000 consecutive fully occupied crossings with pions tagged, and with type-3 slots
+   * - ``dv/chain/test_chain_pi0.py``
+     - ``pions_on_ecal_chips``
+     - Photon pairs on all four ECAL chips with erase on, tagged in their windows and ranked by pair
+       ET in the selector's type-3 slots beside a photon slot
 
 2. Targets
 ==========
@@ -1264,6 +1474,18 @@ binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffi
        unerased frame, an HCAL maximum with and without ECAL energy added, and selector slots with
        offsets forwarded for four and for one to three candidates
      - Cluster and selector model
+   * - Neutral-pion tag
+     - A pair tagged, missed below PI0_MASS_LO and above PI0_MASS_HI, tagged with M equal to LO
+       and equal to HI, ENABLE set with fewer than two photons, ENABLE clear with two or more,
+       three or more photons, photons of equal ET, an electron maximum above MIN_ET, a photon-only
+       maximum with ET equal to MIN_ET, a pair tagged in 3x3 mode, a pair in columns 0 and 15 and
+       one in rows 0 and 31
+     - Cluster model (``pi0.cover``)
+   * - Neutral-pion selection
+     - A type-3 slot selecting an input, a type-3 candidate with its pair ET saturated, one input
+       selected by a photon slot and a type-3 slot, a type-3 candidate whose pair ET equals that
+       of another eligible input
+     - Selector model
    * - Masks
      - Join-right of column 15 cut (halo column split), join-up of row 31 cut (halo row split), a
        join cut inside the chip (cell size)
@@ -1286,6 +1508,12 @@ the tests added for them (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.
 position bins were first hit by ``test_position.py``, ``test_position_restart.py`` and
 ``test_position_commits.py``, run with the bins recorded on plain models of the position refinement
 RTL.
+
+The 18 neutral-pion bins are recorded from the crossings that the model computes, the tag bins for
+ECAL crossings only. The tag bins are meant for ``test_pi0.py``, ``test_pi0_paths.py`` and
+``test_pi0_timing.py``, and the selection bins for ``test_pi0_selector.py`` and
+``test_chain_pi0.py``. ``test_pi0_model.py`` switches recording on and hits each of them with a
+case of its own.
 
 4.5 Run time and CI
 -------------------

@@ -1,7 +1,7 @@
 # ============================================================================
 # cluster.py : reference model of the cluster path
 # ============================================================================
-"""Tower image, clusters, block maxima and particle ID of one crossing.
+"""Tower image, clusters, block maxima, particle ID and pion tag of one crossing.
 
 Arrays are indexed ``[row, column]``. The tower image holds rows 0 to 32 and
 columns 0 to 16, the halo included. Mask arrays hold the 32 x 16 towers of
@@ -14,7 +14,7 @@ from typing import List, Optional
 import numpy as np
 from tb import fcov
 
-from . import hcal
+from . import hcal, pi0
 from .config import BankConfig
 
 # ----------------------------------------------------------------------------
@@ -60,6 +60,7 @@ class ClusterResult:
     offsets: List[tuple] = field(default_factory=list)
     parity_addresses: List[int] = field(default_factory=list)
     combined: List[hcal.Combination] = field(default_factory=list)
+    pion: Optional[tuple] = None
 
 
 # ----------------------------------------------------------------------------
@@ -391,6 +392,17 @@ def crossing_result(released: List[List[int]], bank: BankConfig) -> Optional[Clu
         else:
             max_words.append(max_word(block_et, address, flags, positions[block]))
 
+    # pion tag, on a photon word that erase never clears
+    pion = None
+    if ecal:
+        if fcov.enabled():
+            pi0.cover(unerased_words, bank)
+        pion = pi0.tag(unerased_words, bank)
+        if pion is not None:
+            lead, partner = pion
+            unerased_words[lead] |= pi0.tag_field(partner)
+            max_words[lead] |= pi0.tag_field(partner)
+
     # the combiner replaces bits 17:0 only
     combined = []
     if bank.chip_mode == MODE_HCAL:
@@ -404,7 +416,8 @@ def crossing_result(released: List[List[int]], bank: BankConfig) -> Optional[Clu
                            parity_error=bool(parity_addresses) or any(o.parity for o in combined),
                            offsets=offsets,
                            parity_addresses=parity_addresses,
-                           combined=combined)
+                           combined=combined,
+                           pion=pion)
     if fcov.enabled():
         _cover(bank, result, join_right, join_up)
         _cover_positions(bank, result, towers, maxima, qualified, (raw, dx, dy),

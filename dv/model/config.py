@@ -38,6 +38,10 @@ class BankConfig:
     out_lane_id: List[int] = field(default_factory=lambda: [0, 0, 0, 0])
     source_kind: int = 0
     sel_slots: List[tuple] = field(default_factory=lambda: [(0, 0, 0)] * 3)  # (min_et, type, count)
+    pi0_enable: int = 0
+    pi0_min_et: int = 0
+    pi0_mass_lo: int = 0
+    pi0_mass_hi: int = 0
     remap: List[int] = field(default_factory=_identity_remap)
     join_right: List[List[int]] = field(default_factory=_all_joined)  # [row][col]
     join_up: List[List[int]] = field(default_factory=_all_joined)     # [row][col]

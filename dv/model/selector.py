@@ -4,14 +4,17 @@
 """Selector mode: 128 source maxima in, three slots of candidates out.
 
 The selection is a plain sort on (ET descending, address ascending), which
-shares nothing with the bit-by-bit threshold search of the hardware.
+shares nothing with the bit-by-bit threshold search of the hardware. A
+type-3 slot ranks the neutral-pion inputs by their pair ET, and its
+candidates are given that ET and type 3.
 """
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from typing import List, Optional, Sequence, Tuple
 
 from tb import fcov
 
+from . import pi0
 from .config import BankConfig
 
 # ----------------------------------------------------------------------------
@@ -23,9 +26,11 @@ NUM_SLOTS       = 3
 SLOT_WORDS      = 4
 COUNT_MAX       = 4
 
-PHOTON, ELECTRON, HADRON = 0, 1, 2
+PHOTON, ELECTRON, HADRON, PION = 0, 1, 2, 3
 FLAG_PHOTON     = 1 << 16
 FLAG_ELECTRON   = 1 << 17
+PION_LEAD       = 1 << pi0.LEAD_BIT
+ET_MAX          = 1023
 
 SLOT_FIELD_BITS = 15
 BANK_SLOT_BITS  = NUM_SLOTS * SLOT_FIELD_BITS
@@ -58,11 +63,17 @@ class Entry:
     block: int
     address: int
     position: int = 0
+    pion: bool = False
+    partner_et: int = 0
 
     @property
     def order(self) -> int:
         """Position in the address order (lane, block, address)."""
         return self.lane << 9 | self.block << 6 | self.address
+
+    @property
+    def pair_et(self) -> int:
+        return min(self.et + self.partner_et, ET_MAX)
 
 
 @dataclass
@@ -92,11 +103,14 @@ def entries(sources: Sequence[Sequence[int]], source_kind: int) -> List[Entry]:
     found = []
     for lane in range(NUM_SOURCES):
         hcal = bool(source_kind >> lane & 1)
-        for block in range(NUM_BLOCKS):
-            word = int(sources[lane][block])
+        words = [int(word) for word in sources[lane][:NUM_BLOCKS]]
+        for block, word in enumerate(words):
+            partner = words[word >> pi0.PARTNER_LSB & pi0.PARTNER_MASK]
             found.append(Entry(et=word & 0x3FF, ptype=particle_type(word, hcal), lane=lane,
                                block=block, address=word >> 10 & 0x3F,
-                               position=word >> POS_LSB & POS_MASK))
+                               position=word >> POS_LSB & POS_MASK,
+                               pion=not hcal and bool(word & PION_LEAD),
+                               partner_et=partner & 0x3FF))
     return found
 
 
@@ -108,26 +122,65 @@ def candidate_word(entry: Entry, bx: int) -> int:
             | entry.address << 7 | (bx & 0x7F))
 
 
+def of_kind(entry: Entry, slot: Slot) -> bool:
+    """Input of the slot's type, before the MIN_ET test."""
+    return entry.pion if slot.ptype == PION else entry.ptype == slot.ptype
+
+
+def slot_et(entry: Entry, slot: Slot) -> int:
+    """ET by which the slot ranks the input."""
+    return entry.pair_et if slot.ptype == PION else entry.et
+
+
+def as_candidate(entry: Entry, slot: Slot) -> Entry:
+    """The input as the slot reports it, with the pair ET and type 3 in a type-3 slot."""
+    if slot.ptype != PION:
+        return entry
+    return replace(entry, et=entry.pair_et, ptype=PION, partner_et=0)
+
+
 def select_slot(inputs: Sequence[Entry], slot: Slot) -> Tuple[List[Entry], int]:
     """Selected entries in output order and the number of eligible inputs."""
-    eligible = [entry for entry in inputs if entry.ptype == slot.ptype and entry.et > slot.min_et]
+    eligible = [entry for entry in inputs
+                if of_kind(entry, slot) and slot_et(entry, slot) > slot.min_et]
     if not 0 <= slot.count <= COUNT_MAX:
         raise ValueError(f"COUNT {slot.count} is refused by the register")
-    ranked = sorted(eligible, key=lambda entry: (-entry.et, entry.order))
+    ranked = sorted(eligible, key=lambda entry: (-slot_et(entry, slot), entry.order))
     if fcov.enabled():
         _cover(inputs, slot, ranked)
-    return ranked[:slot.count], len(eligible)
+    return [as_candidate(entry, slot) for entry in ranked[:slot.count]], len(eligible)
 
 
 def _cover(inputs: Sequence[Entry], slot: Slot, ranked: Sequence[Entry]) -> None:
+    values = [slot_et(entry, slot) for entry in ranked]
     if len(ranked) >= max(slot.count, 1):
         fcov.hit(f"selector/count{slot.count}")
     if len(ranked) > slot.count:
         fcov.hit("selector/overflow")
-        if slot.count and ranked[slot.count - 1].et == ranked[slot.count].et:
+        if slot.count and values[slot.count - 1] == values[slot.count]:
             fcov.hit("selector/tie_at_cut")
-    if any(entry.ptype == slot.ptype and entry.et == slot.min_et and entry.et for entry in inputs):
+    if any(of_kind(entry, slot) and slot_et(entry, slot) == slot.min_et and slot_et(entry, slot)
+           for entry in inputs):
         fcov.hit("selector/et_at_min")
+    if slot.ptype != PION or not slot.count or not ranked:
+        return
+
+    # pair ET cases of a type-3 slot
+    fcov.hit("pi0/slot_selected")
+    chosen = ranked[:slot.count]
+    if any(entry.et + entry.partner_et > ET_MAX for entry in chosen):
+        fcov.hit("pi0/pair_et_saturated")
+    if any(values.count(slot_et(entry, slot)) > 1 for entry in chosen):
+        fcov.hit("pi0/pair_et_tie")
+
+
+def _cover_slots(slots: Sequence[Slot], selected: Sequence[Sequence[Entry]]) -> None:
+    picked = {kind: set() for kind in (PHOTON, PION)}
+    for slot, chosen in zip(slots, selected):
+        if slot.ptype in picked:
+            picked[slot.ptype].update((entry.lane, entry.block) for entry in chosen)
+    if picked[PHOTON] & picked[PION]:
+        fcov.hit("pi0/beside_photon")
 
 
 def slot_words(selected: Sequence[Entry], bx: int) -> List[int]:
@@ -158,6 +211,8 @@ def select(sources: Sequence[Sequence[int]], source_kind: int, slots: Sequence[S
         chosen, count = select_slot(inputs, slot)
         selected.append(chosen)
         eligible.append(count)
+    if fcov.enabled():
+        _cover_slots(slots, selected)
     cand_words = slot_words(selected[0], bx) + slot_words(selected[1], bx)
     max_words = slot_words(selected[2], bx) + [offset_word(chosen) for chosen in selected] + [0]
     return SelectorResult(cand_words=cand_words, max_words=max_words, selected=selected,
