@@ -273,8 +273,13 @@ module epc_pid_checker (
 
     a_free_bits :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pid_valid_o |-> max_word[31:26] == 6'd0 && unerased_word[31:26] == 6'd0)
-    else $error("pid: word %0d has bits 31:26 set", word);
+        pid_valid_o |-> max_word[31:30] == 2'd0 && unerased_word[31:30] == 2'd0)
+    else $error("pid: word %0d has bits 31:30 set", word);
+
+    a_same_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pid_valid_o |-> max_word[29:26] == unerased_word[29:26])
+    else $error("pid: word %0d carries different tags in its two payloads", word);
 
     a_same_address_flags :
     assert property (@(posedge clk) disable iff (!rst_n)
