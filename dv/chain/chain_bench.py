@@ -90,6 +90,7 @@ CRC_POSITION    = frames.FRAME_WORDS - 1
 CHECK_OFFSET    = {"main": 0, "left": 1, "down": 8}
 ORBIT_LEN       = 3564
 BCR_OFFSET      = 3550
+CYCLE_LIMIT     = 1_000_000
 
 DELAYS = {
     "a":    Delay(h_left=2, h_down=5, align=9, phase=4),
@@ -275,6 +276,10 @@ def register_words(bank: BankConfig) -> Dict[int, int]:
         regs.BK_OUT_LANE_ID: sum(lane_id << (8 * index)
                                  for index, lane_id in enumerate(bank.out_lane_id)),
         regs.BK_SOURCE_KIND: bank.source_kind,
+        regs.BK_PI0_CTRL: (bank.pi0_min_et << regs.BK_PI0_CTRL_MIN_ET_SHIFT
+                           | bank.pi0_enable << regs.BK_PI0_CTRL_ENABLE_SHIFT),
+        regs.BK_PI0_MASS_LO: bank.pi0_mass_lo,
+        regs.BK_PI0_MASS_HI: bank.pi0_mass_hi,
     }
     for slot, (min_et, ptype, count) in enumerate(bank.sel_slots):
         words[regs.BK_SEL_SLOT0 + 4 * slot] = min_et | ptype << 16 | count << 20
@@ -320,9 +325,10 @@ class Pins:
 class Chain:
     """Clock, reset, BCR, shared APB bus, serializers and pin records of epc_chain."""
 
-    def __init__(self, dut, plan: Plan, seed: int = 1):
+    def __init__(self, dut, plan: Plan, seed: int = 1, cycle_limit: int = CYCLE_LIMIT):
         self.dut = dut
         self.plan = plan
+        self.cycle_limit = cycle_limit
         self.regs = register_map.load()
         self.cycle = 0
         self.timeline = Timeline(ORBIT_LEN, BCR_OFFSET)
@@ -401,6 +407,8 @@ class Chain:
             await RisingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
+            if cycle > self.cycle_limit:
+                raise RuntimeError(f"chain still running after {self.cycle_limit} cycles")
             while self._waiters and self._waiters[0][0] <= cycle:
                 heapq.heappop(self._waiters)[2].set()
 

@@ -21,8 +21,11 @@ from model.frames import candidate_word
 ET_SATURATED = 255
 CLUSTER_ET_MAX = 1023
 PHOTON_FLAG, ELECTRON_FLAG = 1, 2
-PHOTON, ELECTRON, HADRON = 0, 1, 2
+PHOTON, ELECTRON, HADRON, PION = 0, 1, 2, 3
 OFFSET_LSB = 18
+LEAD_BIT = 26
+PARTNER_LSB = 27
+MASS_MAX = (1 << 31) - 1
 
 
 # ----------------------------------------------------------------------------
@@ -187,9 +190,46 @@ class EcalResult:
     flags: List[int]
     unerased: List[int]
     maxima: List[int]
+    pion: Optional[tuple] = None       # (lead, partner) blocks of a tagged pair
 
 
 FlagRule = Callable[[str, Found], int]
+
+
+# ----------------------------------------------------------------------------
+# Neutral-pion tag
+# ----------------------------------------------------------------------------
+@dataclass(frozen=True)
+class PionWindow:
+    """PI0_CTRL.MIN_ET and the mass window of a chip whose PI0_CTRL.ENABLE is set."""
+
+    min_et: int = 0
+    low: int = 0
+    high: int = MASS_MAX
+
+
+def pion_pair(found: List[Found], flags: List[int], window: PionWindow) -> Optional[tuple]:
+    """(lead, partner, mass figure) of the two leading photons, None with fewer than two."""
+    photons = [block for block, (item, flag) in enumerate(zip(found, flags))
+               if flag == PHOTON_FLAG and item.et > window.min_et]
+    if len(photons) < 2:
+        return None
+    lead, partner = sorted(photons, key=lambda block: (-found[block].et, block))[:2]
+    first, second = found[lead], found[partner]
+    distance = (first.column - second.column) ** 2 + (first.row - second.row) ** 2
+    return lead, partner, first.et * second.et * distance
+
+
+def pion_tag(found: List[Found], flags: List[int], window: PionWindow) -> Optional[tuple]:
+    """(lead, partner) of the tagged pair, None when the pair is missing or outside the window."""
+    pair = pion_pair(found, flags, window)
+    if pair is None or not window.low <= pair[2] <= window.high:
+        return None
+    return pair[:2]
+
+
+def tag_bits(partner: int) -> int:
+    return 1 << LEAD_BIT | partner << PARTNER_LSB
 
 
 def maxima_2x2(view: np.ndarray) -> List[Found]:
@@ -202,9 +242,12 @@ Finder = Callable[[np.ndarray], List[Found]]
 
 
 def ecal_results(views: Dict[str, np.ndarray], flag_rule: FlagRule,
-                 erase: bool = False, finder: Optional[Dict[str, Finder]] = None
-                 ) -> Dict[str, EcalResult]:
-    """Unerased and maxima lane words of every ECAL chip, 2x2 unless ``finder`` names one."""
+                 erase: bool = False, finder: Optional[Dict[str, Finder]] = None,
+                 pions: Optional[Dict[str, PionWindow]] = None) -> Dict[str, EcalResult]:
+    """Unerased and maxima lane words of every ECAL chip, 2x2 unless ``finder`` names one.
+
+    ``pions`` holds the window of every chip that tags neutral pions.
+    """
     results = {}
     for chip in ECAL_CHIPS:
         found = (finder or {}).get(chip, maxima_2x2)(views[chip])
@@ -215,7 +258,15 @@ def ecal_results(views: Dict[str, np.ndarray], flag_rule: FlagRule,
         maxima = [maxima_word(0, item.address, 0) if erase and not flag
                   else maxima_word(item.et, item.address, flag, item.x, item.y)
                   for item, flag in zip(found, flags)]
-        results[chip] = EcalResult(found, flags, unerased, maxima)
+
+        # the lead is a photon, so erase never clears its tag
+        window = (pions or {}).get(chip)
+        pion = None if window is None else pion_tag(found, flags, window)
+        if pion is not None:
+            lead, partner = pion
+            unerased[lead] |= tag_bits(partner)
+            maxima[lead] |= tag_bits(partner)
+        results[chip] = EcalResult(found, flags, unerased, maxima, pion)
     return results
 
 
@@ -285,14 +336,26 @@ def particle_type(lane: int, flags: int, source_kind: int) -> Optional[int]:
     return None
 
 
+def pair_et(words: List[int], block: int) -> int:
+    """ET of a lead plus that of the word its bits 29:27 name, saturated."""
+    word = words[block]
+    return min((word & 0x3FF) + (words[word >> PARTNER_LSB & 0x7] & 0x3FF), CLUSTER_ET_MAX)
+
+
 def chosen(inputs: Dict[int, List[int]], source_kind: int, slots) -> List[List[tuple]]:
-    """(ET, type, lane, block, address, bits 25:18) of the inputs each slot selects, in order."""
+    """(ET, type, lane, block, address, bits 25:18) of the inputs each slot selects, in order.
+
+    A lead of an ECAL lane is also a type-3 input, whose ET is its pair ET.
+    """
     typed = []
     for lane, words in inputs.items():
         for block, word in enumerate(words):
             ptype = particle_type(lane, word >> 16 & 3, source_kind)
             if ptype is not None:
                 typed.append((word & 0x3FF, ptype, lane, block, word >> 10 & 0x3F,
+                              word >> OFFSET_LSB & 0xFF))
+            if not source_kind >> lane & 1 and word >> LEAD_BIT & 1:
+                typed.append((pair_et(words, block), PION, lane, block, word >> 10 & 0x3F,
                               word >> OFFSET_LSB & 0xFF))
 
     result = []
