@@ -922,8 +922,9 @@ The three type slots SEL_SLOT0 to SEL_SLOT2 of the crossing's bank each give a t
 type equals the slot's type and its ET is greater than MIN_ET, and the slot ranks inputs by their ET.
 For a slot of type 3, an input is eligible when it is a neutral-pion input and its pair ET is greater
 than MIN_ET, and the slot ranks inputs by their pair ET. In the rest of this section and in section
-10.5, the ET of an input is its pair ET when the slot has type 3. An input with ET 0 or without a
-type is never eligible, so a zeroed or disabled lane contributes nothing. The slots select
+10.5, the ET of an input is its pair ET when the slot has type 3, so a lead of ET 0 whose partner
+has a nonzero ET can be selected by a type-3 slot. An input with ET 0 or without a type is never
+eligible, so a zeroed or disabled lane contributes nothing. The slots select
 independently, and two slots select from the same inputs, so one input can be selected by a photon
 slot and a neutral-pion slot alike.
 
