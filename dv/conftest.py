@@ -26,6 +26,12 @@ LONG_TESTS = (
     "test_commit_traffic[commits_selector]",
     "test_cluster_path[no_dead_time]",
     "test_commit_traffic[commits_ecal]",
+    "test_pi0_timing[no_dead_time_ecal]",
+    "test_pi0_timing[no_dead_time_selector]",
+    "test_pi0_commits[commits_ecal]",
+    "test_pi0_timing[latency_ecal]",
+    "test_pi0_timing[latency_selector]",
+    "test_pi0_commits[commits_selector]",
     "test_spy_smoke",
 )
 

@@ -66,6 +66,9 @@ def bank_words(regs, bank: BankConfig) -> Dict[int, int]:
         regs.BK_SPARE:       bank.spare_lane | bank.spare_en << 8,
         regs.BK_OUT_LANE_ID: sum(value << (8 * lane) for lane, value in enumerate(bank.out_lane_id)),
         regs.BK_SOURCE_KIND: bank.source_kind,
+        regs.BK_PI0_CTRL:    bank.pi0_min_et | bank.pi0_enable << regs.BK_PI0_CTRL_ENABLE_SHIFT,
+        regs.BK_PI0_MASS_LO: bank.pi0_mass_lo,
+        regs.BK_PI0_MASS_HI: bank.pi0_mass_hi,
     }
     for slot, (min_et, kind, count) in enumerate(bank.sel_slots):
         words[regs.BK_SEL_SLOT0 + 4 * slot] = min_et | kind << 16 | count << 20
@@ -332,49 +335,54 @@ class TrafficRun:
         bank = deepcopy(bank)
         knobs = self.knobs[Mode(self.mode)]
         for knob in rng.choice(knobs, size=min(2, len(knobs)), replace=False):
-            if knob == "cluster":
-                bank.cluster3 ^= 1
-            elif knob == "fraction":
-                bank.fraction = int(rng.integers(0, 64))
-                bank.cluster3 = 1
-            elif knob == "masks":
-                join_right, join_up = showers.random_masks(rng, keep=0.9)
-                for row in rng.choice(32, size=2, replace=False):
-                    bank.join_right[row] = join_right[row].tolist()
-                    bank.join_up[row] = join_up[row].tolist()
-            elif knob == "pid":
-                for word in rng.choice(16, size=2, replace=False):
-                    for entry in range(16):
-                        bank.pid_lut[16 * word + entry] = int(rng.integers(0, 4))
-            elif knob == "polarity":
-                bank.polarity ^= 1
-            elif knob == "erase":
-                bank.erase ^= 1
-            elif knob == "enable":
-                used = frames.used_lanes(self.mode)
-                off = [lane for lane in used if not bank.lane_enable >> lane & 1]
-                lane = int(rng.choice(off)) if len(off) > 2 else int(rng.choice(used))
-                bank.lane_enable ^= 1 << lane
-            elif knob == "remap":
-                twin = bank.remap[TWIN_LOGICAL] == TWIN_LANE
-                bank.remap[TWIN_LOGICAL] = TWIN_LOGICAL if twin else TWIN_LANE
-            elif knob == "lane_ids":
-                bank.out_lane_id = [int(value) for value in rng.integers(0, 32, 4)]
-            elif knob == "kinds":
-                for lane in rng.choice(16, size=3, replace=False):
-                    bank.source_kind ^= 1 << int(lane)
-            elif knob == "slot":
-                slots = list(bank.sel_slots)
-                slots[int(rng.integers(0, 3))] = random_slot(rng)
-                bank.sel_slots = slots
-            elif knob == "route":
-                for word in rng.choice(len(bank.route), size=2, replace=False):
-                    bank.route[word] = random_route(rng)
-            elif knob == "match":
-                for _ in range(3):
-                    slot = int(rng.integers(0, hcal.SLOTS))
-                    bank.hcal_lut[slot][int(rng.integers(0, hcal.LUT_ROWS))] = random_row(rng)
+            self.turn(bank, str(knob))
         return bank
+
+    def turn(self, bank: BankConfig, knob: str):
+        """One random change of ``bank`` in place."""
+        rng = self.rng
+        if knob == "cluster":
+            bank.cluster3 ^= 1
+        elif knob == "fraction":
+            bank.fraction = int(rng.integers(0, 64))
+            bank.cluster3 = 1
+        elif knob == "masks":
+            join_right, join_up = showers.random_masks(rng, keep=0.9)
+            for row in rng.choice(32, size=2, replace=False):
+                bank.join_right[row] = join_right[row].tolist()
+                bank.join_up[row] = join_up[row].tolist()
+        elif knob == "pid":
+            for word in rng.choice(16, size=2, replace=False):
+                for entry in range(16):
+                    bank.pid_lut[16 * word + entry] = int(rng.integers(0, 4))
+        elif knob == "polarity":
+            bank.polarity ^= 1
+        elif knob == "erase":
+            bank.erase ^= 1
+        elif knob == "enable":
+            used = frames.used_lanes(self.mode)
+            off = [lane for lane in used if not bank.lane_enable >> lane & 1]
+            lane = int(rng.choice(off)) if len(off) > 2 else int(rng.choice(used))
+            bank.lane_enable ^= 1 << lane
+        elif knob == "remap":
+            twin = bank.remap[TWIN_LOGICAL] == TWIN_LANE
+            bank.remap[TWIN_LOGICAL] = TWIN_LOGICAL if twin else TWIN_LANE
+        elif knob == "lane_ids":
+            bank.out_lane_id = [int(value) for value in rng.integers(0, 32, 4)]
+        elif knob == "kinds":
+            for lane in rng.choice(16, size=3, replace=False):
+                bank.source_kind ^= 1 << int(lane)
+        elif knob == "slot":
+            slots = list(bank.sel_slots)
+            slots[int(rng.integers(0, 3))] = random_slot(rng)
+            bank.sel_slots = slots
+        elif knob == "route":
+            for word in rng.choice(len(bank.route), size=2, replace=False):
+                bank.route[word] = random_route(rng)
+        elif knob == "match":
+            for _ in range(3):
+                slot = int(rng.integers(0, hcal.SLOTS))
+                bank.hcal_lut[slot][int(rng.integers(0, hcal.LUT_ROWS))] = random_row(rng)
 
     async def random_commit(self, probe: bool = False, bank: Optional[BankConfig] = None):
         """Next commit as soon as the shadow bank is free."""

@@ -19,7 +19,7 @@ from tb.serializer import Fault
 # Values of the interface specification
 # ----------------------------------------------------------------------------
 ID_VALUE        = 0x45504330
-VERSION_VALUE   = 0x00010000
+VERSION_VALUE   = 0x00010100
 STATUS_RESET    = 0x00000002
 ORBIT_RESET     = 3564
 DELAY_RESET     = 0x00040201
@@ -150,6 +150,8 @@ class RegisterMap:
                 ("LANE_ENABLE", regs.BK_LANE_ENABLE, 0), ("SPARE", regs.BK_SPARE, SPARE_RESET),
                 ("OUT_LANE_ID", regs.BK_OUT_LANE_ID, 0), ("SOURCE_KIND", regs.BK_SOURCE_KIND, 0)]
         bank += [(f"SEL_SLOT{slot}", regs.BK_SEL_SLOT0 + 4 * slot, 0) for slot in range(SEL_SLOTS)]
+        bank += [("PI0_CTRL", regs.BK_PI0_CTRL, 0), ("PI0_MASS_LO", regs.BK_PI0_MASS_LO, 0),
+                 ("PI0_MASS_HI", regs.BK_PI0_MASS_HI, 0)]
         bank += [(f"REMAP{lane}", regs.BK_REMAP0 + 4 * lane, lane) for lane in range(NUM_LANES)]
         bank += [(f"ROUTE{word}", regs.BK_ROUTE0 + 4 * word, 0) for word in range(ROUTE_WORDS)]
         bank += [(f"ADJ{row}", regs.BK_ADJ0 + 4 * row, ADJ_RESET) for row in range(ADJ_WORDS)]
@@ -231,7 +233,11 @@ def random_bank_value(name: str, rng: random.Random) -> int:
     if name == "SOURCE_KIND":
         return rng.getrandbits(16)
     if name.startswith("SEL_SLOT"):
-        return rng.randrange(1024) | rng.randrange(3) << 16 | rng.randrange(5) << 20
+        return rng.randrange(1024) | rng.randrange(4) << 16 | rng.randrange(5) << 20
+    if name == "PI0_CTRL":
+        return rng.randrange(1024) | rng.randrange(2) << 16
+    if name.startswith("PI0_MASS"):
+        return rng.getrandbits(31)
     if name.startswith("REMAP"):
         return rng.randrange(NUM_LANES)
     if name.startswith("ROUTE"):
@@ -758,10 +764,13 @@ async def refused_values(dut):
         await bench.expect(remap, 23)
     for slot in range(SEL_SLOTS):
         address = shadow(regs.BK_SEL_SLOT0 + 4 * slot)
-        keep = 0x3FF | 2 << 16 | 4 << 20
-        await bench.put(address, keep, what="type 2, count 4")
-        for value in (3 << 16, 1 | 3 << 16 | 2 << 20, 5 << 20, 6 << 20, 7 << 20, 2 << 16 | 5 << 20):
-            await bench.refuse(address, value, keep, what="type 3 or count above 4")
+        for value in (3 << 16, 1 | 3 << 16 | 2 << 20, 0x3FF | 3 << 16 | 4 << 20):
+            await bench.put(address, value, what="type 3, count 0 to 4")
+            await bench.expect(address, value, what="type 3")
+        keep = 0x3FF | 3 << 16 | 4 << 20
+        for value in (5 << 20, 6 << 20, 7 << 20, 2 << 16 | 5 << 20, 3 << 16 | 5 << 20,
+                      0x3FF | 3 << 16 | 7 << 20):
+            await bench.refuse(address, value, keep, what="count above 4")
 
     # COMMIT_BX against ORBIT_LEN
     commit_bx = regs.REG_COMMIT_BX
@@ -1720,7 +1729,7 @@ def stored_fields(regs) -> List[tuple]:
     spare_fields = regs.BK_SPARE_LANE_MASK | regs.BK_SPARE_EN_MASK
     out_ids = (regs.BK_OUT_LANE_ID_MAXIMA_MASK | regs.BK_OUT_LANE_ID_HALO_DOWN_MASK
                | regs.BK_OUT_LANE_ID_HALO_LEFT_MASK | regs.BK_OUT_LANE_ID_CANDIDATES_MASK)
-    slot = (regs.BK_SEL_SLOT_MIN_ET_MASK | regs.TYPE_HADRON << regs.BK_SEL_SLOT_TYPE_SHIFT
+    slot = (regs.BK_SEL_SLOT_MIN_ET_MASK | regs.TYPE_PI0 << regs.BK_SEL_SLOT_TYPE_SHIFT
             | regs.SEL_SLOT_COUNT_MAX << regs.BK_SEL_SLOT_COUNT_SHIFT)
     slot_fields = (regs.BK_SEL_SLOT_MIN_ET_MASK | regs.BK_SEL_SLOT_TYPE_MASK
                    | regs.BK_SEL_SLOT_COUNT_MASK)
@@ -1737,6 +1746,10 @@ def stored_fields(regs) -> List[tuple]:
     ]
     bank += [(f"SEL_SLOT{index}", regs.BK_SEL_SLOT0 + 4 * index, slot | (WORD & ~slot_fields),
               slot) for index in range(SEL_SLOTS)]
+    pion = regs.BK_PI0_CTRL_MIN_ET_MASK | regs.BK_PI0_CTRL_ENABLE_MASK
+    bank += [("PI0_CTRL", regs.BK_PI0_CTRL, WORD, pion),
+             ("PI0_MASS_LO", regs.BK_PI0_MASS_LO, WORD, regs.BK_PI0_MASS_LO_MASK),
+             ("PI0_MASS_HI", regs.BK_PI0_MASS_HI, WORD, regs.BK_PI0_MASS_HI_MASK)]
     bank += [(f"REMAP{index}", regs.BK_REMAP0 + 4 * index,
               remap | (WORD & ~regs.BK_REMAP_LANE_MASK), remap) for index in range(NUM_LANES)]
     bank += [(f"ROUTE{index}", regs.BK_ROUTE0 + 4 * index, WORD, route)

@@ -13,7 +13,7 @@ from tb.env import BCR_EFFECT, Env
 # Values from the interface specification
 # ----------------------------------------------------------------------------
 ID_VALUE        = 0x45504330
-VERSION_VALUE   = 0x00010000
+VERSION_VALUE   = 0x00010100
 STATUS_RESET    = 0x00000002
 SYNC_LOCKED     = 2
 RUN_CROSSINGS   = 40
