@@ -36,7 +36,7 @@ module epc_top (
   // --------------------------------------------------------------------------
   // Units and lane receivers take their reset from separate copy flops, so
   // that no reset net spans more than one unit boundary.
-  localparam integer RST_UNITS = 14;
+  localparam integer RST_UNITS = 15;
 
   wire          rst_bx_timer_n;
   wire          rst_align_n;
@@ -46,6 +46,7 @@ module epc_top (
   wire          rst_maxfind_n;
   wire          rst_cog_n;
   wire          rst_pid_n;
+  wire          rst_pi0_n;
   wire          rst_topn_n;
   wire          rst_hcal_comb_n;
   wire          rst_out_framer_n;
@@ -67,6 +68,7 @@ module epc_top (
         rst_out_framer_n,
         rst_hcal_comb_n,
         rst_topn_n,
+        rst_pi0_n,
         rst_pid_n,
         rst_cog_n,
         rst_maxfind_n,
@@ -536,6 +538,14 @@ module epc_top (
   wire         pid_parity_err;
   wire         pid_parity_bank;
   wire [  7:0] pid_parity_addr;
+  wire         pid_pair_valid;
+  wire [  1:0] pid_pair;
+  wire         pid_pair_bank;
+  wire [ 19:0] pid_pair_et;
+  wire [ 11:0] pid_pair_addr;
+  wire [  3:0] pid_pair_flags;
+  wire         pi0_valid;
+  wire [  6:0] pi0_tag;
 
   epc_pid u_pid (
       .clk                   (clk),
@@ -555,6 +565,8 @@ module epc_top (
       .cog_valid_i           (cog_valid),
       .cog_block_i           (cog_block),
       .cog_pos_i             (cog_pos),
+      .pi0_valid_i           (pi0_valid),
+      .pi0_tag_i             (pi0_tag),
       .twr_ps_valid_i        (twr_ps_valid),
       .twr_ps_i              (twr_ps),
       .twr_bp_i              (twr_bp),
@@ -571,7 +583,33 @@ module epc_top (
       .pid_degraded_o        (pid_degraded),
       .pid_parity_err_o      (pid_parity_err),
       .pid_parity_bank_o     (pid_parity_bank),
-      .pid_parity_addr_o     (pid_parity_addr)
+      .pid_parity_addr_o     (pid_parity_addr),
+      .pid_pair_valid_o      (pid_pair_valid),
+      .pid_pair_o            (pid_pair),
+      .pid_pair_bank_o       (pid_pair_bank),
+      .pid_pair_et_o         (pid_pair_et),
+      .pid_pair_addr_o       (pid_pair_addr),
+      .pid_pair_flags_o      (pid_pair_flags)
+  );
+
+  // --------------------------------------------------------------------------
+  // Neutral-pion tag
+  // --------------------------------------------------------------------------
+  epc_pi0 u_pi0 (
+      .clk              (clk),
+      .rst_n            (rst_pi0_n),
+      .pid_pair_valid_i (pid_pair_valid),
+      .pid_pair_i       (pid_pair),
+      .pid_pair_bank_i  (pid_pair_bank),
+      .pid_pair_et_i    (pid_pair_et),
+      .pid_pair_addr_i  (pid_pair_addr),
+      .pid_pair_flags_i (pid_pair_flags),
+      .cfg_pi0_enable_i (cfg_pi0_enable),
+      .cfg_pi0_min_et_i (cfg_pi0_min_et),
+      .cfg_pi0_mass_lo_i(cfg_pi0_mass_lo),
+      .cfg_pi0_mass_hi_i(cfg_pi0_mass_hi),
+      .pi0_valid_o      (pi0_valid),
+      .pi0_tag_o        (pi0_tag)
   );
 
   // --------------------------------------------------------------------------

@@ -24,6 +24,8 @@ module epc_pid (
     input  wire          cog_valid_i,
     input  wire [   2:0] cog_block_i,
     input  wire [   7:0] cog_pos_i,
+    input  wire          pi0_valid_i,
+    input  wire [   6:0] pi0_tag_i,
     // The image strobe and BX are checked against the lookups by the bound
     // checker only.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,7 +46,13 @@ module epc_pid (
     output reg           pid_degraded_o,
     output reg           pid_parity_err_o,
     output reg           pid_parity_bank_o,
-    output reg  [   7:0] pid_parity_addr_o
+    output reg  [   7:0] pid_parity_addr_o,
+    output reg           pid_pair_valid_o,
+    output reg  [   1:0] pid_pair_o,
+    output reg           pid_pair_bank_o,
+    output reg  [  19:0] pid_pair_et_o,
+    output reg  [  11:0] pid_pair_addr_o,
+    output reg  [   3:0] pid_pair_flags_o
 );
 
   `include "epc_defs.vh"
@@ -275,6 +283,38 @@ module epc_pid (
     end
   end
 
+  // pair with its final flags, for epc_pi0
+  reg [PAIR_BLOCKS*EPC_FLAG_W-1:0] pid_final_flags_s2;
+
+  always @* begin
+    for (blk = 0; blk < PAIR_BLOCKS; blk = blk + 1) begin
+      pid_final_flags_s2[blk*EPC_FLAG_W+:EPC_FLAG_W] =
+          pid_res_s2[blk*RES_W+EPC_MAX_FLAG_LSB+:EPC_FLAG_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pid_pair_valid_o <= 1'b0;
+      pid_pair_o       <= 2'd0;
+      pid_pair_bank_o  <= 1'b0;
+    end else begin
+      pid_pair_valid_o <= pid_valid_s2;
+      if (pid_valid_s2) begin
+        pid_pair_o      <= pid_pair_s2;
+        pid_pair_bank_o <= pid_bank_s2;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pid_valid_s2) begin
+      pid_pair_et_o    <= pid_et_s2;
+      pid_pair_addr_o  <= pid_addr_s2;
+      pid_pair_flags_o <= pid_final_flags_s2;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Crossing header
   // --------------------------------------------------------------------------
@@ -359,6 +399,35 @@ module epc_pid (
   end
 
   // --------------------------------------------------------------------------
+  // Neutral-pion tag of the crossing
+  // --------------------------------------------------------------------------
+  // The tag comes from epc_pi0 at a fixed cycle of its own crossing, after
+  // the flags and before the next crossing's tag, and is held for the strobe
+  // as the offsets are.
+  reg [EPC_PI0_TAG_W-1:0] pid_tag_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pid_tag_done_q <= {EPC_PI0_TAG_W{1'b0}};
+    else if (pi0_valid_i) pid_tag_done_q <= pi0_tag_i;
+  end
+
+  // bits 29:26 of every word, {partner block, PI0_LEAD}
+  localparam integer TAG_BLOCK_W = 3;
+  localparam integer TAGGED_BIT = 2 * TAG_BLOCK_W;
+
+  wire [TAG_BLOCK_W-1:0] pid_tag_lead = pid_tag_done_q[TAG_BLOCK_W+:TAG_BLOCK_W];
+  wire [TAG_BLOCK_W-1:0] pid_tag_partner = pid_tag_done_q[0+:TAG_BLOCK_W];
+  reg [EPC_NUM_BLOCKS*EPC_MAX_PI0_W-1:0] pid_tag_words;
+
+  always @* begin
+    for (block = 0; block < EPC_NUM_BLOCKS; block = block + 1) begin
+      if (pid_tag_done_q[TAGGED_BIT] && pid_tag_lead == block[2:0])
+        pid_tag_words[block*EPC_MAX_PI0_W+:EPC_MAX_PI0_W] = {pid_tag_partner, 1'b1};
+      else pid_tag_words[block*EPC_MAX_PI0_W+:EPC_MAX_PI0_W] = {EPC_MAX_PI0_W{1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Result strobe
   // --------------------------------------------------------------------------
   reg  [STROBE_DELAY-2:0] pid_first_dly_q;
@@ -371,12 +440,14 @@ module epc_pid (
 
   reg [        EPC_NUM_BLOCKS*RES_W-1:0] pid_out_q;
   reg [EPC_NUM_BLOCKS*EPC_MAX_POS_W-1:0] pid_out_pos_q;
+  reg [EPC_NUM_BLOCKS*EPC_MAX_PI0_W-1:0] pid_out_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pid_valid_o    <= 1'b0;
       pid_out_q      <= {EPC_NUM_BLOCKS * RES_W{1'b0}};
       pid_out_pos_q  <= {EPC_NUM_BLOCKS * EPC_MAX_POS_W{1'b0}};
+      pid_out_tag_q  <= {EPC_NUM_BLOCKS * EPC_MAX_PI0_W{1'b0}};
       pid_bx_o       <= {EPC_BX_W{1'b0}};
       pid_epoch_o    <= {EPC_EPOCH_W{1'b0}};
       pid_degraded_o <= 1'b0;
@@ -385,6 +456,7 @@ module epc_pid (
       if (pid_strobe_next) begin
         pid_out_q <= pid_done_q;
         pid_out_pos_q <= pid_pos_done_q;
+        pid_out_tag_q <= pid_tag_words;
         {pid_bx_o, pid_epoch_o, pid_degraded_o} <= pid_header_s26;
       end
     end
@@ -393,20 +465,23 @@ module epc_pid (
   // --------------------------------------------------------------------------
   // Maxima words
   // --------------------------------------------------------------------------
-  // An erased maximum is sent with ET 0 and zero offsets.
-  localparam integer FREE_W = EPC_WORD_W - EPC_MAX_POS_LSB - EPC_MAX_POS_W;
+  // An erased maximum is sent with ET 0 and zero offsets. A tag never sits
+  // on an erased maximum, because the lead carries the photon flag.
+  localparam integer FREE_W = EPC_WORD_W - EPC_MAX_PI0_LSB - EPC_MAX_PI0_W;
 
   genvar word;
   generate
     for (word = 0; word < EPC_NUM_BLOCKS; word = word + 1) begin : g_word
       wire [        RES_W-1:0] res = pid_out_q[word*RES_W+:RES_W];
       wire [EPC_MAX_POS_W-1:0] position = pid_out_pos_q[word*EPC_MAX_POS_W+:EPC_MAX_POS_W];
+      wire [EPC_MAX_PI0_W-1:0] tag = pid_out_tag_q[word*EPC_MAX_PI0_W+:EPC_MAX_PI0_W];
 
       assign pid_unerased_payload_o[word*EPC_WORD_W+:EPC_WORD_W] = {
-        {FREE_W{1'b0}}, position, res[EPC_MAX_WORD_W-1:0]
+        {FREE_W{1'b0}}, tag, position, res[EPC_MAX_WORD_W-1:0]
       };
       assign pid_max_payload_o[word*EPC_WORD_W+:EPC_WORD_W] = {
         {FREE_W{1'b0}},
+        tag,
         res[RES_ERASE_BIT] ? {EPC_MAX_POS_W{1'b0}} : position,
         res[EPC_MAX_WORD_W-1:EPC_MAX_ET_LSB+EPC_SUM_W],
         res[RES_ERASE_BIT] ? {EPC_SUM_W{1'b0}} : res[EPC_MAX_ET_LSB+:EPC_SUM_W]

@@ -22,6 +22,7 @@ the block through `sw/epc_regs.h`.
                  |   read points                         v          v                 |
                  |          epc_tower --> epc_cluster --> epc_maxfind   epc_halo_tx   |
                  |          epc_monitor     epc_pid --> epc_hcal_comb      |          |
+                 |                          epc_pi0          |             |          |
                  |          epc_topn (selector mode)         |             |          |
  APB4 ---------->| epc_cfg (banks, commit,                   v             v          |
  irq <-----------|   epoch ring, windows)        epc_out_framer ---------------------->|--> out_data[4]
