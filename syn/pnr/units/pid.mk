@@ -5,7 +5,8 @@ export DESIGN_NAME   = epc_pid
 export VERILOG_FILES = $(REPO_HOME)/rtl/pid/epc_pid.v
 PNR_MACROS           =
 
-# The die is sized for the 3,410 pins, not for the cells. A 90 um die left
+# The die is sized for the pins (3,410, and 3,457 with the pair outputs and
+# tag input of the neutral-pion unit), not for the cells. A 90 um die left
 # about 0.1 um of edge per pin, the IO placer's minimum, and the first pass
 # of detailed routing ended with 6,349 violations. In a 215 um die (0.25 um
 # per pin) detailed routing passed 15 GB at a fifth of its first pass. 120
