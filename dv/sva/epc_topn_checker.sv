@@ -24,7 +24,10 @@ module epc_topn_checker #(
     input logic [             255:0] sel_cand_payload_o,
     input logic [              11:0] sel_bx_o,
     input logic [               3:0] sel_epoch_o,
-    input logic                      sel_degraded_o
+    input logic                      sel_degraded_o,
+    input logic                      pair_write,
+    input logic [NUM_SOURCES*80-1:0] cap_pair,
+    input logic [NUM_SOURCES*24-1:0] cap_eligible
 );
 
   localparam int LATENCY = 27;
@@ -38,6 +41,8 @@ module epc_topn_checker #(
   localparam logic [1:0] HADRON = 2'd2;
   localparam logic [1:0] ELECTRON = 2'd1;
   localparam logic [1:0] PHOTON = 2'd0;
+  localparam logic [1:0] PION = 2'd3;
+  localparam int ET_MAX = 1023;
 
   // --------------------------------------------------------------------------
   // Input stream
@@ -119,8 +124,8 @@ module epc_topn_checker #(
   // --------------------------------------------------------------------------
   // Inputs held per crossing
   // --------------------------------------------------------------------------
-  // Bits 25:0 of input 8 * source + block are kept per entry.
-  logic [25:0] held_input_q                                  [  DEPTH] [INPUTS];
+  // Bits 29:0 of input 8 * source + block are kept per entry.
+  logic [29:0] held_input_q                                  [  DEPTH] [INPUTS];
   logic [11:0] held_bx_q                                     [  DEPTH];
   logic [ 3:0] held_epoch_q                                  [  DEPTH];
   logic        held_degr_q                                   [  DEPTH];
@@ -151,7 +156,7 @@ module epc_topn_checker #(
     end
     if (sel_in_valid_i) begin
       for (int source = 0; source < NUM_SOURCES; source++)
-      held_input_q[fill_entry][source*BLOCKS+int'(sel_in_idx_i)] <= sel_in_data_i[source*32+:26];
+      held_input_q[fill_entry][source*BLOCKS+int'(sel_in_idx_i)] <= sel_in_data_i[source*32+:30];
     end
   end
 
@@ -188,6 +193,33 @@ module epc_topn_checker #(
     return PHOTON;
   endfunction
 
+  // ET of the lead plus that of the word its bits 29:27 name, saturated
+  function automatic logic [9:0] pair_et(input logic [1:0] entry, input int index);
+    logic [2:0] partner;
+    int         sum;
+    partner = held_input_q[entry][index][29:27];
+    sum = int'(held_input_q[entry][index][9:0]) +
+        int'(held_input_q[entry][index/BLOCKS*BLOCKS+int'(partner)][9:0]);
+    return sum > ET_MAX ? 10'(ET_MAX) : 10'(sum);
+  endfunction
+
+  // Whether an input has the slot's type, and the ET the slot ranks it by
+  function automatic logic slot_member(input logic [1:0] slot_type, input logic bank,
+                                       input logic [1:0] entry, input int index,
+                                       output logic [9:0] et);
+    logic       kind;
+    logic       typed;
+    logic [1:0] kind_type;
+    kind = cfg_source_kind_i[bank*NUM_SOURCES+index/BLOCKS];
+    if (slot_type == PION) begin
+      et = pair_et(entry, index);
+      return !kind && held_input_q[entry][index][26];
+    end
+    et = held_input_q[entry][index][9:0];
+    kind_type = input_type(kind, held_input_q[entry][index][17:16], typed);
+    return typed && kind_type == slot_type;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     logic [CHECKS-1:0] fail;
     logic              bank;
@@ -198,11 +230,11 @@ module epc_topn_checker #(
     logic [      31:0] word;
     logic [      22:0] prev_key;
     logic [       9:0] et;
+    logic [       9:0] input_et;
     int                index;
-    logic [      25:0] source_word;
+    logic [       5:0] address;
     logic [       7:0] offset;
-    logic              typed;
-    logic [       1:0] kind_type;
+    logic              member;
     logic [INPUTS-1:0] taken;
     int                used;
     int                eligible;
@@ -253,13 +285,10 @@ module epc_topn_checker #(
             if (index >= INPUTS) begin
               fail[BAD_SOURCE] = 1'b1;
             end else begin
-              source_word = held_input_q[read_entry][index];
-              kind_type = input_type(cfg_source_kind_i[bank*NUM_SOURCES+index/BLOCKS],
-                                     source_word[17:16], typed);
-              if (source_word[9:0] != et || source_word[15:10] != word[12:7] || !typed ||
-                  kind_type != slot_type)
-                fail[BAD_SOURCE] = 1'b1;
-              if (source_word[25:18] != offset) fail[BAD_OFFSET] = 1'b1;
+              address = held_input_q[read_entry][index][15:10];
+              member  = slot_member(slot_type, bank, read_entry, index, input_et);
+              if (input_et != et || address != word[12:7] || !member) fail[BAD_SOURCE] = 1'b1;
+              if (held_input_q[read_entry][index][25:18] != offset) fail[BAD_OFFSET] = 1'b1;
               taken[index] = 1'b1;
             end
           end
@@ -268,16 +297,13 @@ module epc_topn_checker #(
           // exactly the highest: no input left out beats the last word sent
           eligible = 0;
           for (int in = 0; in < (count == 3'd0 ? 0 : INPUTS); in++) begin
-            source_word = held_input_q[read_entry][in];
-            kind_type = input_type(cfg_source_kind_i[bank*NUM_SOURCES+in/BLOCKS],
-                                   source_word[17:16], typed);
-            if (!typed || kind_type != slot_type || source_word[9:0] <= min_et) continue;
+            member = slot_member(slot_type, bank, read_entry, in, input_et);
+            if (!member || input_et <= min_et) continue;
             eligible++;
             if (taken[in] || used == 0) continue;
             word = slot == 2 ? sel_max_payload_o[(used-1)*32+:32] :
                 sel_cand_payload_o[(slot*WORDS+used-1)*32+:32];
-            if (source_word[9:0] > word[31:22] ||
-                (source_word[9:0] == word[31:22] && 7'(in) < word[19:13]))
+            if (input_et > word[31:22] || (input_et == word[31:22] && 7'(in) < word[19:13]))
               fail[BAD_BEATEN] = 1'b1;
           end
           if (used != (eligible < int'(count) ? eligible : int'(count))) fail[BAD_MISSING] = 1'b1;
@@ -316,6 +342,53 @@ module epc_topn_checker #(
 
   cover property (@(posedge clk) disable iff (!rst_n) sel_valid_o && steady);
 
+  // --------------------------------------------------------------------------
+  // Pair-ET and eligibility planes
+  // --------------------------------------------------------------------------
+  // The pair-ET planes are written at the end of cycle 8 only. In cycle 9 they
+  // and the eligibility planes of every slot hold the values of the inputs
+  // of the crossing, bit k of input i at k * INPUTS + i.
+  wire  [          1:0] plane_entry = entry_history_q[8];
+  wire                  plane_bank = held_epoch_q[plane_entry][0];
+  wire                  plane_check = steady && first_history_q[8];
+  logic [10*INPUTS-1:0] want_pair;
+  logic [ 3*INPUTS-1:0] want_eligible;
+  logic                 pion_eligible;
+
+  always_comb begin
+    logic [1:0] slot_type;
+    logic [9:0] min_et;
+    logic [9:0] pair;
+    logic [9:0] input_et;
+    logic       member;
+    pion_eligible = 1'b0;
+    for (int in = 0; in < INPUTS; in++) begin
+      pair = pair_et(plane_entry, in);
+      for (int k = 0; k < 10; k++) want_pair[k*INPUTS+in] = pair[k];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_type = cfg_sel_slot_i[plane_bank*45+slot*15+10+:2];
+        min_et = cfg_sel_slot_i[plane_bank*45+slot*15+:10];
+        member = slot_member(slot_type, plane_bank, plane_entry, in, input_et);
+        want_eligible[slot*INPUTS+in] = member && input_et > min_et;
+        if (slot_type == PION && want_eligible[slot*INPUTS+in]) pion_eligible = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> pair_write == first_history_q[7])
+  else $error("topn: pair-ET planes not written exactly in cycle 8");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !pair_write |=> $stable(cap_pair))
+  else $error("topn: pair-ET planes changed outside cycle 8");
+
+  assert property (@(posedge clk) disable iff (!rst_n) plane_check |-> cap_pair == want_pair)
+  else $error("topn: pair-ET planes differ from the inputs in cycle 9");
+
+  assert property (@(posedge clk) disable iff (!rst_n) plane_check |-> cap_eligible == want_eligible)
+  else $error("topn: eligibility planes differ from the inputs in cycle 9");
+
+  cover property (@(posedge clk) disable iff (!rst_n) plane_check && pion_eligible);
+
 endmodule
 
 bind epc_topn epc_topn_checker #(
@@ -336,7 +409,10 @@ bind epc_topn epc_topn_checker #(
     .sel_cand_payload_o(sel_cand_payload_o),
     .sel_bx_o          (sel_bx_o),
     .sel_epoch_o       (sel_epoch_o),
-    .sel_degraded_o    (sel_degraded_o)
+    .sel_degraded_o    (sel_degraded_o),
+    .pair_write        (sel_pair_write_s8),
+    .cap_pair          (sel_cap_pair_q),
+    .cap_eligible      (sel_cap_eligible_q)
 );
 
 /* verilator lint_on SYNCASYNCNET */

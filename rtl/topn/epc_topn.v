@@ -35,6 +35,9 @@ module epc_topn #(
   localparam integer WORDS = EPC_SEL_CAND_WORDS;
   localparam integer BANK_W = SLOTS * EPC_SEL_SLOT_W;
   localparam integer META_W = EPC_BX_W + EPC_EPOCH_W + 1;
+  localparam integer TAG_W = EPC_MAX_PI0_W;
+  localparam integer PARTNER_W = TAG_W - 1;
+  localparam integer TAG_BLOCKS = EPC_NUM_BLOCKS - 1;
 
   // --------------------------------------------------------------------------
   // Crossing timeline
@@ -55,6 +58,8 @@ module epc_topn #(
   integer             slot;
   integer             word;
   integer             k;
+  integer             blk;
+  integer             entry;
 
   // --------------------------------------------------------------------------
   // Crossing age
@@ -119,6 +124,7 @@ module epc_topn #(
   reg [                  2:0] sel_idx_s1;
   reg [NS*EPC_MAX_WORD_W-1:0] sel_word_s1;
   reg [         NS*POS_W-1:0] sel_pos_s1;
+  reg [         NS*TAG_W-1:0] sel_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +140,7 @@ module epc_topn #(
     for (src = 0; src < NS; src = src + 1) begin
       sel_word_s1[src*EPC_MAX_WORD_W+:EPC_MAX_WORD_W] <= sel_in_data_i[src*EPC_WORD_W+:EPC_MAX_WORD_W];
       sel_pos_s1[src*POS_W+:POS_W] <= sel_in_data_i[src*EPC_WORD_W+EPC_MAX_POS_LSB+:POS_W];
+      sel_tag_s1[src*TAG_W+:TAG_W] <= sel_in_data_i[src*EPC_WORD_W+EPC_MAX_PI0_LSB+:TAG_W];
     end
   end
 
@@ -172,7 +179,7 @@ module epc_topn #(
   end
 
   // --------------------------------------------------------------------------
-  // Capture and snapshot
+  // Capture and snapshot planes
   // --------------------------------------------------------------------------
   // Values are held as bit planes, bit k of input i at k * NI + i, with input
   // i = 8 * source + block.
@@ -180,9 +187,11 @@ module epc_topn #(
   reg [ADDR_W*NI-1:0] sel_cap_addr_q;
   reg [ SLOTS*NI-1:0] sel_cap_eligible_q;
   reg [ POS_W*NI-1:0] sel_cap_pos_q;
+  reg [  ET_W*NI-1:0] sel_cap_pair_q;
   reg [  ET_W*NI-1:0] sel_snap_et_q;
   reg [ADDR_W*NI-1:0] sel_snap_addr_q;
   reg [ POS_W*NI-1:0] sel_snap_pos_q;
+  reg [  ET_W*NI-1:0] sel_snap_pair_q;
 
   // Every source field is spread over the eight block positions of its
   // source, and the block mask picks the column being written.
@@ -210,33 +219,151 @@ module epc_topn #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Pair ET
+  // --------------------------------------------------------------------------
+  // The partner of a lead can be any block, so the pair ET of every input is
+  // formed in cycle 8 from the capture of blocks 0 to 6 and the input
+  // register of block 7. Forming it later would push the search past cycle
+  // 18, and the extraction would then read the next crossing's snapshot.
+  reg [NS*TAG_BLOCKS*TAG_W-1:0] sel_cap_tag_q;
+
+  always @(posedge clk) begin
+    for (src = 0; src < NS; src = src + 1)
+    for (blk = 0; blk < TAG_BLOCKS; blk = blk + 1)
+    if (sel_valid_s1 && sel_block_mask_s1[src*EPC_NUM_BLOCKS+blk])
+      sel_cap_tag_q[(src*TAG_BLOCKS+blk)*TAG_W+:TAG_W] <= sel_tag_s1[src*TAG_W+:TAG_W];
+  end
+
+  wire                      sel_pair_write_s8 = sel_valid_s1 & (sel_idx_s1 == 3'd7);
+  reg  [       NI*ET_W-1:0] sel_block_et_s8;
+  reg  [      NI*TAG_W-1:0] sel_block_tag_s8;
+  reg  [EPC_NUM_BLOCKS-1:0] sel_partner_hot_s8;
+  reg  [       NI*ET_W-1:0] sel_partner_et_s8;
+  reg  [            ET_W:0] sel_pair_sum_s8;
+  reg  [       NI*ET_W-1:0] sel_pair_et_s8;
+  reg  [       ET_W*NI-1:0] sel_pair_plane_s8;
+  reg  [            NS-1:0] sel_ecal_s8;
+  reg  [    SLOTS*ET_W-1:0] sel_pion_min_et_s8;
+  reg  [      SLOTS*NI-1:0] sel_pion_eligible_s8;
+  reg  [         SLOTS-1:0] sel_pion_write_s8;
+
+  // Each step below keeps a full vector, and the bank is selected once per
+  // slot. The mutant equivalence proofs cut the design at named vectors, and
+  // with per-input bank selects in one block the proof ran past its limit.
+
+  // ET and tag of every block
+  always @* begin
+    for (src = 0; src < NS; src = src + 1)
+    for (blk = 0; blk < EPC_NUM_BLOCKS; blk = blk + 1) begin
+      entry = src * EPC_NUM_BLOCKS + blk;
+      if (blk == TAG_BLOCKS) begin
+        sel_block_et_s8[entry*ET_W+:ET_W] = sel_word_s1[src*EPC_MAX_WORD_W+EPC_MAX_ET_LSB+:ET_W];
+        sel_block_tag_s8[entry*TAG_W+:TAG_W] = sel_tag_s1[src*TAG_W+:TAG_W];
+      end else begin
+        for (k = 0; k < ET_W; k = k + 1) sel_block_et_s8[entry*ET_W+k] = sel_cap_et_q[k*NI+entry];
+        sel_block_tag_s8[entry*TAG_W+:TAG_W] = sel_cap_tag_q[(src*TAG_BLOCKS+blk)*TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  // Partner select
+  always @* begin
+    for (src = 0; src < NS; src = src + 1)
+    for (blk = 0; blk < EPC_NUM_BLOCKS; blk = blk + 1) begin
+      entry = src * EPC_NUM_BLOCKS + blk;
+      sel_partner_hot_s8 = {{(EPC_NUM_BLOCKS - 1) {1'b0}}, 1'b1} <<
+          sel_block_tag_s8[entry*TAG_W+1+:PARTNER_W];
+      sel_partner_et_s8[entry*ET_W+:ET_W] = {ET_W{1'b0}};
+      for (k = 0; k < EPC_NUM_BLOCKS; k = k + 1)
+      sel_partner_et_s8[entry*ET_W+:ET_W] = sel_partner_et_s8[entry*ET_W+:ET_W] |
+          ({ET_W{sel_partner_hot_s8[k]}} & sel_block_et_s8[(src*EPC_NUM_BLOCKS+k)*ET_W+:ET_W]);
+    end
+  end
+
+  // Saturating add
+  always @* begin
+    for (entry = 0; entry < NI; entry = entry + 1) begin
+      sel_pair_sum_s8 = {1'b0, sel_block_et_s8[entry*ET_W+:ET_W]} +
+          {1'b0, sel_partner_et_s8[entry*ET_W+:ET_W]};
+      sel_pair_et_s8[entry*ET_W+:ET_W] = sel_pair_sum_s8[ET_W] ? EPC_SUM_SAT :
+          sel_pair_sum_s8[ET_W-1:0];
+      for (k = 0; k < ET_W; k = k + 1) sel_pair_plane_s8[k*NI+entry] = sel_pair_et_s8[entry*ET_W+k];
+    end
+  end
+
+  // Source kinds and slot fields of the crossing's bank
+  always @* begin
+    sel_ecal_s8 = ~cfg_source_kind_i[sel_bank_s1*NS+:NS];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      sel_pion_min_et_s8[slot*ET_W+:ET_W] =
+          cfg_sel_slot_i[sel_bank_s1*BANK_W+slot*EPC_SEL_SLOT_W+EPC_SEL_MIN_LSB+:ET_W];
+      sel_pion_write_s8[slot] = sel_pair_write_s8 &&
+          cfg_sel_slot_i[sel_bank_s1*BANK_W+slot*EPC_SEL_SLOT_W+EPC_SEL_TYPE_LSB+:EPC_SEL_TYPE_W] ==
+          EPC_PT_PI0;
+    end
+  end
+
+  // MIN_ET compare per slot
+  always @* begin
+    for (src = 0; src < NS; src = src + 1)
+    for (blk = 0; blk < EPC_NUM_BLOCKS; blk = blk + 1) begin
+      entry = src * EPC_NUM_BLOCKS + blk;
+      for (slot = 0; slot < SLOTS; slot = slot + 1)
+      sel_pion_eligible_s8[slot*NI+entry] = sel_block_tag_s8[entry*TAG_W] && sel_ecal_s8[src] &&
+          sel_pair_et_s8[entry*ET_W+:ET_W] > sel_pion_min_et_s8[slot*ET_W+:ET_W];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Capture and snapshot writes
+  // --------------------------------------------------------------------------
+  // A neutral-pion slot gets no column from the type check, which never gives
+  // type 3, and takes its whole eligibility plane in cycle 8.
+  reg [SLOTS*NI-1:0] sel_pion_mask_s8;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1)
+    sel_pion_mask_s8[slot*NI+:NI] = {NI{sel_pion_write_s8[slot]}};
+  end
+
   always @(posedge clk) begin
     if (sel_valid_s1) begin
       sel_cap_et_q <= (sel_cap_et_q & ~{ET_W{sel_block_mask_s1}}) |
           (sel_spread_s1[0+:ET_W*NI] & {ET_W{sel_block_mask_s1}});
       sel_cap_addr_q <= (sel_cap_addr_q & ~{ADDR_W{sel_block_mask_s1}}) |
           (sel_spread_s1[ET_W*NI+:ADDR_W*NI] & {ADDR_W{sel_block_mask_s1}});
-      sel_cap_eligible_q <= (sel_cap_eligible_q & ~{SLOTS{sel_block_mask_s1}}) |
-          (sel_spread_s1[(ET_W+ADDR_W)*NI+:SLOTS*NI] & {SLOTS{sel_block_mask_s1}});
+      sel_cap_eligible_q <= (sel_cap_eligible_q & ~{SLOTS{sel_block_mask_s1}} & ~sel_pion_mask_s8) |
+          (sel_spread_s1[(ET_W+ADDR_W)*NI+:SLOTS*NI] & {SLOTS{sel_block_mask_s1}}) |
+          (sel_pion_eligible_s8 & sel_pion_mask_s8);
       sel_cap_pos_q <= (sel_cap_pos_q & ~{POS_W{sel_block_mask_s1}}) |
           (sel_spread_s1[POS_PLANE*NI+:POS_W*NI] & {POS_W{sel_block_mask_s1}});
     end
+
+    if (sel_pair_write_s8) sel_cap_pair_q <= sel_pair_plane_s8;
 
     if (sel_age_q[CYC_SNAP-1]) begin
       sel_snap_et_q   <= sel_cap_et_q;
       sel_snap_addr_q <= sel_cap_addr_q;
       sel_snap_pos_q  <= sel_cap_pos_q;
+      sel_snap_pair_q <= sel_cap_pair_q;
     end
   end
 
   // The search stage of bit k runs in cycle CYC_SEARCH + 9 - k and reads the
   // capture while it is still valid, the snapshot after that.
   reg [ET_W*NI-1:0] sel_search_et;
+  reg [ET_W*NI-1:0] sel_search_pair;
 
   always @* begin
     for (k = 0; k < ET_W; k = k + 1) begin
-      if (CYC_SEARCH + ET_W - 1 - k <= CYC_SNAP) sel_search_et[k*NI+:NI] = sel_cap_et_q[k*NI+:NI];
-      else sel_search_et[k*NI+:NI] = sel_snap_et_q[k*NI+:NI];
+      if (CYC_SEARCH + ET_W - 1 - k <= CYC_SNAP) begin
+        sel_search_et[k*NI+:NI]   = sel_cap_et_q[k*NI+:NI];
+        sel_search_pair[k*NI+:NI] = sel_cap_pair_q[k*NI+:NI];
+      end else begin
+        sel_search_et[k*NI+:NI]   = sel_snap_et_q[k*NI+:NI];
+        sel_search_pair[k*NI+:NI] = sel_snap_pair_q[k*NI+:NI];
+      end
     end
   end
 
@@ -252,16 +379,23 @@ module epc_topn #(
   generate
     for (slot_num = 0; slot_num < SLOTS; slot_num = slot_num + 1) begin : g_slot
       localparam integer COUNT_BIT = slot_num * EPC_SEL_SLOT_W + EPC_SEL_COUNT_LSB;
+      localparam integer TYPE_BIT = slot_num * EPC_SEL_SLOT_W + EPC_SEL_TYPE_LSB;
+
+      // planes by slot type
+      wire sel_pion_s9 = cfg_sel_slot_i[sel_bank_s9*BANK_W+TYPE_BIT+:EPC_SEL_TYPE_W] == EPC_PT_PI0;
+      wire sel_pion_s19 = cfg_sel_slot_i[sel_bank_s19*BANK_W+TYPE_BIT+:EPC_SEL_TYPE_W] == EPC_PT_PI0;
+      wire [ET_W*NI-1:0] sel_slot_search_et = sel_pion_s9 ? sel_search_pair : sel_search_et;
+      wire [ET_W*NI-1:0] sel_slot_select_et = sel_pion_s19 ? sel_snap_pair_q : sel_snap_et_q;
 
       epc_topn_slot #(
           .WIDTH(NI)
       ) u_slot (
           .clk           (clk),
           .eligible_i    (sel_cap_eligible_q[slot_num*NI+:NI]),
-          .search_et_i   (sel_search_et),
+          .search_et_i   (sel_slot_search_et),
           .search_count_i(cfg_sel_slot_i[sel_bank_s9*BANK_W+COUNT_BIT+:EPC_SEL_COUNT_W]),
           .select_count_i(cfg_sel_slot_i[sel_bank_s19*BANK_W+COUNT_BIT+:EPC_SEL_COUNT_W]),
-          .select_et_i   (sel_snap_et_q),
+          .select_et_i   (sel_slot_select_et),
           .select_addr_i (sel_snap_addr_q),
           .select_pos_i  (sel_snap_pos_q),
           .et_o          (sel_et_s22[slot_num*WORDS*ET_W+:WORDS*ET_W]),

@@ -9,8 +9,10 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+import pion_reference
 from model import selector
 from model.selector import ELECTRON, HADRON, PHOTON, Slot
+from pion_reference import PION
 from tb.cases import seed_of
 
 CLOCK_PS        = 2500
@@ -64,6 +66,11 @@ def word(et: int, address: int = 0, flags: int = 0, offsets: int = 0) -> int:
     return et | address << 10 | flags << 16 | offsets << 18
 
 
+def lead(value: int, partner: int) -> int:
+    """``value`` tagged as a neutral-pion lead whose partner is block ``partner``."""
+    return value | 1 << 26 | partner << 27
+
+
 def payload_bus(words: Sequence[int]) -> int:
     return sum(int(value) << (32 * index) for index, value in enumerate(words))
 
@@ -86,13 +93,26 @@ def random_sources(rng, low: int = 0, high: int = ET_MAX + 1, flags_high: int = 
              for block in range(NUM_BLOCKS)] for lane in range(NUM_SOURCES)]
 
 
-def random_slots(rng, center: int = 512, spread: int = 512) -> List[Slot]:
+def random_slots(rng, center: int = 512, spread: int = 512, types: int = 3) -> List[Slot]:
     slots = []
     for _ in range(3):
         min_et = int(np.clip(center + rng.integers(-spread, spread + 1), 0, ET_MAX))
-        slots.append(Slot(min_et=min_et, ptype=int(rng.integers(0, 3)),
+        slots.append(Slot(min_et=min_et, ptype=int(rng.integers(0, types)),
                           count=int(rng.integers(0, 5))))
     return slots
+
+
+def tag_leads(rng, sources, most: int = 3, spare_bits: bool = True) -> List[List[int]]:
+    """Up to ``most`` leads per lane with random partners, a lead's own block
+    among them. ``spare_bits`` sets the ignored bits 31:30."""
+    tagged = [list(lane) for lane in sources]
+    for lane in tagged:
+        for block in rng.choice(NUM_BLOCKS, size=int(rng.integers(0, most + 1)), replace=False):
+            lane[block] = lead(lane[block] & ~(0xF << 26), int(rng.integers(0, NUM_BLOCKS)))
+        if spare_bits:
+            for block in range(NUM_BLOCKS):
+                lane[block] |= int(rng.integers(0, 4)) << 30
+    return tagged
 
 
 # ----------------------------------------------------------------------------
@@ -259,8 +279,8 @@ class Bench:
     def expected(self, crossing: Crossing) -> selector.SelectorResult:
         config = self.config_at(crossing.start)
         bank = crossing.epoch & 1
-        return selector.select(crossing.sources, config.kinds[bank], config.slots[bank],
-                               crossing.bx)
+        return pion_reference.select(crossing.sources, config.kinds[bank], config.slots[bank],
+                                     crossing.bx)
 
     def surviving(self) -> List[Crossing]:
         """Crossings with no reset between their first word and their pulse."""
@@ -682,3 +702,375 @@ async def restart_cuts_crossing(dut):
     await bench.run()
     bench.finish()
     assert sum(crossing.cut for crossing in bench.crossings) == CROSSING_CYCLES - 1
+
+
+# ----------------------------------------------------------------------------
+# Neutral-pion slots
+# ----------------------------------------------------------------------------
+# Directed cases keep to lanes 0 to 3, so they also run at four sources.
+def pion_words(result, slot: int) -> List[int]:
+    words = result.cand_words[4 * slot:4 * slot + 4] if slot < 2 else result.max_words[0:4]
+    return [value for value in words if value]
+
+
+def places(entries) -> list:
+    return [(entry.lane, entry.block) for entry in entries]
+
+
+@cocotb.test()
+async def pion_random_crossings(dut):
+    """Random crossings with tagged leads and slots of all four types, banks changed between
+    segments."""
+    seed = seed_of("topn_tests", "pion_random_crossings")
+    bench = Bench(dut, seed)
+    rng = bench.rng
+    for segment in range(6):
+        config = Config(kinds=[int(rng.integers(0, 1 << 16)) for _ in range(2)],
+                        slots=[random_slots(rng, types=4), random_slots(rng, 300, 300, types=4)])
+        if segment % 3 == 2:
+            config.slots = [[Slot(int(rng.integers(0, 1024)), PION, int(rng.integers(0, 5)))
+                             for _ in range(3)] for _ in range(2)]
+        start = bench.drained()
+        bench.configure(start, config)
+        bench.series(start + 1, [tag_leads(rng, sources) for sources in random_mix(rng, 40)])
+    await bench.run()
+    results = bench.finish()
+
+    pion_results = [(len(r.selected[s]), r.eligible[s]) for r in results for s in range(3)
+                    if r.selected[s] and r.selected[s][0].ptype == PION]
+    assert any(picked == 4 < eligible for picked, eligible in pion_results)
+    assert any(0 < eligible < 4 and picked == eligible for picked, eligible in pion_results)
+
+
+@cocotb.test()
+async def pion_consecutive_crossings(dut):
+    """Type-3 slots on crossings ten cycles apart whose leads and partners differ, every
+    candidate word compared."""
+    seed = seed_of("topn_tests", "pion_consecutive_crossings")
+    slots = [Slot(300, PION, 1), Slot(0, PION, 4), Slot(100, PHOTON, 4)]
+    bench = Bench(dut, seed, Config(kinds=[0, 0x0004],
+                                    slots=[slots, [Slot(0, PION, 4), Slot(200, PION, 2),
+                                                   Slot(0, HADRON, 4)]]))
+    rng = bench.rng
+
+    # lead of 400 naming a partner of 250, then other leads and partners
+    first = filled(0)
+    first[2][0] = lead(word(400, 17, FLAG_PHOTON, 0x3C), 3)
+    first[2][3] = word(250, 9, FLAG_PHOTON)
+    second = filled(0)
+    second[1][5] = lead(word(200, 40, FLAG_PHOTON, 0xC3), 7)
+    second[1][7] = word(320, 2, FLAG_PHOTON)
+    second[2][3] = word(260, 9, FLAG_PHOTON)
+    crossings = [first, second]
+    while len(crossings) < 80:
+        sources = tag_leads(rng, random_sources(rng, 0, 600, zero=0.3))
+        lane = int(rng.integers(0, 4))
+        block = int(rng.integers(0, NUM_BLOCKS))
+        sources[lane][block] = lead(word(int(rng.integers(1, 600)), block, FLAG_PHOTON),
+                                    int(rng.integers(0, NUM_BLOCKS)))
+        crossings.append(sources)
+    bench.series(3, crossings, epoch=0)
+    bench.series(bench.drained() + 1, crossings[:20], epoch=1)
+    await bench.run()
+    results = bench.finish()
+
+    assert pion_words(results[0], 0) == [650 << 22 | PION << 20 | 2 << 16 | 0 << 13 | 17 << 7
+                                         | (bench.crossings[0].bx & 0x7F)]
+    assert results[0].max_words[4] == 0x3C
+    assert places(results[1].selected[0]) == [(1, 5)] and results[1].selected[0][0].et == 520
+    for earlier, later in zip(results[:80], results[1:80]):
+        assert pion_words(later, 1), "a crossing without a type-3 candidate"
+        assert pion_words(earlier, 1) != pion_words(later, 1)
+
+
+@cocotb.test()
+async def pion_pair_saturation(dut):
+    """Pair ETs of 700 + 700, 512 + 512, 1023 + 1023 saturate at 1023, 512 + 511 reaches it."""
+    seed = seed_of("topn_tests", "pion_pair_saturation")
+    bench = Bench(dut, seed, same_banks(0, [Slot(1022, PION, 4), Slot(0, PION, 4),
+                                           Slot(1000, PHOTON, 4)]))
+    sources = filled(word(3, 1, FLAG_PHOTON))
+    sources[0][1] = lead(word(700, 11, FLAG_PHOTON, 0x11), 4)
+    sources[0][4] = lead(word(700, 12, FLAG_PHOTON, 0x22), 1)
+    sources[1][2] = lead(word(512, 13, 0, 0x33), 6)
+    sources[1][6] = word(511, 14, FLAG_PHOTON)
+    sources[1][3] = lead(word(512, 15, FLAG_ELECTRON, 0x44), 5)
+    sources[1][5] = word(512, 16, FLAG_ELECTRON)
+    sources[2][7] = lead(word(ET_MAX, 17, FLAG_PHOTON, 0x55), 7)
+    sources[3][0] = lead(word(1022, 18, FLAG_PHOTON), 2)
+    sources[3][2] = word(0, 19, FLAG_PHOTON)
+    sources[3][5] = lead(word(0, 20, FLAG_PHOTON), 6)
+    sources[3][6] = word(1, 21, FLAG_PHOTON)
+    bench.add(2, sources, label="saturation")
+
+    alone = filled(0)
+    alone[2][3] = lead(word(700, 5, FLAG_PHOTON), 6)
+    alone[2][6] = word(700, 6, FLAG_PHOTON)
+    alone[0][0] = lead(word(0, 7, FLAG_PHOTON), 1)
+    bench.add(12, alone, label="700 + 700 alone, pair ET 0 beside it")
+    await bench.run()
+    results = bench.finish()
+
+    assert places(results[0].selected[0]) == [(0, 1), (0, 4), (1, 2), (1, 3)]
+    assert all(entry.et == ET_MAX for entry in results[0].selected[0])
+    assert results[0].eligible[0] == 5 and results[0].eligible[1] == 7
+    assert places(results[1].selected[1]) == [(2, 3)] and results[1].selected[1][0].et == ET_MAX
+
+
+@cocotb.test()
+async def pion_beside_photon(dut):
+    """Photon and neutral-pion slots select from the same inputs, and a lead's type does not
+    depend on its flags."""
+    seed = seed_of("topn_tests", "pion_beside_photon")
+    bench = Bench(dut, seed, Config(kinds=[0, 0x000A],
+                                    slots=[[Slot(100, PHOTON, 4), Slot(100, PION, 4),
+                                            Slot(100, PION, 2)],
+                                           [Slot(50, PION, 3), Slot(50, ELECTRON, 4),
+                                            Slot(50, PHOTON, 4)]]))
+    rng = bench.rng
+    crossings = []
+    for _ in range(40):
+        sources = random_sources(rng, 0, 500, flags_high=2, zero=0.5)
+        for lane in range(4):
+            for block in rng.choice(NUM_BLOCKS, size=2, replace=False):
+                flags = int(rng.choice([FLAG_PHOTON, FLAG_PHOTON, FLAG_ELECTRON, 0]))
+                sources[lane][block] = lead(word(int(rng.integers(100, 700)), int(block), flags,
+                                                 int(rng.integers(0, 256))),
+                                            int(rng.integers(0, NUM_BLOCKS)))
+        crossings.append(sources)
+    start = bench.series(2, crossings, epoch=0)
+    bench.series(start, crossings, epoch=1)
+    await bench.run()
+    results = bench.finish()
+
+    shared = [set(places(r.selected[0])) & set(places(r.selected[1])) for r in results[:40]]
+    assert sum(bool(both) for both in shared) > 10
+
+
+@cocotb.test()
+async def pion_counts_and_ties(dut):
+    """COUNT 0 to 4 on type-3 slots, fewer leads than COUNT, and pair ETs tied at the cut."""
+    seed = seed_of("topn_tests", "pion_counts_and_ties")
+    bench = Bench(dut, seed)
+    rng = bench.rng
+    for count in range(5):
+        slots = [Slot(200, PION, count), Slot(200, PION, 4 - count), Slot(200, PHOTON, count)]
+        start = bench.drained()
+        bench.configure(start, same_banks(0, slots))
+        start += 1
+        for eligible in (0, 1, 3, 4, 9):
+            sources = filled(word(100, 5, FLAG_PHOTON))
+            chosen = rng.choice(32, size=eligible, replace=False)
+            for index in chosen:
+                lane, block = divmod(int(index), NUM_BLOCKS)
+                sources[lane][block] = lead(word(int(rng.integers(101, 924)), 3, FLAG_PHOTON),
+                                            int(rng.integers(0, NUM_BLOCKS)))
+            # leads at the MIN_ET boundary: 100 + 100 is not above 200
+            for index in rng.choice(32, size=3, replace=False):
+                lane, block = divmod(int(index), NUM_BLOCKS)
+                if sources[lane][block] >> 26 & 1:
+                    continue
+                partner = int(rng.choice([b for b in range(NUM_BLOCKS)
+                                          if not sources[lane][b] >> 26 & 1]))
+                sources[lane][block] = lead(word(100, 4, FLAG_PHOTON), partner)
+            bench.add(start, sources, label=f"count {count} eligible {eligible}")
+            start += CROSSING_CYCLES
+
+        # six pairs of 500 from different ETs and one of 501
+        sources = filled(word(0, 0, FLAG_PHOTON))
+        for lane, block, et, partner, partner_et in ((3, 6, 250, 6, 0), (0, 2, 300, 5, 200),
+                                                     (2, 1, 400, 0, 100), (1, 7, 499, 3, 1),
+                                                     (1, 0, 250, 4, 250), (2, 4, 100, 3, 400)):
+            sources[lane][block] = lead(word(et, block, FLAG_PHOTON), partner)
+            if partner != block:
+                sources[lane][partner] = word(partner_et, 9, FLAG_PHOTON)
+        sources[3][2] = lead(word(1, 1, FLAG_PHOTON), 4)
+        sources[3][4] = word(500, 2, FLAG_PHOTON)
+        bench.add(start, sources, label=f"count {count} ties")
+    await bench.run()
+    results = bench.finish()
+
+    for index, result in enumerate(results):
+        count = index // 6
+        assert len(result.selected[0]) == min(result.eligible[0], count)
+        assert len(result.selected[1]) == min(result.eligible[1], 4 - count)
+    ties = results[6 * 4 + 5]
+    assert places(ties.selected[0]) == [(3, 2), (0, 2), (1, 0), (1, 7)]
+    assert [entry.et for entry in ties.selected[0]] == [501, 500, 500, 500]
+
+
+@cocotb.test()
+async def pion_two_leads_per_sender(dut):
+    """A sender that tags two or three leads in one crossing gives an input for each."""
+    seed = seed_of("topn_tests", "pion_two_leads_per_sender")
+    bench = Bench(dut, seed, same_banks(0, [Slot(0, PION, 4), Slot(350, PION, 4),
+                                           Slot(0, PHOTON, 4)]))
+    rng = bench.rng
+    sources = filled(0)
+    sources[1][2] = lead(word(300, 21, FLAG_PHOTON, 0x12), 5)
+    sources[1][5] = lead(word(200, 22, FLAG_PHOTON, 0x34), 2)
+    sources[3][0] = lead(word(400, 23, FLAG_PHOTON, 0x56), 7)
+    sources[3][1] = lead(word(350, 24, FLAG_PHOTON, 0x78), 7)
+    sources[3][2] = lead(word(300, 25, FLAG_PHOTON, 0x9A), 7)
+    sources[3][7] = word(100, 26, FLAG_PHOTON)
+    bench.add(2, sources, label="two and three leads")
+    start = 12
+    for _ in range(20):
+        bench.add(start, tag_leads(rng, random_sources(rng, 0, 600), most=8))
+        start += CROSSING_CYCLES
+    await bench.run()
+    results = bench.finish()
+
+    assert places(results[0].selected[0]) == [(1, 2), (1, 5), (3, 0), (3, 1)]
+    assert [entry.et for entry in results[0].selected[0]] == [500, 500, 500, 450]
+    assert places(results[0].selected[1]) == [(1, 2), (1, 5), (3, 0), (3, 1)]
+    assert results[0].max_words[4] == 0x78563412
+
+
+@cocotb.test()
+async def pion_block7(dut):
+    """Partners in block 7 and leads in block 7, with block 7 changing every crossing."""
+    seed = seed_of("topn_tests", "pion_block7")
+    bench = Bench(dut, seed, Config(kinds=[0, 0],
+                                    slots=[[Slot(0, PION, 4), Slot(0, PION, 2),
+                                            Slot(0, PHOTON, 4)],
+                                           [Slot(100, PION, 4), Slot(0, PHOTON, 1),
+                                            Slot(0, PION, 4)]]))
+    rng = bench.rng
+    crossings = []
+    for index in range(60):
+        sources = filled(0)
+        for lane in range(4):
+            block7 = int(rng.integers(1, 1024))
+            case = (index + lane) % 4
+            if case == 0:
+                sources[lane][2] = lead(word(int(rng.integers(0, 512)), 2, FLAG_PHOTON), 7)
+                sources[lane][7] = word(block7, 7, FLAG_PHOTON)
+            elif case == 1:
+                sources[lane][7] = lead(word(block7, 7, FLAG_PHOTON),
+                                        int(rng.integers(0, NUM_BLOCKS - 1)))
+                for block in range(NUM_BLOCKS - 1):
+                    sources[lane][block] = word(int(rng.integers(0, 1024)), block, FLAG_PHOTON)
+            elif case == 2:
+                sources[lane][7] = lead(word(block7, 7, FLAG_PHOTON), 7)
+            else:
+                sources[lane][0] = lead(word(int(rng.integers(0, 1024)), 0, FLAG_PHOTON), 7)
+                sources[lane][7] = lead(word(block7, 7, FLAG_PHOTON), 0)
+        crossings.append(sources)
+    start = bench.series(2, crossings, epoch=2)
+    bench.series(start, crossings[:30], epoch=3)
+    await bench.run()
+    results = bench.finish()
+    assert all(any(entry.block == 7 for entry in r.selected[0]) for r in results[:60])
+
+
+@cocotb.test()
+async def pion_hcal_source(dut):
+    """Bit 26 on an HCAL lane gives no neutral-pion input, and the word stays a hadron."""
+    seed = seed_of("topn_tests", "pion_hcal_source")
+    bench = Bench(dut, seed, Config(kinds=[0x000A, 0x0005],
+                                    slots=[[Slot(0, PION, 4), Slot(0, HADRON, 4),
+                                            Slot(0, PHOTON, 4)],
+                                           [Slot(0, HADRON, 4), Slot(0, PION, 4),
+                                            Slot(0, PION, 1)]]))
+    rng = bench.rng
+    crossings = []
+    for _ in range(20):
+        sources = filled(0)
+        for lane in range(4):
+            high = 900 if lane % 2 else 300
+            for block in range(NUM_BLOCKS):
+                sources[lane][block] = lead(word(int(rng.integers(high - 200, high)), block,
+                                                 FLAG_PHOTON), int(rng.integers(0, NUM_BLOCKS)))
+        crossings.append(sources)
+    # bank 1 makes lanes 0 and 2 HCAL, so they take the higher ETs
+    start = bench.series(2, crossings, epoch=0)
+    bench.series(start, [[sources[1], sources[0], sources[3], sources[2]] + sources[4:]
+                         for sources in crossings], epoch=1)
+    await bench.run()
+    results = bench.finish()
+
+    for result in results[:20]:
+        assert result.selected[0] and all(entry.lane in (0, 2) for entry in result.selected[0])
+        assert result.selected[1] and all(entry.lane in (1, 3) for entry in result.selected[1])
+    for result in results[20:]:
+        assert result.selected[1] and all(entry.lane in (1, 3) for entry in result.selected[1])
+
+
+@cocotb.test()
+async def et_bits_7_4(dut):
+    """ETs and pair ETs with bits 7:4 set leave in full in every slot of every lane."""
+    seed = seed_of("topn_tests", "et_bits_7_4")
+    bench = Bench(dut, seed)
+    rng = bench.rng
+    plans = [[Slot(0, PHOTON, 4), Slot(0, PION, 4), Slot(0, HADRON, 4)],
+             [Slot(0, ELECTRON, 4), Slot(0, HADRON, 4), Slot(0, PION, 4)],
+             [Slot(0, PION, 4), Slot(0, PHOTON, 4), Slot(0, ELECTRON, 4)]]
+    for index, slots in enumerate(plans):
+        start = bench.drained()
+        bench.configure(start, same_banks(0x0008, slots))
+        start += 1
+        for _ in range(8):
+            sources = filled(0)
+            for lane in range(4):
+                for block in range(NUM_BLOCKS):
+                    et = int(rng.integers(0, 4)) << 8 | int(rng.integers(1, 16)) << 4 \
+                        | int(rng.integers(0, 16))
+                    sources[lane][block] = word(et, block, int(rng.integers(1, 4)))
+                # 240 and 256 to 271 give a pair ET of 496 to 511
+                sources[lane][1] = lead(word(0x0F0, 1, FLAG_PHOTON), 6)
+                sources[lane][6] = word(0x100 | int(rng.integers(0, 16)), 6, FLAG_PHOTON)
+                sources[lane][3] = lead(word(0x0F0 | lane, 3, FLAG_ELECTRON), 3)
+            bench.add(start, sources, label=f"plan {index}")
+            start += CROSSING_CYCLES
+    await bench.run()
+    results = bench.finish()
+
+    for slot in range(3):
+        assert any(value >> 26 & 0xF for r in results for value in pion_words(r, slot))
+
+
+@cocotb.test()
+async def pion_restart_cuts(dut):
+    """Type-3 slots when a crossing starts 1 to 9 cycles after the last: the crossings after
+    it come out whole."""
+    seed = seed_of("topn_tests", "pion_restart_cuts")
+    bench = Bench(dut, seed, same_banks(0x0002, [Slot(200, PION, 4), Slot(100, PHOTON, 3),
+                                                Slot(0, PION, 4)]))
+    rng = bench.rng
+    start = 2
+    for gap in range(1, CROSSING_CYCLES):
+        bench.add(start, tag_leads(rng, random_sources(rng)), label="cut")
+        start += gap
+        bench.add(start, tag_leads(rng, random_sources(rng)), label=f"after {gap}", early=True)
+        start = bench.series(start + CROSSING_CYCLES,
+                             [tag_leads(rng, random_sources(rng)) for _ in range(2)])
+    await bench.run()
+    bench.finish()
+    assert sum(crossing.cut for crossing in bench.crossings) == CROSSING_CYCLES - 1
+
+
+@cocotb.test()
+async def pion_inactive_bank_changes(dut):
+    """With type-3 slots in use, the other bank changes every cycle without effect."""
+    seed = seed_of("topn_tests", "pion_inactive_bank_changes")
+    bench = Bench(dut, seed)
+    rng = bench.rng
+    steady = [Slot(150, PION, 4), Slot(150, PHOTON, 4), Slot(300, PION, 2)]
+    start = 2
+    for bank in (0, 1):
+        first = start
+        for _ in range(20):
+            bench.add(start, tag_leads(rng, random_sources(rng)),
+                      epoch=int(rng.integers(0, 8)) * 2 + bank)
+            start += CROSSING_CYCLES
+        for cycle in range(first - 1, start + LATENCY + 1):
+            other = Config(kinds=[0, 0], slots=[[], []])
+            other.kinds[bank] = 0x0F04
+            other.slots[bank] = steady
+            other.kinds[1 - bank] = int(rng.integers(0, 1 << 16))
+            other.slots[1 - bank] = random_slots(rng, types=4)
+            bench.configure(cycle, other)
+        start += LATENCY + 5
+    await bench.run()
+    bench.finish()

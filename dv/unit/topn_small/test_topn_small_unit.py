@@ -19,6 +19,17 @@ TESTS = Path(__file__).resolve().parents[1] / "topn" / "topn_tests.py"
     "reset_under_traffic",
     "offsets_per_slot",
     "restart_cuts_crossing",
+    "pion_random_crossings",
+    "pion_consecutive_crossings",
+    "pion_pair_saturation",
+    "pion_beside_photon",
+    "pion_counts_and_ties",
+    "pion_two_leads_per_sender",
+    "pion_block7",
+    "pion_hcal_source",
+    "et_bits_7_4",
+    "pion_restart_cuts",
+    "pion_inactive_bank_changes",
 ])
 def test_topn_small_unit(testcase):
     sim.run(TOPLEVEL, TESTS, testcase=testcase)
