@@ -329,3 +329,65 @@ architecture. Its findings are listed in the following table.
        degraded.
      - ``test_position_restart.py`` (a restart at every schedule offset 0 to 9 in ECAL, HCAL and
        selector mode, every frame after the windows compared with the offsets)
+
+4. Neutral-Pion Tag
+===================
+
+The neutral-pion tag was reviewed against the requirements, with the same rules as the
+architecture. Its findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 33
+     - Selector mode, slot 0 of type 3 with COUNT 1 and MIN_ET 300, and in crossing ``b`` a lead of
+       ET 400 in block 0 of lane 2 naming block 3 of ET 250. With the pair ET formed in cycle 9 and
+       the search moved to cycles 10 to 19, the extraction in cycle 22 reads the snapshot that
+       crossing ``b + 1`` loaded in cycle 21, so every selector crossing sends the next crossing's
+       candidates undegraded.
+     - High
+     - The pair ET and the type-3 eligibility are formed by the end of cycle 8 from the capture
+       planes of blocks 0 to 6 and the input register of block 7, and pair-ET planes are added to
+       the capture and the snapshot. The search keeps cycles 9 to 18.
+     - ``test_pi0_selector.py::consecutive_crossings`` (alternating pairs of 650 and 770, every
+       candidate word compared), ``dv/unit/topn::pion_consecutive_crossings``
+   * - 34
+     - In selector mode maxima words 1 to 4 are candidate words, whose bits 29:26 are ET bits 7:4.
+       Zeroing bits 29:26 in selector mode sends a slot-2 candidate of ET 240 with ET 0.
+     - Medium
+     - Only HCAL mode zeroes bits 29:26 of its maxima words. The selector's frames keep their
+       formats.
+     - ``test_pi0_selector.py::et_bits_7_to_4`` (both output lanes compared in full),
+       ``dv/unit/topn::et_bits_7_4``
+   * - 35
+     - A lead in column 0 and a partner in column 15. A signed difference of -15 held in 4 bits reads
+       as 1, so the squared distance is 1 instead of 225 and M is 225 times too small.
+     - Medium
+     - The squared distance is formed from the absolute differences, 4 bits for the column and 5
+       bits for the row.
+     - ``test_pi0.py::largest_separations`` (columns 0 and 15 and rows 0 and 31 in both orders, with
+       one-value windows), ``dv/unit/pi0::largest_separation``, ``test_pi0_model.py``
+   * - 36
+     - A chip with 4 cm cells in columns 0 to 7 and 6 cm cells in columns 8 to 15. A pion of ETs 300
+       and 200 with a 24 cm opening gives M = 2,160,000 in the small cells and 960,000 in the large,
+       so one window tags one and misses the other.
+     - Low
+     - The window assumes one cell size per chip, and a chip spanning a cell-size boundary keeps
+       PI0_CTRL.ENABLE clear (section 9.8 of the interface specification).
+     - None, the specification states the restriction
+   * - 37
+     - The plan said that a pion merged into one cluster is marked through the flag LUT, but the LUT
+       is addressed by the preshower and match bits only, so no unit marks it.
+     - Low
+     - A merged pion is not tagged, as section 9.8 of the interface specification states.
+     - None, the specification states the limit
+
+The widths (M at most 1,241,183,394, an ET product of 20 bits and a squared distance of 11 bits),
+the ECAL timing, the bank bit carried through a commit, erase, HCAL mode, parity and the
+restart-window rule were also worked through, and no fault was found there.

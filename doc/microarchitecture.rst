@@ -132,11 +132,13 @@ Block pair from ``epc_maxfind``               ``12 + 2p`` (``EPC_MXF_PAIR0_OFS``
 Flags and erase, ``epc_pid`` stage 2          ``14 + 2p``                          20
 Combined HCAL maximum, ``epc_hcal_comb`` h6   ``17 + b``                           24
 Offsets from ``epc_cog``                      ``18 + b`` (``EPC_COG_OUT_OFS``)     25
+Block pair to ``epc_pi0``                     ``15 + 2p``                          21
+Tag from ``epc_pi0``                          25 (``EPC_PI0_OUT_OFS``)             25
 Result strobe                                 30 (``EPC_RES_OFS``)                 30
 ============================================  ===================================  ====
 
-The offsets are the last part of the result, with block 7 at offset 25, so the block pairs can come
-at most three cycles later before the offsets miss the strobe. The checker of ``epc_pid`` asserts
+The offsets and the neutral-pion tag are the last parts of the result, both at offset 25, so the
+block pairs can come at most three cycles later before they miss the strobe. The checker of ``epc_pid`` asserts
 that block 7 of every regular crossing has arrived when the strobe takes the result, and that the
 result carries the offsets of the blocks of its own crossing.
 
@@ -156,7 +158,7 @@ parameters that change their size are listed in the following table, with the va
      - Parameters
    * - Reset synchronizer
      - ``epc_reset_sync``
-     - ``COPIES`` = 38
+     - ``COPIES`` = 39
    * - Configuration and commit
      - ``epc_cfg`` with ``epc_cfg_apb`` (slave, address map, refused writes), ``epc_cfg_setup``
        (setup, control, status and lane registers), ``epc_cfg_bank`` (both banks and the PID LUT)
@@ -190,6 +192,9 @@ parameters that change their size are listed in the following table, with the va
    * - Particle ID
      - ``epc_pid``
      -
+   * - Neutral-pion tag
+     - ``epc_pi0``
+     -
    * - HCAL combiner
      - ``epc_hcal_comb`` with ``epc_hcal_lut`` and four ``epc_ram_1rw``
      -
@@ -211,7 +216,7 @@ parameters that change their size are listed in the following table, with the va
 -------------------------------------------
 
 Two flop stages synchronize the release of ``rst_n``, and assertion is asynchronous. The first
-stage is a single flop. The last stage is copied once for each of the 14 units and once for each of
+stage is a single flop. The last stage is copied once for each of the 15 units and once for each of
 the 24 lane receivers, and each copy is the only driver of its unit's reset. All copies sample the
 same first-stage flop, so the units leave reset on the same edge, in the cycle that section 1.1 of
 the interface specification gives. A separate synchronizer per unit could resolve a release close to
@@ -615,7 +620,8 @@ the strobe. The offsets are therefore collected in a register of seven blocks an
 block 7, at offset 25, into a completed register of their own, which the strobe copies with the
 rest of the result. Bits 25:18 of word ``b`` of the unerased payload hold the offsets of block
 ``b``. The maxima payload carries them too, except for a maximum that erase reports with ET 0,
-whose offsets are zero. Bits 31:26 are zero in both payloads. The offsets add 184 flops.
+whose offsets are zero. Bits 29:26 hold the neutral-pion tag (section 3.12) and bits 31:30 are zero
+in both payloads. The offsets add 184 flops.
 
 The PID unit keeps no copy of the preshower image. It reads the tower unit's image while the block
 pairs of the crossing pass its first stage, two to eight cycles after the crossing's
@@ -637,7 +643,63 @@ block 7 of the first crossing after a restart window overwrites the whole comple
 Outside the restart windows the strobe therefore takes the offsets of its own crossing. Inside a
 window a cut crossing can take the offsets of another crossing, as it can take its flags.
 
-3.12 HCAL combiner (``epc_hcal_comb``)
+3.12 Neutral-pion tag (``epc_pi0``)
+-----------------------------------
+
+``epc_pi0`` forms the neutral-pion tag of each crossing (section 9.8 of the interface
+specification). ``epc_pid`` presents every block pair one cycle after its stage 2, pair ``p`` at
+offset ``15 + 2p``, with the ET, address and final flags of both blocks and the bank bit of the
+crossing (``pid_pair_*_o``). The unit presents one tag per crossing at offset 25
+(``EPC_PI0_OUT_OFS``) on ``pi0_valid_o`` and ``pi0_tag_o``, which holds ``{tagged, lead block,
+partner block}`` and is zero when the crossing is not tagged.
+
+A maximum is a photon when its flags are 01 and its ET is greater than MIN_ET of the pair's bank.
+The two photons of each pair are ordered, and the pair is merged with the two photons held from the
+earlier pairs. The held photons come from lower blocks, so they keep a tie, and the even block keeps
+a tie within the pair. Pair 0 discards the held photons, so a crossing cut short by a restart
+leaves nothing in the next one. Pair 3 starts the arithmetic, whose stages are given in the
+following table.
+
+=====  ==============  ==============================================================
+Stage  Offset          Work
+=====  ==============  ==============================================================
+s0     ``15 + 2p``     Photon test, pair order and merge into the held lead and partner
+s1     22              Column and row distances, squared distance, 10 x 10 ET product
+s2     23              Mass figure ``M``, 20 x 11 product
+s3     24              ``M`` against PI0_MASS_LO and PI0_MASS_HI, ENABLE
+out    25              ``pi0_valid_o``, ``pi0_tag_o``
+=====  ==============  ==============================================================
+
+The column and row distances are magnitudes of 4 and 5 bits, taken as the larger position minus the
+smaller. A signed 4-bit difference would turn the distance from column 0 to column 15 into 1. Each
+multiply has a stage of its own, because a 16 x 16 multiply takes about 1.5 ns of the 2.5 ns period
+at the slow corner. MIN_ET is read through the bank bit of each pair, and ENABLE and the window
+through the bank bit of pair 3. Every input and output of the unit is driven by a flop, so it adds
+no unregistered boundary to section 4.2.
+
+``epc_pid`` takes the tag into a completed register of its own when ``pi0_valid_o`` comes, and
+decodes it into bits 29:26 of the eight words when the strobe at offset 30 copies the rest of the
+result, as it does for the offsets. The lead's word gets PI0_LEAD in bit 26 and the partner's block
+in bits 29:27, and the other words get zero. The tag of the next crossing comes at offset 35 at the
+earliest, after the strobe. The lead carries the photon flag and is never erased, so both payloads
+carry the same bits 29:26. In HCAL and selector mode the flags are zero, so no tag arises. The pair
+outputs and the tag add 79 flops to ``epc_pid``, and ``epc_pi0`` holds 130.
+
+Like the offsets, the tag needs no chain of its own. It comes at a fixed cycle after the index-0
+word of its own crossing, so outside the restart windows of section 5.1 of the interface
+specification the strobe takes the tag of its own crossing. Inside a window a cut crossing without
+its pair 3 leaves the completed register unchanged, and the strobe of a cut crossing can take the
+tag of another crossing, as it can take its flags. Such a frame is degraded.
+
+``epc_pi0_checker`` asserts that the tag comes exactly four cycles after every pair 3 and at no
+other time, that a tag names two different photon blocks in ET order inside the window of the
+crossing's bank, and that the tag of a crossing whose pairs came in order equals the one that the
+checker forms from the pairs by the rule. ``epc_pi0_result_checker``, bound into ``epc_pid``,
+asserts the format of bits 31:26 of both payloads and that the result of a regular crossing carries
+the tag of its own crossing on two words flagged as photons. ``dv/unit/pi0`` drives the unit
+directly and compares every tag and its cycle with a reference written from the rule.
+
+3.13 HCAL combiner (``epc_hcal_comb``)
 --------------------------------------
 
 The combiner takes the ECAL maxima from words 1 to 8 of logical lanes 18 to 21 of the main stream
@@ -680,7 +742,7 @@ and writes then if that cycle is free, or holds the merged row until the next fr
 has a written flag per row, reset to zero, so a row not written since reset reads as zero with
 good parity.
 
-3.13 Output framer (``epc_out_framer``)
+3.14 Output framer (``epc_out_framer``)
 ---------------------------------------
 
 The framer builds the four output lanes from the result and halo payloads, fills in the lane ID of
@@ -696,7 +758,7 @@ of every frame that is not idle whose strobe comes in the cycle of ``bxt_restart
 following 29 cycles (maxima and candidate lanes) or 11 cycles (halo lanes). An idle frame always
 carries a clear degraded bit and a zero payload.
 
-3.14 Top-n selector (``epc_topn``)
+3.15 Top-n selector (``epc_topn``)
 ----------------------------------
 
 The selector takes the main stream of logical lanes 0 to ``NUM_SOURCES - 1`` and computes every
@@ -742,8 +804,9 @@ Cycle      Step
 =========  =================================================================================
 0 to 7     Input words registered
 1 to 8     Type and per-slot eligibility of 16 inputs a cycle, written into the capture planes
+8          Pair ET of all inputs and type-3 eligibility, written into the capture planes
 9 to 18    Threshold search, the stage of bit ``k`` in cycle ``18 - k``
-11         Snapshot of the ET, address and offset planes taken at the end of the cycle
+11         Snapshot of the ET, pair-ET, address and offset planes taken at the end of the cycle
 19         Tie selection
 20         Rank of the selected inputs in address order
 21         Extraction of up to four words per slot, with their offsets, from the snapshot
@@ -753,10 +816,10 @@ Cycle      Step
 
 Inputs are held as bit planes, bit ``k`` of input ``i = 8 * source + block`` at ``k * 128 + i``, so
 a search stage reads one 128-bit plane. The capture is written block by block and the next crossing
-overwrites its first column at the end of cycle 11. The snapshot copies the ET, address and offset
-planes in that cycle and holds them until the end of cycle 21. The stages of bits 9 to 7 therefore
-read the capture and the stages of bits 6 to 0 and the extraction read the snapshot. Crossings
-closer than ten cycles would break this, which the input contract excludes.
+overwrites its first column at the end of cycle 11. The snapshot copies the ET, pair-ET, address
+and offset planes in that cycle and holds them until the end of cycle 21. The stages of bits 9 to 7
+therefore read the capture and the stages of bits 6 to 0 and the extraction read the snapshot.
+Crossings closer than ten cycles would break this, which the input contract excludes.
 
 Each search stage carries two bits per input and slot. ``above`` marks an eligible input whose ET
 bits above the current one exceed the threshold found so far, and ``tied`` one whose bits equal it.
@@ -785,9 +848,38 @@ as one byte per candidate word in words 5 to 7 of ``sel_max_payload_o``. An empt
 pick vector, so its offset byte is zero without a mask. After a timeline restart the offsets of
 the crossing in flight are spoiled with its candidates, and those of the next crossing are whole.
 
-The search stage is the longest path: the AND-OR of the reach bit, seven adder levels, the COUNT
-select and the fan-out of the kept bit to 256 flop inputs, about twenty gate levels. Tie selection
-has a similar depth (seven prefix levels, one add, one compare).
+A slot of type 3 ranks the neutral-pion inputs by their pair ET (section 10.3 of the interface
+specification). Because a lead can name any block of its source as the partner, the pair ET of
+every input is formed in cycle 8, when blocks 0 to 6 are in the capture and block 7 is in the input
+register. The capture therefore also keeps bits 29:26 of blocks 0 to 6 (``sel_cap_tag_q``). Each
+input selects the ET of its partner with a one-hot AND-OR over the eight blocks of its source, adds
+its own ET with saturation at 1023 and compares the sum with MIN_ET of every slot. The step is
+started by the index-7 word. A crossing cut before that word forms no pair ET, and the next
+crossing forms its own. At the end of cycle 8 the sums are written into ten pair-ET planes
+(``sel_cap_pair_q``), and the type-3 eligibility replaces the whole eligibility plane of each slot
+of type 3. The type check of cycles 1 to 8 never gives type 3, so the columns written earlier into
+that plane are zero. SOURCE_KIND, the slot types and MIN_ET are read through the bank bit of cycle
+1, as for the type check.
+
+The pair-ET planes are copied into the snapshot with the others, so the search keeps cycles 9 to 18
+and the strobe stays at cycle 27. The search cannot start later, because the extraction would then
+come after cycle 21 and read the snapshot of the next crossing. Each slot takes either the ET planes
+or the pair-ET planes by its type in the crossing's bank, for the search through the bank bit of
+cycle 9 and for the extraction through that of cycle 19, the same bits that select COUNT. A type-3
+slot thus shares the search, selection and extraction logic of the other slots, and its candidate
+words carry the pair ET with the address and offsets of the lead. One input can be selected by a
+photon slot and a type-3 slot of the same crossing.
+
+``epc_topn_checker`` asserts that the pair-ET planes are written at the end of cycle 8 only, and
+that in cycle 9 they and the eligibility planes of all three slots equal the values that it forms
+from the inputs of the crossing.
+
+The longest path is the pair ET of cycle 8: the partner decode, the eight-way AND-OR, the 11-bit
+add, the saturation, the MIN_ET compare and the eligibility mask. A synthesis of the unit alone at
+four sources with the slow-corner libraries gave 1.15 ns for it before placement. The search stage
+has about twenty gate levels: the AND-OR of the reach bit, seven adder levels, the COUNT select and
+the fan-out of the kept bit to 256 flop inputs. Tie selection has a similar depth (seven prefix
+levels, one add, one compare).
 
 The data flops of the search, selection and extraction run every cycle without enables or reset,
 because each register is read exactly once per crossing in a known cycle. The crossing age chain,
@@ -795,20 +887,21 @@ the crossing headers, ``sel_valid_o`` and the result register are reset.
 
 The unit keeps the following storage for 16 sources.
 
-==============================================  ======
-Storage                                         Flops
-==============================================  ======
-Input register                                  416
-Capture planes (ET, address, offsets, 3 slots)  3,456
-Snapshot planes (ET, address, offsets)          3,072
-Search stages (2 x 128 x 10 x 3)                7,680
-Selection, ranks and picks                      1,920
-Extracted words and result                      852
-Age chain, headers and input control            493
-Total                                           17,889
-==============================================  ======
+=======================================================  ======
+Storage                                                  Flops
+=======================================================  ======
+Input register                                           480
+Capture planes (ET, pair ET, address, offsets, 3 slots)  4,736
+Tags of blocks 0 to 6                                    448
+Snapshot planes (ET, pair ET, address, offsets)          4,352
+Search stages (2 x 128 x 10 x 3)                         7,680
+Selection, ranks and picks                               1,920
+Extracted words and result                               852
+Age chain, headers and input control                     493
+Total                                                    20,961
+=======================================================  ======
 
-3.15 Spy and inject (``epc_spy``)
+3.16 Spy and inject (``epc_spy``)
 ---------------------------------
 
 ``epc_spy`` answers the spy and monitor registers on the window port in the cycle of the request,
@@ -846,7 +939,7 @@ SPY_CRC_KEEP, the stored word with the XOR of the two CRCs applied to bits 15:0.
 lane is SPY_INJECT while the played row is valid. The SPY_GAP row range is compared with the row
 address in the read cycle and travels with the row as a lane mask that clears the valid bit.
 
-3.16 Occupancy monitor (``epc_monitor``)
+3.17 Occupancy monitor (``epc_monitor``)
 ----------------------------------------
 
 ``epc_monitor`` taps the tower image stream. For row group ``k`` it compares the 64 own towers of
