@@ -683,7 +683,10 @@ Row m06 (the particle ID's degraded bit carried from one block pair to the next)
 crossing header moved to a shift chain of its own, and a fourth top-up draw gave the particle ID
 row m44. The position refinement unit, the first unit of a later feature, drew its share (m45 and
 m46) at the first release's rate of rows per line with a floor of two rows, one control and one
-data, when its own tests first passed.
+data, when its own tests first passed. The neutral-pion tag unit drew its share (m47 and m48) in
+the same way. The neutral-pion feature also changed lines of the particle ID, the top-n selector
+and the configuration unit, and each of these got a growth unit (m49 to m53), whose pool holds
+only the logic lines that the feature added or changed.
 
 3.1 Draw
 --------
@@ -783,12 +786,52 @@ top-up, got one row beside m02. A line that holds a condition or a valid, enable
 strobe, counter or lock signal is a control line, and every other logic line is a data line. The
 share draw alternates the odd row of each unit between the two pools, and the top-up draws first the
 kind that a unit lacks. The halo transmitter has no data line, so both of its rows are control
-rows. Of the 41 rows in the table, 21 carry the control label and 20 the data label. Row m18
+rows. Of the 48 rows in the table, 25 carry the control label and 23 the data label. Row m18
 (``hcb_block_h3``) was labelled a control row because the draw then matched lock inside block, and
 by the rule above it is a data line. ``draw.py`` now matches these names only as whole parts of a
 signal name. Each row's fault is
 picked from five operators: invert a condition, swap and with or, change a comparison, change a
 constant by one and swap the inputs of a mux.
+
+The units of later features draw at the first release's rate of rows per line, with a floor of two
+rows, as given in the following table. A new unit is sized by the lines of its file when its own
+tests first passed. A growth unit is sized by the lines that the feature added to its unit's files,
+and its pool is taken from ``git diff`` against the last commit before the feature, which
+``draw.py`` holds as a constant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Unit
+     - Lines
+     - Basis
+     - Rows
+   * - Position refinement
+     - 295
+     - Counted
+     - m45 and m46
+   * - Neutral-pion tag
+     - 256
+     - Counted
+     - m47 and m48
+   * - Particle ID, pion growth
+     - 79
+     - Added
+     - m49 and m50
+   * - Top-n selector, pion growth
+     - 141
+     - Added
+     - m51 and m52
+   * - Configuration unit, pion growth
+     - 56
+     - Added
+     - m53
+
+The configuration unit's growth has one row, below the floor, because the feature's new lines there
+are declarations, case labels, port maps and binary constants, which no operator changes, and only
+the slot count rule of the APB decoder is left. ``draw.py`` lets a growth unit take every line of
+such a short pool.
 
 3.2 Runner
 ----------
@@ -1080,18 +1123,70 @@ the test drawn for its unit was given the test named in its result.
      - Constant by one
      - Proof ``m46.eqy``
      - Equivalent, proved
+   * - m47
+     - Neutral-pion tag
+     - Control
+     - Swap and/or
+     - ``dv/unit/pi0::random_crossings``
+     - Killed by the pion checker
+   * - m48
+     - Neutral-pion tag
+     - Data
+     - Swap mux inputs
+     - ``dv/unit/pi0::random_crossings``
+     - Killed by the pion checker
+   * - m49
+     - Particle ID, pion growth
+     - Control
+     - Invert condition
+     - ``test_pi0.py::ranking``
+     - Killed by the pion result checker
+   * - m50
+     - Particle ID, pion growth
+     - Data
+     - Constant by one
+     - Proof ``m50.eqy``
+     - Equivalent, proved
+   * - m51
+     - Top-n selector, pion growth
+     - Control
+     - Invert condition
+     - ``dv/unit/topn::pion_random_crossings``
+     - Killed by the selector checker
+   * - m52
+     - Top-n selector, pion growth
+     - Data
+     - Swap and/or
+     - ``dv/unit/topn::pion_random_crossings``
+     - Killed by the selector checker
+   * - m53
+     - Configuration unit, pion growth
+     - Control
+     - Change compare
+     - ``test_registers.py::bank_views``
+     - Killed
 
-The last run of the whole table, in the CI run of section 4.5, killed all 32 rows that have a
-catching test, and the nine proofs of the equivalent rows passed. An earlier run of the 39 rows
-before m45 and m46, ``make mutants JOBS=2`` on an eight-core machine shared with layout runs, took
-596 s of wall time and 1,417 s of processor time. Most of the processor time goes to the eqy proofs
-and the ``epc_top`` builds, while a mutant run takes 2 to 20 s, because a killed mutant fails early.
+The last run of the whole table, in the CI run of section 4.5 and before the neutral-pion rows,
+killed all 32 rows that have a catching test, and the nine proofs of the equivalent rows passed.
+An earlier run of the 39 rows before m45 and m46, ``make mutants JOBS=2`` on an eight-core machine
+shared with layout runs, took 596 s of wall time and 1,417 s of processor time. Most of the
+processor time goes to the eqy proofs and the ``epc_top`` builds, while a mutant run takes 2 to
+20 s, because a killed mutant fails early.
+
+Once the neutral-pion feature had landed, the 15 earlier rows of the particle ID, the top-n
+selector, the configuration unit and its growth were run again with ``run.py --jobs 3`` beside a
+layout and a synthesis run. Every line was still found and built, the 12 rows with a catching test
+were killed, and the proofs of m10, m17 and m28 passed in 289 s, 478 s and 87 s. That run took
+878 s of wall time and 2,593 s of processor time. The proof of m04 reads the whole top level, and
+it failed to elaborate until the pion unit was added to its sources as a black box. The new rows
+m47 to m53, run with m04 in the same way, took 378 s of wall time and 1,280 s of processor time.
+Each mutant run took 4 to 17 s, and the proofs of m04 and m50 took 184 s and 194 s.
 
 3.4 Equivalent rows
 -------------------
 
-The nine rows in the following table change nothing that can be seen at a port or by a bound
-checker, and each is shown equivalent by its eqy proof in ``dv/mutants/equiv``. Seven of them give a
+The ten rows in the following table change nothing that can be seen at a port or by a bound
+checker, and each is shown equivalent by its eqy proof in ``dv/mutants/equiv``. Eight of them give a
 register that is read only under a valid or a write strobe a different reset value. Their proofs
 keep the register and its valid out of the match points, so that the two are proved together by
 induction, and leave the units that the fault cannot reach as black boxes. The proof of m10 takes
@@ -1140,8 +1235,13 @@ the APB and setup state as one partition with eqy's SAT strategy.
      - The held pair of the position refinement is read only while its held-block flag is set,
        which needs a pair strobe that loads it first. The proof keeps the flag and the block
        numbers and valids of every stage out of the match points, at a depth of 8.
+   * - m50
+     - ``pid_pair_o <= 2'd0``
+     - The pair number that the particle ID passes to the pion unit is read only with its pair
+       valid, which is set only in the cycle after the number is loaded. The proof keeps the
+       number, its valid and the pion unit's stage-0 wires out of the match points.
 
-A row settled by a passing proof is not a waiver, so none of the nine counts against the limit of
+A row settled by a passing proof is not a waiver, so none of the ten counts against the limit of
 two waived rows, and no row of the table is waived.
 
 4. Coverage

@@ -2,7 +2,7 @@
 # ============================================================================
 # draw.py : one-time draw of the mutant lines
 # ============================================================================
-"""Append the mutant rows of newly passing units, or the top-up rows, to the table."""
+"""Append the mutant rows of newly passing units, of growth units or of the top-up."""
 
 from __future__ import annotations
 
@@ -50,6 +50,22 @@ SIZES = {
 # its own tests first passed.
 LATER_SIZES = {
     "cog":         295,
+    "pi0":         256,
+    "pid_pi0":      79,
+    "topn_pi0":    141,
+    "cfg_pi0":      56,
+}
+
+# A growth unit holds the lines that a feature added to the files of a unit
+# drawn before it, sized by those lines. Its pool is taken from a diff against
+# the last commit before the feature, which is fixed here because a diff
+# against any later commit would miss the feature's own lines, and the lines
+# older than the feature already had their draw.
+PI0_BASE = "e87b78af509b2ca215289df9ca4dc7e0833f5fff"
+GROWTH = {
+    "pid_pi0":  PI0_BASE,
+    "topn_pi0": PI0_BASE,
+    "cfg_pi0":  PI0_BASE,
 }
 
 CFG_FILES = ["rtl/cfg/epc_cfg.v", "rtl/cfg/epc_cfg_apb.v", "rtl/cfg/epc_cfg_bank.v",
@@ -72,7 +88,11 @@ FILES = {
     "failover":   ["rtl/align/epc_align_failover.v"],
     "cfg_growth": CFG_FILES,
     "cog":        ["rtl/pid/epc_cog.v"],
+    "pi0":        ["rtl/pid/epc_pi0.v"],
 }
+FILES["pid_pi0"] = FILES["pid"]
+FILES["topn_pi0"] = FILES["topn"]
+FILES["cfg_pi0"] = CFG_FILES
 
 # Every unit of GROUPS holds at least MIN_ROWS rows. A unit below that after
 # its share gets top-up rows, one control and one data line first.
@@ -94,6 +114,7 @@ GROUPS = {
     "spy":      FILES["spy"],
     "monitor":  FILES["monitor"],
     "cog":      FILES["cog"],
+    "pi0":      FILES["pi0"],
 }
 
 # first catching test of each unit, changed per row only when a run needs it
@@ -115,6 +136,10 @@ TESTS = {
     "failover":   "dv/tests/test_failover.py::test_failover[link_dies_mid_run]",
     "cfg_growth": "dv/tests/test_registers.py::test_registers[bank_views]",
     "cog":        "dv/unit/cog/test_cog_unit.py::test_cog_unit[divider_sweep]",
+    "pi0":        "dv/unit/pi0/test_pi0_unit.py::test_pi0_unit[random_crossings]",
+    "pid_pi0":    "dv/tests/test_pi0.py::test_pi0[ranking]",
+    "topn_pi0":   "dv/unit/topn/test_topn_unit.py::test_topn_unit[pion_random_crossings]",
+    "cfg_pi0":    "dv/tests/test_registers.py::test_registers[bank_views]",
 }
 
 # ----------------------------------------------------------------------------
@@ -251,11 +276,30 @@ def shuf(items: list, count: int, label: str) -> list:
     return result.stdout.splitlines()
 
 
-def pools(files: list, taken: set) -> dict:
-    """Control and data lines of ``files`` that hold a fault and are not in the table."""
+def changed_lines(name: str, base: str) -> set:
+    """Numbers of the lines of ``name`` added or changed since commit ``base``."""
+    result = subprocess.run(["git", "diff", "--unified=0", "--no-color", base, "--", name],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"error: no diff of {name} against {base}: {result.stderr.strip()}")
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def pools(files: list, taken: set, base=None) -> dict:
+    """Control and data lines of ``files`` that hold a fault and are not in the table.
+
+    With ``base``, only the lines added or changed since that commit count.
+    """
     lines = {"control": [], "data": []}
     for name in files:
+        changed = changed_lines(name, base) if base else None
         for number, code in logic_lines(ROOT / name):
+            if changed is not None and number not in changed:
+                continue
             if faults(code) and (name, code.strip()) not in taken:
                 kind = "control" if CONTROL.search(code) else "data"
                 lines[kind].append(f"{name}:{number}")
@@ -275,7 +319,7 @@ def make_rows(unit: str, picks: list, label: str) -> list:
 
 
 def draw(unit: str, count: int, control_first: bool, taken: set) -> list:
-    lines = pools(FILES[unit], taken)
+    lines = pools(FILES[unit], taken, GROWTH.get(unit))
     control = (count + (1 if control_first else 0)) // 2
     picks = shuf(lines["control"], control, f"{unit}/control")
     picks += shuf(lines["data"], count - len(picks), f"{unit}/data")
@@ -343,10 +387,16 @@ def main() -> int:
     new_rows = []
     for unit in arguments.units:
         rows = draw(unit, counts[unit], control_first, taken)
-        if len(rows) != counts[unit]:
+        # A growth unit takes every line of a short pool, because most lines
+        # that a feature adds are declarations, port maps or bit constants,
+        # which no operator changes.
+        if len(rows) != counts[unit] and (unit not in GROWTH or not rows):
             print(f"error: {unit} has lines for {len(rows)} of its {counts[unit]} rows",
                   file=sys.stderr)
             return 1
+        if len(rows) != counts[unit]:
+            print(f"note: {unit} has lines for {len(rows)} of its {counts[unit]} rows",
+                  file=sys.stderr)
         for row in rows:
             new_rows.append([f"m{next_id:02d}", *row])
             taken.add((row[1], row[5]))
