@@ -9,9 +9,9 @@ expected failure names its line here.
 1. Features not built
 =====================
 
-* Four features of the requirements' later work are not built: the two-cluster neutral-pion tag,
-  triple-voted control registers with LUT scrubbing, the isolation sum per candidate and the
-  crate-level merge of selector outputs. They follow one at a time after the position refinement.
+* Three features of the requirements' later work are not built: triple-voted control registers
+  with LUT scrubbing, the isolation sum per candidate and the crate-level merge of selector outputs.
+  They follow one at a time after the neutral-pion tag.
 
 2. Targets not yet measured or missed
 =====================================
@@ -30,6 +30,15 @@ expected failure names its line here.
   (``syn/pnr/README.rst``, section 3.3), which shows the write ports close but not that the
   channels between 48 register files route. A full layout is likely to need a larger die or a
   macro placement with wider channels.
+* The layouts of ``topn`` (4 sources), ``cfg`` and ``pid`` on the RTL of the neutral-pion tag were
+  not finished, so the layout target is not shown for the tag's changes to them. The ``topn`` run (53,554 cells after
+  synthesis at 4 sources, 37,693 before the tag) had +290.9 ps of setup slack at WC and no hold
+  failure after global routing, and it was stopped in detailed routing for lack of time. The
+  ``cfg`` run was stopped in detailed routing after its first pass (17,144 violations) to free the
+  machine's memory for ``topn``, with +2.7 ps of setup slack at WC after global routing on the path
+  from ``bxt_left_bx_i`` to ``cfg_cnt_clear_o`` and no hold failure. The ``pid`` partition was not
+  run. All three met every target on the RTL before the tag, and ``pi0`` meets every target on the
+  present RTL (``syn/pnr/README.rst``, section 3.4). Each still has its two attempts on this RTL.
 * ``make pnr`` has met every layout target on the present RTL for every other partition, the spy
   at its second attempt with a margin in its timing repair. The monitor's run took its strobe
   inputs as unregistered at 1,250 ps, where they now come from flops. The smallest hold margins at
@@ -87,6 +96,10 @@ No test is marked as an expected failure.
   it. A skew between the chosen flop and the launching or capturing flop of the neighbour beyond the
   20 ps of clock uncertainty is not modelled.
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
+* The mutant draw over the neutral-pion changes of the configuration unit has one row, where every
+  other unit has at least two. The changed lines there are declarations, case labels, port
+  connections and constants that none of the five operators of the draw script changes, so only one
+  line was in its pool.
 * After a BCR that moves the timeline, frames are flagged by a fixed window of header cycles. Some
   crossings whose data were complete before the BCR are flagged as well.
 * The bound stream checkers of the tower, cluster former and maximum finder hold their order checks
@@ -147,8 +160,9 @@ No test is marked as an expected failure.
   under the two banks, and at least 12 checked crossings after it must change under each table
   alone. ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its commit, and
   ``test_remap_hunting_spare.py`` writes full random tables.
-* The top-n selector is 135,133 cells in ``make synth``, more than three times the 40,000 that the
-  architecture planned for it, mostly in the ten threshold stages of each of the three slots. It is
+* The top-n selector is 186,742 cells in ``make synth``, more than four times the 40,000 that the
+  architecture planned for it, mostly in the ten threshold stages of each of the three slots and,
+  since the neutral-pion tag, the pair-ET planes and comparators (135,133 cells before it). It is
   laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at
   full size is timed only by ``make synth``, before placement.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
@@ -198,6 +212,19 @@ No test is marked as an expected failure.
   header is checked at every strobe.
 * The selector's tie order on the address within a block is never exercised, because every source
   block carries one maximum. Ties are decided by lane and block alone.
+* The neutral-pion tag uses the tower positions of the two maxima, not their refined offsets,
+  because the offsets of block 7 come too late for the multiply. A pion whose photons fall in one
+  cluster or on two chips is not tagged, and a chip whose towers span a cell-size boundary must keep
+  PI0_CTRL.ENABLE clear (section 9.8 of the interface specification).
+* The selector compares every input's pair ET with the MIN_ET of each of the three slots in cycle 8,
+  as the reviewed plan places it. These 384 comparators are about a third of the logic that the
+  type-3 slot adds, and the selector at 4 sources grew by about 30 % in area. Applying MIN_ET to the
+  four extracted words of a type-3 slot would give the same candidates at less cost, but it departs
+  from the reviewed plan and has not been made.
+* The restart sweep of the neutral-pion tests (``test_pi0_timing.py``) runs in ECAL 2x2 mode and in
+  selector mode. It does not run in 3x3 mode or in HCAL mode, where the tag bits are zero.
+* The functional bins of the neutral-pion tag are hit when the model computes a case, like every
+  other bin, so a test that computes a tag case without comparing its frame still hits the bin.
 * A PID and an HCAL parity error reach the status in the same cycle only when a BCR restart starts
   an ECAL crossing nine cycles after the main release check of an HCAL crossing, with the HCAL
   error in block 7 and the PID error in block pair 0 (``test_parity_meet.py``). At a plain mode

@@ -2,12 +2,12 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-``VERSION`` reads 1.1. Release 1.1 fixes in the RTL the three deviations that release 1.0 listed
-as expected failures and the causes of its two layout misses, and adds the position refinement,
-the first of the later features, in the RTL, specification, model and tests. The fixes were planned
-as release 1.0.1 and are contained in this release, which has no separate 1.0.1 version. No test is
-marked as an expected failure. The full aligner still misses its layout targets, and the aligner
-is laid out at 12 of its 24 lanes instead (section 3).
+``VERSION`` reads 1.2. Release 1.2 adds the two-cluster neutral-pion tag, the second of the later
+features, in the RTL, specification, model and tests: an ECAL chip tags its two leading photons when
+their mass figure lies in a banked window, and the selector ranks tagged pairs in slots of type 3.
+The latency stays 38 cycles in every mode. No test is marked as an expected failure. Of the
+partitions whose RTL the tag changed, the new unit and the top-n selector were laid out on it, and
+the configuration unit and the particle ID were not (section 4).
 
 1. Contents
 ===========
@@ -31,18 +31,58 @@ Specifications and test documents  ``doc``
 
 The documents are the Interface Specification, the Microarchitecture, the Design Review, the Test
 Plan, Formal Verification, the Chain Testbench, Known Issues, Partition layout
-(``syn/pnr/README.rst``) and these notes. The register map version read from VERSION is 0x00010000,
-because no register was added or moved.
+(``syn/pnr/README.rst``) and these notes. The register map version read from VERSION is 0x00010100,
+because the three neutral-pion registers were added to the banked region.
 
 The figure of every target, with the make target that measured it, is given in the README. The
 figures of ``make synth``, ``make gatesim`` and ``make pnr`` come from runs outside CI, each on the
 RTL of its own run. The RTL commit of each layout is given in ``syn/pnr/README.rst`` (Partition
 layout).
 
-2. Changes since release 1.0
+2. Changes since release 1.1
 ============================
 
-2.1 Fixes
+2.1 Neutral-pion tag
+--------------------
+
+In ECAL mode a photon is a block maximum with flags 01 and an ET above PI0_CTRL.MIN_ET. The two
+photons of highest ET, ties to the lower block, form a pair with the mass figure
+``M = ET_lead x ET_partner x (dcol^2 + drow^2)`` from their tower positions, and the pair is tagged
+when PI0_MASS_LO <= M <= PI0_MASS_HI. The tag sets bit 26 of the lead's maxima word and writes the
+partner's block into bits 29:27, in the maxima frame and the unerased maxima frame (section 9.8 of
+the Interface Specification). HCAL mode sends these bits as zero, and the selector's frames keep
+their formats. SEL_SLOT type 3, refused in release 1.1, is accepted: a type-3 slot selects tagged
+leads of ECAL lanes by their pair ET, the lead's ET plus its partner's saturated at 1023, and its
+candidate words carry the pair ET and the lead's address (sections 10.3 to 10.5).
+
+The table below lists the parts of the change.
+
+=====================================  ================================================================
+Part                                   Change
+=====================================  ================================================================
+Registers                              PI0_CTRL, PI0_MASS_LO and PI0_MASS_HI at banked offsets 0x030 to
+                                       0x038, SEL_SLOT type 3 accepted, register map version 0x00010100
+``epc_pi0`` (new)                      Two leading photons per crossing, squared distance, ET product,
+                                       mass figure and window in registered stages, tag at offset 25
+``epc_pid``                            Pair outputs to ``epc_pi0`` and bits 29:26 in both payloads
+``epc_topn``                           Pair ET and type-3 eligibility formed in cycle 8, pair-ET planes
+                                       in the capture and the snapshot, slot planes chosen by type
+``epc_cfg``                            The three registers in both banks and both views
+Model and tests                        ``dv/model/pi0.py``, the chip and selector models, and the tests
+                                       of the Test Plan's neutral-pion section
+=====================================  ================================================================
+
+Review rows 33 to 37 of the Design Review give the findings of the feature's review and the tests
+that cover them.
+
+3. Release 1.1
+==============
+
+Release 1.1 fixed in the RTL the three deviations that release 1.0 listed as expected failures and
+the causes of its two layout misses, and added the position refinement. The fixes were planned as
+release 1.0.1 and are contained in release 1.1, which had no separate 1.0.1 version.
+
+3.1 Fixes
 ---------
 
 The fixes are listed in the following table, each with the tests that cover it. The review rows
@@ -101,7 +141,7 @@ read all 256 rows of every spy RAM. The output framer checker now starts its BX 
 crossings after a timeline event, where it started after four, because a degraded header that an
 ORBIT_LEN write sends through the main point can leave 52 cycles after the write.
 
-2.2 Position refinement
+3.2 Position refinement
 -----------------------
 
 Every block maximum of ECAL and HCAL mode carries the center of gravity of its cluster as two signed
@@ -109,41 +149,48 @@ offsets in eighths of a tower, in bits 21:18 and 25:22 of its maxima word, and t
 the offsets of its candidates in words 5 to 7 of its maxima frame (sections 8.5 and 10.5). The new
 unit ``epc_cog`` divides them with two pipelined shift-and-subtract dividers. The latency stays 38
 cycles in every mode and no register is added. ``make synth``, coverage and mutants include it, and
-every partition whose RTL it changed has been laid out on it and meets every target (section 3).
+in release 1.1 every partition whose RTL it changed was laid out on it and met every target.
 ``test_position_probe.py`` checks the offsets against a calculation written from the specification
 alone.
 
-3. Closure figures
+4. Closure figures
 ==================
 
 The synthesis and layout figures are listed in the following table. Every figure was read from a
-run on the present RTL, and ``syn/pnr/README.rst`` gives the runs.
+run of its make target, and ``syn/pnr/README.rst`` gives the layout runs and their RTL commits.
 
 =====================================  ================  ============================================  ========================
 Figure                                 Target            Value                                         Measured by
 =====================================  ================  ============================================  ========================
-Layouts whose RTL the refinement       Every target met  Met by ``cog``, ``maxfind``, ``pid``,         ``make pnr UNIT=<name>``
-changed                                                  ``hcal_comb``, ``topn`` (4 sources) and
-                                                         ``cluster`` (8 columns)
-Layouts of the receiver and BX timer   Every target met  Met by ``lane_rx`` and ``bx_timer``           ``make pnr UNIT=<name>``
-Layout of the spy                      Every target met  Met at the second attempt, setup +21.3 ps at  ``make pnr UNIT=spy``
-                                                         WC, hold +13.4 ps at BC, 0 DRC
+Layout of ``pi0`` (new)                Every target met  Met at the first attempt, setup +343.2 ps at  ``make pnr UNIT=pi0``
+                                                         WC, hold +14.5 ps at BC, 0 DRC
+Layout of ``topn`` (4 sources) on the  Every target met  Not finished, stopped in detailed routing,    ``make pnr UNIT=topn``
+tag's RTL                                                +290.9 ps setup at WC after global routing
+Layout of ``cfg`` on the tag's RTL     Every target met  Not finished, stopped in detailed routing,    ``make pnr UNIT=cfg``
+                                                         +2.7 ps setup at WC after global routing
+Layout of ``pid`` on the tag's RTL     Every target met  Not run                                       ``make pnr UNIT=pid``
+Layouts of the other partitions        Every target met  Met on their present RTL, the spy at its      ``make pnr UNIT=<name>``
+                                                         second attempt, the aligner at 12 lanes
 Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``
                                                          after clock tree synthesis at the second,
                                                          whose global routing stopped on congestion
-Layout of the aligner at 12 lanes      Every target met  Met, setup +270.5 ps at WC, hold +3.6 ps at   ``make pnr UNIT=align``
-                                                         BC, 0 DRC                                     with ``ALIGN_LANES=12``
+Worst setup slack before placement     Not negative      +711.1 ps (BX timer to spy playback)          ``make synth``
+Synthesis of the full-size design      Synthesized       507,902 cells, 71,451.3 um2, selector         ``make synth``
+                                                         186,742 cells (135,133 in release 1.1)
 Slack between units before placement   At least 300 ps   No net under 300 ps                           ``make synth``
+Netlist from X and netlist test        Outputs known,    Every output known from the first reset       ``make gatesim``
+                                       test passed       cycle, ``test_cluster_path.py::latency_ecal``
+                                                         passed on the netlist
 =====================================  ================  ============================================  ========================
 
 The 300 ps margin is set by section 4.3 of the Microarchitecture, and ``make synth`` lists a net
 below it without failing. Figures before placement carry no wire load.
 
-The whole ``epc_top`` (about 452,000 cells and 56 macros) is not laid out as one block, because
+The whole ``epc_top`` (about 508,000 cells and 56 macros) is not laid out as one block, because
 60,000 cells already take 18 GB of the 24 GB layout machine. It is laid out unit by unit instead,
 with the top-n selector, the cluster former and the aligner at reduced size.
 
-4. Continuous integration run
+5. Continuous integration run
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
@@ -166,7 +213,7 @@ Lint and elaboration  No finding                             ``make lint``, ``ma
 The tests run once, on the models built with line coverage, and lint, elaboration, the proofs and
 the mutants run beside them.
 
-5. Known issues
+6. Known issues
 ===============
 
 Every open item is listed in Known Issues, and the README summarizes the main ones. No test is
@@ -175,11 +222,11 @@ global routing stopped on congestion, and only its 12-lane layout meets them. Th
 moves the timeline or a setup write under traffic. A frame that they affect is flagged degraded,
 left out, or cut short before its CRC word, so a receiving chip never takes it as a clean crossing.
 
-6. Release 1.0
+7. Release 1.0
 ==============
 
 Release 1.0 held every unit of the requirements at the top level and met the four performance
 targets in simulation. It listed eight expected failures, missed the limit on waived mutants as
 then counted, the hold target of the aligner partition and the setup target of the spy partition.
 The changes since fix each of these in the RTL. On the new RTL the spy meets its layout targets,
-and the aligner meets them at 12 of its 24 lanes but not at full size (section 3).
+and the aligner meets them at 12 of its 24 lanes but not at full size (section 4).

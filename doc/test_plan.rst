@@ -85,7 +85,12 @@ them.
        the bank not in use, reset in mid-crossing and a crossing in the first cycle after it, no
        output pulse from random initial state before the first crossing, the offset words of every
        slot full, partly full and empty (``offsets_per_slot``), and crossings started 1 to 9 cycles
-       after the one before (``restart_cuts_crossing``)
+       after the one before (``restart_cuts_crossing``). The type-3 slot against a reference of
+       its own (``pion_reference.py``): random crossings, consecutive crossings whose leads and
+       partners differ, pair ET saturation, type-3 beside photon slots, COUNT 0 to 4 with pair-ET
+       ties, several leads of one sender, block 7 as lead and partner, HCAL sources with bit 26,
+       ET bits 7:4 on every slot, restart cuts and changes of the other bank (``pion_*`` and
+       ``et_bits_7_4``)
    * - ``dv/unit/topn_small``
      - The same selector at four sources (``NUM_SOURCES`` = 4): random crossings, gaps, back to back,
        changes of the bank not in use, reset under traffic, ``offsets_per_slot`` and
@@ -1844,7 +1849,7 @@ when the worker with the longest list of long tests ends.
 
 Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
 and the chain model of ``make test``, and the copy of ``epc_top`` with the mutant schemata for
-``make mutants``. The nine eqy proofs and the proofs of ``make formal`` run beside them, so the
+``make mutants``. The ten eqy proofs and the proofs of ``make formal`` run beside them, so the
 eight cores are shared by all of these until the builds are done. Verilator takes about 20 s to
 write the ``epc_top`` model, and almost all of the rest of its build is the C++ compile of the model
 code, which ran at -O2. At -O1 that compile takes about half the processor time, and the

@@ -3,8 +3,8 @@
 Epicenter-L0CALO is the Level-0 calorimeter trigger processor of the front-end crates. One
 Verilog-2005 netlist runs, per crossing, as an ECAL cluster chip, an HCAL cluster chip or the top-n
 selector. It takes 24 link lanes of 32 bits per 400 MHz cycle, checks and aligns them, finds 2x2 or
-3x3 clusters over 16 x 32 towers plus halo, tags photons and electrons, and sends one frame per
-25 ns crossing on four output lanes at a fixed latency, with no dead time. Settings are taken under
+3x3 clusters over 16 x 32 towers plus halo, tags photons, electrons and neutral-pion photon pairs,
+and sends one frame per 25 ns crossing on four output lanes at a fixed latency, with no dead time. Settings are taken under
 beam through two-bank commits, and every crossing is computed under one configuration epoch.
 
 The interface specification is `doc/interface.rst`, the unit boundaries and their timing are in
@@ -30,12 +30,11 @@ the block through `sw/epc_regs.h`.
                  +-------------------------------------------------------------------+
 ```
 
-## Release 1.1
+## Release 1.2
 
-`VERSION` reads 1.1. The release fixes in the RTL the three deviations that release 1.0 listed as
-expected failures and the causes of its two layout misses, and adds the position refinement, the
-first of the later features. `doc/release_notes.rst` lists the changes, the closure figures and the
-record of the last CI run, and what is still missed.
+`VERSION` reads 1.2. The release adds the two-cluster neutral-pion tag, the second of the later
+features, to the ECAL chip and the selector. `doc/release_notes.rst` lists the changes, the closure
+figures and the record of the last CI run, and what is still missed.
 
 ### Features
 
@@ -65,10 +64,16 @@ record of the last CI run, and what is still missed.
   its cluster as signed X and Y offsets in eighths of a tower (bits 21:18 and 25:22 of the maxima
   word), formed by two pipelined shift-and-subtract dividers in `epc_cog`, and the selector sends
   the offsets of its candidates in words 5 to 7 of its maxima frame. The latency is unchanged.
+* Neutral-pion tag: an ECAL chip pairs its two leading photon maxima, forms the mass figure
+  ET x ET x (dcol^2 + drow^2) in `epc_pi0` and tags the pair when the figure lies in the banked
+  window of PI0_MASS_LO and PI0_MASS_HI (bit 26 of the lead's maxima word, the partner's block in
+  bits 29:27). The selector ranks tagged pairs by their summed ET in slots of type 3. The latency
+  is unchanged.
 
 Every unit of the requirements is built and runs at the top level. Of the later work, the position
-refinement is built and tested at the top level, and every partition whose RTL it changed has been
-laid out on it.
+refinement and the neutral-pion tag are built and tested at the top level. The new unit `epc_pi0`
+is laid out on the present RTL. The top-n selector, the configuration unit and the particle ID,
+whose RTL the tag changed, have layouts on the RTL before the tag only (see the known issues).
 
 ### Targets and measured results
 
@@ -77,9 +82,9 @@ it. A target marked missed or partly run is described in the release notes with 
 
 | Target | Requirement | Measured | Status | Measured by |
 |--------|-------------|----------|--------|-------------|
-| Latency, last payload word to maxima header, alignment delay excluded | under four crossings, at most 39 cycles, in every mode, the same for every crossing from empty to fully occupied | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, 38 cycles with shower traffic at the minimum alignment, and 38 cycles, alignment excluded, over 2,000 fully occupied selector crossings | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`, `test_selector.py::no_dead_time`) |
-| No dead time | 2,000 consecutive crossings with every tower nonzero | 2,006 fully occupied crossings in ECAL mode and 2,011 in selector mode with every input nonzero, every frame present, in order and equal to the model | met | `make test` (`test_cluster_path.py::no_dead_time`, `test_selector.py::no_dead_time`) |
-| Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 1,549 | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`) |
+| Latency, last payload word to maxima header, alignment delay excluded | under four crossings, at most 39 cycles, in every mode, the same for every crossing from empty to fully occupied | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, 38 cycles with shower traffic at the minimum alignment, and 38 cycles, alignment excluded, over 2,000 fully occupied selector crossings | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`, `test_selector.py::no_dead_time`, and with pions tagged `test_pi0_timing.py::latency_ecal`, `latency_hcal`, `latency_selector`) |
+| No dead time | 2,000 consecutive crossings with every tower nonzero | 2,006 fully occupied crossings in ECAL mode and 2,011 in selector mode with every input nonzero, every frame present, in order and equal to the model, and with pions 2,004 ECAL crossings (1,325 tagged) and 2,011 selector crossings with type-3 candidates | met | `make test` (`test_cluster_path.py::no_dead_time`, `test_selector.py::no_dead_time`, `test_pi0_timing.py::no_dead_time_ecal`, `no_dead_time_selector`) |
+| Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 1,549, and with the neutral-pion registers and slot types 201 commits in ECAL and 201 in selector mode with 0 mixed (1,849 and 1,673 crossings) | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`, `test_pi0_commits.py::commits_ecal`, `commits_selector`) |
 | Failover to the spare | at most four crossings, all flagged degraded | 3 crossings, all flagged degraded and none wrong, with the spare in hunt and the sender one crossing late | met | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
@@ -88,11 +93,11 @@ it. A target marked missed or partly run is described in the release notes with 
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 41 rows, 32 killed and 9 proved equivalent by eqy, none waived | met | `make mutants` |
 | CI run time | within 30 minutes | 10 min 53 s from a fresh clone with an empty HOME on 8 cores, with no layout beside it | met | `bash .ci/run` |
-| Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
-| Synthesis of the full-size design | `epc_top` synthesized and timed | 452,133 cells, 65,046.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | 14 of 15 partitions met every target on the present RTL, `spy` at its second attempt and `align` at 12 of its 24 lanes. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met at reduced size, missed for the full `align` | `make pnr UNIT=<partition>` |
+| Clock | one 400 MHz clock on ASAP7 | +711.1 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
+| Synthesis of the full-size design | `epc_top` synthesized and timed | 507,902 cells, 71,451.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
+| Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | `pi0` met every target on the present RTL at its first attempt. Of the other 15 partitions, 12 met every target on their present RTL, `spy` at its second attempt and `align` at 12 of its 24 lanes. `topn`, `cfg` and `pid` met every target on the RTL before the tag, and their layouts on the present RTL were not finished (known issues). The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for `pi0` and at reduced size, not finished for `topn`, `cfg` and `pid` on the present RTL, missed for the full `align` | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
-| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 623 s on a loaded machine | met | `make gatesim` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 480 s on a loaded machine | met | `make gatesim` |
 
 ### Synthesis by unit
 
@@ -100,38 +105,39 @@ The cells, area and worst slack of each unit from `make synth` are given below. 
 receivers are counted together, and macro area is not included. No net between units is buffered
 before placement, so every path that crosses a unit boundary is timed with the single gate that
 drives it. The timing report also lists every net read by three or more units with the worst
-slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,377.1 ps), and every
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,420.2 ps), and every
 net between units with less than 300 ps of slack (none). The worst path of the design starts at a
 BX timer flop and ends at a flop of the spy's playback.
 
 | Unit                                | Cells   | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 | ----------------------------------- | ------: | ---------: | --------------------: | ---------------: |
-| Top-n selector (`u_topn`)           | 135,133 |   18,666.3 |               6,528.2 |         +1,510.4 |
-| Cluster former (`u_cluster`)        |  87,217 |   13,191.0 |               5,056.3 |         +1,174.2 |
-| Lane receivers (`u_lane_rx`, 24)    |  48,071 |    7,137.9 |               3,075.4 |         +1,173.7 |
-| Configuration (`u_cfg`)             |  38,519 |    5,213.0 |               2,478.4 |           +746.3 |
+| Top-n selector (`u_topn`)           | 186,742 |   24,530.8 |               7,647.9 |         +1,138.2 |
+| Cluster former (`u_cluster`)        |  87,822 |   13,247.3 |               5,056.3 |         +1,173.7 |
+| Lane receivers (`u_lane_rx`, 24)    |  48,120 |    7,142.4 |               3,075.4 |         +1,131.4 |
+| Configuration (`u_cfg`)             |  38,987 |    5,308.0 |               2,533.8 |           +713.8 |
 | Aligner and failover (`u_align`)    |  36,906 |    5,529.0 |               2,064.8 |           +726.9 |
-| Spy (`u_spy`)                       |  27,861 |    4,189.9 |               1,485.1 |           +711.0 |
-| HCAL combiner (`u_hcal_comb`)       |  19,562 |    2,709.7 |               1,194.9 |         +1,577.1 |
+| Spy (`u_spy`)                       |  27,861 |    4,189.9 |               1,485.1 |           +711.1 |
+| HCAL combiner (`u_hcal_comb`)       |  19,562 |    2,709.7 |               1,194.9 |         +1,565.5 |
 | Tower image (`u_tower`)             |  17,442 |    2,716.2 |               1,537.8 |         +1,850.5 |
-| Particle ID (`u_pid`)               |  14,763 |    1,753.0 |                 462.7 |         +1,569.9 |
+| Particle ID (`u_pid`)               |  14,948 |    1,794.2 |                 492.1 |         +1,599.6 |
 | Maximum finder (`u_maxfind`)        |  10,312 |    1,190.3 |                 240.3 |         +1,144.0 |
 | Output framer (`u_out_framer`)      |   4,868 |      877.0 |                 506.7 |         +1,636.2 |
 | Monitor (`u_monitor`)               |   4,029 |      597.7 |                 251.7 |         +1,261.6 |
 | BX timer (`u_bx_timer`)             |   3,552 |      597.5 |                 407.9 |         +1,010.5 |
+| Neutral-pion tag (`u_pi0`)          |   2,851 |      343.1 |                  48.2 |           +920.0 |
 | Halo transmitter (`u_halo_tx`)      |   2,267 |      435.7 |                 295.3 |         +1,988.4 |
 | Position refinement (`u_cog`)       |   1,552 |      225.7 |                  89.4 |         +1,346.6 |
-| Reset synchronizer (`u_reset_sync`) |      79 |       16.5 |                  14.8 |         +2,211.2 |
+| Reset synchronizer (`u_reset_sync`) |      81 |       17.0 |                  15.2 |         +2,207.2 |
 
-The last `make synth`, on the present RTL, took 29 min 16 s and 2.11 GB resident on a shared
-machine. The last `make gatesim`, on that netlist, took 16 min 04 s and 6.29 GB, beside layout and
-CI runs. Both were measured with `/usr/bin/time -v`.
+The last `make synth`, on the present RTL, took 54 min 54 s and 2.33 GB resident on a machine
+shared with a layout, the tests and mutant runs, measured with `/usr/bin/time -v`. The last `make gatesim`, on that netlist, took
+23 min 49 s and 7.06 GB beside the same work.
 
 ### Layout partitions
 
 Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
 ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
-budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 452,000 cells with
+budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 508,000 cells with
 56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it is
 not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
 the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`). The
@@ -143,26 +149,30 @@ show no negative recovery or removal slack at either corner. The constraints tim
 registered input and take every boundary delay against a clock leaf of the partition. The attempt
 counts the runs of a partition under these constraints on the RTL of its row. The full aligner's
 hold figure is taken after clock tree synthesis, because its second attempt stopped in global
-routing.
+routing. The `cfg` and `topn` rows on the present RTL give the figures after global routing of
+runs that were stopped in detailed routing, and `pid` has no run on the present RTL.
 
-| Partition    | Size                    | RTL      | Attempt | Setup WNS / TNS at WC (ps) | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome |
-| ------------ | ----------------------- | -------- | ------- | -------------------------: | ------------------: | ----------------------: | ----------: | ------- |
-| `halo_tx`    | full                    | present  | first   |                 +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met     |
-| `out_framer` | full                    | present  | first   |                 +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met     |
-| `tower`      | full                    | present  | first   |                 +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met     |
-| `monitor`    | full                    | present  | first   |                 +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met     |
-| `lane_rx`    | one of 24               | present  | first   |                 +144.3 / 0 |                +5.8 |        +1,666.0 / +15.2 |           0 | met     |
-| `bx_timer`   | full                    | present  | first   |                 +203.8 / 0 |               +10.2 |         +1,646.4 / +9.2 |           0 | met     |
-| `cfg`        | full, 150 um die        | present  | first   |                  +16.8 / 0 |               +16.8 |        +1,010.2 / +20.6 |           0 | met     |
-| `cog`        | full                    | present  | first   |                 +333.6 / 0 |               +17.8 |        +1,808.3 / +21.9 |           0 | met     |
-| `maxfind`    | full, 100 um die        | present  | first   |                 +312.1 / 0 |               +18.5 |        +1,713.6 / +23.1 |           0 | met     |
-| `pid`        | full, 120 um die        | present  | first   |                 +298.8 / 0 |                +2.0 |        +1,396.2 / +16.6 |           0 | met     |
-| `hcal_comb`  | full, 4 SRAMs           | present  | first   |                 +280.7 / 0 |                +9.0 |        +1,239.6 / +21.1 |           0 | met     |
-| `topn`       | 4 of 16 sources         | present  | first   |                 +323.6 / 0 |                +3.6 |        +1,562.9 / +11.9 |           0 | met     |
-| `cluster`    | 8 of 16 columns         | present  | first   |                 +331.4 / 0 |                +0.1 |         +1,661.0 / +9.7 |           0 | met     |
-| `spy`        | full, 4 SRAMs, 175 um   | present  | second  |                 +21.3 / 0 |               +13.4 |        +1,153.3 / +33.7 |           0 | met     |
-| `align`      | full, 48 register files | present  | second  |                 not routed |    +0.002 after CTS |              not routed |  not routed | missed  |
-| `align`      | 12 of 24 lanes          | present  | first   |                 +270.5 / 0 |                +3.6 |        +1,499.0 / +24.6 |           0 | met     |
+| Partition    | Size                    | RTL            | Attempt | Setup WNS / TNS at WC (ps)  | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome      |
+| ------------ | ----------------------- | -------------- | ------- | --------------------------: | ------------------: | ----------------------: | ----------: | ------------ |
+| `halo_tx`    | full                    | present        | first   |                  +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met          |
+| `out_framer` | full                    | present        | first   |                  +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met          |
+| `tower`      | full                    | present        | first   |                  +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met          |
+| `monitor`    | full                    | present        | first   |                  +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met          |
+| `lane_rx`    | one of 24               | present        | first   |                  +144.3 / 0 |                +5.8 |        +1,666.0 / +15.2 |           0 | met          |
+| `bx_timer`   | full                    | present        | first   |                  +203.8 / 0 |               +10.2 |         +1,646.4 / +9.2 |           0 | met          |
+| `cfg`        | full, 150 um die        | before the tag | first   |                   +16.8 / 0 |               +16.8 |        +1,010.2 / +20.6 |           0 | met          |
+| `cog`        | full                    | present        | first   |                  +333.6 / 0 |               +17.8 |        +1,808.3 / +21.9 |           0 | met          |
+| `pi0`        | full, 45 um die         | present        | first   |                  +343.2 / 0 |               +14.5 |         +1,843.5 / +4.0 |           0 | met          |
+| `maxfind`    | full, 100 um die        | present        | first   |                  +312.1 / 0 |               +18.5 |        +1,713.6 / +23.1 |           0 | met          |
+| `pid`        | full, 120 um die        | before the tag | first   |                  +298.8 / 0 |                +2.0 |        +1,396.2 / +16.6 |           0 | met          |
+| `hcal_comb`  | full, 4 SRAMs           | present        | first   |                  +280.7 / 0 |                +9.0 |        +1,239.6 / +21.1 |           0 | met          |
+| `topn`       | 4 of 16 sources         | before the tag | first   |                  +323.6 / 0 |                +3.6 |        +1,562.9 / +11.9 |           0 | met          |
+| `cluster`    | 8 of 16 columns         | present        | first   |                  +331.4 / 0 |                +0.1 |         +1,661.0 / +9.7 |           0 | met          |
+| `spy`        | full, 4 SRAMs, 175 um   | present        | second  |                   +21.3 / 0 |               +13.4 |        +1,153.3 / +33.7 |           0 | met          |
+| `align`      | full, 48 register files | present        | second  |                  not routed |    +0.002 after CTS |              not routed |  not routed | missed       |
+| `align`      | 12 of 24 lanes          | present        | first   |                  +270.5 / 0 |                +3.6 |        +1,499.0 / +24.6 |           0 | met          |
+| `cfg`        | full, 150 um die        | present        | first   |   +2.7 after global routing |     0 hold failures |              not routed |  not routed | not finished |
+| `topn`       | 4 of 16 sources         | present        | first   | +290.9 after global routing |     0 hold failures |              not routed |  not routed | not finished |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
 and the runs of the aligner and the spy on the RTL of release 1.0 and on the present RTL.
@@ -170,6 +180,12 @@ and the runs of the aligner and the spy on the RTL of release 1.0 and on the pre
 ### Known issues
 
 Every open item is listed in `doc/known_issues.rst`. The main ones are these.
+
+* The layouts of the top-n selector, the configuration unit and the particle ID on the RTL of the
+  neutral-pion tag were not finished. The selector's run (53,554 cells after synthesis at 4 sources, 37,693 before the tag) had +290.9 ps of setup slack at WC and no hold failure after global routing and was still in detailed routing when it had to be stopped for lack of time. The configuration unit's run was stopped in
+  detailed routing to free the machine's memory for the selector, with +2.7 ps of setup slack at WC
+  after global routing. The particle ID was not run. All three met every target on the RTL before
+  the tag, and `pi0` meets every target on the present RTL.
 
 * The full aligner missed its layout targets at both attempts on the present RTL. Hold repair
   closed at +0.002 ps, but global routing stopped on congestion between its 48 register files
@@ -179,8 +195,8 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
   path runs from a BX timer flop to a flop of the spy's playback across an unbuffered net, so it
   will cost more after placement.
-* The top-n selector is 135,133 cells, over three times the 40,000 planned for it, and the cluster
-  former 87,217 since it forms the position terms.
+* The top-n selector is 186,742 cells, over four times the 40,000 planned for it, after the type-3
+  slot added about 38 % to it, and the cluster former 87,822 since it forms the position terms.
 * A crossing that a BCR cuts keeps its own header, but the
   payload of its maxima and candidate frames is not defined, and frames near the cut can be left
   out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
@@ -191,7 +207,7 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 * A functional bin is hit when the model computes its case, not when a test compares the output,
   and toggle and expression coverage are not measured.
 * `make gatesim` runs one top-level test in ECAL mode, so the HCAL combiner, the selector, the
-  spy and failover are not simulated at gate level.
+  spy and failover are not simulated at gate level, and the neutral-pion tag is off in that test.
 
 ## Running the tests
 
