@@ -194,21 +194,26 @@ with the top-n selector, the cluster former and the aligner at reduced size.
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
-fresh clone of commit ``4de0e81`` with an empty HOME on the eight-core machine, with no layout
-beside it. The commits after it change documents only.
+fresh clone of commit ``4857f98`` with an empty HOME on the eight-core machine, beside a layout, a
+synthesis and a gate-level run, so its time is not that of an idle machine. The run failed on one
+mutant row: the eqy proof of m04 listed the sources of ``epc_top`` without ``epc_pi0``. Commit
+``90c21ff`` adds it and draws rows m47 to m53, and ``dv/mutants/run.py`` then proved m04 in 184 s
+and killed or proved every new row, run alone on those rows. The commits after it change documents
+only.
 
-====================  =====================================  ============================
-Figure                Result                                 Measured by
-====================  =====================================  ============================
-Run time              10 min 53 s, within the 30 minutes     ``bash .ci/run``
-Tests passed          1,019, and no expected failure         ``make coverage``
-Line coverage         100 % of 2,312 in every unit           ``make coverage``
-Branch coverage       100 % of 894 in every unit             ``make coverage``
-Functional bins hit   72 of 72                               ``make coverage``
-Proofs passed         19 of 19 (10 proofs and 9 covers)      ``make formal``
-Mutant rows           41, 32 killed and 9 proved equivalent  ``make mutants``
-Lint and elaboration  No finding                             ``make lint``, ``make elab``
-====================  =====================================  ============================
+====================  ==============================================  ============================
+Figure                Result                                          Measured by
+====================  ==============================================  ============================
+Run time              43 min 20 s on the loaded machine               ``bash .ci/run``
+Tests passed          1,114, and no expected failure                  ``make coverage``
+Line coverage         100 % of 2,500 in every unit                    ``make coverage``
+Branch coverage       100 % of 968 in every unit                      ``make coverage``
+Functional bins hit   90 of 90                                        ``make coverage``
+Proofs passed         19 of 19 (10 proofs and 9 covers)               ``make formal``
+Mutant rows           41 in that run, 32 killed, 8 proved, m04 not    ``make mutants``
+                      proved; 48 now, m47 to m53 run alone
+Lint and elaboration  No finding                                      ``make lint``, ``make elab``
+====================  ==============================================  ============================
 
 The tests run once, on the models built with line coverage, and lint, elaboration, the proofs and
 the mutants run beside them.

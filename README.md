@@ -89,10 +89,10 @@ it. A target marked missed or partly run is described in the release notes with 
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
-| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,312 lines in every unit and of 894 branches in every unit that has any, after 12 excluded points and files, 72 of 72 functional bins, 1,019 tests passed and none marked as an expected failure | met | `make coverage` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,500 lines in every unit and of 968 branches in every unit that has any, `epc_pi0` included, after 12 excluded points and files, 90 of 90 functional bins, 1,114 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 41 rows, 32 killed and 9 proved equivalent by eqy, none waived | met | `make mutants` |
-| CI run time | within 30 minutes | 10 min 53 s from a fresh clone with an empty HOME on 8 cores, with no layout beside it | met | `bash .ci/run` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 48 rows, 38 killed and 10 proved equivalent by eqy, none waived. The last whole run (41 rows) failed m04's proof, whose source list lacked `epc_pi0`; m04 and the new rows m47 to m53 were then run alone and each killed or proved | met by the rows run alone | `make mutants` |
+| CI run time | within 30 minutes | 43 min 20 s from a fresh clone with an empty HOME on 8 cores beside a layout, a synthesis and a gate-level run (10 min 53 s on an idle machine for release 1.1) | not shown on an idle machine for this release | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.1 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 507,902 cells, 71,451.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | `pi0` met every target on the present RTL at its first attempt. Of the other 15 partitions, 12 met every target on their present RTL, `spy` at its second attempt and `align` at 12 of its 24 lanes. `topn`, `cfg` and `pid` met every target on the RTL before the tag, and their layouts on the present RTL were not finished (known issues). The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for `pi0` and at reduced size, not finished for `topn`, `cfg` and `pid` on the present RTL, missed for the full `align` | `make pnr UNIT=<partition>` |
