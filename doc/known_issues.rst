@@ -39,6 +39,10 @@ expected failure names its line here.
   from ``bxt_left_bx_i`` to ``cfg_cnt_clear_o`` and no hold failure. The ``pid`` partition was not
   run. All three met every target on the RTL before the tag, and ``pi0`` meets every target on the
   present RTL (``syn/pnr/README.rst``, section 3.4). Each still has its two attempts on this RTL.
+* The CI run time of this release was measured only on a loaded machine, at 43 min 20 s beside a
+  layout, a synthesis and a gate-level run. The suite grew from 1,019 to 1,114 tests, among them
+  two runs of 2,000 crossings and two of 200 commits, so the 30 minutes on an idle machine is not
+  shown for this release.
 * ``make pnr`` has met every layout target on the present RTL for every other partition, the spy
   at its second attempt with a margin in its timing repair. The monitor's run took its strobe
   inputs as unregistered at 1,250 ps, where they now come from flops. The smallest hold margins at
