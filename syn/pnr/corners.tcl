@@ -44,11 +44,14 @@ close $report
 # ----------------------------------------------------------------------------
 # Worst paths
 # ----------------------------------------------------------------------------
-report_checks -path_delay max -scenes WC -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/6_corners_setup_wc.rpt
-report_checks -path_delay min -scenes BC -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/6_corners_hold_bc.rpt
-report_checks -path_delay max -path_group asynchronous -scenes WC -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/6_corners_recovery_wc.rpt
-report_checks -path_delay min -path_group asynchronous -scenes BC -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/6_corners_removal_bc.rpt
+foreach corner $::env(CORNERS) {
+    set name [string tolower $corner]
+    report_checks -path_delay max -scenes $corner -format full_clock_expanded \
+        > $::env(REPORTS_DIR)/6_corners_setup_$name.rpt
+    report_checks -path_delay min -scenes $corner -format full_clock_expanded \
+        > $::env(REPORTS_DIR)/6_corners_hold_$name.rpt
+    report_checks -path_delay max -path_group asynchronous -scenes $corner \
+        -format full_clock_expanded > $::env(REPORTS_DIR)/6_corners_recovery_$name.rpt
+    report_checks -path_delay min -path_group asynchronous -scenes $corner \
+        -format full_clock_expanded > $::env(REPORTS_DIR)/6_corners_removal_$name.rpt
+}

@@ -56,8 +56,8 @@ def corner_slack(reports):
             raise ReportError(f"cannot parse '{line}' in {path}")
         corner, check, worst = match.groups()
         slack[(corner, check)] = (float(worst), 0.0)
-    needed = [("WC", "setup"), ("BC", "hold")]
-    needed += [(corner, check) for corner in CORNERS for check in ("recovery", "removal")]
+    needed = [(corner, check) for corner in CORNERS
+              for check in ("setup", "hold", "recovery", "removal")]
     for corner, check in needed:
         if (corner, check) not in slack:
             raise ReportError(f"no {corner} {check} line in {path}")
@@ -134,9 +134,12 @@ def partition(work):
         "core_area": core_area,
         "utilization": (cell_area + macro_area) / core_area * 100.0,
         "macros": macros,
-        "setup_wns": slack[("WC", "setup")][0],
-        "setup_tns": slack[("WC", "setup")][1],
-        "hold_wns": slack[("BC", "hold")][0],
+        "setup_wc": slack[("WC", "setup")][0],
+        "setup_tns_wc": slack[("WC", "setup")][1],
+        "setup_bc": slack[("BC", "setup")][0],
+        "hold_wc": slack[("WC", "hold")][0],
+        "hold_tns_wc": slack[("WC", "hold")][1],
+        "hold_bc": slack[("BC", "hold")][0],
         "recovery": min(slack[(corner, "recovery")][0] for corner in CORNERS),
         "removal": min(slack[(corner, "removal")][0] for corner in CORNERS),
         "drc": drc,
@@ -145,15 +148,21 @@ def partition(work):
     }
 
 
+def met(row):
+    slacks = ("setup_wc", "setup_bc", "hold_wc", "hold_bc", "recovery", "removal")
+    return all(row[name] >= 0 for name in slacks) and row["drc"] == 0
+
+
+# A partition that misses a target fails the summary as a missing report does.
 def main(paths):
     if not paths:
         print("usage: report.py <partition build folder>...", file=sys.stderr)
         return 1
-    header = ("Partition", "Cells", "Core um2", "Util %", "Macros", "Setup WNS WC",
-              "Setup TNS WC", "Hold WNS BC", "Recovery", "Removal", "DRC", "Minutes",
-              "Peak GB", "Targets")
-    print("{:<12} {:>7} {:>9} {:>6} {:>6} {:>12} {:>12} {:>11} {:>8} {:>8} {:>5} {:>7} {:>7}  "
-          "{}".format(*header))
+    header = ("Partition", "Cells", "Core um2", "Util %", "Macros", "Setup WC", "TNS WC",
+              "Setup BC", "Hold WC", "TNS WC", "Hold BC", "Recovery", "Removal", "DRC",
+              "Minutes", "Peak GB", "Targets")
+    print("{:<12} {:>7} {:>9} {:>6} {:>6} {:>9} {:>9} {:>9} {:>8} {:>8} {:>8} {:>8} {:>8} "
+          "{:>5} {:>7} {:>7}  {}".format(*header))
     status = 0
     for path in paths:
         try:
@@ -162,12 +171,13 @@ def main(paths):
             print(f"error: {Path(path).name}: {error}", file=sys.stderr)
             status = 1
             continue
-        met = (row["setup_wns"] >= 0 and row["hold_wns"] >= 0 and row["recovery"] >= 0
-               and row["removal"] >= 0 and row["drc"] == 0)
+        outcome = "met" if met(row) else "missed"
+        if outcome == "missed":
+            status = 1
         print("{unit:<12} {cells:>7} {core_area:>9.0f} {utilization:>6.1f} {macros:>6} "
-              "{setup_wns:>12.1f} {setup_tns:>12.1f} {hold_wns:>11.1f} {recovery:>8.1f} "
-              "{removal:>8.1f} {drc:>5} "
-              "{minutes:>7.1f} {peak_gb:>7.2f}  ".format(**row) + ("met" if met else "missed"))
+              "{setup_wc:>9.1f} {setup_tns_wc:>9.1f} {setup_bc:>9.1f} {hold_wc:>8.1f} "
+              "{hold_tns_wc:>8.1f} {hold_bc:>8.1f} {recovery:>8.1f} {removal:>8.1f} {drc:>5} "
+              "{minutes:>7.1f} {peak_gb:>7.2f}  ".format(**row) + outcome)
     return status
 
 
