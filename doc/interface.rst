@@ -20,8 +20,11 @@ to verify the block without reading the RTL.
 
 The block has one clock, ``clk``, at 400 MHz. A bunch crossing lasts ten cycles. ``rst_n`` is
 asynchronous and active low. Its assertion resets the whole block at once. Its release is
-synchronized inside the block, which leaves reset two cycles after the first rising edge of ``clk``
-that samples ``rst_n`` high.
+synchronized inside the block. Let cycle ``k`` end with the first rising edge of ``clk`` that
+samples ``rst_n`` high. Cycles ``k`` and ``k + 1`` are the two cycles of synchronization, and the
+block runs from cycle ``k + 2``, which is phase 0 with BX ID 0. The PHY word of cycle ``k + 2`` is
+the first that a receiver takes, and an APB transfer whose access phase began earlier counts cycle
+``k + 2`` as its first access cycle.
 
 While the block is in reset, and during the two cycles of synchronization:
 
