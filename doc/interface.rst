@@ -393,8 +393,11 @@ cycle ``t`` is shown by LANE_STATUS from cycle ``t + 1``.
   count of misses.
 
 A lane in hunt or confirm is in realignment and writes nothing, so the first frame written after a
-loss of lock is the third frame with a good marker. Writing 1 to LANE_CTRL.FORCE_HUNT returns the
-lane to hunt in the next cycle and drops the frame in progress without counting.
+loss of lock is the third frame with a good marker. A write of 1 to LANE_CTRL.FORCE_HUNT that
+completes in cycle ``w`` drops the frame that the PHY word of cycle ``w - 1`` belongs to, and the
+lane takes the PHY word of cycle ``w`` in hunt. The drop is not counted. A CRC word or a fourth
+missed marker in cycle ``w - 1``, and a header in cycle ``w - 2`` or ``w - 1`` that fails its
+checks, count nothing.
 
 6.2 Header checks
 -----------------
