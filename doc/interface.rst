@@ -346,7 +346,12 @@ following.
   repeated or skipped, and in those cycles nothing is read. Each output lane sends zero words with
   ``out_valid`` high for the same number of cycles, once, between two frames. When the wait passes
   the end of a crossing (a lower RELEASE_PHASE), the BX ID that names the next schedule crossing is
-  two above the last one, so each point skips one crossing.
+  two above the last one, so each point skips one crossing. When a change takes effect at the end
+  of the schedule crossing in progress, a further change that completes in cycle ``w`` at offset 8
+  or 9 or during the wait, at least three cycles before the offset 0 that the earlier value gives,
+  ends the wait instead in the first cycle from ``w + 3`` on whose phase equals the new value, so
+  the zero words between two frames can number more than 9. A later write takes effect at the end
+  of the next schedule crossing.
 
 A write to ORBIT_LEN or DELAY whose value differs from the register in at least one field moves the
 timeline. It discards every frame held in the delay buffers, because a shortened delay would leave

@@ -295,7 +295,7 @@ No test is marked as an expected failure.
   and ``test_spy_smoke.py`` checks that the ECAL lanes lock on their PHY input again.
 * The selector playback test uses eight source lanes, to keep the pattern load short, and its
   candidates do not move when every MIN_ET is raised by 5.
-* The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
+* The RELEASE_PHASE wait leaves a gap of zero words between two frames on every output lane.
   The testbench lane monitors accept it only where a test announces it (``allow_gap``).
 * The testbench takes the first BCR after reset as a move of the timeline, so the output monitors
   accept cut frames around it even when it happens to fall on the timer's own wrap.
@@ -317,10 +317,14 @@ No test is marked as an expected failure.
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
 * The reference model takes a few cases that the interface specification does not settle. It
   applies a RELEASE_PHASE value at a BCR that comes before its wait starts (sections 5.4 and 13.2
-  cover a BCR during the wait only), applies a DELAY write that completes inside a RELEASE_PHASE
-  wait at the end of the next schedule crossing, and counts CNT_BX for a header refused in the two
-  cycles before FORCE_HUNT takes effect. The RTL agrees with the model in every test that meets
-  these cases, but the specification does not state them.
+  cover a BCR during the wait only), and counts CNT_BX for a header refused in the two cycles
+  before FORCE_HUNT takes effect. The RTL agrees with the model in every test that meets these
+  cases, but the specification does not state them.
+* The reference model applies a RELEASE_PHASE change that completes during a wait, or at offset 8
+  or 9 while an earlier change is due, at the end of the next schedule crossing. Section 5.4 of the
+  interface specification, like the RTL, ends the wait with it when it completes at least three
+  cycles before the offset 0 of the earlier value. A test that compares frames with the model
+  after such a write fails until the model follows section 5.4.
 * The model accepts every ARM write, so the commit tests issue only ARM writes that the chip
   accepts. The refusals of section 12.5 are checked by ``test_registers.py`` alone.
 * After an ORBIT_LEN write below the present BX ID, the BX ID stays above the new length until its
