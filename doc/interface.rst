@@ -1339,9 +1339,9 @@ captured.
 
 A write to SPY_CTRL that sets CAPTURE starts a capture. If the write completes in cycle ``w``, row 0
 of every RAM receives the words seen at the pins in cycle ``w + 1``, row 1 those of cycle ``w + 2``,
-and so on. The row wraps from 255 to 0, and SPY_STATUS.WRAPPED is set when row 0 is written for the
-second time. The start clears TRIGGERED and WRAPPED. A write that sets CAPTURE while a capture runs
-changes nothing.
+and so on. The row wraps from 255 to 0, and SPY_STATUS.WRAPPED is set when row 255 is written and
+the capture goes on. The start clears TRIGGERED and WRAPPED. A write that sets CAPTURE while a
+capture runs changes nothing.
 
 The trigger cycle is the first captured cycle whose local BX ID equals SPY_TRIGGER_BX, whatever its
 phase. SPY_POST is sampled in the trigger cycle, and the capture stops after the cycle SPY_POST
@@ -1390,9 +1390,9 @@ the staging register as it stands, and touches no RAM.
 
 A write to SPY_CTRL that sets PLAYBACK starts a playback. The input RAMs then replay rows 0 to 249 in
 a loop, one row per cycle, as 25 ten-word frames. Rows 250 to 255 are not played. Row 0 is presented
-in the first cycle at phase 0 that is at least three cycles after cycle ``w`` of the write, and row
-``n`` follows ``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while
-the timeline is not moved.
+in the first cycle that follows a cycle at phase 9 and is at least three cycles after cycle ``w`` of
+the write, and row ``n`` follows ``n mod 250`` cycles later, so every frame header of the pattern
+lies at phase 0 while the timeline is not moved.
 
 The words of every physical lane in SPY_INJECT are presented to its receiver in place of
 ``phy_data``, with ``phy_valid`` high except in the gap of SPY_GAP. Lanes outside SPY_INJECT keep
