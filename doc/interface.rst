@@ -744,7 +744,8 @@ PARITY_STATUS keeps the first error until it is cleared. When several reads fail
 the error with the lowest LUT code is recorded, and between two PID reads the one of the lower block.
 Status and interrupt are set before the maxima frame of the crossing leaves. A maximum whose read failed has flags 0, so erase applies to it.
 CONTROL.PARITY_INJECT makes the next LUT write that takes effect, to the PID LUT or to the HCAL match
-LUT, store inverted parity in every entry it writes, to test this path.
+LUT, store inverted parity in every entry it writes, which for a PID_LUT write is every entry of a
+byte whose strobe is high.
 
 9.4 Erase and HCAL flags
 ------------------------
