@@ -1028,8 +1028,8 @@ Addresses        Region
 ===============  =========================================================
 
 The access types are RO (read-only), RW (read-write), W1P (writing 1 makes a one-cycle pulse, reads 0),
-W1C (writing 1 clears the bit) and WC (any write clears the register). Bits that are not listed as
-a field are not stored and read as zero.
+W1C (writing 1 clears the bit) and WC (any write clears the register, whatever its strobes). Bits
+that are not listed as a field are not stored and read as zero.
 
 12.2 Global registers
 ---------------------
