@@ -1239,6 +1239,8 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The commit fires and the DISARM has no effect
    * - ARM write completing in the cycle the commit fires
      - Refused, because the shadow bank has just come into use
+   * - COMMIT_BX, ORBIT_LEN, DELAY or shadow bank write completing in the cycle the commit fires
+     - Refused, because ARMED is still set in that cycle
    * - ARM and DISARM set in one write
      - DISARM wins and nothing stays armed
    * - Shadow write while armed or in use
