@@ -1072,6 +1072,26 @@ STATUS resets to 0x00000002 (shadow bank free, bank 0 active, epoch 0). OUT_EPOC
 last maxima frame sent. The interrupt ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
 set. COUNTER_CLEAR clears every per-lane counter and BCR_ERRORS.
 
+The following table gives the first cycle in which a read finds each event in its first access
+cycle, counted from the cycle ``c`` of the cause. For a lane word or ``bcr`` that is the cycle in
+which it reached the pins. The register takes the event on the clock edge that ends the cycle
+before, and a clear that completes in that cycle meets the event (section 13.2).
+
+==========================================  ===============================================  ===============
+Register or bit                             Cause in cycle ``c``                             First read
+==========================================  ===============================================  ===============
+CNT_CRC                                     CRC word of a frame                              ``c + 2``
+CNT_BX, LANE_STATUS phase and distance      Header                                           ``c + 3``
+CNT_LOCK_LOSS                               Fourth missed marker                             ``c + 2``
+IRQ_STATUS.LOCK_LOSS                        Fourth missed marker                             ``c + 3``
+BCR_ERRORS, IRQ_STATUS.BCR_ERROR            ``bcr`` pulse of a BCR error                     ``c + 4``
+PARITY_STATUS, IRQ_STATUS.PARITY            Main release check of a crossing whose PID LUT   ``c + 16 + 2p``
+                                            read fails in block ``2p`` or ``2p + 1``
+PARITY_STATUS, IRQ_STATUS.PARITY            Main release check of a crossing whose HCAL      ``c + 18 + b``
+                                            match LUT lookup fails in block ``b``
+IRQ_STATUS.COMMIT, STATUS.ARMED and EPOCH   The commit fires                                 ``c + 1``
+==========================================  ===============================================  ===============
+
 12.3 Per-lane registers
 -----------------------
 
@@ -1247,7 +1267,7 @@ The outcome of requests that meet on one register or resource is given in the fo
      - Refused (section 12.5)
    * - Active view read in the cycle the commit fires
      - The read shows the bank active in the first access cycle
-   * - Counter write (clear) in the cycle of a count
+   * - Counter write (clear) completing in the cycle of a count (section 12.2)
      - The counter reads 0 afterwards and the event is lost
    * - FAILOVER_CLEAR write completing in the evaluation cycle of a point that sets a latch
      - The latch set by that evaluation stays set and is counted, and every other latch is cleared
@@ -1260,9 +1280,9 @@ The outcome of requests that meet on one register or resource is given in the fo
    * - Commit that moves a latched lane, and crossings of the old epoch still waiting for a point
      - Those crossings keep the old bank's spare. The point drops the latch at its first evaluation
        in the new epoch (section 7.4)
-   * - IRQ_STATUS clear in the cycle of a new event
+   * - IRQ_STATUS clear completing in the cycle of a new event (section 12.2)
      - The bit stays set
-   * - PARITY_STATUS clear in the cycle of a new error
+   * - PARITY_STATUS clear completing in the cycle of a new error (section 12.2)
      - The new error is recorded
    * - PID LUT write against a pipeline read
      - Never the same bank, because the shadow bank is written only while no crossing uses it

@@ -233,8 +233,8 @@ No test is marked as an expected failure.
   an ECAL crossing nine cycles after the main release check of an HCAL crossing, with the HCAL
   error in block 7 and the PID error in block pair 0 (``test_parity_meet.py``). At a plain mode
   change they stay one cycle apart one way and six the other
-  (``test_silent_frames.py::parity_at_mode_change``). The specification does not give the cycle in
-  which a parity error reaches the status, so the test measures it at the ``irq`` pin.
+  (``test_silent_frames.py::parity_at_mode_change``). The test measures the cycle at the ``irq``
+  pin.
 * A crossing cut by a restart one to eight cycles after its main release check reports none of its
   parity errors. Section 5.1 allows it, because the crossing is flagged, but a bad LUT entry read
   only by that crossing is not reported until another crossing reads it.
@@ -299,9 +299,9 @@ No test is marked as an expected failure.
   The testbench lane monitors accept it only where a test announces it (``allow_gap``).
 * The testbench takes the first BCR after reset as a move of the timeline, so the output monitors
   accept cut frames around it even when it happens to fall on the timer's own wrap.
-* The specification does not give the cycle in which a count or an event is recorded. The clear
-  tests therefore sweep the clear over ten consecutive cycles and judge the rule by the number of
-  reads that still see the event (two when a meeting event is lost, three when it is kept).
+* The clear tests sweep the clear over ten consecutive cycles and judge the rule by the number of
+  reads that still see the event (two when a meeting event is lost, three when it is kept), not by
+  the cycles that section 12.2 of the interface specification gives.
 * In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
   HCAL mode and 20 percent in selector mode give the same payloads under both banks. There a
   crossing computed with the old bank under the new epoch would not be seen. On the fixed seeds 167,
