@@ -74,15 +74,9 @@ No test is marked as an expected failure.
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN reaches one unit, and the BX timer sends the tag read
   strobe and slot from flops, one copy per six lanes, since ``bcr`` goes into a flop at the pin. The
-  last ``make synth``, on the present RTL, leaves every unit at +711.0 ps or more, and no net
-  between units under 300 ps. Its worst path starts at a BX timer flop and ends at a flop of the
-  spy's playback, and like every path between units it is timed with the single gate that drives the
-  boundary net. In the run before, the worst path (+726.9 ps) ended at a buffer register file of the
-  aligner. In the run before that, at the same slack, it was the buffer read enable, where one
-  inverter in the timer drives the read offset copy across the aligner (595 ps) and one gate in the
-  aligner drives the 24 buffer RAMs (785 ps). These paths meet with margin but have the one-gate
-  shape of the tag read path that was fixed, so wires after placement will cost more than this
-  netlist shows. ``cfg_setup_moved`` is read by 25 units, with 1,377.1 ps of slack through it.
+  README gives the slack figures of the last ``make synth``. Every path between units is timed there
+  with the single gate that drives the boundary net, so wires after placement will cost more than
+  that netlist shows.
 * Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
   taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
   not been laid out whole. ``make synth`` leaves reset untimed before placement.
