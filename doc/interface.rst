@@ -20,8 +20,11 @@ to verify the block without reading the RTL.
 
 The block has one clock, ``clk``, at 400 MHz. A bunch crossing lasts ten cycles. ``rst_n`` is
 asynchronous and active low. Its assertion resets the whole block at once. Its release is
-synchronized inside the block, which leaves reset two cycles after the first rising edge of ``clk``
-that samples ``rst_n`` high.
+synchronized inside the block. Let cycle ``k`` end with the first rising edge of ``clk`` that
+samples ``rst_n`` high. Cycles ``k`` and ``k + 1`` are the two cycles of synchronization, and the
+block runs from cycle ``k + 2``, which is phase 0 with BX ID 0. The PHY word of cycle ``k + 2`` is
+the first that a receiver takes, and an APB transfer whose access phase began earlier counts cycle
+``k + 2`` as its first access cycle.
 
 While the block is in reset, and during the two cycles of synchronization:
 
@@ -343,7 +346,12 @@ following.
   repeated or skipped, and in those cycles nothing is read. Each output lane sends zero words with
   ``out_valid`` high for the same number of cycles, once, between two frames. When the wait passes
   the end of a crossing (a lower RELEASE_PHASE), the BX ID that names the next schedule crossing is
-  two above the last one, so each point skips one crossing.
+  two above the last one, so each point skips one crossing. When a change takes effect at the end
+  of the schedule crossing in progress, a further change that completes in cycle ``w`` at offset 8
+  or 9 or during the wait, at least three cycles before the offset 0 that the earlier value gives,
+  ends the wait instead in the first cycle from ``w + 3`` on whose phase equals the new value, so
+  the zero words between two frames can number more than 9. A later write takes effect at the end
+  of the next schedule crossing.
 
 A write to ORBIT_LEN or DELAY whose value differs from the register in at least one field moves the
 timeline. It discards every frame held in the delay buffers, because a shortened delay would leave
@@ -390,8 +398,11 @@ cycle ``t`` is shown by LANE_STATUS from cycle ``t + 1``.
   count of misses.
 
 A lane in hunt or confirm is in realignment and writes nothing, so the first frame written after a
-loss of lock is the third frame with a good marker. Writing 1 to LANE_CTRL.FORCE_HUNT returns the
-lane to hunt in the next cycle and drops the frame in progress without counting.
+loss of lock is the third frame with a good marker. A write of 1 to LANE_CTRL.FORCE_HUNT that
+completes in cycle ``w`` drops the frame that the PHY word of cycle ``w - 1`` belongs to, and the
+lane takes the PHY word of cycle ``w`` in hunt. The drop is not counted. A CRC word or a fourth
+missed marker in cycle ``w - 1``, and a header in cycle ``w - 2`` or ``w - 1`` that fails its
+checks, count nothing.
 
 6.2 Header checks
 -----------------
@@ -733,7 +744,8 @@ PARITY_STATUS keeps the first error until it is cleared. When several reads fail
 the error with the lowest LUT code is recorded, and between two PID reads the one of the lower block.
 Status and interrupt are set before the maxima frame of the crossing leaves. A maximum whose read failed has flags 0, so erase applies to it.
 CONTROL.PARITY_INJECT makes the next LUT write that takes effect, to the PID LUT or to the HCAL match
-LUT, store inverted parity in every entry it writes, to test this path.
+LUT, store inverted parity in every entry it writes, which for a PID_LUT write is every entry of a
+byte whose strobe is high.
 
 9.4 Erase and HCAL flags
 ------------------------
@@ -1016,8 +1028,8 @@ Addresses        Region
 ===============  =========================================================
 
 The access types are RO (read-only), RW (read-write), W1P (writing 1 makes a one-cycle pulse, reads 0),
-W1C (writing 1 clears the bit) and WC (any write clears the register). Bits that are not listed as
-a field are not stored and read as zero.
+W1C (writing 1 clears the bit) and WC (any write clears the register, whatever its strobes). Bits
+that are not listed as a field are not stored and read as zero.
 
 12.2 Global registers
 ---------------------
@@ -1059,6 +1071,26 @@ Offset   Name              Access  Reset        Fields
 STATUS resets to 0x00000002 (shadow bank free, bank 0 active, epoch 0). OUT_EPOCH is the epoch of the
 last maxima frame sent. The interrupt ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
 set. COUNTER_CLEAR clears every per-lane counter and BCR_ERRORS.
+
+The following table gives the first cycle in which a read finds each event in its first access
+cycle, counted from the cycle ``c`` of the cause. For a lane word or ``bcr`` that is the cycle in
+which it reached the pins. The register takes the event on the clock edge that ends the cycle
+before, and a clear that completes in that cycle meets the event (section 13.2).
+
+==========================================  ===============================================  ===============
+Register or bit                             Cause in cycle ``c``                             First read
+==========================================  ===============================================  ===============
+CNT_CRC                                     CRC word of a frame                              ``c + 2``
+CNT_BX, LANE_STATUS phase and distance      Header                                           ``c + 3``
+CNT_LOCK_LOSS                               Fourth missed marker                             ``c + 2``
+IRQ_STATUS.LOCK_LOSS                        Fourth missed marker                             ``c + 3``
+BCR_ERRORS, IRQ_STATUS.BCR_ERROR            ``bcr`` pulse of a BCR error                     ``c + 4``
+PARITY_STATUS, IRQ_STATUS.PARITY            Main release check of a crossing whose PID LUT   ``c + 16 + 2p``
+                                            read fails in block ``2p`` or ``2p + 1``
+PARITY_STATUS, IRQ_STATUS.PARITY            Main release check of a crossing whose HCAL      ``c + 18 + b``
+                                            match LUT lookup fails in block ``b``
+IRQ_STATUS.COMMIT, STATUS.ARMED and EPOCH   The commit fires                                 ``c + 1``
+==========================================  ===============================================  ===============
 
 12.3 Per-lane registers
 -----------------------
@@ -1227,13 +1259,15 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The commit fires and the DISARM has no effect
    * - ARM write completing in the cycle the commit fires
      - Refused, because the shadow bank has just come into use
+   * - COMMIT_BX, ORBIT_LEN, DELAY or shadow bank write completing in the cycle the commit fires
+     - Refused, because ARMED is still set in that cycle
    * - ARM and DISARM set in one write
      - DISARM wins and nothing stays armed
    * - Shadow write while armed or in use
      - Refused (section 12.5)
    * - Active view read in the cycle the commit fires
      - The read shows the bank active in the first access cycle
-   * - Counter write (clear) in the cycle of a count
+   * - Counter write (clear) completing in the cycle of a count (section 12.2)
      - The counter reads 0 afterwards and the event is lost
    * - FAILOVER_CLEAR write completing in the evaluation cycle of a point that sets a latch
      - The latch set by that evaluation stays set and is counted, and every other latch is cleared
@@ -1246,9 +1280,9 @@ The outcome of requests that meet on one register or resource is given in the fo
    * - Commit that moves a latched lane, and crossings of the old epoch still waiting for a point
      - Those crossings keep the old bank's spare. The point drops the latch at its first evaluation
        in the new epoch (section 7.4)
-   * - IRQ_STATUS clear in the cycle of a new event
+   * - IRQ_STATUS clear completing in the cycle of a new event (section 12.2)
      - The bit stays set
-   * - PARITY_STATUS clear in the cycle of a new error
+   * - PARITY_STATUS clear completing in the cycle of a new error (section 12.2)
      - The new error is recorded
    * - PID LUT write against a pipeline read
      - Never the same bank, because the shadow bank is written only while no crossing uses it
@@ -1328,9 +1362,9 @@ captured.
 
 A write to SPY_CTRL that sets CAPTURE starts a capture. If the write completes in cycle ``w``, row 0
 of every RAM receives the words seen at the pins in cycle ``w + 1``, row 1 those of cycle ``w + 2``,
-and so on. The row wraps from 255 to 0, and SPY_STATUS.WRAPPED is set when row 0 is written for the
-second time. The start clears TRIGGERED and WRAPPED. A write that sets CAPTURE while a capture runs
-changes nothing.
+and so on. The row wraps from 255 to 0, and SPY_STATUS.WRAPPED is set when row 255 is written and
+the capture goes on. The start clears TRIGGERED and WRAPPED. A write that sets CAPTURE while a
+capture runs changes nothing.
 
 The trigger cycle is the first captured cycle whose local BX ID equals SPY_TRIGGER_BX, whatever its
 phase. SPY_POST is sampled in the trigger cycle, and the capture stops after the cycle SPY_POST
@@ -1379,9 +1413,9 @@ the staging register as it stands, and touches no RAM.
 
 A write to SPY_CTRL that sets PLAYBACK starts a playback. The input RAMs then replay rows 0 to 249 in
 a loop, one row per cycle, as 25 ten-word frames. Rows 250 to 255 are not played. Row 0 is presented
-in the first cycle at phase 0 that is at least three cycles after cycle ``w`` of the write, and row
-``n`` follows ``n mod 250`` cycles later, so every frame header of the pattern lies at phase 0 while
-the timeline is not moved.
+in the first cycle that follows a cycle at phase 9 and is at least three cycles after cycle ``w`` of
+the write, and row ``n`` follows ``n mod 250`` cycles later, so every frame header of the pattern
+lies at phase 0 while the timeline is not moved.
 
 The words of every physical lane in SPY_INJECT are presented to its receiver in place of
 ``phy_data``, with ``phy_valid`` high except in the gap of SPY_GAP. Lanes outside SPY_INJECT keep

@@ -74,15 +74,9 @@ No test is marked as an expected failure.
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN reaches one unit, and the BX timer sends the tag read
   strobe and slot from flops, one copy per six lanes, since ``bcr`` goes into a flop at the pin. The
-  last ``make synth``, on the present RTL, leaves every unit at +711.0 ps or more, and no net
-  between units under 300 ps. Its worst path starts at a BX timer flop and ends at a flop of the
-  spy's playback, and like every path between units it is timed with the single gate that drives the
-  boundary net. In the run before, the worst path (+726.9 ps) ended at a buffer register file of the
-  aligner. In the run before that, at the same slack, it was the buffer read enable, where one
-  inverter in the timer drives the read offset copy across the aligner (595 ps) and one gate in the
-  aligner drives the 24 buffer RAMs (785 ps). These paths meet with margin but have the one-gate
-  shape of the tag read path that was fixed, so wires after placement will cost more than this
-  netlist shows. ``cfg_setup_moved`` is read by 25 units, with 1,377.1 ps of slack through it.
+  README gives the slack figures of the last ``make synth``. Every path between units is timed there
+  with the single gate that drives the boundary net, so wires after placement will cost more than
+  that netlist shows.
 * Recovery and removal against ``rst_n`` are timed per partition after routing, with ``rst_n``
   taken as a registered input from the unit's own copy flop, but not across ``epc_top``, which has
   not been laid out whole. ``make synth`` leaves reset untimed before placement.
@@ -233,8 +227,8 @@ No test is marked as an expected failure.
   an ECAL crossing nine cycles after the main release check of an HCAL crossing, with the HCAL
   error in block 7 and the PID error in block pair 0 (``test_parity_meet.py``). At a plain mode
   change they stay one cycle apart one way and six the other
-  (``test_silent_frames.py::parity_at_mode_change``). The specification does not give the cycle in
-  which a parity error reaches the status, so the test measures it at the ``irq`` pin.
+  (``test_silent_frames.py::parity_at_mode_change``). The test measures the cycle at the ``irq``
+  pin.
 * A crossing cut by a restart one to eight cycles after its main release check reports none of its
   parity errors. Section 5.1 allows it, because the crossing is flagged, but a bad LUT entry read
   only by that crossing is not reported until another crossing reads it.
@@ -295,13 +289,13 @@ No test is marked as an expected failure.
   and ``test_spy_smoke.py`` checks that the ECAL lanes lock on their PHY input again.
 * The selector playback test uses eight source lanes, to keep the pattern load short, and its
   candidates do not move when every MIN_ET is raised by 5.
-* The RELEASE_PHASE wait leaves a gap of 1 to 9 zero words between two frames on every output lane.
+* The RELEASE_PHASE wait leaves a gap of zero words between two frames on every output lane.
   The testbench lane monitors accept it only where a test announces it (``allow_gap``).
 * The testbench takes the first BCR after reset as a move of the timeline, so the output monitors
   accept cut frames around it even when it happens to fall on the timer's own wrap.
-* The specification does not give the cycle in which a count or an event is recorded. The clear
-  tests therefore sweep the clear over ten consecutive cycles and judge the rule by the number of
-  reads that still see the event (two when a meeting event is lost, three when it is kept).
+* The clear tests sweep the clear over ten consecutive cycles and judge the rule by the number of
+  reads that still see the event (two when a meeting event is lost, three when it is kept), not by
+  the cycles that section 12.2 of the interface specification gives.
 * In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
   HCAL mode and 20 percent in selector mode give the same payloads under both banks. There a
   crossing computed with the old bank under the new epoch would not be seen. On the fixed seeds 167,
@@ -317,10 +311,14 @@ No test is marked as an expected failure.
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
 * The reference model takes a few cases that the interface specification does not settle. It
   applies a RELEASE_PHASE value at a BCR that comes before its wait starts (sections 5.4 and 13.2
-  cover a BCR during the wait only), applies a DELAY write that completes inside a RELEASE_PHASE
-  wait at the end of the next schedule crossing, and counts CNT_BX for a header refused in the two
-  cycles before FORCE_HUNT takes effect. The RTL agrees with the model in every test that meets
-  these cases, but the specification does not state them.
+  cover a BCR during the wait only), and counts CNT_BX for a header refused in the two cycles
+  before FORCE_HUNT takes effect. The RTL agrees with the model in every test that meets these
+  cases, but the specification does not state them.
+* The reference model applies a RELEASE_PHASE change that completes during a wait, or at offset 8
+  or 9 while an earlier change is due, at the end of the next schedule crossing. Section 5.4 of the
+  interface specification, like the RTL, ends the wait with it when it completes at least three
+  cycles before the offset 0 of the earlier value. A test that compares frames with the model
+  after such a write fails until the model follows section 5.4.
 * The model accepts every ARM write, so the commit tests issue only ARM writes that the chip
   accepts. The refusals of section 12.5 are checked by ``test_registers.py`` alone.
 * After an ORBIT_LEN write below the present BX ID, the BX ID stays above the new length until its
