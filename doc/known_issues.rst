@@ -309,11 +309,17 @@ No test is marked as an expected failure.
   directions, degraded bit included, and checks that no crossing is repeated or skipped unflagged.
 * The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
   checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
-* The reference model takes a few cases that the interface specification does not settle. It
-  applies a RELEASE_PHASE value at a BCR that comes before its wait starts (sections 5.4 and 13.2
-  cover a BCR during the wait only), and counts CNT_BX for a header refused in the two cycles
-  before FORCE_HUNT takes effect. The RTL agrees with the model in every test that meets these
-  cases, but the specification does not state them.
+* The reference model applies a RELEASE_PHASE value at a BCR that comes before its wait starts
+  (sections 5.4 and 13.2 of the interface specification cover a BCR during the wait only). The RTL
+  agrees with the model in every test that meets this case, but the specification does not state it.
+* The reference model counts CNT_BX for a header that fails its checks in cycle ``w - 2`` or
+  ``w - 1`` of a FORCE_HUNT write, which section 6.1 of the interface specification and the RTL do
+  not count. No test meets this case.
+* The spy model starts a playback in the first phase-0 cycle at least three cycles after the write,
+  where section 15.3 of the interface specification starts it after a cycle at phase 9, and sets
+  WRAPPED at the second write of row 0, where section 15.1 sets it with row 255. The two differ
+  only after a BCR restart between the write and the start, and in a status read of the one cycle
+  between row 255 and row 0. No test meets either case.
 * The reference model applies a RELEASE_PHASE change that completes during a wait, or at offset 8
   or 9 while an earlier change is due, at the end of the next schedule crossing. Section 5.4 of the
   interface specification, like the RTL, ends the wait with it when it completes at least three
