@@ -1277,6 +1277,8 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The snapshot holds the counts without that crossing, which the next snapshot includes
    * - MON_CTRL with SNAPSHOT and CLEAR both set
      - The snapshot takes the counts before the clear
+   * - BCR that moves the timeline while the main release point streams a crossing
+     - The monitor leaves out every crossing whose release the BCR cuts (section 15.4)
    * - SPY_CTRL write clearing CAPTURE in the last captured cycle of a triggered capture
      - The capture stops in that cycle and TRIGGERED is set. A write in any earlier cycle leaves
        TRIGGERED clear, even when the trigger cycle has been captured
@@ -1437,12 +1439,18 @@ MON_THRESHOLD. Only the chip's own towers (columns 0 to 15, rows 0 to 31) are co
 threshold of 0 counts every tower. The counts saturate at 0xFFFFFFFF. Crossings released in selector
 mode are not counted.
 
-A crossing is added to all eight counts in one cycle, its add cycle, which is 15 cycles after the
-main release check of the crossing (section 5.3), whether or not a release-phase wait lies between
+A counted crossing is added once, to all eight counts in one cycle, its add cycle, which is 15
+cycles after its main release check (section 5.3), whether or not a release-phase wait lies between
 them. Degraded crossings are counted like any other, whatever the cause (section 7.2). The count is
 taken from the towers as released, so the towers of a lane zeroed at release count as ET 0, and a
-PID or HCAL parity error does not change it. Only a crossing whose release a BCR cuts short
-(section 5.1) is not counted, because its last row group never reaches the tower image.
+PID or HCAL parity error does not change it.
+
+A BCR in cycle ``t`` that moves the timeline (section 5.1) cuts the release of every crossing whose
+main release check lies in cycles ``t - 6`` to ``t + 2``, the nine cycles before the restarted
+timeline begins. A cut crossing is never added, in part or whole, so the counts stay sums of whole
+crossings. A schedule crossing that the restart enters after its offset 0 has no main release check
+and adds nothing, while one that it enters at offset 0 has its check in cycle ``t + 3`` and is
+counted as usual.
 
 The live counts are not readable. A MON_CTRL write acts on the counts in the cycle after its second
 access cycle ``w`` (section 1.3), that is in cycle ``w + 1``. Writing 1 to MON_CTRL.SNAPSHOT copies
