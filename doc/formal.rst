@@ -4,7 +4,8 @@ Epicenter-L0CALO Formal Verification
 
 SymbiYosys proves the rules of eight units that simulation reaches least easily: the CRC step for
 every word, frame sync and its loss rule, the BX timeline, commit and bank drain, spare failover,
-the top-n population counts for every input, the APB handshake and the monitor saturation. Each
+the top-n population counts for every input, the APB handshake and the monitor's saturation and
+add rule. Each
 proof has one harness module in ``dv/formal`` that instantiates the unit unchanged and leaves its
 inputs free except for the assumptions of section 3. A harness of a clocked unit holds reset low in
 the first cycle only.
@@ -74,7 +75,9 @@ two later ones, with 71 s of processor time. The two commit rows come from a lat
 proof passed and the target took 135 s on the machine under load from other work. The failover
 row and its cover come from ``run.py failover_latches failover_reaches_held`` with two jobs, after
 the evaluation strobes were tied to the check offset, and the rest of the target was not run then. The BX timer
-rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its harness.
+rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its harness. The monitor
+rows come from ``run.py monitor_saturation monitor_reaches_max`` with two jobs, after the cut
+crossings of a BCR restart were added to the harness.
 
 .. list-table::
    :header-rows: 1
@@ -168,12 +171,14 @@ rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its har
      - 21.6 s
      - ``epc_apb_checker``, ``epc_cfg_apb_checker``
    * - Snapshots hold between snapshot writes and never fall without a clear, so the counts
-       saturate and hold instead of wrapping
+       saturate and hold instead of wrapping. Two snapshots in a row differ only by a clear or by a
+       crossing whose last row group came 3 cycles before and that no restart cut (a restart 3 to 11
+       cycles before that group)
      - ``epc_monitor`` (COUNT_W=8)
      - abc pdr
      - proof
      - pass
-     - 48.3 s
+     - 14.0 s
      - ``epc_monitor_count_checker``
 
 The cover tasks are listed in the following table. Each was run alone with ``sby``, one at a time,
@@ -254,11 +259,11 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 0.9 s
    * - ``monitor_reaches_max``
      - ``epc_monitor`` (COUNT_W=8)
-     - A snapshot reaches 0xFF
+     - A snapshot reaches 0xFF, and a restart cuts a crossing
      - 48
-     - 11
+     - 11, 4
      - pass
-     - 1.0 s
+     - 0.9 s
 
 The whole target has not been run since the cover tasks were added. Run through ``run.py`` one at
 a time, the ten proofs then passed in 66 s and the nine cover tasks in 32 s. The depth of each cover
@@ -418,3 +423,11 @@ the changed checker, ``test_bcr_bursts.py`` passed, and the 38 tests of ``test_e
 533 s with no other failure. The earlier form of the property failed ``test_bcr_bursts.py`` in its
 first run of BCRs. On a copy of the timer whose BCR error does not load the disturbed count, the
 changed checker failed the test at ``a_disturbed_after_error`` in the same run.
+
+The monitor proof asserts only that no crossing is added that is not due, because the sums of a
+crossing due are not modelled. The converse is checked in simulation, where
+``a_add_when_due`` of ``epc_monitor_count_checker`` compares ``mon_add_q`` of the unit with the
+add cycles of ``epc_ref_monitor`` in both directions, so renaming that register breaks the
+checker. On copies of the monitor with the cut left out of the add, or with either end of the cut
+window moved by one cycle, the monitor proof failed. With the cut left out, the checker failed in
+a simulation of ``epc_top`` at the first crossing that a restart cut.

@@ -885,6 +885,7 @@ module epc_top (
       .twr_rows_i     (twr_rows),
       .twr_epoch_i    (twr_epoch),
       .cfg_chip_mode_i(cfg_chip_mode),
+      .bxt_restart_i  (bxt_restart),
       .mon_threshold_i(mon_threshold),
       .mon_snapshot_i (mon_snapshot),
       .mon_clear_i    (mon_clear),

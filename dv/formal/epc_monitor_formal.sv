@@ -1,5 +1,5 @@
 // ============================================================================
-// epc_monitor_formal.sv : monitor counts saturate and hold
+// epc_monitor_formal.sv : monitor counts saturate, hold and add
 // ============================================================================
 
 module epc_monitor_formal #(
@@ -12,6 +12,7 @@ module epc_monitor_formal #(
     input logic [815:0] twr_rows_i,
     input logic [  3:0] twr_epoch_i,
     input logic [  3:0] cfg_chip_mode_i,
+    input logic         bxt_restart_i,
     input logic [  7:0] mon_threshold_i,
     input logic         mon_snapshot_i,
     input logic         mon_clear_i
@@ -43,6 +44,7 @@ module epc_monitor_formal #(
       .twr_rows_i     (twr_rows_i),
       .twr_epoch_i    (twr_epoch_i),
       .cfg_chip_mode_i(cfg_chip_mode_i),
+      .bxt_restart_i  (bxt_restart_i),
       .mon_threshold_i(mon_threshold_i),
       .mon_snapshot_i (mon_snapshot_i),
       .mon_clear_i    (mon_clear_i),
@@ -54,21 +56,32 @@ module epc_monitor_formal #(
   // --------------------------------------------------------------------------
   logic                      running;
   logic                      past_snapshot;
+  logic                      past2_snapshot;
   logic                      past_cleared;
+  logic                      past_still;
   logic [BLOCKS*COUNT_W-1:0] past_count;
+  logic                      add_due;
+  logic                      cut;
 
   epc_ref_monitor #(
       .COUNT_W(COUNT_W)
   ) u_reference (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .mon_snapshot_i     (mon_snapshot_i),
-      .mon_clear_i        (mon_clear_i),
-      .mon_count_o        (count),
-      .ref_running_o      (running),
-      .ref_past_snapshot_o(past_snapshot),
-      .ref_past_cleared_o (past_cleared),
-      .ref_past_count_o   (past_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .twr_valid_i         (twr_valid_i),
+      .twr_idx_i           (twr_idx_i),
+      .bxt_restart_i       (bxt_restart_i),
+      .mon_snapshot_i      (mon_snapshot_i),
+      .mon_clear_i         (mon_clear_i),
+      .mon_count_o         (count),
+      .ref_running_o       (running),
+      .ref_past_snapshot_o (past_snapshot),
+      .ref_past_cleared_o  (past_cleared),
+      .ref_past_count_o    (past_count),
+      .ref_add_due_o       (add_due),
+      .ref_cut_o           (cut),
+      .ref_past_still_o    (past_still),
+      .ref_past2_snapshot_o(past2_snapshot)
   );
 
   // --------------------------------------------------------------------------
@@ -86,9 +99,21 @@ module epc_monitor_formal #(
     end
   end
 
+  // two snapshots in a row differ only by a clear or a crossing due
+  always_comb begin
+    if (rst_n && past_snapshot && past2_snapshot && past_still) begin
+      assert (count == past_count);
+    end
+  end
+
   // saturation is reached
   always_comb begin
     if (rst_n) c_saturated : cover (count[COUNT_W-1:0] == COUNT_MAX);
+  end
+
+  // a restart cuts a crossing
+  always_comb begin
+    if (rst_n) c_cut : cover (cut);
   end
 
 endmodule

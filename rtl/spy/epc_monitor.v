@@ -19,6 +19,8 @@ module epc_monitor #(
     input  wire [          3:0] twr_epoch_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          3:0] cfg_chip_mode_i,
+    // first cycle of a restarted timeline
+    input  wire                 bxt_restart_i,
     // registers
     input  wire [          7:0] mon_threshold_i,
     input  wire                 mon_snapshot_i,
@@ -37,6 +39,8 @@ module epc_monitor #(
   localparam integer HALF_W    = 6;
   localparam integer ROW_W     = EPC_HALO_COLS * EPC_ET_W;
   localparam [2:0]   LAST_IDX  = 3'd7;
+  localparam integer CUT_NEAR  = 4;
+  localparam integer CUT_FAR   = 12;
   // verilog_format: on
 
   genvar row;
@@ -165,6 +169,21 @@ module epc_monitor #(
     end
   endgenerate
 
+  // A restart in the nine cycles after a main release check cuts that
+  // crossing's stream, or starts one that no check made. The last group
+  // reaches stage 2 fourteen cycles after the check, so the add is dropped
+  // when a restart began 5 to 13 cycles before it.
+  reg  [CUT_FAR:0] mon_restart_q;
+  wire             mon_cut = |mon_restart_q[CUT_FAR:CUT_NEAR];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_restart_q <= {(CUT_FAR + 1) {1'b0}};
+    end else begin
+      mon_restart_q <= {mon_restart_q[CUT_FAR-1:0], bxt_restart_i};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_skip_q <= 1'b0;
@@ -173,7 +192,7 @@ module epc_monitor #(
       if (mon_valid_s2) begin
         mon_skip_q <= mon_first ? mon_skip_s2 : (mon_skip_q | mon_skip_s2);
       end
-      mon_add_q <= mon_valid_s2 & (mon_idx_s2 == LAST_IDX);
+      mon_add_q <= mon_valid_s2 & (mon_idx_s2 == LAST_IDX) & ~mon_cut;
     end
   end
 
