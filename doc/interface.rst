@@ -476,7 +476,7 @@ Failover is enabled for a crossing at a read point when MODE.FAILOVER_EN and SPA
 set in the bank of the crossing's epoch at that point. The spare lane is the physical lane in
 SPARE bits 4:0 of the same bank. Each read point (main release, left halo, down halo) keeps its own
 latch for every logical lane. The latches are cleared by reset, by FAILOVER_CLEAR and, lane by lane,
-by a commit that moves the lane (section 7.4).
+by the drops of section 7.4.
 
 Each point evaluates a crossing in the cycle after its check cycle, at offset 1 for the main release,
 2 for the left halo and 9 for the down halo. It evaluates only the live lanes whose data it uses
@@ -498,10 +498,10 @@ latches until its next evaluation.
 The crossing that sets the latch is already read from the spare. While a latch is set and failover is
 enabled for the crossing, the point reads lane ``l`` from the spare lane of the crossing's bank and
 does not look at the primary. With failover disabled in the crossing's bank, every lane reads its
-primary, no latch is set and the latches keep their state, apart from the drop of section 7.4. A
-disabled or unused lane never sets a latch, and a latched lane that is disabled later reads zero and
-is not degraded. The spare's frame carries one lane ID, so at most one latch per point can be set,
-and at most one logical lane per point reads the spare in any crossing.
+primary, no latch is set and the latches keep their state, apart from the drops of section 7.4. A
+lane that the point does not evaluate never sets a latch, and a disabled or unused lane reads zero
+and is not degraded. The spare's frame carries one lane ID, so at most one latch per point can be
+set, and at most one logical lane per point reads the spare in any crossing.
 
 Each point switches at the first crossing it reads whose primary fails and whose spare frame passes,
 so crossings that still wait in the buffer for a later point keep their good primary data. The
@@ -566,14 +566,20 @@ These crossings are flagged degraded.
 --------------------------------
 
 A latch records that the spare lane of a bank carries logical lane ``l`` in place of the primary
-``REMAP[l]`` of that bank, so it holds only while both physical lanes stay the same. Each point
-therefore drops latches at the first evaluation it makes in a new epoch. The latch of lane ``l`` is
-dropped when the bank of the new epoch differs from the bank of the point's previous evaluation in
-``REMAP[l]`` or in SPARE bits 4:0. SPARE_EN, FAILOVER_EN and the other banked registers do not drop a
-latch, and a latch of a lane whose primary and spare stay the same is kept.
+``REMAP[l]`` of that bank, so it holds only while both physical lanes stay the same and the point
+still uses the lane. Each point therefore drops the latch of lane ``l`` before it evaluates a
+crossing, whether failover is enabled or not, when either of these holds:
+
+* the evaluation is the point's first in a new epoch, and the bank of the new epoch differs from the
+  bank of the point's previous evaluation in ``REMAP[l]`` or in SPARE bits 4:0;
+* the point does not evaluate lane ``l`` in the crossing's bank (section 7.3), because LANE_ENABLE
+  disables it, the chip mode leaves it unused or, in selector mode, the point is a halo point.
+
+The other banked fields, SPARE_EN and FAILOVER_EN included, drop no latch. No register shows the
+latches, and CNT_FAILOVER keeps its value when a latch is dropped.
 
 The drop takes effect before the evaluation, which then treats the lane as unlatched under the rules
-of section 7.3. The first crossing of the new epoch at that point is read as follows:
+of section 7.3. The first crossing of a moved lane in the new epoch at that point is read as follows:
 
 * the primary passes, so the lane is read from it and no latch is set;
 * the primary fails and the new spare frame passes for ``l``, so the latch is set again, the crossing
@@ -597,6 +603,9 @@ The following cases follow from these rules.
   the first crossing of the new epoch, and the old spare is free for another lane.
 * REMAP moves the failed lane onto the spare lane itself. The lane passes as a primary, no latch is
   set and the spare check of every other lane fails, as described in section 7.3.
+* LANE_ENABLE disables a latched lane, or the chip mode leaves it unused. The lane reads zero and is
+  not degraded, and the spare is free from the first evaluation of the new epoch at each point, so
+  the next failed lane whose frames it carries is latched without a FAILOVER_CLEAR.
 
 8. Tower Image and Clusters
 ===========================
