@@ -73,8 +73,8 @@ two later ones, with 71 s of processor time. The two commit rows come from a lat
 ``FORMAL_JOBS=2``, after the epoch ring fill and the second commit proof were added, in which every
 proof passed and the target took 135 s on the machine under load from other work. The failover
 row and its cover come from ``run.py failover_latches failover_reaches_held`` with two jobs, after
-the evaluation strobes were tied to the check offset, and the rest of the target was not run then. The BX timer
-rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its harness.
+the latch of a lane that is not live was dropped at every evaluation, and the rest of the target
+was not run then. The BX timer rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its harness.
 
 .. list-table::
    :header-rows: 1
@@ -135,13 +135,14 @@ rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its har
      - ``epc_cfg_commit_checker``
    * - At most one lane per read point on the spare, latch set and clear rules including a clear
        in the evaluation cycle, a latch dropped at the first evaluation of a point in the other
-       bank when its lane moves between the banks, an evaluation strobe that acts only right after
-       the point's own check offset, failover count two cycles after the latch
+       bank when its lane moves between the banks, a latch dropped at every evaluation of a lane
+       that is not live, an evaluation strobe that acts only right after the point's own check
+       offset, failover count two cycles after the latch
      - ``epc_align_failover`` (LANES=4)
      - abc pdr
      - proof
      - pass
-     - 20.1 s
+     - 9.2 s
      - ``epc_failover_checker``
    * - Count and prefix equal the saturating population counts for every input
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=8)
@@ -233,11 +234,12 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
    * - ``failover_reaches_held``
      - ``epc_align_failover`` (LANES=4)
      - A latch set at a main evaluation is held at a later one without the spare passing, and the
-       failover count of the primary lane is 1
+       failover count of the primary lane is 1. The main latch of a lane that is no longer live is
+       dropped and another lane takes the spare in the same evaluation, in the same bank
      - 10
-     - 4
+     - 4, 3
      - pass
-     - 2.0 s
+     - 1.2 s
    * - ``topn_reaches_fourth``
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=13)
      - The last input is the fourth one set, so the count saturates only at the last prefix
@@ -372,8 +374,8 @@ phase wait can keep the schedule away from offset 0 for longer than the depth, s
 registers breaks the harness. Its bound on ORBIT_LEN reads the lead BX ID ``bxt_bx_q`` as well.
 A new input port
 is left undriven by the harness and must be added to it. ``epc_ref_failover`` also encodes the
-clear rules and the drop of a moved lane's latch at a commit, with the bank and the moved lanes as
-free inputs.
+clear rules and the drops of a moved lane's latch at a commit and of a lane that is not live, with
+the bank, the moved lanes and the live lanes as free inputs.
 
 The frame-sync harness ties the receiver's spy playback inputs low, so the proof covers frames
 from the PHY pins. A played lane goes through the same input register and state machine.

@@ -107,12 +107,37 @@ module epc_failover_formal #(
   );
 
   // --------------------------------------------------------------------------
+  // Evaluations and the main point's latch of lane 0
+  // --------------------------------------------------------------------------
+  logic [3:0] offset_q;
+  logic main_held_q;
+
+  wire main_evaluating = aln_main_eval_i && offset_q == 4'd0;
+  wire evaluating = main_evaluating || (aln_left_eval_i && offset_q == 4'd1) ||
+                    (aln_down_eval_i && offset_q == 4'd8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q    <= 4'd15;
+      main_held_q <= 1'b0;
+    end else begin
+      offset_q <= aln_check_offset_i;
+      if (main_evaluating) main_held_q <= use_spare[0] && !cfg_failover_clear_i;
+      else if (cfg_failover_clear_i) main_held_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always_comb begin
     if (rst_n && eval != '0) begin
       a_one_on_spare : assert (at_most_one(use_spare));
       a_spare_choice : assert (use_spare == (aln_enable_i ? latched | newly : '0));
+    end
+
+    if (rst_n && evaluating) begin
+      a_unused_free : assert ((use_spare & ~aln_live_i) == '0);
     end
 
     if (rst_n && running) begin
@@ -128,6 +153,16 @@ module epc_failover_formal #(
       c_latch_held :
       cover (aln_main_eval_i && use_spare[1] && !aln_spare_pass_i[1] &&
              cnt_failover[2*16+:16] == 16'd1);
+    end
+  end
+
+  // latch of a lane that is no longer live dropped, and the spare taken by
+  // another lane in the same evaluation without a bank switch
+  always_comb begin
+    if (rst_n) begin
+      c_unused_freed :
+      cover (main_evaluating && main_held_q && !aln_live_i[0] && !aln_moved_i[0] &&
+             newly[1] && use_spare[1]);
     end
   end
 

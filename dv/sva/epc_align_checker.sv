@@ -341,14 +341,15 @@ module epc_align_failover_checker #(
     end
   end
 
-  // latches dropped by the first evaluation in the other bank
+  // latches dropped by an evaluation, of lanes that are not live and of
+  // lanes moved since an evaluation in the other bank
   logic [LANES-1:0] main_drop;
   logic [LANES-1:0] left_drop;
   logic [LANES-1:0] down_drop;
 
-  assign main_drop = (main_eval && bank != main_bank) ? moved : '0;
-  assign left_drop = (left_eval && bank != left_bank) ? moved : '0;
-  assign down_drop = (down_eval && bank != down_bank) ? moved : '0;
+  assign main_drop = main_eval ? ~live | (bank != main_bank ? moved : '0) : '0;
+  assign left_drop = left_eval ? ~live | (bank != left_bank ? moved : '0) : '0;
+  assign down_drop = down_eval ? ~live | (bank != down_bank ? moved : '0) : '0;
 
   // --------------------------------------------------------------------------
   // Latch set and clear
@@ -391,24 +392,24 @@ module epc_align_failover_checker #(
       ($past(down_latch) & ~$past(down_drop) & ~down_latch) != '0 |-> $past(failover_clear));
 
   // --------------------------------------------------------------------------
-  // Commit that moves a latched lane
+  // Dropped latches
   // --------------------------------------------------------------------------
-  // A crossing of the new bank reads a moved lane from the spare only when
-  // its own evaluation latches it again, and the old latch does not survive.
-  a_moved_lane_reevaluated :
+  // A crossing reads a dropped lane from the spare only when its own
+  // evaluation latches it again, and the old latch does not survive.
+  a_dropped_lane_reevaluated :
   assert property (@(posedge clk) disable iff (!rst_n)
       (use_spare & ((main_drop & ~main_allowed) | (left_drop & ~left_allowed) |
                     (down_drop & ~down_allowed))) == '0);
 
-  a_main_moved_latch_dropped :
+  a_main_latch_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       main_drop != '0 |=> (main_latch & $past(main_drop & ~main_allowed)) == '0);
 
-  a_left_moved_latch_dropped :
+  a_left_latch_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       left_drop != '0 |=> (left_latch & $past(left_drop & ~left_allowed)) == '0);
 
-  a_down_moved_latch_dropped :
+  a_down_latch_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       down_drop != '0 |=> (down_latch & $past(down_drop & ~down_allowed)) == '0);
 

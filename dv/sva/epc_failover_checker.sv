@@ -67,6 +67,19 @@ module epc_failover_checker #(
   );
 
   // --------------------------------------------------------------------------
+  // Evaluations
+  // --------------------------------------------------------------------------
+  logic [3:0] offset_q;
+  wire        evaluating = (aln_main_eval_i && offset_q == 4'd0) ||
+                           (aln_left_eval_i && offset_q == 4'd1) ||
+                           (aln_down_eval_i && offset_q == 4'd8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offset_q <= 4'd15;
+    else offset_q <= aln_check_offset_i;
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   // the environment that the proof assumes
@@ -81,6 +94,10 @@ module epc_failover_checker #(
 
   a_spare_choice :
   assert property (eval != '0 |-> aln_use_spare_o == (aln_enable_i ? latched | newly : '0));
+
+  // a lane that the point does not evaluate never keeps the spare
+  a_unused_free :
+  assert property (evaluating |-> (aln_use_spare_o & ~aln_live_i) == '0);
 
   // a main-point latch counts on its primary lane two cycles later
   for (genvar lane = 0; lane < LANES; lane++) begin : g_count

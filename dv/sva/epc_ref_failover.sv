@@ -73,8 +73,10 @@ module epc_ref_failover #(
       end
     end
 
-    // the first evaluation in the other bank drops the latches of moved lanes
+    // the first evaluation in the other bank drops the latches of moved lanes,
+    // and every evaluation drops those of lanes that are not live
     if (evaluating != '0 && aln_bank_i != last_bank) latched = latched & ~aln_moved_i;
+    if (evaluating != '0) latched = latched & aln_live_i;
     newly = (evaluating != '0 && latched == '0 && aln_enable_i) ?
         aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i : '0;
     newly_lane = 5'd0;

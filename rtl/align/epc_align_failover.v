@@ -81,9 +81,12 @@ module epc_align_failover #(
 
   // The first evaluation of a point in the other bank drops the latch of a
   // lane whose REMAP entry or spare lane differs between the banks, because
-  // the latch was set for the physical lanes of the old bank.
+  // the latch was set for the physical lanes of the old bank. Every
+  // evaluation also drops the latch of a lane that is not live, or a lane
+  // disabled while latched would hold the spare against the next failover.
   wire fov_switch = fov_eval & (aln_bank_i != fov_last_bank);
-  wire [LANES-1:0] fov_drop = {LANES{fov_switch}} & aln_moved_i;
+  wire [LANES-1:0] fov_unused = {LANES{fov_eval}} & ~aln_live_i;
+  wire [LANES-1:0] fov_drop = ({LANES{fov_switch}} & aln_moved_i) | fov_unused;
   wire [LANES-1:0] fov_held = fov_latched & ~fov_drop;
   wire fov_free = ~|fov_held;
 
