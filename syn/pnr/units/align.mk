@@ -23,6 +23,11 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 export PRE_CTS_TCL          = $(PNR_HOME)/units/align_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/units/align_repair.tcl
 
+# Hold is repaired to 15 ps above zero at both corners, because the routed
+# parasitics took the register files' write paths 3.4 ps under zero at WC
+# where repair on the estimated ones had left them just above it.
+export HOLD_SLACK_MARGIN    = 15
+
 # A reduced layout sets the lane count on the command line, for example
 # ALIGN_LANES=12, which keeps two register files per lane. At 12 lanes the
 # register files and logic take half the area, so the die side is 130 um.
