@@ -258,11 +258,13 @@ than that of section 10.2 and carry the epoch of the crossing before its own. A 
 every such frame as degraded or missing, so none of them is taken as a clean crossing. Every frame
 whose header leaves after the windows follows sections 2 and 10 again.
 
-The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED, set from cycle ``t + 3``). A BCR
-that moves the timeline after that is a BCR error. It increments BCR_ERRORS, sets
-IRQ_STATUS.BCR_ERROR and marks as degraded every crossing read by any read point during the 32
-schedule crossings that begin after it (section 5.3), because the senders' crossings no longer line up
-with the local ones.
+The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED, set from cycle ``t + 3``). Every
+BCR that moves the timeline, the first one included, marks as degraded every crossing read by any
+read point during the 32 schedule crossings that begin in cycle ``t + 3`` or later (section 5.3).
+The frames held in the delay buffers were numbered on the old timeline, so their crossings no longer
+line up with the local ones. A BCR that moves the timeline while BX_SYNCED is set is a BCR error,
+which also increments BCR_ERRORS and sets IRQ_STATUS.BCR_ERROR. The first BCR does not count as an
+error, even when it moves the timeline, and a BCR that changes nothing marks no crossing.
 
 Until the first BCR the local BX IDs have no meaning to the senders, so a crossing read by any read
 point in a schedule crossing that begins while STATUS.BX_SYNCED is clear is degraded. A crossing can
@@ -292,7 +294,9 @@ be set to the cycle. The schedule offset of a cycle is ``(phase - RELEASE_PHASE)
 the wait that follows a change of RELEASE_PHASE (section 5.4). A schedule crossing runs from offset 0
 to offset 9, and the local BX ID ``b`` of its offset-0 cycle names it. In
 schedule crossing ``b`` the read points read the crossings ``(b - H_LEFT)``, ``(b - H_DOWN)`` and
-``(b - ALIGN)``, modulo ORBIT_LEN. A BCR restart that enters a schedule crossing after its offset 0
+``(b - ALIGN)``, modulo ORBIT_LEN. The first schedule crossing begins as the block leaves reset and
+is crossing 0, so with the reset values of DELAY and ORBIT_LEN its points read the crossings 3563,
+3562 and 3560. A BCR restart that enters a schedule crossing after its offset 0
 (section 5.1) leaves the read points on the crossings they took at the last offset 0.
 
 Each read point samples the slot valid bit of the crossing it reads in one cycle of the schedule
@@ -359,13 +363,13 @@ computed with the epoch active at the write, or with that of a commit armed afte
 uses a bank that software can write.
 
 While STATUS.BX_SYNCED is set, such a write also marks as degraded every crossing read by any read
-point during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR error.
-Crossings read before then are not marked, because the new values do not reach them. BCR_ERRORS,
-IRQ_STATUS.BCR_ERROR and BX_SYNCED do not change, and the lane counters count by their own rules
-under the new values, for example CNT_BX for frames outside the new window. Before the first BCR
-(BX_SYNCED clear) the values apply and frames are discarded in the same way, and no window is
-marked, because every crossing read then is already degraded (section 5.1). A write that repeats the current
-values has no effect.
+point during the 32 schedule crossings that begin after cycle ``w``, in the same way as a BCR that
+moves the timeline. Crossings read before then are not marked, because the new values do not reach
+them. BCR_ERRORS, IRQ_STATUS.BCR_ERROR and BX_SYNCED do not change, and the lane counters count by
+their own rules under the new values, for example CNT_BX for frames outside the new window. Before
+the first BCR (BX_SYNCED clear) the values apply and frames are discarded in the same way, and no
+window is marked, because every crossing read then is already degraded (section 5.1). A write that
+repeats the current values has no effect.
 
 6. Lane Receiver
 ================
@@ -459,7 +463,8 @@ while H_LEFT equals H_DOWN, because that cycle then read the same slots.
 
 A crossing read by a point is degraded if any live logical lane that the point consumes fails the
 checks of its source, or passes with the sender's degraded bit set, or if the read falls within the 32
-schedule crossings after a BCR error, or begins while STATUS.BX_SYNCED is clear (section 5.1). The main release consumes every used lane of the mode. The left
+schedule crossings after a BCR that moves the timeline, or begins while STATUS.BX_SYNCED is clear
+(section 5.1). The main release consumes every used lane of the mode. The left
 halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
 ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
 kept. A crossing whose PID LUT read or HCAL match LUT lookup has a parity error is also degraded
@@ -1208,7 +1213,7 @@ degraded flag to those of section 5.1. It holds unless a run of BCRs keeps the s
 offset 0 while the sequence steps past 32 or more crossings. A crossing stepped past can then report
 the epoch recorded for an earlier crossing with the same sequence number. That epoch is still the
 old or the active one, its bank stays in use until the crossing has left, and the crossing is
-degraded, because it is read within the 32 schedule crossings that follow the run's BCR errors.
+degraded, because it is read within the 32 schedule crossings that follow the last BCR of the run.
 
 13.2 Requests that meet
 -----------------------
@@ -1280,9 +1285,9 @@ The outcome of requests that meet on one register or resource is given in the fo
    * - SPY_CTRL write clearing CAPTURE in the last captured cycle of a triggered capture
      - The capture stops in that cycle and TRIGGERED is set. A write in any earlier cycle leaves
        TRIGGERED clear, even when the trigger cycle has been captured
-   * - DELAY or ORBIT_LEN write and a BCR error, or two such writes, close together
+   * - DELAY or ORBIT_LEN write and a BCR that moves the timeline, or two such writes, close together
      - The window of 32 degraded schedule crossings is counted from the later event, and BCR_ERRORS
-       counts only the BCR
+       counts only a BCR error
 
 14. Error Cases
 ===============
@@ -1305,10 +1310,9 @@ Frame arrived too late for a read point           Lane zeroed at that point, deg
 Sender's degraded bit set                         Data kept, crossing degraded            None
 Parity error in an active PID LUT entry           Flags 0, crossing degraded              PARITY_STATUS
 Parity error in an HCAL match LUT lookup          No match in that slot, degraded         PARITY_STATUS
-BCR moving the timeline                           Timeline restarted, crossings in        None
-                                                  flight degraded
-BCR error (after the first BCR)                   As above, and 32 more crossings         BCR_ERRORS
-                                                  degraded
+First BCR, moving the timeline                    Timeline restarted, crossings in        None
+                                                  flight and 32 more crossings degraded
+BCR error (moving BCR after the first)            As above                                BCR_ERRORS
 Disabled or unused lane                           Zero data, not degraded                 None
 ===============================================  ======================================  ==================
 
