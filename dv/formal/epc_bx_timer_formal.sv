@@ -64,6 +64,15 @@ module epc_bx_timer_formal (
   logic [ 3:0] tag_re;
   logic [19:0] tag_raddr;
   logic [ 3:0] offset;
+  logic [11:0] cfg_left_bx;
+  logic [ 4:0] cfg_left_seq;
+  logic [ 4:0] cfg_down_seq;
+  logic [ 4:0] cfg_main_seq;
+  logic [ 3:0] rx_phase;
+  logic [11:0] rx_bx;
+  logic [ 3:0] rx_offset;
+  logic [11:0] rx_main_bx;
+  logic [ 4:0] rx_main_seq;
   logic        disturbed;
   logic        discard;
   logic        restart;
@@ -97,15 +106,15 @@ module epc_bx_timer_formal (
       .bxt_tag_re_o       (tag_re),
       .bxt_tag_raddr_o    (tag_raddr),
       .bxt_cfg_offset_o   (offset),
-      .bxt_cfg_left_bx_o  (),
-      .bxt_cfg_left_seq_o (),
-      .bxt_cfg_down_seq_o (),
-      .bxt_cfg_main_seq_o (),
-      .bxt_rx_phase_o     (),
-      .bxt_rx_bx_o        (),
-      .bxt_rx_offset_o    (),
-      .bxt_rx_main_bx_o   (),
-      .bxt_rx_main_seq_o  (),
+      .bxt_cfg_left_bx_o  (cfg_left_bx),
+      .bxt_cfg_left_seq_o (cfg_left_seq),
+      .bxt_cfg_down_seq_o (cfg_down_seq),
+      .bxt_cfg_main_seq_o (cfg_main_seq),
+      .bxt_rx_phase_o     (rx_phase),
+      .bxt_rx_bx_o        (rx_bx),
+      .bxt_rx_offset_o    (rx_offset),
+      .bxt_rx_main_bx_o   (rx_main_bx),
+      .bxt_rx_main_seq_o  (rx_main_seq),
       .bxt_disturbed_o    (disturbed),
       .bxt_discard_o      (discard),
       .bxt_restart_o      (restart),
@@ -155,14 +164,15 @@ module epc_bx_timer_formal (
     else if (bcr_late || phase == 4'd9) seq_q <= seq_q + 5'd1;
   end
 
-  // Disturbed window, one cycle behind the timer's count: a BCR error or a
-  // setup write while synced loads 32, and every offset 0 takes one.
+  // Disturbed window, one cycle behind the timer's count: every BCR that
+  // moves the timeline, the first one included, or a setup write while synced
+  // loads 32, and every offset 0 takes one.
   localparam logic [5:0] DISTURB = 6'd32;
 
   logic [5:0] count_q;
   logic       loads_q;
 
-  wire        loads = (jump && synced) || (cfg_setup_moved_i && synced);
+  wire        loads = jump || (cfg_setup_moved_i && synced);
   wire  [5:0] count = loads_q ? DISTURB : count_q;
   wire        pending = count != 6'd0;
 
@@ -260,6 +270,12 @@ module epc_bx_timer_formal (
       a_offset_copies : assert (offsets == {4{offset}});
       a_select_order : assert (select == {offset == 4'd9, offset == 4'd2, offset == 4'd1});
       a_tag_copies : assert (tag_re == {4{tag_re[0]}} && tag_raddr == {4{tag_raddr[4:0]}});
+      a_cfg_copies :
+      assert (cfg_left_bx == left_bx && cfg_left_seq == left_seq && cfg_down_seq == down_seq &&
+              cfg_main_seq == main_seq);
+      a_rx_copies :
+      assert (rx_phase == phase && rx_bx == bx && rx_offset == offset && rx_main_bx == main_bx &&
+              rx_main_seq == main_seq);
     end
 
     if (rst_n && past_valid_q) begin
@@ -334,10 +350,17 @@ module epc_bx_timer_formal (
       end
     end
 
-    // the first schedule crossing out of reset is flagged
+    // The first schedule crossing out of reset is flagged, and its points and
+    // left tag read hold the load of BX ID 0 and sequence 0 with the reset
+    // setup (ORBIT_LEN 3564, H_LEFT 1, H_DOWN 2, ALIGN 4).
     if (rst_n && !past_valid_q) begin
       a_disturbed_reset : assert (disturbed);
       a_discard_reset : assert (!discard);
+      a_timeline_reset : assert (phase == 4'd0 && bx == 12'd0 && offset == 4'd0);
+      a_points_reset :
+      assert (left_bx == 12'd3563 && down_bx == 12'd3562 && main_bx == 12'd3560 &&
+              left_seq == 5'd31 && down_seq == 5'd30 && main_seq == 5'd28);
+      a_tag_reset : assert (tag_re[0] && tag_raddr[4:0] == left_seq);
     end
   end
 
@@ -349,6 +372,7 @@ module epc_bx_timer_formal (
       c_orbit_lowered :
       cover (!past_bcr_late_q && past_phase_q == 4'd9 && past_bx_q >= past_orbit_q && bx == 12'd0);
       c_clean_release : cover (offset == 4'd0 && synced && !disturbed);
+      c_first_jump : cover (past_jump_q && !past_synced_q);
     end
   end
 

@@ -38,6 +38,12 @@ module epc_bx_timer_checker (
 
   localparam logic [3:0] OFFSET_WAIT = 4'd10;
 
+  // reset values of ORBIT_LEN and DELAY
+  localparam logic [11:0] RST_ORBIT_LEN = 12'd3564;
+  localparam logic [4:0] RST_H_LEFT = 5'd1;
+  localparam logic [4:0] RST_H_DOWN = 5'd2;
+  localparam logic [4:0] RST_ALIGN = 5'd4;
+
   // --------------------------------------------------------------------------
   // Reference arithmetic
   // --------------------------------------------------------------------------
@@ -215,6 +221,19 @@ module epc_bx_timer_checker (
   ) && left_seq == seq - cfg_h_left_i && down_seq == seq - cfg_h_down_i &&
       main_seq == seq - cfg_align_i);
 
+  // The first schedule crossing holds the load of BX ID 0 and sequence 0
+  // with the reset setup.
+  a_points_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !running_q |-> offset == 4'd0 && bx == 12'd0 && left_bx == point_bx(
+      12'd0, RST_H_LEFT, RST_ORBIT_LEN
+  ) && down_bx == point_bx(
+      12'd0, RST_H_DOWN, RST_ORBIT_LEN
+  ) && main_bx == point_bx(
+      12'd0, RST_ALIGN, RST_ORBIT_LEN
+  ) && left_seq == 5'd0 - RST_H_LEFT && down_seq == 5'd0 - RST_H_DOWN &&
+      main_seq == 5'd0 - RST_ALIGN);
+
   a_points_hold :
   assert property (@(posedge clk) disable iff (!rst_n) offset != 4'd0 |-> $stable(
       left_bx
@@ -231,7 +250,7 @@ module epc_bx_timer_checker (
   ));
 
   // --------------------------------------------------------------------------
-  // BCR errors
+  // BCR errors and disturbed crossings
   // --------------------------------------------------------------------------
   a_synced_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) synced |=> synced);
@@ -255,29 +274,58 @@ module epc_bx_timer_checker (
   a_disturbed_unsynced :
   assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && !synced |-> disturbed);
 
-  // error window tracking
+  // Reference window. Every BCR that moves the timeline, the first one
+  // included, and every moving setup write while synced load 32, and each
+  // point load takes one.
+  localparam logic [5:0] WINDOW = 6'd32;
+
+  logic [5:0] window_q;
+  logic [5:0] window;
+  logic       window_pending;
+  logic       window_flag_q;
+
+  assign window = (jump_late || (cfg_setup_moved_i && synced)) ? WINDOW : window_q;
+  assign window_pending = window != 6'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q      <= 6'd0;
+      window_flag_q <= 1'b0;
+    end else if (start) begin
+      window_q      <= window - 6'(window_pending);
+      window_flag_q <= window_pending;
+    end else begin
+      window_q <= window;
+    end
+  end
+
+  a_disturbed_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset == 4'd0 |-> disturbed == (window_flag_q || !synced));
+
+  // restart window tracking
   localparam logic [3:0] BCR_BOUND = 4'd10;
   localparam logic [3:0] AGE_MAX = 4'd15;
 
-  logic       error_due_q;
+  logic       jump_due_q;
   logic [3:0] bcr_age_q;
   logic [3:0] bcr_release_q;
   logic [3:0] release_seen_q;
   logic       release_moved_q;
-  logic       error_due;
+  logic       jump_due;
 
-  assign error_due = bcr_error || error_due_q;
+  assign jump_due = restart || jump_due_q;
 
   // The lead takes RELEASE_PHASE a cycle before the units see its effect.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_due_q     <= 1'b0;
+      jump_due_q      <= 1'b0;
       bcr_age_q       <= AGE_MAX;
       bcr_release_q   <= 4'd0;
       release_seen_q  <= 4'd0;
       release_moved_q <= 1'b0;
     end else begin
-      error_due_q    <= error_due && offset != 4'd0;
+      jump_due_q     <= jump_due && offset != 4'd0;
       release_seen_q <= cfg_release_phase_i;
       if (bcr_late) begin
         bcr_age_q       <= 4'd1;
@@ -290,15 +338,16 @@ module epc_bx_timer_checker (
     end
   end
 
-  a_disturbed_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && error_due |-> disturbed);
+  // the first one included
+  a_disturbed_after_jump :
+  assert property (@(posedge clk) disable iff (!rst_n) offset == 4'd0 && jump_due |-> disturbed);
 
   // Every BCR restarts the phase, so the bound runs from the last one in a
   // burst. A RELEASE_PHASE write since then adds a wait that repeated writes
   // can stretch without bound, and only the disturbed mark is checked.
-  a_error_offset_bound :
+  a_jump_offset_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      error_due && offset != 4'd0 && !release_moved_q && bcr_release_q < 4'd10
+      jump_due && offset != 4'd0 && !release_moved_q && bcr_release_q < 4'd10
       |-> bcr_age_q < BCR_BOUND);
 
   // Repeated release phase writes can stretch the wait without bound, so the

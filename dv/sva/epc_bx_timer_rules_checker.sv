@@ -2,22 +2,36 @@
 // epc_bx_timer_rules_checker.sv : BX range, tag reads and release wait
 // ============================================================================
 
-module epc_bx_timer_rules_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        bcr_i,
-    input logic [11:0] cfg_orbit_len_i,
-    input logic [11:0] cfg_bcr_offset_i,
-    input logic [ 4:0] cfg_align_i,
-    input logic [ 3:0] phase,
-    input logic [11:0] bx,
-    input logic [ 3:0] offset,
-    input logic        start,
-    input logic [ 4:0] left_seq,
-    input logic [ 4:0] down_seq,
-    input logic [ 4:0] main_seq,
-    input logic [ 3:0] tag_re,
-    input logic [19:0] tag_raddr
+module epc_bx_timer_rules_checker #(
+    parameter int RX_COPIES = 24
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    bcr_i,
+    input logic [            11:0] cfg_orbit_len_i,
+    input logic [            11:0] cfg_bcr_offset_i,
+    input logic [             4:0] cfg_align_i,
+    input logic [             3:0] phase,
+    input logic [            11:0] bx,
+    input logic [             3:0] offset,
+    input logic                    start,
+    input logic [             4:0] left_seq,
+    input logic [             4:0] down_seq,
+    input logic [             4:0] main_seq,
+    input logic [             3:0] tag_re,
+    input logic [            19:0] tag_raddr,
+    input logic [            11:0] left_bx,
+    input logic [            11:0] main_bx,
+    input logic [            15:0] aln_offsets,
+    input logic [            11:0] cfg_left_bx,
+    input logic [             4:0] cfg_left_seq,
+    input logic [             4:0] cfg_down_seq,
+    input logic [             4:0] cfg_main_seq,
+    input logic [ RX_COPIES*4-1:0] rx_phase,
+    input logic [RX_COPIES*12-1:0] rx_bx,
+    input logic [ RX_COPIES*4-1:0] rx_offset,
+    input logic [RX_COPIES*12-1:0] rx_main_bx,
+    input logic [ RX_COPIES*5-1:0] rx_main_seq
 );
 
   default clocking cb @(posedge clk);
@@ -90,9 +104,24 @@ module epc_bx_timer_rules_checker (
   a_tag_main_slot :
   assert property (start && $stable(cfg_align_i) |=> main_seq == $past(tag_raddr[4:0]));
 
+  // --------------------------------------------------------------------------
+  // Consumer copies
+  // --------------------------------------------------------------------------
+  // Checked from the first cycle out of reset, whose values no load set.
+  a_unit_copies :
+  assert property (aln_offsets == {4{offset}} && cfg_left_bx == left_bx && cfg_left_seq == left_seq &&
+                   cfg_down_seq == down_seq && cfg_main_seq == main_seq);
+
+  a_rx_copies :
+  assert property (rx_phase == {RX_COPIES{phase}} && rx_bx == {RX_COPIES{bx}} &&
+                   rx_offset == {RX_COPIES{offset}} && rx_main_bx == {RX_COPIES{main_bx}} &&
+                   rx_main_seq == {RX_COPIES{main_seq}});
+
 endmodule
 
-bind epc_bx_timer epc_bx_timer_rules_checker u_bx_timer_rules_checker (
+bind epc_bx_timer epc_bx_timer_rules_checker #(
+    .RX_COPIES(RX_COPIES)
+) u_bx_timer_rules_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .bcr_i           (bcr_i),
@@ -107,5 +136,17 @@ bind epc_bx_timer epc_bx_timer_rules_checker u_bx_timer_rules_checker (
     .down_seq        (bxt_down_seq_o),
     .main_seq        (bxt_main_seq_o),
     .tag_re          (bxt_tag_re_o),
-    .tag_raddr       (bxt_tag_raddr_o)
+    .tag_raddr       (bxt_tag_raddr_o),
+    .left_bx         (bxt_left_bx_o),
+    .main_bx         (bxt_main_bx_o),
+    .aln_offsets     (bxt_aln_offsets_o),
+    .cfg_left_bx     (bxt_cfg_left_bx_o),
+    .cfg_left_seq    (bxt_cfg_left_seq_o),
+    .cfg_down_seq    (bxt_cfg_down_seq_o),
+    .cfg_main_seq    (bxt_cfg_main_seq_o),
+    .rx_phase        (bxt_rx_phase_o),
+    .rx_bx           (bxt_rx_bx_o),
+    .rx_offset       (bxt_rx_offset_o),
+    .rx_main_bx      (bxt_rx_main_bx_o),
+    .rx_main_seq     (bxt_rx_main_seq_o)
 );

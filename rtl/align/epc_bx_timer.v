@@ -226,15 +226,17 @@ module epc_bx_timer #(
   // --------------------------------------------------------------------------
   // Disturbed crossings
   // --------------------------------------------------------------------------
-  // A BCR error, or a setup write that moves the timeline after the first BCR,
-  // flags the next 32 schedule crossings. Every schedule crossing that starts
-  // while BX_SYNCED is clear is flagged as well, because a setup write can then
-  // repeat or skip a crossing. bxt_synced_q is BX_SYNCED of the next cycle.
+  // A BCR that moves the timeline, the first one included, or a setup write
+  // that moves it after the first BCR, flags the next 32 schedule crossings,
+  // because the held frames were stored on the old timeline. Every schedule
+  // crossing that starts while BX_SYNCED is clear is flagged as well, because
+  // a setup write can then repeat or skip a crossing. bxt_synced_q is
+  // BX_SYNCED of the next cycle.
   reg bxt_disturbed_q;
   reg [DISTURB_W-1:0] bxt_disturb_count_q;
 
   wire bxt_setup_error = cfg_setup_moved_i & bxt_synced_out_q;
-  wire [DISTURB_W-1:0] bxt_disturb_count = (bxt_bcr_error_q | bxt_setup_error) ? DISTURB_COUNT :
+  wire [DISTURB_W-1:0] bxt_disturb_count = (bxt_restart_q | bxt_setup_error) ? DISTURB_COUNT :
                                            bxt_disturb_count_q;
   wire bxt_disturb_pending = (bxt_disturb_count != {DISTURB_W{1'b0}});
 
@@ -274,6 +276,10 @@ module epc_bx_timer #(
   // below the BX ID, the difference can reach the new length, and the length
   // is then taken off once. The points load in the cycle before offset 0 with
   // the setup values of that cycle.
+  //
+  // The timeline leaves reset at offset 0 with no load before it, so every
+  // point and copy resets to the load that BX ID 0 and sequence 0 would give
+  // with the reset values of DELAY and ORBIT_LEN.
   function automatic [EPC_BX_W-1:0] point_bx;
     input [EPC_BX_W-1:0] bx;
     input [EPC_DELAY_W-1:0] delay;
@@ -293,6 +299,15 @@ module epc_bx_timer #(
     end
   endfunction
 
+  localparam [EPC_BX_W-1:0] BX_ZERO = {EPC_BX_W{1'b0}};
+  localparam [EPC_SEQ_W-1:0] SEQ_ZERO = {EPC_SEQ_W{1'b0}};
+  localparam [EPC_BX_W-1:0] RST_LEFT_BX = point_bx(BX_ZERO, EPC_RST_H_LEFT, EPC_RST_ORBIT_LEN);
+  localparam [EPC_BX_W-1:0] RST_DOWN_BX = point_bx(BX_ZERO, EPC_RST_H_DOWN, EPC_RST_ORBIT_LEN);
+  localparam [EPC_BX_W-1:0] RST_MAIN_BX = point_bx(BX_ZERO, EPC_RST_ALIGN, EPC_RST_ORBIT_LEN);
+  localparam [EPC_SEQ_W-1:0] RST_LEFT_SEQ = SEQ_ZERO - EPC_RST_H_LEFT;
+  localparam [EPC_SEQ_W-1:0] RST_DOWN_SEQ = SEQ_ZERO - EPC_RST_H_DOWN;
+  localparam [EPC_SEQ_W-1:0] RST_MAIN_SEQ = SEQ_ZERO - EPC_RST_ALIGN;
+
   (* keep *) reg [EPC_BX_W-1:0] bxt_left_bx_q;
   (* keep *) reg [EPC_BX_W-1:0] bxt_down_bx_q;
   (* keep *) reg [EPC_BX_W-1:0] bxt_main_bx_q;
@@ -309,12 +324,12 @@ module epc_bx_timer #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bxt_left_bx_q  <= {EPC_BX_W{1'b0}};
-      bxt_down_bx_q  <= {EPC_BX_W{1'b0}};
-      bxt_main_bx_q  <= {EPC_BX_W{1'b0}};
-      bxt_left_seq_q <= {EPC_SEQ_W{1'b0}};
-      bxt_down_seq_q <= {EPC_SEQ_W{1'b0}};
-      bxt_main_seq_q <= {EPC_SEQ_W{1'b0}};
+      bxt_left_bx_q  <= RST_LEFT_BX;
+      bxt_down_bx_q  <= RST_DOWN_BX;
+      bxt_main_bx_q  <= RST_MAIN_BX;
+      bxt_left_seq_q <= RST_LEFT_SEQ;
+      bxt_down_seq_q <= RST_DOWN_SEQ;
+      bxt_main_seq_q <= RST_MAIN_SEQ;
     end else if (bxt_start_q) begin
       bxt_left_bx_q  <= bxt_left_bx_d;
       bxt_down_bx_q  <= bxt_down_bx_d;
@@ -346,6 +361,8 @@ module epc_bx_timer #(
   // The left tag is read at offset 0, so its slot is the left point value
   // that loads with it. The timeline leaves reset at offset 0.
   localparam TAG_RE_RST = (OFS_LEFT_TAG == PHASE_ZERO) | (OFS_DOWN_TAG == PHASE_ZERO);
+  localparam [EPC_SEQ_W-1:0] TAG_RADDR_RST = (OFS_LEFT_TAG == PHASE_ZERO) ? RST_LEFT_SEQ :
+                                             (OFS_DOWN_TAG == PHASE_ZERO) ? RST_DOWN_SEQ : SEQ_ZERO;
 
   genvar group;
   generate
@@ -356,7 +373,7 @@ module epc_bx_timer #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           re_q    <= TAG_RE_RST;
-          raddr_q <= {EPC_SEQ_W{1'b0}};
+          raddr_q <= TAG_RADDR_RST;
         end else begin
           re_q    <= bxt_tag_re;
           raddr_q <= bxt_tag_raddr;
@@ -413,10 +430,10 @@ module epc_bx_timer #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bxt_cfg_left_bx_q  <= {EPC_BX_W{1'b0}};
-      bxt_cfg_left_seq_q <= {EPC_SEQ_W{1'b0}};
-      bxt_cfg_down_seq_q <= {EPC_SEQ_W{1'b0}};
-      bxt_cfg_main_seq_q <= {EPC_SEQ_W{1'b0}};
+      bxt_cfg_left_bx_q  <= RST_LEFT_BX;
+      bxt_cfg_left_seq_q <= RST_LEFT_SEQ;
+      bxt_cfg_down_seq_q <= RST_DOWN_SEQ;
+      bxt_cfg_main_seq_q <= RST_MAIN_SEQ;
     end else if (bxt_start_q) begin
       bxt_cfg_left_bx_q  <= bxt_left_bx_d;
       bxt_cfg_left_seq_q <= bxt_left_seq_d;
@@ -449,8 +466,8 @@ module epc_bx_timer #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          main_bx_q  <= {EPC_BX_W{1'b0}};
-          main_seq_q <= {EPC_SEQ_W{1'b0}};
+          main_bx_q  <= RST_MAIN_BX;
+          main_seq_q <= RST_MAIN_SEQ;
         end else if (bxt_start_q) begin
           main_bx_q  <= bxt_main_bx_d;
           main_seq_q <= bxt_main_seq_d;
