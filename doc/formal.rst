@@ -106,14 +106,16 @@ rows come from ``run.py`` with one job, after ORBIT_LEN was made free in its har
    * - Phase 0 to 9, BX below ORBIT_LEN once ten cycles have passed since it changed, orbit wrap
        at the length of the cycle before the step under ORBIT_LEN writes in any cycle, BCR restart
        three cycles after the pin and BCR error, offset steps and release-phase wait, evaluation
-       strobes at offsets 1, 2 and 9, tag read strobe and slot, disturbed window and every
-       crossing before the first BCR disturbed, ``bxt_discard`` one cycle after a setup move,
-       read-point BX and sequence
+       strobes at offsets 1, 2 and 9, tag read strobe and slot, disturbed window after every BCR
+       that moves the timeline (the first one included) and every crossing before the first BCR
+       disturbed, ``bxt_discard`` one cycle after a setup move, read-point BX and sequence, their
+       reset values and the left tag slot in the first cycle out of reset, and the configuration
+       and receiver copies equal to the aligner's in every cycle
      - ``epc_bx_timer`` (RX_COPIES=1)
      - smtbmc yices
      - proof (k-induction, 14)
      - pass
-     - 11.7 s
+     - 6.7 s
      - ``epc_bx_timer_checker``, ``epc_bx_timer_rules_checker``
    * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
        epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, no crossing at a
@@ -209,12 +211,13 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 3.4 s
    * - ``bx_reaches_wrap``
      - ``epc_bx_timer`` (RX_COPIES=1)
-     - After a BCR, a crossing reaches offset 0 undisturbed, the BX counter wraps from
-       ORBIT_LEN - 1 to 0 without a BCR, and a BX ID left above a shorter orbit steps to 0
+     - A first BCR moves the timeline, after a BCR a crossing reaches offset 0 undisturbed, the
+       BX counter wraps from ORBIT_LEN - 1 to 0 without a BCR, and a BX ID left above a shorter
+       orbit steps to 0
      - 30
-     - 4, 14, 24
+     - 4, 11, 14, 24
      - pass
-     - 2.2 s
+     - 1.7 s
    * - ``commit_reaches_drain``
      - ``epc_cfg_commit`` (H_LEFT 0, H_DOWN 0, ALIGN 1)
      - With BCR low throughout, a commit fires, epoch 1 reaches OUT_EPOCH and SHADOW_FREE is set
@@ -418,3 +421,26 @@ the changed checker, ``test_bcr_bursts.py`` passed, and the 38 tests of ``test_e
 533 s with no other failure. The earlier form of the property failed ``test_bcr_bursts.py`` in its
 first run of BCRs. On a copy of the timer whose BCR error does not load the disturbed count, the
 changed checker failed the test at ``a_disturbed_after_error`` in the same run.
+
+Since every BCR that moves the timeline starts the window, the first one included, the two
+properties are named ``a_disturbed_after_jump`` and ``a_jump_offset_bound`` and hold after every
+such BCR. ``a_disturbed_window`` compares the disturbed flag at every offset 0 with a reference
+count of the window. ``a_points_reset`` checks the read points of the first schedule crossing out
+of reset against the reset values of DELAY and ORBIT_LEN, and ``a_unit_copies`` and ``a_rx_copies``
+of ``epc_bx_timer_rules_checker`` compare the configuration, aligner offset and receiver copies
+with the aligner's from the first cycle on. The timer proof holds the same rules. On copies of the
+timer in which the first BCR did not load the disturbed count, or the receivers' main BX, the
+configuration copy of the left sequence or the tag slot kept a reset value of zero, the proof
+failed at ``a_disturbed``, ``a_rx_copies``, ``a_cfg_copies`` and ``a_tag_reset``, and the timer of
+release 1.2 failed at ``a_points_reset``. In simulation the checker stopped
+``test_reset_release.py::test_reset_release[release_in_same_cycle]`` and
+``test_lane_path.py::test_lane_path[clean_traffic]`` at ``a_points_reset`` in the first cycle on
+the timer of release 1.2, and the second test at ``a_disturbed_after_jump`` on the copy whose first
+BCR did not load the count. With the changed checkers no bound assertion failed in the
+62 tests of ``test_bcr_*.py``, ``test_epoch_bcr.py``, ``test_restart_same_bx.py``,
+``test_reset_release.py``, ``test_setup_traffic.py``, ``test_lane_path.py`` and ``test_latency.py``,
+nor in the 125 of ``test_smoke.py``, ``test_cluster_path.py``, ``test_selector.py``,
+``test_commit.py``, ``test_spy_timeline.py``, ``test_halo_restart_check.py``,
+``test_cut_crossing_header.py``, ``test_failover_bcr_latch.py``, ``test_registers.py`` and
+``test_hcal.py``. Those of their tests that still expect clean crossings right after the first BCR
+failed on the degraded bit.

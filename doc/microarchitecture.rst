@@ -305,7 +305,9 @@ timeline is the lead one cycle later, and what a unit needs a cycle early is dec
 next state and registered. The point of a read delay ``D`` has BX ``(bx - D) mod ORBIT_LEN`` and
 sequence ``(seq - D) mod 32``, where ``bx`` and ``seq`` are the local values in the cycle at offset
 0. The points load in the cycle before offset 0, from the lead values and the setup values of that
-cycle.
+cycle. The units' timeline leaves reset at offset 0 with no load before it, so the points, the tag
+slot and every copy reset to the values that a load would give with BX ID 0, sequence 0 and the
+reset values of DELAY and ORBIT_LEN.
 
 The lead's step at phase 9 stores the BX ID plus one, and the wrap is applied in the next cycle, at
 the lead's phase 0, with the ORBIT_LEN copy of that cycle. That cycle is ``w + 1`` for a units' step
@@ -323,17 +325,17 @@ restart, error and synced decisions are registered twice, so ``bxt_restart``, ``
 ``bxt_synced`` change in cycle ``t + 3`` with the units' phase 0.
 
 ``bxt_disturbed`` is loaded in the cycle before each offset 0 and holds through the schedule
-crossing. It is set for the 32 schedule crossings that start after a BCR error takes effect, or
-after ``cfg_setup_moved`` while the timer is synced, and for every schedule crossing that starts
-while BX_SYNCED is clear, the first one out of reset included. ``epc_cfg_setup`` raises
-``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY whose value differs from the
-register in any field. Each receiver registers it and in the next cycle clears all its slot valid
-and pending bits, which wins over a header accepted in that cycle. The cleared bits are first seen
-by a valid sample two cycles after the write, so the timer also registers ``cfg_setup_moved`` into
-``bxt_discard``, which is high in the cycle after the write and makes the aligner fail every check
-made in that cycle (section 3.5). This covers a write at offset 0, 7 or 9, whose next cycle holds
-the left, down or main check. The flop keeps the 1,250 ps boundary of ``cfg_setup_moved``
-(section 4.2) away from the valid bits and the aligner.
+crossing. It is set for the 32 schedule crossings that start after a BCR that moves the timeline
+takes effect, the first one included, or after ``cfg_setup_moved`` while the timer is synced, and
+for every schedule crossing that starts while BX_SYNCED is clear, the first one out of reset
+included. ``epc_cfg_setup`` raises ``cfg_setup_moved`` in the cycle of a write to ORBIT_LEN or DELAY
+whose value differs from the register in any field. Each receiver registers it and in the next cycle
+clears all its slot valid and pending bits, which wins over a header accepted in that cycle. The
+cleared bits are first seen by a valid sample two cycles after the write, so the timer also
+registers ``cfg_setup_moved`` into ``bxt_discard``, which is high in the cycle after the write and
+makes the aligner fail every check made in that cycle (section 3.5). This covers a write at offset
+0, 7 or 9, whose next cycle holds the left, down or main check. The flop keeps the 1,250 ps boundary
+of ``cfg_setup_moved`` (section 4.2) away from the valid bits and the aligner.
 
 The offset runs from the applied release phase ``bxt_release_q``, not from RELEASE_PHASE itself. When
 the two differ at the lead's offset 9, the lead holds the offset at the wait value 10 until the
