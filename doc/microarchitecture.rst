@@ -372,10 +372,11 @@ Aligner crossbar           bit 0 of ``bxt_offset`` (port ``bxt_aln_odd``)       
 Configuration unit         ``bxt_offset``, ``bxt_left_bx`` and the seq of the three read       1
                            points (ports ``bxt_cfg_*``)
 Spy                        ``bxt_bx``, ``bxt_phase``                                           1
+Monitor                    ``bxt_restart`` (port ``bxt_mon_restart``)                          1
 =========================  ==================================================================  ======
 
-``bxt_disturbed``, ``bxt_discard``, ``bxt_restart``, ``bxt_bcr_error`` and ``bxt_synced`` have one
-reader each and are not copied.
+``bxt_disturbed``, ``bxt_discard``, ``bxt_bcr_error`` and ``bxt_synced`` have one reader each and
+are not copied, and ``bxt_restart`` goes to the output framer.
 
 3.4 Lane receiver (``epc_lane_rx``)
 -----------------------------------

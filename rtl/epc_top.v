@@ -142,6 +142,7 @@ module epc_top (
   wire                    bxt_disturbed;
   wire                    bxt_discard;
   wire                    bxt_restart;
+  wire                    bxt_mon_restart;
   wire                    bxt_bcr_error;
   wire                    bxt_synced;
   wire [             3:0] bxt_cfg_offset;
@@ -194,6 +195,7 @@ module epc_top (
       .bxt_disturbed_o    (bxt_disturbed),
       .bxt_discard_o      (bxt_discard),
       .bxt_restart_o      (bxt_restart),
+      .bxt_mon_restart_o  (bxt_mon_restart),
       .bxt_bcr_error_o    (bxt_bcr_error),
       .bxt_synced_o       (bxt_synced)
   );
@@ -885,7 +887,7 @@ module epc_top (
       .twr_rows_i     (twr_rows),
       .twr_epoch_i    (twr_epoch),
       .cfg_chip_mode_i(cfg_chip_mode),
-      .bxt_restart_i  (bxt_restart),
+      .bxt_restart_i  (bxt_mon_restart),
       .mon_threshold_i(mon_threshold),
       .mon_snapshot_i (mon_snapshot),
       .mon_clear_i    (mon_clear),

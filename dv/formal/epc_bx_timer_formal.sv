@@ -76,6 +76,7 @@ module epc_bx_timer_formal (
   logic        disturbed;
   logic        discard;
   logic        restart;
+  logic        mon_restart;
   logic        bcr_error;
   logic        synced;
 
@@ -118,6 +119,7 @@ module epc_bx_timer_formal (
       .bxt_disturbed_o    (disturbed),
       .bxt_discard_o      (discard),
       .bxt_restart_o      (restart),
+      .bxt_mon_restart_o  (mon_restart),
       .bxt_bcr_error_o    (bcr_error),
       .bxt_synced_o       (synced)
   );
@@ -296,6 +298,7 @@ module epc_bx_timer_formal (
       // BCR
       a_synced : assert (synced == (past_synced_q || past_bcr_late_q));
       a_restart : assert (restart == past_jump_q);
+      a_mon_restart : assert (mon_restart == past_jump_q);
       a_bcr_error : assert (bcr_error == past_error_q);
 
       // schedule offset, with the wait of a new release phase taken by the

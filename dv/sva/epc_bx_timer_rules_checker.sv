@@ -31,7 +31,9 @@ module epc_bx_timer_rules_checker #(
     input logic [RX_COPIES*12-1:0] rx_bx,
     input logic [ RX_COPIES*4-1:0] rx_offset,
     input logic [RX_COPIES*12-1:0] rx_main_bx,
-    input logic [ RX_COPIES*5-1:0] rx_main_seq
+    input logic [ RX_COPIES*5-1:0] rx_main_seq,
+    input logic                    restart,
+    input logic                    mon_restart
 );
 
   default clocking cb @(posedge clk);
@@ -117,6 +119,9 @@ module epc_bx_timer_rules_checker #(
                    rx_offset == {RX_COPIES{offset}} && rx_main_bx == {RX_COPIES{main_bx}} &&
                    rx_main_seq == {RX_COPIES{main_seq}});
 
+  a_mon_restart_copy :
+  assert property (mon_restart == restart);
+
 endmodule
 
 bind epc_bx_timer epc_bx_timer_rules_checker #(
@@ -148,5 +153,7 @@ bind epc_bx_timer epc_bx_timer_rules_checker #(
     .rx_bx           (bxt_rx_bx_o),
     .rx_offset       (bxt_rx_offset_o),
     .rx_main_bx      (bxt_rx_main_bx_o),
-    .rx_main_seq     (bxt_rx_main_seq_o)
+    .rx_main_seq     (bxt_rx_main_seq_o),
+    .restart         (bxt_restart_o),
+    .mon_restart     (bxt_mon_restart_o)
 );

@@ -48,6 +48,7 @@ module epc_bx_timer #(
     output wire                    bxt_disturbed_o,
     output wire                    bxt_discard_o,
     output wire                    bxt_restart_o,
+    output wire                    bxt_mon_restart_o,
     output wire                    bxt_bcr_error_o,
     output wire                    bxt_synced_o
 );
@@ -202,6 +203,7 @@ module epc_bx_timer #(
   reg  bxt_synced_out_q;
   reg  bxt_bcr_error_out_q;
   reg  bxt_restart_out_q;
+  (* keep *) reg bxt_mon_restart_q;
 
   wire bxt_bcr_error = bxt_bcr_jump & bxt_synced_q;
 
@@ -213,6 +215,7 @@ module epc_bx_timer #(
       bxt_synced_out_q    <= 1'b0;
       bxt_bcr_error_out_q <= 1'b0;
       bxt_restart_out_q   <= 1'b0;
+      bxt_mon_restart_q   <= 1'b0;
     end else begin
       bxt_synced_q        <= bxt_synced_q | bxt_bcr_q;
       bxt_bcr_error_q     <= bxt_bcr_error;
@@ -220,6 +223,7 @@ module epc_bx_timer #(
       bxt_synced_out_q    <= bxt_synced_q;
       bxt_bcr_error_out_q <= bxt_bcr_error_q;
       bxt_restart_out_q   <= bxt_restart_q;
+      bxt_mon_restart_q   <= bxt_restart_q;
     end
   end
 
@@ -507,6 +511,7 @@ module epc_bx_timer #(
   assign bxt_disturbed_o = bxt_disturbed_q;
   assign bxt_discard_o = bxt_discard_q;
   assign bxt_restart_o = bxt_restart_out_q;
+  assign bxt_mon_restart_o = bxt_mon_restart_q;
   assign bxt_bcr_error_o = bxt_bcr_error_out_q;
   assign bxt_synced_o = bxt_synced_out_q;
 
