@@ -174,9 +174,12 @@ class Timeline:
     acts in cycle ``t + BCR_EFFECT`` with the BCR_OFFSET of cycle ``t + 1``,
     and it changes nothing when that cycle is phase 0 with that BX ID anyway.
     The read point values load in every cycle at schedule offset 0 and hold
-    until the next one. Setup writes follow section 5.4. Cycles of a
-    release-phase wait have no schedule offset (None). ``bcr_errors``,
-    ``jumps`` and ``synced_at`` name the cycles of the pulses.
+    until the next one. Every BCR that moves the timeline, the first one
+    included, degrades the 32 schedule crossings that begin from its restart
+    on, and only a move after the first BCR is a BCR error. Setup writes
+    follow section 5.4. Cycles of a release-phase wait have no schedule
+    offset (None). ``bcr_errors``, ``jumps`` (every move) and ``synced_at``
+    name the cycles of the pulses.
     """
 
     def __init__(self, setup: SetupConfig, cycles: int, bcr: Sequence[int] = (),
@@ -250,11 +253,14 @@ class Timeline:
                         release_phase = pending_phase if pending_phase is not None \
                             else release_phase
                         pending_phase, pending_phase_late, waiting = None, False, False
+
+                    # frames held from the old timeline are not discarded, so every move,
+                    # the first one included, degrades the crossings read after it
+                    disturb_left = bcr_error_left = BCR_DISTURB
                 if self.synced_at is None:
                     self.synced_at = pulse
                 elif not natural:
                     self.bcr_errors.append(pulse)
-                    disturb_left = bcr_error_left = BCR_DISTURB
 
             # a new release phase waits for the end of the schedule crossing in progress
             # and a write completed at offset 8 or 9 waits one schedule crossing more
@@ -277,7 +283,7 @@ class Timeline:
                           (bx - h_down) % orbit, (seq - h_down) % SLOTS)
                 disturbed = disturb_left > 0 or self.synced_at is None
 
-                # BCR error windows are counted apart, so that only a crossing disturbed
+                # BCR windows are counted apart, so that only a crossing disturbed
                 # by a setup write alone is binned as one
                 if disturb_left > 0 and bcr_error_left == 0:
                     fcov.hit("degraded/setup_write")
