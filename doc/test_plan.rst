@@ -325,6 +325,22 @@ them.
        frame. DELAY (ALIGN down and up by two) and ORBIT_LEN written under
        ECAL traffic before the first BCR, with every frame up to its restart windows degraded, the
        skipped and repeated crossings at the main point, and every frame against the model
+   * - ``dv/tests/test_first_bcr_window.py``
+     - A first BCR under traffic from senders that follow the timer from reset, with headers
+       reaching the pins two cycles after the pulse so that frames numbered on the old timeline
+       pass their window check on the new one. The BCR loads BX ID B + 3 in phase 5 of B (lane
+       latency 17 cycles, H_LEFT and H_DOWN 4, ALIGN 7), B - 2, B - 1, B - 3 and one cycle back in
+       other phases and at RELEASE_PHASE 0, 1, 6 and 9, in ECAL, HCAL and selector mode. Every whole
+       frame read before the end of the 32 schedule crossings that begin after the restart must be
+       degraded, a crossing read in them from frames sent before the BCR must be found in the
+       model, and every frame outside the restart cut must equal the model, with clean frames after
+       the window. BCR_ERRORS and IRQ_STATUS.BCR_ERROR must stay clear. A natural first BCR must
+       start no window
+   * - ``dv/tests/test_first_crossing_points.py``
+     - The first five frames of every output lane after reset at the reset values, and after a
+       reset that follows other DELAY and ORBIT_LEN values and a BCR. The first headers must read
+       BX IDs 3563, 3562 and 3560 at the left halo, down halo and main points (section 5.3), every
+       frame must equal the model, and each lane's BX IDs must step by one
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
@@ -1536,8 +1552,8 @@ them. Bins are recorded only in simulations run by ``make coverage``, where each
 the bins it hit to ``build/cov/fcov``. A degraded cause is binned when a lane that the crossing
 consumes fails for that reason, found from the receiver's record of the frame meant for the slot. The
 setup write bin is recorded by the timeline for a crossing disturbed by an ORBIT_LEN or DELAY write
-that moves the timeline. A crossing before the first BCR or inside the window of a BCR error is not
-binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffic``,
+that moves the timeline. A crossing before the first BCR or inside the window of a BCR that moves
+the timeline is not binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffic``,
 ``delay_under_traffic``), ``test_delay_dead_lane.py`` and the delay and orbit tests of
 ``test_silent_frames.py``.
 
