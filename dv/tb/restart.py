@@ -63,7 +63,7 @@ class RestartRun:
         for count in range(1, len(commits) + 1):
             banks[count] = self.bank()
         writes = [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=value)
-                  for cycle, value in self.offset_writes]
+                  for cycle, value in self.offset_writes] + self.sync_setup_writes()
         model = ChipModel(self.setup_config(), banks, commits)
         clears = [self.model_cycle(cycle) for cycle in getattr(self, "clears", [])]
         self.result = model.run(words, valid, bcr, setup_writes=writes, failover_clears=clears)

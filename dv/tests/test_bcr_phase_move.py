@@ -104,7 +104,8 @@ async def first_bcr_keeps_bx(dut):
     """Senders follow the timer from reset, and the first BCR moves only its phase.
 
     Every frame of a crossing read before the restart is degraded, because the
-    timer is not synchronized yet.
+    timer is not synchronized yet, and so is every crossing read in the 32
+    schedule crossings after it, because the BCR moves the timeline.
     """
     seed = seed_of("test_bcr_phase_move", "first_bcr_keeps_bx")
     plan = failover_plan(seed, mode=Mode.ECAL, crossings=60, failover_en=0)
@@ -139,13 +140,14 @@ async def first_bcr_keeps_bx(dut):
     assert whole, "no whole frame of a crossing read before the restart"
     assert not clean, f"frames read before the restart and not degraded: {clean}"
 
-    # the first crossing read after it is clean
+    # the first crossing read after it passes every lane and keeps its data, and the move
+    # flags it (section 5.1)
     rel = next(rel for rel in run.result.releases["main"] if rel.check_cycle == check)
     assert all(rel.passed[lane] for lane in consumed_lanes("main", Mode.ECAL))
     for lane in (OUT_MAXIMA, OUT_CAND):
         frame = run.result.frame_at(lane, check + MAIN_TO_HEADER)
         seen, present = run.out_words(lane, frame.header_cycle)
-        assert not frame.degraded and all(present), lane
+        assert frame.degraded and all(present), lane
         assert seen == frame.words, f"output lane {lane}: {[hex(word) for word in seen[:9]]}"
 
     # halo frames read after it leave inside the skipped window and match the model

@@ -116,14 +116,14 @@ def unflagged(run: LanePath, first: int, pulse: int) -> Tuple[int, List[str]]:
     return len(found), errors
 
 
-def first_after(run: LanePath, lane: int, header: int, bx: int) -> List[str]:
-    """The whole frame due in ``header`` carries ``bx`` and no degraded bit."""
+def first_after(run: LanePath, lane: int, header: int, bx: int, degraded: int = 0) -> List[str]:
+    """The whole frame due in ``header`` carries ``bx`` and the given degraded bit."""
     words, present = run.out_words(lane, header)
     parsed = frames.parse_frame(words)
     seen = (all(present), parsed.ok, parsed.frame.bx, parsed.frame.degraded)
-    if seen != (True, True, bx, 0):
+    if seen != (True, True, bx, degraded):
         return [f"output lane {lane}, header cycle {run.env_cycle(header)}: (whole, CRC, BX, "
-                f"degraded) {seen}, expected (True, True, {bx}, 0)"]
+                f"degraded) {seen}, expected (True, True, {bx}, {degraded})"]
     return []
 
 
@@ -265,13 +265,13 @@ async def first_bcr_cycle(dut):
                  pulse + 13: (0, offset + 1)}
         errors += check_probes(run, probes, fixed, label)
 
-        # first frames of the new timeline
+        # first frames of the new timeline, inside the window of the moving first BCR
         effect = run.model_cycle(pulse) + BCR_EFFECT
         errors += first_after(run, int(OutLane.MAXIMA), effect + delay.phase + MAIN_TO_HEADER,
-                              (offset - delay.align) % plan.orbit)
+                              (offset - delay.align) % plan.orbit, degraded=1)
         errors += first_after(run, int(OutLane.HALO_LEFT),
                               effect + delay.phase + HALO_TO_HEADER,
-                              (offset - delay.h_left) % plan.orbit)
+                              (offset - delay.h_left) % plan.orbit, degraded=1)
 
         # nothing unflagged before the first BCR, and the model after it
         count, problems = unflagged(run, 0, run.model_cycle(pulse))

@@ -399,7 +399,8 @@ class FailoverRun(LanePath):
         banks.update((count, bank) for count, (_, _, bank) in enumerate(armed, start=1))
         model = ChipModel(self.setup_config(), banks, commits)
         self.result = model.run(words, valid, bcr,
-                                failover_clears=[self.model_cycle(c) for c in self.clears])
+                                failover_clears=[self.model_cycle(c) for c in self.clears],
+                                setup_writes=self.sync_setup_writes())
         return self.result
 
     def check(self):

@@ -15,8 +15,9 @@ from model import frames, showers
 from model.chip import RESTART_FIRST, RESTART_HALO_LAST, RESTART_MAIN_LAST, ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Frame, Mode
-from model.lanepath import (BCR_EFFECT, CHECK_OFFSET, NUM_LANES, PHASES, RX_VALID_LAT,
-                            consumed_lanes, counter_value, expected_types, latency_register)
+from model.lanepath import (BCR_DISTURB, BCR_EFFECT, CHECK_OFFSET, NUM_LANES, PHASES,
+                            RX_VALID_LAT, SetupWrite, consumed_lanes, counter_value,
+                            expected_types, latency_register)
 from tb.cases import seed_of, seeds_of
 from tb.env import BCR_PHASE, Delay, Env, at_cycle, model_inputs
 from tb.reset import pulse_reset
@@ -30,6 +31,7 @@ CRC_POSITION = frames.FRAME_WORDS - 1
 POOL = 37
 SETTLE = 80
 RESET_SYNC = 2
+FIRST_WINDOW = BCR_DISTURB
 
 
 # ----------------------------------------------------------------------------
@@ -100,6 +102,9 @@ class LanePath:
         self.pins = {}
         self.origin = None
         self.bcr_cycles = []
+        self.first_bcr = None
+        self.sync_offset = plan.bcr_offset
+        self.sync_writes: List[tuple] = []
         self.arm_cycle = None
         self.commit_crossing = None
         self.result = None
@@ -220,28 +225,50 @@ class LanePath:
 
     def setup_config(self) -> SetupConfig:
         plan = self.plan
-        setup = SetupConfig(orbit_len=plan.orbit, bcr_offset=plan.bcr_offset,
+        setup = SetupConfig(orbit_len=plan.orbit, bcr_offset=self.sync_offset,
                             h_left=plan.delay.h_left, h_down=plan.delay.h_down,
                             align=plan.delay.align, release_phase=plan.delay.phase)
         setup.lane_latency = list(plan.latencies)
         return setup
 
     async def sync(self, phase: int = BCR_PHASE):
-        """BCR, serializers from the first crossing after it, a commit a few crossings later.
+        """BCR, serializers from the first crossing after its window, a commit a few crossings later.
 
         The BCR comes in ``phase`` of the timer as it runs from reset. In
-        BCR_PHASE the restart moves the BX ID but not the phase.
+        BCR_PHASE the restart moves the BX ID but not the phase. Every first BCR
+        here moves the timeline, so the 32 schedule crossings that begin after it
+        are degraded (section 5.1). The BCR therefore loads BCR_OFFSET less
+        FIRST_WINDOW, BCR_OFFSET is written back after it, and the run counts its
+        crossings from the first one after the window, which carries BX ID
+        BCR_OFFSET. ``bcr_cycles[0]`` is the cycle a pulse would have had to
+        start that crossing, and ``first_bcr`` the pulse.
         """
         env, plan, regs = self.env, self.plan, self.regs
+        self.sync_offset = (plan.bcr_offset - FIRST_WINDOW) % plan.orbit
+        await env.set_orbit(offset=self.sync_offset)
         origin = self.last_reset() + 1 + RESET_SYNC
         due = env.cycle + 3
         due += (origin + phase - due) % PHASES
         bcr = await self.bcr(due)
-        self.base = env.timeline.locate(bcr + BCR_EFFECT)[0]
+        self.first_bcr = bcr
+        self.bcr_cycles[-1] = bcr + PHASES * FIRST_WINDOW
+
+        # the bench timeline numbers the window's crossings below the first one sent
+        timeline = env.timeline
+        numbered, start, offset = timeline.segments[-1]
+        timeline.segments = [(numbered - FIRST_WINDOW, start, offset)]
+        timeline.segment_orbits = {numbered - FIRST_WINDOW: timeline.segment_orbits[numbered]}
+
+        # BCR_OFFSET is sampled in the cycle after the pulse
+        await env.cycles(2)
+        await env.set_orbit(offset=plan.bcr_offset)
+        self.sync_writes.append((env.cycle, plan.bcr_offset))
+        self.base = numbered
         env.serializer.start(self.base)
+        await at_cycle(env, self.bcr_cycles[-1])
 
         # the commit must be armed well before its crossing reaches the left point
-        first = bcr + BCR_EFFECT + plan.delay.phase
+        first = self.effect(0) + plan.delay.phase
         crossing = max(3, -(-(env.cycle + 24 - first) // PHASES) - plan.delay.h_left)
         self.commit_crossing = crossing
         await env.write(regs.REG_COMMIT_BX, (plan.bcr_offset + crossing) % plan.orbit)
@@ -297,13 +324,18 @@ class LanePath:
         """First cycle whose inputs the block takes after the last reset before the BCR."""
         return self.last_reset(self.bcr_cycles[0]) + 1 + RESET_SYNC
 
+    def sync_setup_writes(self) -> List[SetupWrite]:
+        """BCR_OFFSET written back after the first BCR, in model cycles."""
+        return [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=value)
+                for cycle, value in self.sync_writes]
+
     def run_model(self):
         self.origin = self.find_origin()
         words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
         commit = Commit(arm_cycle=self.model_cycle(self.arm_cycle),
                         commit_bx=(self.plan.bcr_offset + self.commit_crossing) % self.plan.orbit)
         model = ChipModel(self.setup_config(), {0: BankConfig(), 1: self.bank()}, [commit])
-        self.result = model.run(words, valid, bcr)
+        self.result = model.run(words, valid, bcr, setup_writes=self.sync_setup_writes())
         return self.result
 
     def schedule_start(self, crossing: int, bcr_index: int = 0) -> int:

@@ -172,7 +172,8 @@ class SelectorPath(LanePath):
         commits += [Commit(arm_cycle=self.model_cycle(cycle), commit_bx=bx)
                     for cycle, bx in self.later_commits]
         banks = {0: BankConfig(), **{epoch + 1: bank for epoch, bank in enumerate(self.banks)}}
-        self.result = ChipModel(self.setup_config(), banks, commits).run(words, valid, bcr)
+        self.result = ChipModel(self.setup_config(), banks, commits).run(
+            words, valid, bcr, setup_writes=self.sync_setup_writes())
         return self.result
 
     # ------------------------------------------------------------------------
