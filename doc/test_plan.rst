@@ -301,8 +301,9 @@ them.
      - The first crossing read after a BCR that keeps the BX ID, compared with the model on the
        maxima and unerased maxima lanes, for BCR errors whose restart acts in timer phases 1 to 9
        and for a first BCR acting in phase 4 with the senders running from reset. For the first
-       BCR, every whole frame of a crossing read before the restart is degraded, and the halo frames
-       read after it match the model
+       BCR, every whole frame of a crossing read before the restart is degraded, the first crossing
+       read after it keeps its data and is degraded by the BCR's window, and the halo frames read
+       after it match the model
    * - ``dv/tests/test_cut_crossing_header.py``
      - A first BCR that cuts a crossing and starts the next one 1 to 9 cycles after its main
        release check, at every release phase below that gap, in ECAL, HCAL and selector mode, with
