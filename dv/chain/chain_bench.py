@@ -20,7 +20,7 @@ from model import frames, showers
 from model.chip import ChipModel, Commit
 from model.config import BankConfig, SetupConfig
 from model.frames import Frame, FrameType, Mode, OutLane
-from model.lanepath import latency_register
+from model.lanepath import BCR_DISTURB, SetupWrite, latency_register
 from tb import regs as register_map
 from tb.env import BCR_EFFECT, Delay, Timeline
 from tb.serializer import Serializer
@@ -90,6 +90,8 @@ CRC_POSITION    = frames.FRAME_WORDS - 1
 CHECK_OFFSET    = {"main": 0, "left": 1, "down": 8}
 ORBIT_LEN       = 3564
 BCR_OFFSET      = 3550
+FIRST_WINDOW    = BCR_DISTURB
+FIRST_OFFSET    = (BCR_OFFSET - FIRST_WINDOW) % ORBIT_LEN
 CYCLE_LIMIT     = 1_000_000
 
 DELAYS = {
@@ -495,7 +497,7 @@ class Chain:
             mode = MODE[chip]
             bank = self.bank(chip)
             spare = self.plan.spares.get(chip)
-            await self.write(chip, regs.REG_BCR_OFFSET, BCR_OFFSET)
+            await self.write(chip, regs.REG_BCR_OFFSET, FIRST_OFFSET)
             await self.write(chip, regs.REG_DELAY, self.delays[chip].pack())
             for lane in used_lanes(mode) + ([spare] if spare is not None else []):
                 latency = self.lane_latency(chip, lane)
@@ -559,11 +561,29 @@ class Chain:
         await self.end()
 
     async def begin(self):
-        """Configure, BCR and arm every chip for the first stimulus crossing."""
+        """Configure, BCR and arm every chip for the first stimulus crossing.
+
+        The first BCR moves every chip's timeline, so the 32 schedule crossings
+        that begin after it are degraded (section 5.1). It loads BCR_OFFSET less
+        FIRST_WINDOW, BCR_OFFSET is written back after it, and crossing 0 is the
+        first one after the window, with BX ID BCR_OFFSET.
+        """
         regs = self.regs
         await self.configure()
+        self.timeline.offset = FIRST_OFFSET
         await self.bcr()
         self.dut._log.info("BCR in cycle %d", self.bcr_cycle)
+        numbered, start, offset = self.timeline.segments[-1]
+        self.timeline.segments = [(numbered - FIRST_WINDOW, start, offset)]
+        self.timeline.segment_orbits = {numbered - FIRST_WINDOW: ORBIT_LEN}
+
+        # BCR_OFFSET is sampled in the cycle after the pulse
+        await self.cycles(2)
+        for chip in CHIPS:
+            await self.write(chip, regs.REG_BCR_OFFSET, BCR_OFFSET)
+            self.setup_writes[chip].append(SetupWrite(cycle=self.cycle, bcr_offset=BCR_OFFSET))
+        self.timeline.offset = BCR_OFFSET
+        await self.until(self.timeline.start(0) - BCR_EFFECT)
         for serializer in self.serializers.values():
             serializer.start(0, last=self.plan.crossings - 1)
 
@@ -640,7 +660,7 @@ class Chain:
 
     def setup_config(self, chip: str) -> SetupConfig:
         delay = self.delays[chip]
-        setup = SetupConfig(orbit_len=ORBIT_LEN, bcr_offset=BCR_OFFSET, h_left=delay.h_left,
+        setup = SetupConfig(orbit_len=ORBIT_LEN, bcr_offset=FIRST_OFFSET, h_left=delay.h_left,
                             h_down=delay.h_down, align=delay.align, release_phase=delay.phase)
         spare = self.plan.spares.get(chip)
         setup.lane_latency = [self.lane_latency(chip, lane)

@@ -106,30 +106,35 @@ CROSSINGS = 30
 
 
 def failover_degraded(move: int, standby: bool):
-    """Main release crossings that are degraded when lane 5 dies at FIRST_BAD."""
-    setup = SetupConfig(orbit_len=3564, bcr_offset=0, h_left=1, h_down=2, align=4,
+    """Main release crossings that are degraded when lane 5 dies at FIRST_BAD.
+
+    The BCR comes in phase 7 of BX ID 0 and loads BX ID 1, so it changes
+    nothing and starts no degraded window (section 5.1). Crossing ``c`` is BX ID
+    ``c + 1``.
+    """
+    setup = SetupConfig(orbit_len=3564, bcr_offset=1, h_left=1, h_down=2, align=4,
                         release_phase=0)
     types = expected_types(Mode.ECAL)
     entries = []
     for crossing in range(CROSSINGS):
-        start = BCR_EFFECT + PHASES * crossing
+        start = PHASES * (crossing + 1)
+        bx = crossing + 1
         for lane in range(NUM_LANES):
             if types[lane] is not None and not (lane == FAILED and crossing >= FIRST_BAD):
-                entries.append((lane, start, build_frame(crossing, lane, types[lane], [0] * 8),
-                                None))
+                entries.append((lane, start, build_frame(bx, lane, types[lane], [0] * 8), None))
         if crossing >= move:
-            entries.append((SPARE, start, build_frame(crossing, FAILED, types[FAILED], [0] * 8),
-                            None))
+            entries.append((SPARE, start, build_frame(bx, FAILED, types[FAILED], [0] * 8), None))
         elif standby:
-            entries.append((SPARE, start, build_frame(crossing, SPARE, 0, [0] * 8), None))
-    cycles = BCR_EFFECT + PHASES * (CROSSINGS + setup.align + 2)
+            entries.append((SPARE, start, build_frame(bx, SPARE, 0, [0] * 8), None))
+    cycles = PHASES * (CROSSINGS + setup.align + 3)
     words, valid = place_frames(cycles, entries)
 
     enable = sum(1 << lane for lane in range(NUM_LANES) if types[lane] is not None)
     bank = BankConfig(chip_mode=Mode.ECAL, lane_enable=enable, failover_en=1, spare_en=1)
-    result = ChipModel(setup, {0: bank}).run(words, valid, bcr=[0])
-    degraded = [rel.bx for rel in result.releases["main"]
-                if 3 <= rel.bx < CROSSINGS and rel.degraded]
+    result = ChipModel(setup, {0: bank}).run(words, valid, bcr=[PHASES - BCR_EFFECT])
+    assert not result.timeline.jumps
+    degraded = [rel.bx - 1 for rel in result.releases["main"]
+                if 3 <= rel.bx - 1 < CROSSINGS and rel.degraded]
     return degraded, result.failover.counts()
 
 
