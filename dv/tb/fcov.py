@@ -42,6 +42,7 @@ BINS = {
     "failover/left":             "Failover latched at the left halo read point",
     "failover/down":             "Failover latched at the down halo read point",
     "failover/clear":            "FAILOVER_CLEAR written",
+    "failover/drop_not_live":    "Latch dropped because its lane is not live in the bank",
     "parity/pid":                "PID LUT read with a parity error",
     "parity/hcal0":              "HCAL match LUT slot 0 lookup with a parity error",
     "parity/hcal1":              "HCAL match LUT slot 1 lookup with a parity error",

@@ -286,15 +286,16 @@ async def remap_brings_spare(dut):
 # Model rule
 # ----------------------------------------------------------------------------
 def test_model_drop_rule():
-    """Only a bank that moves the latched lane's primary or the spare drops the latch."""
+    """A live lane's latch drops only when a bank moves its primary or the spare."""
     failover = Failover()
-    first = BankConfig()
-    same = BankConfig(pid_lut=[1] * 256)
-    other_lane = BankConfig()
+    enable = sum(1 << lane for lane in used_lanes(Mode.ECAL))
+    first = BankConfig(lane_enable=enable)
+    same = BankConfig(lane_enable=enable, pid_lut=[1] * 256)
+    other_lane = BankConfig(lane_enable=enable)
     other_lane.remap[4], other_lane.remap[23] = 23, 4
-    moved = BankConfig()
+    moved = BankConfig(lane_enable=enable)
     moved.remap[3], moved.remap[22] = 22, 3
-    spare = BankConfig(spare_lane=21)
+    spare = BankConfig(lane_enable=enable, spare_lane=21)
 
     def evaluate(cycle, bank, new_lane=None):
         seen = list(failover.begin("main", cycle, bank))

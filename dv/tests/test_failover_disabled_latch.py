@@ -1,0 +1,253 @@
+# ============================================================================
+# test_failover_disabled_latch.py : latches of lanes taken out of use
+# ============================================================================
+import random
+from dataclasses import replace
+from typing import List
+
+import cocotb
+import pytest
+
+import sim
+from model.config import BankConfig
+from model.frames import Frame, Mode
+from model.lanepath import Failover, expected_types
+from tb.cases import seeds_of
+from test_failover import DEATH, TARGET_COST, FailoverRun, failover_plan, finished, used_lanes
+from test_failover_commit import CHANGE, POINTS, check_clean, expect, users
+
+LATER        = CHANGE + 20
+CROSSINGS    = LATER + 20
+REPAIR       = CHANGE + 4
+ENABLE_AGAIN = CHANGE + 24
+HCAL_UNUSED  = 22
+SEEDS        = seeds_of("test_failover_disabled_latch", "disabled_lane_frees_spare")
+
+
+def lanes_of(seed: int, index: int):
+    """Lane A (0 to 7, lane 0 on the first seed), lane B (8 to 15) and B's move delay."""
+    rng = random.Random(seed)
+    first = 0 if index == 0 else rng.randrange(8)
+    return first, rng.randrange(8, 16), rng.randrange(2)
+
+
+def drops_of(run: FailoverRun, logical: int) -> List[str]:
+    """Points that dropped the latch of ``logical``, once each."""
+    return sorted(point for point, _, lane in run.result.failover.drops if lane == logical)
+
+
+def cost_of(run: FailoverRun, logical: int, first: int, last: int) -> List[int]:
+    """Main point crossings from ``first`` on in which ``logical`` fails."""
+    return [crossing for crossing in range(first, last)
+            if not run.release("main", crossing).passed[logical]]
+
+
+def check_takeover(run: FailoverRun, logical: int, death: int, last: int):
+    """``logical`` costs at most TARGET_COST crossings, then reads the spare clean."""
+    lost = cost_of(run, logical, death, last)
+    run.dut._log.info(f"lane {logical}: failed at the main point in crossings {lost}")
+    assert len(lost) <= TARGET_COST, lost
+    assert all(crossing < death + TARGET_COST for crossing in lost), lost
+    expect(run, logical, range(death + TARGET_COST, last), passed=True, spare=True)
+    for point in POINTS:
+        for crossing in range(death + TARGET_COST, last):
+            assert not run.release(point, crossing).degraded, (point, crossing)
+
+
+# ----------------------------------------------------------------------------
+# LANE_ENABLE commit
+# ----------------------------------------------------------------------------
+async def disabled_lane_frees_spare(dut, index: int):
+    """Latched lane A is disabled by a commit, lane B fails 200 cycles later and takes the spare."""
+    seed = SEEDS[index]
+    disabled, failed, shift = lanes_of(seed, index)
+    plan = failover_plan(seed, crossings=CROSSINGS, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(disabled, DEATH)
+    run.move(disabled, DEATH, LATER + shift)
+    run.kill(failed, LATER)
+    run.move(failed, LATER + shift)
+    enable = run.bank().lane_enable & ~(1 << disabled)
+    await run.commit_after_sync(CHANGE, lane_enable=enable)
+    await finished(run)
+
+    first, last = check_clean(run)
+    assert last >= LATER + 2 * TARGET_COST, last
+    expect(run, disabled, range(DEATH, CHANGE), passed=True, spare=True)
+    expect(run, disabled, range(CHANGE, last), passed=False, spare=False)
+    for point in POINTS:
+        for crossing in range(first, LATER):
+            assert not run.release(point, crossing).degraded, (point, crossing)
+    check_takeover(run, failed, LATER, last)
+
+    # every user of A drops its latch once, in its first evaluation of the new epoch
+    assert drops_of(run, disabled) == sorted(users(disabled, plan.mode)), run.result.failover.drops
+    assert run.failover_counts[plan.remap[disabled]] == 1, run.failover_counts
+    assert run.failover_counts[plan.remap[failed]] == 1, run.failover_counts
+
+
+@cocotb.test()
+async def disabled_lane_frees_spare_0(dut):
+    """Lane 0 latched at all three points, then disabled."""
+    await disabled_lane_frees_spare(dut, 0)
+
+
+@cocotb.test()
+async def disabled_lane_frees_spare_1(dut):
+    """A lane of 1 to 7 latched at the main and down points, then disabled."""
+    await disabled_lane_frees_spare(dut, 1)
+
+
+@cocotb.test()
+async def disabled_lane_frees_spare_2(dut):
+    """A lane of 1 to 7 latched at the main and down points, then disabled."""
+    await disabled_lane_frees_spare(dut, 2)
+
+
+@cocotb.test()
+async def enabled_again_reads_primary(dut):
+    """Lane 0 latched, disabled, repaired and enabled again: every point reads its primary."""
+    seed = seeds_of("test_failover_disabled_latch", "enabled_again_reads_primary")[0]
+    plan = failover_plan(seed, crossings=ENABLE_AGAIN + 16, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(0, DEATH, REPAIR)
+    run.move(0, DEATH, REPAIR + 2)
+    first_bank = run.bank()
+    disabled = first_bank.lane_enable & ~1
+    await run.commit_after_sync(CHANGE, lane_enable=disabled)
+    await run.commit(first_bank, ENABLE_AGAIN)
+    await finished(run)
+
+    # a latch kept through the disabled epochs would read the spare's standby frames
+    first, last = check_clean(run)
+    assert last >= ENABLE_AGAIN + 2 * TARGET_COST, last
+    expect(run, 0, range(DEATH, CHANGE), passed=True, spare=True)
+    expect(run, 0, range(CHANGE, ENABLE_AGAIN), passed=False, spare=False)
+    expect(run, 0, range(ENABLE_AGAIN, last), passed=True, spare=False)
+    for point in POINTS:
+        for crossing in range(DEATH, last):
+            assert not run.release(point, crossing).degraded, (point, crossing)
+    assert drops_of(run, 0) == sorted(POINTS), run.result.failover.drops
+    assert run.failover_counts[plan.remap[0]] == 1, run.failover_counts
+
+
+# ----------------------------------------------------------------------------
+# Chip-mode commit
+# ----------------------------------------------------------------------------
+class ModeChangeRun(FailoverRun):
+    """ECAL senders that switch to the HCAL frame types at the commit crossing."""
+
+    def __init__(self, dut, plan, change: int):
+        super().__init__(dut, plan)
+        self.change = change
+        self.maxima = {}
+
+    def mode_at(self, crossing: int) -> int:
+        return Mode.HCAL if crossing >= self.change else Mode.ECAL
+
+    def payloads(self, crossing: int) -> List[List[int]]:
+        lanes = super().payloads(crossing)
+        if self.mode_at(crossing) == Mode.ECAL:
+            return lanes
+        key = crossing % self.plan.pool
+        if key not in self.maxima:
+            self.maxima[key] = [[int(word) for word in self.rng.integers(0, 1 << 18, size=8)]
+                                for _ in range(4)]
+        return lanes[:18] + self.maxima[key] + lanes[22:]
+
+    def frame(self, logical: int, crossing: int, bx: int) -> Frame:
+        # lane 22 is unused in HCAL mode, and its sender keeps the preshower type
+        kind = expected_types(self.mode_at(crossing))[logical]
+        if kind is None:
+            kind = expected_types(Mode.ECAL)[logical]
+        return Frame(bx=bx, lane_id=logical, ftype=kind, payload=self.payloads(crossing)[logical])
+
+
+@cocotb.test()
+async def mode_commit_frees_spare(dut):
+    """Preshower lane 22 latched in ECAL mode, a commit to HCAL mode, then lane B fails."""
+    seed = seeds_of("test_failover_disabled_latch", "mode_commit_frees_spare")[0]
+    _, failed, shift = lanes_of(seed, 1)
+    plan = failover_plan(seed, crossings=CROSSINGS, spare_idle=True)
+    run = ModeChangeRun(dut, plan, CHANGE)
+    assert HCAL_UNUSED not in used_lanes(Mode.HCAL)
+    run.kill(HCAL_UNUSED, DEATH)
+    run.move(HCAL_UNUSED, DEATH, LATER + shift)
+    run.kill(failed, LATER)
+    run.move(failed, LATER + shift)
+    enable = sum(1 << lane for lane in used_lanes(Mode.HCAL))
+    await run.commit_after_sync(CHANGE, chip_mode=Mode.HCAL, lane_enable=enable)
+    await finished(run)
+
+    first, last = check_clean(run)
+    assert last >= LATER + 2 * TARGET_COST, last
+    for crossing in range(DEATH, CHANGE):
+        rel = run.release("main", crossing)
+        assert rel.passed[HCAL_UNUSED] and rel.spare_used[HCAL_UNUSED], crossing
+    for point in POINTS:
+        for crossing in range(first, LATER):
+            rel = run.release(point, crossing)
+            assert not rel.degraded, (point, crossing)
+            assert rel.bank.chip_mode == (Mode.HCAL if crossing >= CHANGE else Mode.ECAL)
+    check_takeover(run, failed, LATER, last)
+    assert drops_of(run, HCAL_UNUSED) == ["main"], run.result.failover.drops
+    assert run.failover_counts[plan.remap[HCAL_UNUSED]] == 1, run.failover_counts
+    assert run.failover_counts[plan.remap[failed]] == 1, run.failover_counts
+
+
+# ----------------------------------------------------------------------------
+# Model rule
+# ----------------------------------------------------------------------------
+def evaluate(failover: Failover, point: str, cycle: int, bank: BankConfig, new_lane=None):
+    """One evaluation as the release makes it. Returns the latches it saw."""
+    seen = list(failover.begin(point, cycle, bank))
+    if new_lane is not None:
+        failover.latched[point][new_lane] = True
+    failover.end(point, new_lane)
+    return seen
+
+
+def test_model_drops_lanes_not_live():
+    """Each point drops a latch in its first evaluation under a bank where the lane is not live."""
+    failover = Failover()
+    ecal = BankConfig(lane_enable=sum(1 << lane for lane in used_lanes(Mode.ECAL)))
+    without_5 = replace(ecal, lane_enable=ecal.lane_enable & ~(1 << 5))
+    hcal = replace(ecal, chip_mode=Mode.HCAL)
+    selector = replace(ecal, chip_mode=Mode.SELECTOR, failover_en=0)
+
+    # LANE_ENABLE, point by point
+    evaluate(failover, "main", 10, ecal, 5)
+    evaluate(failover, "down", 11, ecal, 5)
+    assert evaluate(failover, "main", 20, ecal)[5]
+    assert not any(evaluate(failover, "main", 30, without_5))
+    assert evaluate(failover, "down", 31, ecal)[5]
+    assert not any(evaluate(failover, "down", 41, without_5))
+    assert not any(evaluate(failover, "main", 50, ecal))
+
+    # chip mode, lane 22 is unused in HCAL mode and lane 16 in selector mode
+    evaluate(failover, "main", 60, ecal, 22)
+    assert not any(evaluate(failover, "main", 70, hcal))
+    evaluate(failover, "left", 71, hcal, 0)
+    evaluate(failover, "main", 80, hcal, 16)
+    assert evaluate(failover, "left", 81, hcal)[0]
+    assert not any(evaluate(failover, "main", 90, selector))
+    assert evaluate(failover, "left", 91, selector)[0]
+    assert [(point, lane) for point, _, lane in failover.drops] == \
+        [("main", 5), ("down", 5), ("main", 22), ("main", 16)]
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = [
+    "disabled_lane_frees_spare_0",
+    "disabled_lane_frees_spare_1",
+    "disabled_lane_frees_spare_2",
+    "enabled_again_reads_primary",
+    "mode_commit_frees_spare",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_failover_disabled_latch(testcase):
+    sim.run(sim.TOP, __file__, testcase=testcase)
