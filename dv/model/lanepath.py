@@ -75,13 +75,6 @@ def expected_types(mode: int) -> List[Optional[int]]:
     return types
 
 
-def live_lanes(bank) -> List[bool]:
-    """Logical lanes used in the bank's chip mode and enabled in its LANE_ENABLE."""
-    types = expected_types(bank.chip_mode)
-    return [types[lane] is not None and bool((bank.lane_enable >> lane) & 1)
-            for lane in range(NUM_LANES)]
-
-
 def consumed_lanes(point: str, mode: int) -> List[int]:
     """Logical lanes whose checks decide a read point's degraded bit."""
     types = expected_types(mode)
@@ -92,6 +85,12 @@ def consumed_lanes(point: str, mode: int) -> List[int]:
     if point == "left":
         return [0]
     return list(range(16)) + [17]
+
+
+def evaluated_lanes(point: str, bank) -> List[bool]:
+    """Logical lanes that a point evaluates in a crossing of ``bank``: live and used by it."""
+    used = set(consumed_lanes(point, bank.chip_mode))
+    return [lane in used and bool((bank.lane_enable >> lane) & 1) for lane in range(NUM_LANES)]
 
 
 # ----------------------------------------------------------------------------
@@ -645,8 +644,9 @@ class Failover:
     survives the clear. An evaluation under another bank than the point's
     previous one first drops the latch of every lane whose REMAP entry or
     spare lane differs between the two banks. Every evaluation also drops the
-    latch of a lane that is not live in the crossing's bank, whether LANE_ENABLE
-    or the chip mode took it out of use. A halo check that a restart leaves
+    latch of a lane that the point does not evaluate in the crossing's bank,
+    because LANE_ENABLE or the chip mode took it out of use or, in selector
+    mode, the point is a halo point. A halo check that a restart leaves
     without its tag read fails every lane, so its evaluation sets no latch.
     """
 
@@ -673,11 +673,11 @@ class Failover:
                     self.latched[point][lane] = False
                     self.drops.append((point, evaluation, lane))
         if bank is not None:
-            for lane, live in enumerate(live_lanes(bank)):
-                if self.latched[point][lane] and not live:
+            for lane, evaluated in enumerate(evaluated_lanes(point, bank)):
+                if self.latched[point][lane] and not evaluated:
                     self.latched[point][lane] = False
                     self.drops.append((point, evaluation, lane))
-                    fcov.hit("failover/drop_not_live")
+                    fcov.hit("failover/drop_unused")
             self.last_bank[point] = bank
         self.clear_after[point] = evaluation in self.clears
         self.last_evaluation[point] = evaluation

@@ -29,6 +29,10 @@ OWN_ROWS    = 32
 # ----------------------------------------------------------------------------
 MON_ADD_AFTER_CHECK = 15
 MON_CTRL_ACTS_AFTER = 1
+MON_CUT_FIRST       = -6
+MON_CUT_LAST        = 2
+MON_SNAPSHOT        = 1 << 0
+MON_CLEAR           = 1 << 1
 
 
 # ----------------------------------------------------------------------------
@@ -201,3 +205,53 @@ class Monitor:
             self.snapshot_counts = list(self.live)
         if clear:
             self.live = [0] * frames.NUM_BLOCKS
+
+
+# ----------------------------------------------------------------------------
+# Counted crossings
+# ----------------------------------------------------------------------------
+def counted_checks(checks: Sequence[int], moves: Sequence[int]) -> List[int]:
+    """Main release checks whose crossing the monitor adds.
+
+    ``checks`` are the cycles at schedule offset 0 and ``moves`` the cycles of
+    the BCR pulses that move the timeline. A pulse in cycle t cuts every
+    crossing whose check lies in t - 6 to t + 2, and a cut crossing is never
+    added, even when the aligner streams it again.
+    """
+    counted = []
+    for check in checks:
+        if any(MON_CUT_FIRST <= check - pulse <= MON_CUT_LAST for pulse in moves):
+            fcov.hit("monitor/restart_cut")
+        else:
+            counted.append(check)
+    return counted
+
+
+def monitor_snapshots(adds: Sequence[tuple], writes: Sequence[tuple]) -> List[Optional[list]]:
+    """MON_COUNT0-7 after each snapshot of ``writes``.
+
+    ``adds`` holds (add cycle, hits per block) and ``writes`` (MON_CTRL bits,
+    cycle w) in order. A strobe acts in w + 1, a snapshot ahead of that
+    cycle's add and a clear after it, so the clear discards the add. A
+    snapshot before the first clear in ``writes`` gives None, because the
+    counts before it are not known here.
+    """
+    events = [(cycle, 1, hits) for cycle, hits in adds]
+    for index, (bits, cycle) in enumerate(writes):
+        if bits & MON_SNAPSHOT:
+            events.append((cycle + MON_CTRL_ACTS_AFTER, 0, index))
+        if bits & MON_CLEAR:
+            events.append((cycle + MON_CTRL_ACTS_AFTER, 2, index))
+    monitor = Monitor()
+    cleared = False
+    results = {}
+    for _, order, item in sorted(events, key=lambda event: event[:2]):
+        if order == 1:
+            monitor.add(item)
+        elif order == 0:
+            monitor.control(snapshot=True, clear=False)
+            results[item] = list(monitor.snapshot_counts) if cleared else None
+        else:
+            monitor.control(snapshot=False, clear=True)
+            cleared = True
+    return [results[index] for index, (bits, _) in enumerate(writes) if bits & MON_SNAPSHOT]

@@ -42,7 +42,7 @@ BINS = {
     "failover/left":             "Failover latched at the left halo read point",
     "failover/down":             "Failover latched at the down halo read point",
     "failover/clear":            "FAILOVER_CLEAR written",
-    "failover/drop_not_live":    "Latch dropped because its lane is not live in the bank",
+    "failover/drop_unused":      "Latch dropped because the point no longer evaluates its lane",
     "parity/pid":                "PID LUT read with a parity error",
     "parity/hcal0":              "HCAL match LUT slot 0 lookup with a parity error",
     "parity/hcal1":              "HCAL match LUT slot 1 lookup with a parity error",
@@ -110,6 +110,7 @@ BINS = {
     "inject/playback_stop":      "Write clearing PLAYBACK",
     "monitor/snapshot":          "MON_CTRL snapshot",
     "monitor/clear":             "MON_CTRL clear",
+    "monitor/restart_cut":       "Crossing not counted because a BCR restart cut its release",
 }
 
 _path = os.environ.get("EPC_FCOV_FILE")

@@ -207,8 +207,8 @@ def evaluate(failover: Failover, point: str, cycle: int, bank: BankConfig, new_l
     return seen
 
 
-def test_model_drops_lanes_not_live():
-    """Each point drops a latch in its first evaluation under a bank where the lane is not live."""
+def test_model_drops_lanes_not_evaluated():
+    """Each point drops a latch before it evaluates a crossing whose bank takes the lane from it."""
     failover = Failover()
     ecal = BankConfig(lane_enable=sum(1 << lane for lane in used_lanes(Mode.ECAL)))
     without_5 = replace(ecal, lane_enable=ecal.lane_enable & ~(1 << 5))
@@ -224,16 +224,19 @@ def test_model_drops_lanes_not_live():
     assert not any(evaluate(failover, "down", 41, without_5))
     assert not any(evaluate(failover, "main", 50, ecal))
 
-    # chip mode, lane 22 is unused in HCAL mode and lane 16 in selector mode
+    # chip mode: lane 22 is unused in HCAL mode, lane 16 in selector mode, where the
+    # halo points evaluate no lane at all
     evaluate(failover, "main", 60, ecal, 22)
     assert not any(evaluate(failover, "main", 70, hcal))
     evaluate(failover, "left", 71, hcal, 0)
     evaluate(failover, "main", 80, hcal, 16)
     assert evaluate(failover, "left", 81, hcal)[0]
     assert not any(evaluate(failover, "main", 90, selector))
-    assert evaluate(failover, "left", 91, selector)[0]
+    assert not any(evaluate(failover, "left", 91, selector))
+    evaluate(failover, "main", 100, selector, 3)
+    assert evaluate(failover, "main", 110, selector)[3]
     assert [(point, lane) for point, _, lane in failover.drops] == \
-        [("main", 5), ("down", 5), ("main", 22), ("main", 16)]
+        [("main", 5), ("down", 5), ("main", 22), ("main", 16), ("left", 0)]
 
 
 # ----------------------------------------------------------------------------
