@@ -284,6 +284,18 @@ them.
        Every frame is compared with the model and the data as sent, the restart and 32-crossing
        windows must be flagged at the pins, and the latch events, CNT_FAILOVER at the end and two
        cycles after the evaluation, the lane counters and BCR_ERRORS are checked
+   * - ``dv/tests/test_failover_disabled_latch.py``
+     - Latched lanes that a commit takes out of use, against the chip model and the data as sent,
+       with a standby spare and REMAP and SPARE unchanged. On three seeds a lane of 0 to 7, latched
+       at every point that uses it (lane 0 at all three), is disabled by a LANE_ENABLE commit, and
+       200 cycles later a tower lane of 8 to 15 fails and its sender moves it onto the spare within
+       one crossing. That lane must cost at most four crossings and then read the spare clean at
+       the main and down points. Lane 0 is also disabled, repaired and enabled again by a second
+       commit, after which every point must read its primary without a FAILOVER_CLEAR. Preshower
+       lane 22, latched in ECAL mode, is left unused by a commit to HCAL mode before a tower lane
+       fails. Each point that held the latch must drop it once, and CNT_FAILOVER must count each
+       failover once. A Python-only probe checks the model's drops for LANE_ENABLE, a change to HCAL
+       mode and a change to selector mode at each point
    * - ``dv/tests/test_halo_restart_check.py``
      - BCR errors whose restart lands on a halo check offset while the spare alone holds lane 0 of
        that crossing: the evaluation cycle of the left (RELEASE_PHASE 9) or down (RELEASE_PHASE 2)
@@ -370,6 +382,14 @@ them.
        check. Every snapshot of the other cases is judged by the same add cycle. Python-only probes
        check that the fit fails a SNAPSHOT a cycle late, a CLEAR a cycle early and both strobes in
        w or w + 2
+   * - ``dv/tests/test_monitor_restart.py``
+     - Counts across BCRs that move the timeline, at MON_THRESHOLD 0 with tower traffic five cycles
+       late, H_LEFT 2, H_DOWN 2 and ALIGN 3. At RELEASE_PHASE 8, 0 and 3, a SNAPSHOT with CLEAR is
+       followed by a BCR in each of the ten timer phases, with BCR_OFFSET 100 above the BX ID, and
+       by a SNAPSHOT 60 cycles after the clear. Every MON_COUNT must be a whole multiple of 64 and
+       equal to 64 times the model's count of crossings added in the window, which leaves out every
+       crossing whose main release check lies from six cycles before to two after a BCR. Python-only
+       probes check the model's cut window and the strobes meeting an add cycle
    * - ``dv/tests/test_monitor_degraded.py``
      - Degraded crossings in the counts: three crossings degraded at release by CRC faults, counted
        with the failed columns as zero and shown not to fit a count that skips them or one of the
@@ -1561,7 +1581,8 @@ binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffi
        that moves the timeline, BCR that moves the timeline
      - Lane path, chip and cluster model
    * - Failover
-     - Latch set at the main, left halo and down halo read points, FAILOVER_CLEAR
+     - Latch set at the main, left halo and down halo read points, a latch dropped because its
+       point no longer evaluates the lane, FAILOVER_CLEAR
      - Lane path model, environment
    * - Parity
      - PID LUT read and HCAL match LUT lookups of slots 0 to 3 with a parity error, PARITY_INJECT
@@ -1605,11 +1626,13 @@ binned as one. The bin is hit by ``test_setup_traffic.py`` (``orbit_under_traffi
        some lanes and all 24 lanes replaced, PLAYBACK cleared
      - Spy model, environment
    * - Monitor
-     - MON_CTRL snapshot and clear
-     - Environment
+     - MON_CTRL snapshot and clear, a crossing left out because a BCR cut its release
+     - Spy model, environment
 
 The bins of HCAL parity in slots 0 and 3 and of a played frame without a marker were first hit by
-the tests added for them (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``). The 17
+the tests added for them (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``). The bin of a
+dropped latch is hit by ``test_failover_disabled_latch.py`` and the bin of a cut crossing by
+``test_monitor_restart.py``. The 17
 position bins were first hit by ``test_position.py``, ``test_position_restart.py`` and
 ``test_position_commits.py``, run with the bins recorded on plain models of the position refinement
 RTL.
