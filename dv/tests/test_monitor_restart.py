@@ -11,7 +11,7 @@ import sim
 from model import frames, showers, spy
 from model.config import SetupConfig
 from model.frames import Mode
-from model.lanepath import BCR_EFFECT, Timeline
+from model.lanepath import BCR_EFFECT, SetupWrite, Timeline
 from tb import spy as access
 from tb.cases import seed_of
 from tb.env import Delay, Env, at_cycle
@@ -44,6 +44,7 @@ class RestartRun:
         self.low = []
         self.bcr_cycles = []
         self.mon_writes = []
+        self.offset_writes = []
         self.pins = None
 
     def source(self, lane: int, crossing: int, bx: int):
@@ -90,7 +91,11 @@ class RestartRun:
         env, regs = self.env, self.env.regs
         timeline = env.timeline
         now, _ = timeline.locate(env.cycle)
-        await env.set_orbit(offset=(timeline.bx(now) + OFFSET_JUMP) % timeline.orbit)
+        offset = (timeline.bx(now) + OFFSET_JUMP) % timeline.orbit
+        await env.set_orbit(offset=offset)
+
+        # a register write takes effect in its second access cycle, the one after the recorded one
+        self.offset_writes.append((self.pins.last_write(regs.REG_BCR_OFFSET) + 1, offset))
 
         issued = env.cycle
         await env.write(regs.REG_MON_CTRL, SNAPSHOT | CLEAR)
@@ -123,7 +128,9 @@ class RestartRun:
         setup = SetupConfig(h_left=self.delay.h_left, h_down=self.delay.h_down,
                             align=self.delay.align, release_phase=self.delay.phase)
         bcr = [cycle - origin for cycle in self.bcr_cycles]
-        timeline = Timeline(setup, cycles, bcr)
+        writes = [SetupWrite(cycle=cycle - origin, bcr_offset=offset)
+                  for cycle, offset in self.offset_writes]
+        timeline = Timeline(setup, cycles, bcr, writes)
         assert timeline.synced_at == bcr[0], (timeline.synced_at, bcr)
         assert timeline.bcr_errors == bcr[1:], (timeline.bcr_errors, bcr)
 
