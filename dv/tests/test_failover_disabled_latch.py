@@ -3,7 +3,7 @@
 # ============================================================================
 import random
 from dataclasses import replace
-from typing import List
+from typing import List, Tuple
 
 import cocotb
 import pytest
@@ -13,7 +13,8 @@ from model.config import BankConfig
 from model.frames import Frame, Mode
 from model.lanepath import Failover, expected_types
 from tb.cases import seeds_of
-from test_failover import DEATH, TARGET_COST, FailoverRun, failover_plan, finished, used_lanes
+from test_failover import (DEATH, TARGET_COST, FailoverRun, checked_range, failover_plan,
+                           finished, used_lanes)
 from test_failover_commit import CHANGE, POINTS, check_clean, expect, users
 
 LATER        = CHANGE + 20
@@ -135,28 +136,36 @@ async def enabled_again_reads_primary(dut):
 # Chip-mode commit
 # ----------------------------------------------------------------------------
 class ModeChangeRun(FailoverRun):
-    """ECAL senders that switch to the HCAL frame types at the commit crossing."""
+    """ECAL senders that switch to the frame types of each committed chip mode at its crossing."""
 
-    def __init__(self, dut, plan, change: int):
+    def __init__(self, dut, plan, modes: List[Tuple[int, int]]):
         super().__init__(dut, plan)
-        self.change = change
-        self.maxima = {}
+        self.modes = sorted(modes)
+        self.words = {}
 
     def mode_at(self, crossing: int) -> int:
-        return Mode.HCAL if crossing >= self.change else Mode.ECAL
+        mode = self.plan.mode
+        for first, later in self.modes:
+            if crossing >= first:
+                mode = later
+        return mode
 
     def payloads(self, crossing: int) -> List[List[int]]:
         lanes = super().payloads(crossing)
-        if self.mode_at(crossing) == Mode.ECAL:
+        mode = self.mode_at(crossing)
+        if mode == Mode.ECAL:
             return lanes
-        key = crossing % self.plan.pool
-        if key not in self.maxima:
-            self.maxima[key] = [[int(word) for word in self.rng.integers(0, 1 << 18, size=8)]
-                                for _ in range(4)]
-        return lanes[:18] + self.maxima[key] + lanes[22:]
+        key = (mode, crossing % self.plan.pool)
+        if key not in self.words:
+            count = 4 if mode == Mode.HCAL else 16
+            self.words[key] = [[int(word) for word in self.rng.integers(0, 1 << 18, size=8)]
+                               for _ in range(count)]
+        if mode == Mode.HCAL:
+            return lanes[:18] + self.words[key] + lanes[22:]
+        return self.words[key] + lanes[16:]
 
     def frame(self, logical: int, crossing: int, bx: int) -> Frame:
-        # lane 22 is unused in HCAL mode, and its sender keeps the preshower type
+        # a lane unused in the mode keeps its ECAL type
         kind = expected_types(self.mode_at(crossing))[logical]
         if kind is None:
             kind = expected_types(Mode.ECAL)[logical]
@@ -169,7 +178,7 @@ async def mode_commit_frees_spare(dut):
     seed = seeds_of("test_failover_disabled_latch", "mode_commit_frees_spare")[0]
     _, failed, shift = lanes_of(seed, 1)
     plan = failover_plan(seed, crossings=CROSSINGS, spare_idle=True)
-    run = ModeChangeRun(dut, plan, CHANGE)
+    run = ModeChangeRun(dut, plan, [(CHANGE, Mode.HCAL)])
     assert HCAL_UNUSED not in used_lanes(Mode.HCAL)
     run.kill(HCAL_UNUSED, DEATH)
     run.move(HCAL_UNUSED, DEATH, LATER + shift)
@@ -193,6 +202,46 @@ async def mode_commit_frees_spare(dut):
     assert drops_of(run, HCAL_UNUSED) == ["main"], run.result.failover.drops
     assert run.failover_counts[plan.remap[HCAL_UNUSED]] == 1, run.failover_counts
     assert run.failover_counts[plan.remap[failed]] == 1, run.failover_counts
+
+
+@cocotb.test()
+async def selector_epoch_frees_halo_latches(dut):
+    """Lane 0 latched at every point, a selector epoch, then ECAL again with the spare on standby.
+
+    The halo points evaluate no lane in selector mode, so they drop the latch and read the
+    repaired primary when ECAL mode returns. The main point uses lane 0 in both modes and keeps
+    its latch, so it reads the standby spare until FAILOVER_CLEAR.
+    """
+    seed = seeds_of("test_failover_disabled_latch", "selector_epoch_frees_halo_latches")[0]
+    plan = failover_plan(seed, crossings=ENABLE_AGAIN + 24, spare_idle=True)
+    run = ModeChangeRun(dut, plan, [(CHANGE, Mode.SELECTOR), (ENABLE_AGAIN, Mode.ECAL)])
+    clear = ENABLE_AGAIN + plan.delay.align + 2
+    run.kill(0, DEATH, REPAIR)
+    run.move(0, DEATH, ENABLE_AGAIN)
+    first_bank = run.bank()
+    await run.commit_after_sync(CHANGE, chip_mode=Mode.SELECTOR,
+                                lane_enable=sum(1 << lane for lane in used_lanes(Mode.SELECTOR)))
+    await run.commit(first_bank, ENABLE_AGAIN)
+    await run.failover_clear(clear)
+    await finished(run)
+
+    first, last = checked_range(run)
+    assert last >= clear + 2 * TARGET_COST, last
+    for start, stop in ((first, CHANGE), (ENABLE_AGAIN, last)):
+        errors, _ = run.silent_errors(start, stop)
+        assert not errors, "\n".join(errors[:8])
+    for crossing in range(DEATH, ENABLE_AGAIN):
+        rel = run.release("main", crossing)
+        assert rel.passed[0] and rel.spare_used[0] and not rel.degraded, crossing
+    for point in ("left", "down"):
+        for crossing in range(ENABLE_AGAIN, last):
+            rel = run.release(point, crossing)
+            assert rel.passed[0] and not rel.spare_used[0] and not rel.degraded, (point, crossing)
+    lost = [crossing for crossing in range(ENABLE_AGAIN, last)
+            if run.release("main", crossing).degraded]
+    assert lost and lost == list(range(ENABLE_AGAIN, lost[-1] + 1)) and lost[-1] < clear, lost
+    assert drops_of(run, 0) == ["down", "left"], run.result.failover.drops
+    assert run.failover_counts[plan.remap[0]] == 1, run.failover_counts
 
 
 # ----------------------------------------------------------------------------
@@ -248,6 +297,7 @@ TESTS = [
     "disabled_lane_frees_spare_2",
     "enabled_again_reads_primary",
     "mode_commit_frees_spare",
+    "selector_epoch_frees_halo_latches",
 ]
 
 
