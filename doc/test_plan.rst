@@ -293,9 +293,12 @@ them.
        the main and down points. Lane 0 is also disabled, repaired and enabled again by a second
        commit, after which every point must read its primary without a FAILOVER_CLEAR. Preshower
        lane 22, latched in ECAL mode, is left unused by a commit to HCAL mode before a tower lane
-       fails. Each point that held the latch must drop it once, and CNT_FAILOVER must count each
-       failover once. A Python-only probe checks the model's drops for LANE_ENABLE, a change to HCAL
-       mode and a change to selector mode at each point
+       fails. Lane 0, latched at all three points, goes through a selector epoch and back to ECAL
+       mode with its primary repaired and the spare on standby. The halo points must read the
+       primary at once, and the main point, which still uses the lane in selector mode, must keep
+       its latch until a FAILOVER_CLEAR. Each point that held the latch must drop it once, and
+       CNT_FAILOVER must count each failover once. A Python-only probe checks the model's drops for
+       LANE_ENABLE, a change to HCAL mode and a change to selector mode at each point
    * - ``dv/tests/test_halo_restart_check.py``
      - BCR errors whose restart lands on a halo check offset while the spare alone holds lane 0 of
        that crossing: the evaluation cycle of the left (RELEASE_PHASE 9) or down (RELEASE_PHASE 2)

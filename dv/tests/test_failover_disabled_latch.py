@@ -46,8 +46,10 @@ def cost_of(run: FailoverRun, logical: int, first: int, last: int) -> List[int]:
 def check_takeover(run: FailoverRun, logical: int, death: int, last: int):
     """``logical`` costs at most TARGET_COST crossings, then reads the spare clean."""
     lost = cost_of(run, logical, death, last)
-    run.dut._log.info(f"lane {logical}: failed at the main point in crossings {lost}")
-    assert len(lost) <= TARGET_COST, lost
+    _, degraded = run.silent_errors(death, last)
+    run.dut._log.info(f"lane {logical}: failed at the main point in crossings {lost}, "
+                      f"degraded maxima frames {degraded}")
+    assert len(lost) <= TARGET_COST and degraded == lost, (lost, degraded)
     assert all(crossing < death + TARGET_COST for crossing in lost), lost
     expect(run, logical, range(death + TARGET_COST, last), passed=True, spare=True)
     for point in POINTS:
