@@ -87,6 +87,12 @@ def consumed_lanes(point: str, mode: int) -> List[int]:
     return list(range(16)) + [17]
 
 
+def evaluated_lanes(point: str, bank) -> List[bool]:
+    """Logical lanes that a point evaluates in a crossing of ``bank``: live and used by it."""
+    used = set(consumed_lanes(point, bank.chip_mode))
+    return [lane in used and bool((bank.lane_enable >> lane) & 1) for lane in range(NUM_LANES)]
+
+
 # ----------------------------------------------------------------------------
 # CRC-16, table driven for speed
 # ----------------------------------------------------------------------------
@@ -643,7 +649,10 @@ class Failover:
     evaluation in ``t`` still sees the old latches and a latch that it sets
     survives the clear. An evaluation under another bank than the point's
     previous one first drops the latch of every lane whose REMAP entry or
-    spare lane differs between the two banks. A halo check that a restart leaves
+    spare lane differs between the two banks. Every evaluation also drops the
+    latch of a lane that the point does not evaluate in the crossing's bank,
+    because LANE_ENABLE or the chip mode took it out of use or, in selector
+    mode, the point is a halo point. A halo check that a restart leaves
     without its tag read fails every lane, so its evaluation sets no latch.
     """
 
@@ -670,6 +679,11 @@ class Failover:
                     self.latched[point][lane] = False
                     self.drops.append((point, evaluation, lane))
         if bank is not None:
+            for lane, evaluated in enumerate(evaluated_lanes(point, bank)):
+                if self.latched[point][lane] and not evaluated:
+                    self.latched[point][lane] = False
+                    self.drops.append((point, evaluation, lane))
+                    fcov.hit("failover/drop_unused")
             self.last_bank[point] = bank
         self.clear_after[point] = evaluation in self.clears
         self.last_evaluation[point] = evaluation
