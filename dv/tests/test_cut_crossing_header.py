@@ -43,8 +43,9 @@ class CutRun(RestartRun, FailoverRun):
     """Senders on the timer from reset, and a first BCR that cuts one crossing.
 
     Two commits carry the same settings, so the crossing after the cut
-    differs from the cut one in its epoch as well as its BX ID and degraded
-    bit.
+    differs from the cut one in its epoch as well as its BX ID. Both are
+    degraded, the cut one because the timer is not synchronized yet and the
+    next one because the BCR moves the timeline.
     """
 
 
@@ -164,11 +165,12 @@ def scenario(run: CutRun, gap: int, effect: int):
     before = max((rel for rel in mains if rel.check_cycle < restart), key=lambda r: r.check_cycle)
     after = min((rel for rel in mains if rel.check_cycle >= restart), key=lambda r: r.check_cycle)
 
-    # the stimulus must make every header field tell the two crossings apart
+    # the stimulus must make the BX ID and epoch tell the two crossings apart, and the
+    # moving first BCR flags the crossing after the cut as well (section 5.1)
     mode = run.plan.mode
     assert after.check_cycle - before.check_cycle == gap, \
         f"the crossing after the BCR starts {after.check_cycle - before.check_cycle} cycles in"
-    assert before.degraded and not after.degraded, (before.degraded, after.degraded)
+    assert before.degraded and after.degraded, (before.degraded, after.degraded)
     assert all(after.passed[lane] for lane in consumed_lanes("main", mode)), \
         "the crossing after the cut does not pass every lane in the model"
     assert before.epoch != after.epoch and before.bx != after.bx, \
