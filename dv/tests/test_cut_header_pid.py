@@ -10,6 +10,7 @@ import sim
 from model.chip import OUT_CAND, OUT_MAXIMA
 from model.config import BankConfig
 from model.frames import Header, Mode
+from model.lanepath import consumed_lanes
 from tb.cases import seed_of
 from tb.restart import cut_with_gap, first_after_errors, main_reads_around
 from test_failover import failover_plan
@@ -38,7 +39,8 @@ async def cut_crossing(dut, mode: int, gap: int):
     starts ``gap`` cycles after it, with the next BX ID and under the next
     epoch. The maxima and candidate headers of every crossing around the BCR,
     the cut one included, must carry the crossing's own BX ID, epoch and
-    degraded bit as the model gives them.
+    degraded bit as the model gives them. The BCR moves the timeline, so the
+    crossing after the cut is degraded as well.
     """
     name = "cut_ecal" if mode == Mode.ECAL else "cut_hcal"
     seed = seed_of(MODULE, name) + gap
@@ -71,7 +73,9 @@ async def cut_crossing(dut, mode: int, gap: int):
     assert before.bx != after.bx and before.epoch != after.epoch, \
         f"the model gives the cut crossing BX {before.bx}, epoch {before.epoch} and the next " \
         f"BX {after.bx}, epoch {after.epoch}, so a swapped header would not show"
-    assert not after.degraded, "the first crossing after the BCR is degraded in the model"
+    assert after.degraded, "the first crossing after the moving first BCR is clean in the model"
+    assert all(after.passed[lane] for lane in consumed_lanes("main", mode)), \
+        "the first crossing after the BCR does not pass every lane in the model"
 
     errors: List[str] = []
     headers = 0
