@@ -12,7 +12,7 @@ import pytest
 
 import sim
 from model import cluster, selector
-from model.chip import OUT_CAND, OUT_MAXIMA, OutFrame, down_payload
+from model.chip import OUT_CAND, OUT_MAXIMA, RESTART_MAIN_LAST, OutFrame, down_payload
 from model.frames import FrameType, Mode, OutLane, output_type, parse_frame
 from model.lanepath import SetupWrite, build_frame
 from tb.cases import seed_of
@@ -590,9 +590,9 @@ async def selector_restart(dut, gap: int):
     """Senders follow the timer from reset, and the first BCR moves only its phase.
 
     The crossing in flight at the BCR is cut and the next one starts ``gap``
-    cycles after it. That next crossing passes every lane and has no window
-    of its own, so it must leave clean and right. The frame of the cut
-    crossing is flagged and cut short, and its header still names it.
+    cycles after it. That next crossing passes every lane, and the move
+    flags it, so it must leave whole, degraded and right. The frame of the
+    cut crossing is flagged and cut short, and its header still names it.
     """
     seed = seed_of(MODULE, "selector_restart") + gap
     plan = failover_plan(seed, mode=Mode.SELECTOR, crossings=60, failover_en=0,
@@ -604,26 +604,30 @@ async def selector_restart(dut, gap: int):
 
     # the first crossing released after the BCR
     before, after = main_reads_around(run, cycle, gap)
-    assert all(after.passed[lane] for lane in range(16)) and not after.degraded, \
+    assert all(after.passed[lane] for lane in range(16)), \
         "the first crossing after the BCR does not pass every source lane in the model"
+    assert after.degraded, "the first crossing after the moving first BCR is clean in the model"
 
-    # every selector frame around the BCR, clean ones against the model
+    # Every selector frame around the BCR, clean ones against the model. Frames
+    # whose header leaves after the restart window are defined again, so they
+    # are compared whether flagged or not, because the move flags them all.
     bcr = run.model_cycle(cycle)
-    errors, clean = [], 0
+    errors, compared = [], 0
     for lane in (OUT_MAXIMA, OUT_CAND):
         for frame in run.result.frames[lane]:
             if not bcr - 4 * PHASES <= frame.header_cycle <= bcr + 12 * PHASES:
                 continue
             words, present = run.out_words(lane, frame.header_cycle)
             parsed = parse_frame(words)
-            if not all(present) or not parsed.ok or parsed.frame.degraded:
+            in_window = frame.header_cycle <= bcr + RESTART_MAIN_LAST
+            if not all(present) or not parsed.ok or (parsed.frame.degraded and in_window):
                 continue
             if words != frame.words:
                 errors.append(f"lane {lane}, BX {frame.bx}, model cycle {frame.header_cycle}: "
-                              f"clean frame {[hex(word) for word in words[:9]]} differs from "
+                              f"frame {[hex(word) for word in words[:9]]} differs from "
                               f"the model, degraded there {int(frame.degraded)}")
             else:
-                clean += 1
+                compared += 1
         cut = run.result.frame_at(lane, before.check_cycle + MAIN_TO_HEADER)
         words, _ = run.out_words(lane, cut.header_cycle)
         if words[0] != cut.words[0] or not cut.degraded:
@@ -632,9 +636,10 @@ async def selector_restart(dut, gap: int):
                           f"{int(cut.degraded)}")
         errors += first_after_errors(run, lane, after)
     candidates = sum(1 for word in after_words(run, after) if word)
-    dut._log.info(f"BCR in phase {phase}: crossings {gap} cycles apart, {clean} clean frames "
+    dut._log.info(f"BCR in phase {phase}: crossings {gap} cycles apart, {compared} frames "
                   f"equal to the model, {candidates} candidates in the first crossing after it")
     assert candidates, "the first crossing after the BCR selects no candidate"
+    assert compared, "no frame after the restart window compared with the model"
     assert not errors, "\n".join(errors[:8])
 
 
