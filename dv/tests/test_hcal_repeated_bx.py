@@ -126,14 +126,15 @@ class RepeatRun(PhaseMoveRun):
 
 
 # ----------------------------------------------------------------------------
-# Clean frames
+# Whole frames
 # ----------------------------------------------------------------------------
-def clean_maxima(run: RepeatRun, first: int, last: int) -> List[Tuple[int, List[int]]]:
-    """Whole maxima frames with a good CRC and the degraded bit clear, at any header cycle.
+def whole_maxima(run: RepeatRun, first: int, last: int,
+                 degraded: int = 0) -> List[Tuple[int, List[int]]]:
+    """Whole maxima frames with a good CRC and the given degraded bit, at any header cycle.
 
     ``first`` and ``last`` are model cycles, and the frames are returned by
-    the cycle of their header. A frame cut short fails its CRC, so only frames
-    that a receiving chip would take as clean are kept.
+    the cycle of their header. A frame cut short fails its CRC, so with the
+    bit clear only frames that a receiving chip would take as clean are kept.
     """
     found = []
     for header in range(first, last - FRAME_WORDS):
@@ -142,7 +143,7 @@ def clean_maxima(run: RepeatRun, first: int, last: int) -> List[Tuple[int, List[
             continue
         words, present = run.out_words(OUT_MAXIMA, header)
         parsed = parse_frame(words)
-        if all(present) and parsed.ok and not parsed.frame.degraded \
+        if all(present) and parsed.ok and parsed.frame.degraded == degraded \
                 and parsed.frame.ftype != FrameType.IDLE:
             found.append((run.env_cycle(header), words))
     return found
@@ -177,6 +178,20 @@ def judge_clean(found: Sequence[Tuple[int, List[int]]],
     return errors
 
 
+def judge_flagged(found: Sequence[Tuple[int, List[int]]],
+                  model: Dict[int, Tuple[bool, List[int]]]) -> List[str]:
+    """Flagged frames against the model's flagged frame in their cycle."""
+    errors = []
+    for header, words in found:
+        entry = model.get(header)
+        if entry is None or not entry[0]:
+            errors.append(f"cycle {header}: flagged frame where the model sends no flagged one")
+        elif words != entry[1]:
+            errors.append(f"cycle {header}: flagged {describe(words)} differs from the model's "
+                          f"{describe(entry[1])}")
+    return errors
+
+
 def describe(words: Sequence[int]) -> str:
     frame = parse_frame(words).frame
     return f"BX {frame.bx} epoch {frame.epoch} ET {[word & 0x3FF for word in frame.payload]}"
@@ -184,12 +199,13 @@ def describe(words: Sequence[int]) -> str:
 
 @dataclass
 class Twins:
-    """Clean frames whose BX ID was sent by two crossings, and those a mix-up would change."""
+    """Whole frames whose BX ID was sent by two crossings, and those a mix-up would change."""
 
     frames: int = 0
     other_ecal: int = 0
     no_ecal: int = 0
     bx_ids: List[int] = field(default_factory=list)
+    headers: List[int] = field(default_factory=list)
 
 
 def as_sent(run: RepeatRun, found, first_sent: int) -> Tuple[Dict[int, Optional[List[int]]],
@@ -227,6 +243,7 @@ def as_sent(run: RepeatRun, found, first_sent: int) -> Tuple[Dict[int, Optional[
         if others:
             twins.frames += 1
             twins.bx_ids.append(frame.bx)
+            twins.headers.append(header)
             twins.other_ecal += any(combined(lanes, run.ideal(other, bank), bank) != payload
                                     for other in others)
             twins.no_ecal += combined(lanes, None, bank) != payload
@@ -246,9 +263,11 @@ async def repeated_bx(dut, name: str, release_phase: int, first: Tuple[int, int]
     SPACING crossings after the BCR before it.
 
     A restart in phase 0 keeps the frame phase, so the receivers stay locked
-    and the first BCR is followed by clean crossings whose BX IDs were also
-    sent before it. A restart in any other phase costs every lane its lock,
-    and the crossings up to the relock are degraded.
+    and the first BCR is followed by whole crossings whose BX IDs were also
+    sent before it. The first BCR moves the timeline, so they lie in its
+    window and are flagged like those after a BCR error. A restart in any
+    other phase costs every lane its lock, and the crossings up to the
+    relock are degraded.
     """
     seed = seed_of(MODULE, name)
     plan = failover_plan(seed, mode=Mode.HCAL, failover_en=0)
@@ -285,19 +304,30 @@ async def repeated_bx(dut, name: str, release_phase: int, first: Tuple[int, int]
 
     # every clean maxima frame, inside the windows too, against the model and as sent
     last = len(timeline.phase)
-    found = clean_maxima(run, run.model_cycle(sent_from), last)
+    found = whole_maxima(run, run.model_cycle(sent_from), last)
     model = {run.env_cycle(frame.header_cycle): (frame.degraded, frame.words)
              for frame in run.result.frames[OUT_MAXIMA]}
     expected, twins = as_sent(run, found, first_sent)
     problems += judge_clean(found, model, expected)
 
-    # after each BCR error window the main point must read clean crossings again
-    for pulse in timeline.bcr_errors:
+    # flagged maxima frames that compare() reaches, the repeated BX IDs of each BCR among them
+    flagged = [(header, words)
+               for header, words in whole_maxima(run, run.model_cycle(sent_from), last, 1)
+               if not any(begin <= run.model_cycle(header) < end
+                          for begin, end in run.skip_windows)]
+    _, flagged_twins = as_sent(run, flagged, first_sent)
+    problems += judge_flagged(flagged, model)
+    first_twins = [header for header in flagged_twins.headers
+                   if timeline.jumps[0] <= run.model_cycle(header) < timeline.jumps[1]]
+
+    # after the window of every moving BCR, the first one included, the main point must read
+    # clean crossings again
+    for pulse in timeline.jumps:
         starts = schedule_starts(timeline, pulse)
         after = [rel for rel in run.result.releases["main"]
                  if starts[ERROR_WINDOW] <= rel.check_cycle < starts[ERROR_WINDOW + TAIL // 2]]
         if not after or any(rel.degraded for rel in after):
-            problems.append(f"BCR error in model cycle {pulse}: no clean crossing after its window")
+            problems.append(f"BCR in model cycle {pulse}: no clean crossing after its window")
 
     added = sum(1 for _, words in found for word in words[1:9] if word & FLAG_ADDED)
     aims = ", ".join(f"phase {aim.phase} back {aim.back} to BX {aim.bx}" for aim in run.aims)
@@ -306,11 +336,17 @@ async def repeated_bx(dut, name: str, release_phase: int, first: Tuple[int, int]
                   f"{twins.frames} with a BX ID sent twice {twins.bx_ids}, {twins.other_ecal} "
                   f"of them changed by the other crossing's ECAL maxima and {twins.no_ecal} by "
                   f"none, frames compared per lane {run.compared}")
+    dut._log.info(f"{len(flagged)} flagged maxima frames compared, {flagged_twins.frames} with "
+                  f"a BX ID sent twice {flagged_twins.bx_ids}, {len(first_twins)} of them after "
+                  f"the first BCR, {flagged_twins.other_ecal} changed by the other crossing's "
+                  f"ECAL maxima")
     assert not problems, "\n".join(problems[:12])
     assert added, "no clean frame carries ECAL energy"
     if first[0] == 0:
-        assert twins.frames, "no clean frame with a BX ID sent twice"
+        assert first_twins, "no flagged frame with a BX ID sent twice after the first BCR"
     assert twins.other_ecal == twins.frames, "a mix-up of the repeated BX ID would not show"
+    assert flagged_twins.other_ecal == flagged_twins.frames, \
+        "a mix-up of the repeated BX ID would not show in a flagged frame"
 
 
 # ----------------------------------------------------------------------------
