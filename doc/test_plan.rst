@@ -152,7 +152,10 @@ them.
        skipped between clean frames, and a monitor error fails the test. Python-only tests feed
        the frame judge made-up lanes with a frame lost, a frame flagged, every frame flagged, a
        crossing repeated or reordered and a monitor error, and check that each fails. The header of
-       the selector crossing cut by the BCR must equal the model's
+       the selector crossing cut by the BCR must equal the model's, and the crossing after it must
+       pass every source lane and carry the degraded bit of the BCR's window. Around that BCR every
+       whole frame whose header leaves after the restart window is compared with the model, flagged
+       or not
    * - ``dv/tests/test_delay_dead_lane.py``
      - DELAY writes that lower ALIGN by one, by three to seven and to H_DOWN + 1, and ORBIT_LEN
        moved between 64 and 96, under shower traffic in ECAL, HCAL and selector mode, with a lane
@@ -170,7 +173,7 @@ them.
      - ECAL and HCAL crossings with showers cut by the first BCR, which starts the next crossing 3,
        6, 8 or 9 cycles later under the next epoch. Every maxima and candidate header around the
        BCR, the cut crossing's included, must equal the model's, and the first crossing after it
-       must be whole and right
+       must pass every lane, be whole and right, and carry the degraded bit of the BCR's window
    * - ``dv/tests/test_lane_path.py``
      - Clean traffic at random skews, CRC errors, realignment, BX mismatch and latency steps, window
        and check-cycle boundaries, a header pointing at a pending slot, orbit 3564 wraps, orbit 100,
@@ -402,8 +405,12 @@ them.
        the one before it, at release phases 0, 7 and 4. Every frame is compared with the model
        outside the restart windows, every whole frame inside them must be degraded, and every clean
        maxima frame must equal both the model's frame and the frame that its crossing gives from
-       the data as sent. A clean frame whose BX ID was sent twice must occur and must differ from
-       the frame given by the other crossing's ECAL maxima
+       the data as sent. The first BCR moves the timeline, so the crossings after it whose BX ID
+       was sent twice lie in its window. After a first BCR in phase 0 a flagged frame with such a
+       BX ID must occur, every whole flagged frame outside the cut frames must equal the model's,
+       and every frame with a BX ID sent twice must differ from the frame given by the other
+       crossing's ECAL maxima. After the window of every BCR the main point must read clean
+       crossings again
    * - ``dv/tests/test_spy_timeline.py``
      - A shower pattern played on tower lanes 2 to 7 beside live ECAL traffic, from reset through a
        first BCR acting 0, 1 or 2 cycles from a played header, BCR errors acting from two cycles
