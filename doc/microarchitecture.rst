@@ -139,8 +139,8 @@ Result strobe                                 30 (``EPC_RES_OFS``)              
 
 The offsets and the neutral-pion tag are the last parts of the result, both at offset 25, so the
 block pairs can come at most three cycles later before they miss the strobe. The checker of ``epc_pid`` asserts
-that block 7 of every regular crossing has arrived when the strobe takes the result, and that the
-result carries the offsets of the blocks of its own crossing.
+that block 7 of every crossing outside the restart windows has arrived when the strobe takes the
+result, and that the result carries the offsets of the blocks of its own crossing.
 
 3. Units
 ========
@@ -695,8 +695,8 @@ tag of another crossing, as it can take its flags. Such a frame is degraded.
 other time, that a tag names two different photon blocks in ET order inside the window of the
 crossing's bank, and that the tag of a crossing whose pairs came in order equals the one that the
 checker forms from the pairs by the rule. ``epc_pi0_result_checker``, bound into ``epc_pid``,
-asserts the format of bits 31:26 of both payloads and that the result of a regular crossing carries
-the tag of its own crossing on two words flagged as photons. ``dv/unit/pi0`` drives the unit
+asserts the format of bits 31:26 of both payloads and that the result of a crossing outside the
+restart windows carries the tag of its own crossing on two words flagged as photons. ``dv/unit/pi0`` drives the unit
 directly and compares every tag and its cycle with a reference written from the rule.
 
 3.13 HCAL combiner (``epc_hcal_comb``)

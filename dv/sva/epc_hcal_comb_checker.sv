@@ -37,78 +37,82 @@ module epc_hcal_comb_checker (
     input logic [11:0] pid_bx_i,
     input logic        hcb_hcal_out,
     input logic [11:0] hcb_done_bx_q,
-    input logic        hcb_parity_err_o
+    input logic        hcb_parity_err_o,
+    input logic        bxt_restart_i
 );
 
-  localparam int PERIOD = 10;
-  localparam int REGULAR_RUNS = 5;
   localparam int SLOTS = 4;
   localparam logic [9:0] ET_SAT = 10'd1023;
   localparam int BLOCK0_CYCLE = 14;
   localparam int STROBE_CYCLE = 27;
+  // a block enters the lookups in h2, four cycles before h6
+  localparam int LOOKUP0_CYCLE = BLOCK0_CYCLE - 4;
 
   // --------------------------------------------------------------------------
-  // Regular crossings
+  // Crossings cut by a restart
   // --------------------------------------------------------------------------
-  // A BCR that moves the timeline cuts the main stream. The crossing checks
-  // apply once the last five main stream crossings started ten cycles apart.
-  wire        main_first = aln_main_valid_i && aln_main_idx_i == 3'd0;
-  logic [3:0] since_first_q;
-  logic [2:0] runs_q;
-  wire        regular = runs_q == 3'(REGULAR_RUNS);
+  // The maxima header leaves 29 cycles after the index-0 word, so by section
+  // 5.1 a crossing is cut by every restart from 2 cycles before that word to
+  // its strobe. A check made k cycles after the index-0 word therefore skips
+  // its crossing when the last restart came at most k + 2 cycles ago. Reset
+  // counts as a restart.
+  localparam int CUT_LEAD = 2;
+  localparam logic [4:0] AGE_MAX = 5'd31;
+
+  logic [4:0] restart_age_q;
+  wire  [4:0] restart_age = bxt_restart_i ? 5'd0 : restart_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_first_q <= 4'd0;
-      runs_q        <= 3'd0;
-    end else if (main_first) begin
-      since_first_q <= 4'd1;
-      if (since_first_q != 4'(PERIOD)) runs_q <= 3'd0;
-      else if (!regular) runs_q <= runs_q + 3'd1;
-    end else begin
-      if (since_first_q != 4'hF) since_first_q <= since_first_q + 4'd1;
-      if (since_first_q >= 4'(PERIOD)) runs_q <= 3'd0;
-    end
+    if (!rst_n) restart_age_q <= 5'd0;
+    else if (restart_age != AGE_MAX) restart_age_q <= restart_age + 5'd1;
   end
 
   // --------------------------------------------------------------------------
   // Block order and crossing alignment
   // --------------------------------------------------------------------------
   // Blocks enter the lookups one per cycle, 0 to 7, with the ECAL maxima of
-  // their own crossing.
+  // their own crossing. Block 0 shows whether the crossing before it ended
+  // with block 7, so its order check skips a cut crossing before it.
   wire  [ 2:0] block_h2 = {hcb_pair_h1, hcb_odd_h2};
   wire  [11:0] ecal_bx_h2 = hcb_ecal_entry_h1 ? hcb_ecal1_bx_q : hcb_ecal0_bx_q;
+  wire         cut_h2 = int'(restart_age) <= LOOKUP0_CYCLE + CUT_LEAD + int'(block_h2);
+  wire         cut_result = int'(restart_age) <= STROBE_CYCLE + CUT_LEAD;
   logic [ 2:0] last_block_q;
   logic        last_take_q;
+  logic        last_cut_q;
+  wire         order_cut = block_h2 == 3'd0 ? last_cut_q || bxt_restart_i : cut_h2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_block_q <= 3'd7;
       last_take_q  <= 1'b0;
+      last_cut_q   <= 1'b1;
     end else begin
       last_take_q <= hcb_take_h2;
       if (hcb_take_h2) last_block_q <= block_h2;
+      if (hcb_take_h2) last_cut_q <= cut_h2;
+      else if (bxt_restart_i) last_cut_q <= 1'b1;
     end
   end
 
   a_block_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && hcb_take_h2 |-> block_h2 == last_block_q + 3'd1)
+      !order_cut && hcb_take_h2 |-> block_h2 == last_block_q + 3'd1)
   else $error("hcal: block %0d follows block %0d", block_h2, last_block_q);
 
   a_blocks_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && hcb_take_h2 && block_h2 != 3'd0 |-> last_take_q)
+      !cut_h2 && hcb_take_h2 && block_h2 != 3'd0 |-> last_take_q)
   else $error("hcal: gap between the lookups of one crossing");
 
   a_ecal_same_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && hcb_take_h2 && hcb_hcal_h1 |-> ecal_bx_h2 == hcb_bx_h1)
+      !cut_h2 && hcb_take_h2 && hcb_hcal_h1 |-> ecal_bx_h2 == hcb_bx_h1)
   else $error("hcal: ECAL maxima of BX %0d used for BX %0d", ecal_bx_h2, hcb_bx_h1);
 
   a_result_same_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && pid_valid_i && hcb_hcal_out |-> hcb_done_bx_q == pid_bx_i)
+      !cut_result && pid_valid_i && hcb_hcal_out |-> hcb_done_bx_q == pid_bx_i)
   else $error("hcal: combined BX %0d sent for BX %0d", hcb_done_bx_q, pid_bx_i);
 
   // --------------------------------------------------------------------------
@@ -153,9 +157,10 @@ module epc_hcal_comb_checker (
   // --------------------------------------------------------------------------
   // Block b is in stage h6 exactly BLOCK0_CYCLE + b cycles after its index-0
   // word, also in a crossing cut short by a restart, which is what ties each
-  // parity error to its own crossing. In HCAL mode a regular crossing is sent
+  // parity error to its own crossing. In HCAL mode an uncut crossing is sent
   // degraded exactly when the particle ID result is or one of its blocks met a
   // parity error.
+  wire                     main_first = aln_main_valid_i && aln_main_idx_i == 3'd0;
   logic [STROBE_CYCLE-1:0] first_history_q;
   logic                    parity_work_q;
   logic                    parity_done_q;
@@ -186,8 +191,9 @@ module epc_hcal_comb_checker (
 
   a_result_degraded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && pid_valid_i && hcb_hcal_out |-> hcb_degraded_o == (pid_degraded_i || parity_done_q))
-  else $error("hcal: degraded bit %0d of a regular crossing", hcb_degraded_o);
+      !cut_result && pid_valid_i && hcb_hcal_out |->
+      hcb_degraded_o == (pid_degraded_i || parity_done_q))
+  else $error("hcal: degraded bit %0d of an uncut crossing", hcb_degraded_o);
 
   // --------------------------------------------------------------------------
   // Offsets and free bits
@@ -246,7 +252,10 @@ bind epc_hcal_comb epc_hcal_comb_checker u_hcal_comb_checker (
     .pid_bx_i         (pid_bx_i),
     .hcb_hcal_out     (hcb_hcal_out),
     .hcb_done_bx_q    (hcb_done_bx_q),
-    .hcb_parity_err_o (hcb_parity_err_o)
+    .hcb_parity_err_o (hcb_parity_err_o),
+    // epc_hcal_comb has no port for the restart, so the timer's output is reached upward
+    // through its instance name. The chain build refuses a path through epc_top.
+    .bxt_restart_i    (u_bx_timer.bxt_restart_o)
 );
 
 /* verilator lint_on SYNCASYNCNET */

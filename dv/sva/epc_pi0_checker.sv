@@ -214,43 +214,37 @@ endmodule
 module epc_pi0_result_checker (
     input logic         clk,
     input logic         rst_n,
-    input logic         main_first_i,
     input logic         pi0_valid_i,
     input logic [  6:0] pi0_tag_i,
     input logic         pid_valid_o,
     input logic [255:0] pid_max_payload_o,
-    input logic [255:0] pid_unerased_payload_o
+    input logic [255:0] pid_unerased_payload_o,
+    input logic         bxt_restart_i
 );
 
   // the tag leaves epc_pi0 at offset 25 and the result at offset 30
   localparam int RESULT_DELAY = 5;
-  localparam int PERIOD = 10;
-  localparam int REGULAR_RUNS = 5;
+  // the index-0 word at offset 3 and the result strobe at offset 30
+  localparam int STROBE_DELAY = 27;
   localparam int BLOCKS = 8;
   localparam logic [1:0] PHOTON = 2'b01;
 
   // --------------------------------------------------------------------------
-  // Regular crossings
+  // Crossings cut by a restart
   // --------------------------------------------------------------------------
-  // A restart cuts a crossing short, and inside its window the tag may
-  // belong to another crossing. The pairing is checked once the last five
-  // main stream crossings started exactly ten cycles apart.
-  logic [3:0] since_first_q;
-  logic [2:0] runs_q;
-  wire        regular = runs_q == 3'(REGULAR_RUNS);
+  // Inside the window of section 5.1 the tag may belong to another crossing.
+  // The result of a crossing lies in that window when the timer restarted at
+  // most STROBE_DELAY + 2 cycles before its strobe, and the pairing is checked
+  // on every other result. Reset counts as a restart.
+  localparam logic [4:0] CUT_AGE = 5'(STROBE_DELAY + 2);
+
+  logic [4:0] restart_age_q;
+  wire  [4:0] restart_age = bxt_restart_i ? 5'd0 : restart_age_q;
+  wire        cut_result = restart_age <= CUT_AGE;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_first_q <= 4'd0;
-      runs_q        <= 3'd0;
-    end else if (main_first_i) begin
-      since_first_q <= 4'd1;
-      if (since_first_q != 4'(PERIOD)) runs_q <= 3'd0;
-      else if (!regular) runs_q <= runs_q + 3'd1;
-    end else begin
-      if (since_first_q != 4'hF) since_first_q <= since_first_q + 4'd1;
-      if (since_first_q >= 4'(PERIOD)) runs_q <= 3'd0;
-    end
+    if (!rst_n) restart_age_q <= 5'd0;
+    else if (restart_age <= CUT_AGE) restart_age_q <= restart_age + 5'd1;
   end
 
   // --------------------------------------------------------------------------
@@ -304,12 +298,12 @@ module epc_pi0_result_checker (
 
   a_tag_own_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && pid_valid_o |-> tag_history_q[RESULT_DELAY-1][7] && result_tag == own_tag)
+      !cut_result && pid_valid_o |-> tag_history_q[RESULT_DELAY-1][7] && result_tag == own_tag)
   else $error("pid: result tag %02x, its crossing's tag was %02x", result_tag, own_tag);
 
   a_tag_on_photons :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && pid_valid_o && lead_words != '0 |-> lead_flags == PHOTON &&
+      !cut_result && pid_valid_o && lead_words != '0 |-> lead_flags == PHOTON &&
       partner_flags == PHOTON && (lead_et > partner_et ||
       (lead_et == partner_et && lead_block < partner_block)))
   else
@@ -319,7 +313,7 @@ module epc_pi0_result_checker (
         partner_block
     );
 
-  cover property (@(posedge clk) disable iff (!rst_n) regular && pid_valid_o && lead_words != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) !cut_result && pid_valid_o && lead_words != '0);
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -344,12 +338,14 @@ bind epc_pi0 epc_pi0_checker u_pi0_checker (
 bind epc_pid epc_pi0_result_checker u_pi0_result_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .main_first_i          (main_first_i),
     .pi0_valid_i           (pi0_valid_i),
     .pi0_tag_i             (pi0_tag_i),
     .pid_valid_o           (pid_valid_o),
     .pid_max_payload_o     (pid_max_payload_o),
-    .pid_unerased_payload_o(pid_unerased_payload_o)
+    .pid_unerased_payload_o(pid_unerased_payload_o),
+    // epc_pid has no port for the restart, so the timer's output is reached upward
+    // through its instance name. The chain build refuses a path through epc_top.
+    .bxt_restart_i         (u_bx_timer.bxt_restart_o)
 );
 
 /* verilator lint_on SYNCASYNCNET */

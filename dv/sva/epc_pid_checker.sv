@@ -34,41 +34,41 @@ module epc_pid_checker (
     input logic [11:0] pid_bx_o,
     input logic [ 3:0] pid_epoch_o,
     input logic        pid_degraded_o,
-    input logic        pid_parity_err_o
+    input logic        pid_parity_err_o,
+    input logic        bxt_restart_i
 );
 
   localparam logic [1:0] MODE_ECAL = 2'd0;
   localparam int STROBE_DELAY = 27;
-  localparam int PERIOD = 10;
-  localparam int REGULAR_RUNS = 5;
   localparam int PAIR0_CYCLE = 11;
   // block b of epc_cog at offset 18 + b, the index-0 word at offset 3
   localparam int COG0_CYCLE = 15;
   localparam int BLOCKS = 8;
 
   // --------------------------------------------------------------------------
-  // Regular crossings
+  // Crossings cut by a restart
   // --------------------------------------------------------------------------
-  // A BCR restarts the crossing phase, so a crossing cut short by it has no
-  // complete result. The crossing checks below apply once the last five main
-  // stream crossings started exactly ten cycles apart.
-  logic [3:0] since_first_q;
-  logic [2:0] runs_q;
-  wire        regular = runs_q == 3'(REGULAR_RUNS);
+  // The maxima header leaves 29 cycles after the index-0 word, so by section
+  // 5.1 a crossing is cut by every restart from 2 cycles before that word to
+  // its strobe. A check made k cycles after the index-0 word therefore skips
+  // its crossing when the last restart came at most k + 2 cycles ago. Reset
+  // counts as a restart.
+  localparam int CUT_LEAD = 2;
+  localparam logic [4:0] AGE_MAX = 5'd31;
+
+  logic [4:0] restart_age_q;
+  wire  [4:0] restart_age = bxt_restart_i ? 5'd0 : restart_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_first_q <= 4'd0;
-      runs_q        <= 3'd0;
-    end else if (main_first_i) begin
-      since_first_q <= 4'd1;
-      if (since_first_q != 4'(PERIOD)) runs_q <= 3'd0;
-      else if (!regular) runs_q <= runs_q + 3'd1;
-    end else begin
-      if (since_first_q != 4'hF) since_first_q <= since_first_q + 4'd1;
-      if (since_first_q >= 4'(PERIOD)) runs_q <= 3'd0;
-    end
+    if (!rst_n) restart_age_q <= 5'd0;
+    else if (restart_age != AGE_MAX) restart_age_q <= restart_age + 5'd1;
   end
+
+  wire cut_s1 = int'(restart_age) <= PAIR0_CYCLE - 1 + CUT_LEAD + 2 * int'(pid_pair_s1);
+  wire cut_s2 = int'(restart_age) <= PAIR0_CYCLE + CUT_LEAD + 2 * int'(pid_pair_s2);
+  wire cut_cog = int'(restart_age) <= COG0_CYCLE + CUT_LEAD + int'(cog_block_i);
+  wire cut_next = int'(restart_age) <= STROBE_DELAY - 1 + CUT_LEAD;
+  wire cut_result = int'(restart_age) <= STROBE_DELAY + CUT_LEAD;
 
   // --------------------------------------------------------------------------
   // Preshower image of the crossing being looked up
@@ -76,66 +76,89 @@ module epc_pid_checker (
   // The tower unit loads the image and its BX in the cycle before it raises
   // twr_ps_valid, and the PID unit reads the image without a copy. Every
   // lookup must see its own crossing's BX on the image, and no image may be
-  // loaded while the pairs of one crossing are being read.
+  // loaded while the pairs of one crossing are being read, unless a restart
+  // cut the crossing being read.
   logic image_seen_q;
   logic reading_q;
+  logic read_cut_q;
+  wire  read_cut = read_cut_q || bxt_restart_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       image_seen_q <= 1'b0;
       reading_q    <= 1'b0;
+      read_cut_q   <= 1'b1;
     end else begin
       if (twr_ps_valid_i) image_seen_q <= 1'b1;
       if (pid_valid_s1 && pid_pair_s1 == 2'd0) reading_q <= 1'b1;
       else if (pid_valid_s1 && pid_pair_s1 == 2'd3) reading_q <= 1'b0;
+      if (pid_valid_s1 && pid_pair_s1 == 2'd0) read_cut_q <= cut_s1;
+      else if (bxt_restart_i) read_cut_q <= 1'b1;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && pid_valid_s1 && pid_mode_s1 == MODE_ECAL |->
+      !cut_s1 && pid_valid_s1 && pid_mode_s1 == MODE_ECAL |->
       image_seen_q && twr_ps_bx_i == pid_bx_s1)
   else $error("pid: preshower image belongs to another crossing");
 
-  assert property (@(posedge clk) disable iff (!rst_n) regular && twr_ps_valid_i |-> !reading_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !read_cut && twr_ps_valid_i |-> !reading_q)
   else $error("pid: preshower image reloaded while a crossing was being read");
 
   // --------------------------------------------------------------------------
   // Crossing completeness
   // --------------------------------------------------------------------------
-  // A crossing is complete when pairs 0 to 3 of one BX arrive in order. It
-  // stays pending until a strobe takes it.
+  // A crossing is complete when pairs 0 to 3 of one BX arrive in order.
+  // Pair 3 reaches stage 2 nine cycles before pid_strobe_next of its own
+  // crossing, so each completion is delayed by that much and met by that
+  // strobe. After a restart two complete crossings can wait for their
+  // strobes at once, which one pending flag cleared by any strobe would miss.
+  localparam int PAIR3_CYCLE = PAIR0_CYCLE + 6;
+  localparam int PAIR3_TO_NEXT = STROBE_DELAY - 1 - PAIR3_CYCLE;
+
   logic [1:0] next_pair_q;
   logic [11:0] work_bx_q;
   logic in_order_q;
-  logic pending_q;
   wire         pair_in_order = pid_pair_s2 == 2'd0 ||
       (in_order_q && pid_pair_s2 == next_pair_q && pid_bx_s2 == work_bx_q);
+  wire         pair3 = pid_valid_s2 && pid_pair_s2 == 2'd3;
+
+  // completed crossings, entry k from k + 1 cycles ago
+  logic [PAIR3_TO_NEXT-1:0] complete_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_pair_q <= 2'd0;
       work_bx_q   <= 12'd0;
       in_order_q  <= 1'b0;
-      pending_q   <= 1'b0;
+      complete_q  <= '0;
     end else begin
       if (pid_valid_s2) begin
         next_pair_q <= pid_pair_s2 + 2'd1;
         work_bx_q   <= pid_bx_s2;
         in_order_q  <= pair_in_order;
       end
-      if (pid_valid_s2 && pid_pair_s2 == 2'd3 && pair_in_order) pending_q <= 1'b1;
-      else if (pid_strobe_next) pending_q <= 1'b0;
+      complete_q <= {complete_q[PAIR3_TO_NEXT-2:0], pair3 && pair_in_order};
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) regular && pid_valid_s2 |-> pair_in_order)
+  // complete uncut crossings whose strobe is still to come
+  logic [PAIR3_TO_NEXT-2:0] waiting_uncut;
+
+  always_comb begin
+    for (int entry = 0; entry < PAIR3_TO_NEXT - 1; entry++)
+    waiting_uncut[entry] = complete_q[entry] &&
+        int'(restart_age) > PAIR3_CYCLE + 1 + entry + CUT_LEAD;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_s2 && pid_valid_s2 |-> pair_in_order)
   else $error("pid: block pairs of a crossing missing or out of order");
 
-  assert property (@(posedge clk) disable iff (!rst_n) regular && pid_strobe_next |-> pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cut_next && pid_strobe_next |-> complete_q[PAIR3_TO_NEXT-1])
   else $error("pid: result strobe before its crossing was complete");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      regular && pid_valid_s2 && pid_pair_s2 == 2'd3 |-> !pending_q || pid_strobe_next)
+  assert property (@(posedge clk) disable iff (!rst_n) pair3 |-> waiting_uncut == '0)
   else $error("pid: completed crossing overwritten before its strobe");
 
   // --------------------------------------------------------------------------
@@ -161,7 +184,7 @@ module epc_pid_checker (
   // in a crossing cut short by a restart. The BX ID and epoch of every result,
   // a cut crossing's included, are those of its own index-0 word, and so is
   // its degraded bit unless a pair of the crossing was degraded or met a
-  // parity error. In a regular crossing that is exactly the OR of the four.
+  // parity error. In an uncut crossing that is exactly the OR of the four.
   logic [16:0] header_history_q[STROBE_DELAY];
   logic        bad_work_q;
   logic        bad_done_q;
@@ -198,8 +221,8 @@ module epc_pid_checker (
 
   a_result_degraded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && pid_valid_o |-> pid_degraded_o == (own_header[0] || bad_done_q))
-  else $error("pid: degraded bit %0d of a regular crossing", pid_degraded_o);
+      !cut_result && pid_valid_o |-> pid_degraded_o == (own_header[0] || bad_done_q))
+  else $error("pid: degraded bit %0d of an uncut crossing", pid_degraded_o);
 
   // --------------------------------------------------------------------------
   // Offsets from epc_cog
@@ -207,7 +230,7 @@ module epc_pid_checker (
   // Block b comes in its fixed cycle after an index-0 word, also in a cut
   // crossing, and the blocks of a crossing come back to back from 0 to 7.
   // Block 7 must land before the strobe takes the result at offset 30, and
-  // in a regular crossing the result carries exactly the offsets that its
+  // in an uncut crossing the result carries exactly the offsets that its
   // own blocks brought.
   localparam int STROBE_TO_BLOCK0 = STROBE_DELAY - COG0_CYCLE;
 
@@ -219,21 +242,33 @@ module epc_pid_checker (
     else cog_history_q <= {cog_history_q[STROBE_TO_BLOCK0-2:0], cog_valid_i, cog_block_i, cog_pos_i};
   end
 
-  logic [2:0] last_cog_block_q;
-  logic       last_cog_valid_q;
-  logic       cog_pending_q;
+  // Block 7 is delayed to the cycle ahead of the strobe like pair 3 above.
+  localparam int BLOCK7_CYCLE = COG0_CYCLE + BLOCKS - 1;
+  localparam int BLOCK7_TO_NEXT = STROBE_DELAY - 1 - BLOCK7_CYCLE;
+
+  wire                       cog_last = cog_valid_i && cog_block_i == 3'd7;
+  logic [               2:0] last_cog_block_q;
+  logic                      last_cog_valid_q;
+  logic [BLOCK7_TO_NEXT-1:0] cog_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_cog_block_q <= 3'd7;
       last_cog_valid_q <= 1'b0;
-      cog_pending_q    <= 1'b0;
+      cog_done_q       <= '0;
     end else begin
       last_cog_valid_q <= cog_valid_i;
       if (cog_valid_i) last_cog_block_q <= cog_block_i;
-      if (cog_valid_i && cog_block_i == 3'd7) cog_pending_q <= 1'b1;
-      else if (pid_strobe_next) cog_pending_q <= 1'b0;
+      cog_done_q <= {cog_done_q[BLOCK7_TO_NEXT-2:0], cog_last};
     end
+  end
+
+  logic [BLOCK7_TO_NEXT-2:0] cog_waiting_uncut;
+
+  always_comb begin
+    for (int entry = 0; entry < BLOCK7_TO_NEXT - 1; entry++)
+    cog_waiting_uncut[entry] = cog_done_q[entry] &&
+        int'(restart_age) > BLOCK7_CYCLE + 1 + entry + CUT_LEAD;
   end
 
   a_cog_cycle :
@@ -244,17 +279,18 @@ module epc_pid_checker (
 
   a_cog_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && cog_valid_i && cog_block_i != 3'd0 |->
+      !cut_cog && cog_valid_i && cog_block_i != 3'd0 |->
       last_cog_valid_q && last_cog_block_q == cog_block_i - 3'd1)
   else $error("pid: offsets of block %0d do not follow block %0d", cog_block_i, last_cog_block_q);
 
   a_cog_before_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) regular && pid_strobe_next |-> cog_pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cut_next && pid_strobe_next |-> cog_done_q[BLOCK7_TO_NEXT-1])
   else $error("pid: result strobe before the offsets of block 7");
 
   a_cog_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regular && cog_valid_i && cog_block_i == 3'd7 |-> !cog_pending_q || pid_strobe_next)
+      cog_last |-> cog_waiting_uncut == '0)
   else $error("pid: offsets of a crossing overwritten before its strobe");
 
   for (genvar word = 0; word < BLOCKS; word++) begin : g_word
@@ -266,7 +302,7 @@ module epc_pid_checker (
 
     a_own_offsets :
     assert property (@(posedge clk) disable iff (!rst_n)
-        regular && pid_valid_o |-> own_block[11:8] == {1'b1, 3'(word)} &&
+        !cut_result && pid_valid_o |-> own_block[11:8] == {1'b1, 3'(word)} &&
         unerased_word[25:18] == own_block[7:0])
     else $error("pid: word %0d offsets %02x are not those of its own crossing", word,
                 unerased_word[25:18]);
@@ -304,7 +340,7 @@ module epc_pid_checker (
       pid_valid_o && pid_max_payload_o[25:18] != 8'd0);
 
   cover property (@(posedge clk) disable iff (!rst_n) pid_parity_err_o);
-  cover property (@(posedge clk) disable iff (!rst_n) pid_valid_o && !regular);
+  cover property (@(posedge clk) disable iff (!rst_n) pid_valid_o && cut_result);
 
 endmodule
 
@@ -336,7 +372,10 @@ bind epc_pid epc_pid_checker u_pid_checker (
     .pid_bx_o        (pid_bx_o),
     .pid_epoch_o     (pid_epoch_o),
     .pid_degraded_o  (pid_degraded_o),
-    .pid_parity_err_o(pid_parity_err_o)
+    .pid_parity_err_o(pid_parity_err_o),
+    // epc_pid has no port for the restart, so the timer's output is reached upward
+    // through its instance name. The chain build refuses a path through epc_top.
+    .bxt_restart_i   (u_bx_timer.bxt_restart_o)
 );
 
 /* verilator lint_on SYNCASYNCNET */
