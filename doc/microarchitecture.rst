@@ -696,8 +696,9 @@ other time, that a tag names two different photon blocks in ET order inside the 
 crossing's bank, and that the tag of a crossing whose pairs came in order equals the one that the
 checker forms from the pairs by the rule. ``epc_pi0_result_checker``, bound into ``epc_pid``,
 asserts the format of bits 31:26 of both payloads and that the result of a crossing outside the
-restart windows carries the tag of its own crossing on two words flagged as photons. ``dv/unit/pi0`` drives the unit
-directly and compares every tag and its cycle with a reference written from the rule.
+restart windows carries the tag of its own crossing on two words flagged as photons.
+``dv/unit/pi0`` drives the unit directly and compares every tag and its cycle with a reference
+written from the rule.
 
 3.13 HCAL combiner (``epc_hcal_comb``)
 --------------------------------------
