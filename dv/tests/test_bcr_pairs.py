@@ -52,7 +52,8 @@ def pair_plan(seed: int, mode: int, release_phase: int):
 async def bcr_pair(run: PhaseMoveRun, phase: int, gap: int, rng: random.Random) -> Tuple[int, int]:
     """A new BCR_OFFSET, then a BCR in timer ``phase`` and another ``gap`` cycles later.
 
-    Both move the timeline. Returns the cycles of the two pulses.
+    Both move the timeline. Returns the cycles of the two pulses and whether the
+    crossings held before them are read again after them.
     """
     env = run.env
     first = env.cycle + OFFSET_LEAD + 4
@@ -60,11 +61,16 @@ async def bcr_pair(run: PhaseMoveRun, phase: int, gap: int, rng: random.Random) 
         first += 1
     await at_cycle(env, first - OFFSET_LEAD)
 
-    # a phase-7 BCR onto the BX ID that follows would keep the timeline
+    # Each pulse starts a crossing, so one above the BX ID that follows keeps the
+    # BX ID and the sequence number in step after the pair, and the read points
+    # find the crossings held before it. An even gap jumps to a random BX ID
+    # instead, after which the held crossings are lost. Neither is the BX ID
+    # that follows, which a BCR in phase 7 would only keep.
     crossing, _ = env.timeline.locate(first + BCR_EFFECT - 1)
     following = (env.timeline.bx(crossing) + 1) % env.timeline.orbit
-    offset = following
-    while offset == following:
+    kept = gap % 2 == 1
+    offset = (following + 1) % env.timeline.orbit
+    while not kept and offset in (following, (following + 1) % env.timeline.orbit):
         offset = rng.randrange(env.timeline.orbit)
     await env.set_orbit(offset=offset)
     run.offset_writes.append((env.cycle, offset))
@@ -74,7 +80,7 @@ async def bcr_pair(run: PhaseMoveRun, phase: int, gap: int, rng: random.Random) 
     second = await run.bcr(None if gap == 1 else first + gap)
     assert second == first + gap, f"second BCR in cycle {second}, due {first + gap}"
     assert env.moves[-2:] == [first, second], f"BCRs {first} and {second} did not both move"
-    return first, second
+    return first, second, kept
 
 
 # ----------------------------------------------------------------------------
@@ -86,20 +92,20 @@ def window_end(lane: int, second: int) -> int:
     return second + (RESTART_HALO_LAST if halo else RESTART_MAIN_LAST)
 
 
-def compare_after_windows(run: PhaseMoveRun, pairs: List[Tuple[int, int]],
-                          start: int) -> Tuple[List[str], Dict[int, int]]:
+def compare_after_windows(run: PhaseMoveRun, pairs: List[Tuple[int, int, bool]],
+                          start: int) -> Tuple[List[str], Dict[int, List[int]]]:
     """Every model frame whose header leaves outside the pairs' windows, against the pins.
 
     A window runs from the first frame in flight when the first restart acts
     to the end of the second pulse's window of section 5.1 on that lane. The
-    frames of the crossings between two pairs are counted per pair on the
-    maxima lane. Returns the differences and the count per pair.
+    maxima frames compared after each pair, and those with a payload other than
+    zero, are counted. Returns the differences and the two counts per pair.
     """
     result = run.result
-    modelled = [(run.model_cycle(first), run.model_cycle(second)) for first, second in pairs]
+    modelled = [(run.model_cycle(first), run.model_cycle(second)) for first, second, _ in pairs]
     end = len(result.timeline.phase) - FRAME_WORDS
     errors = []
-    after = {index: 0 for index in range(len(pairs))}
+    after = {index: [0, 0] for index in range(len(pairs))}
 
     for lane, lane_frames in enumerate(result.frames):
         spans = [(first + BCR_EFFECT - FRAME_WORDS, window_end(lane, second))
@@ -122,7 +128,8 @@ def compare_after_windows(run: PhaseMoveRun, pairs: List[Tuple[int, int]],
                 for index, (_, last) in enumerate(spans):
                     following = spans[index + 1][0] if index + 1 < len(spans) else end
                     if last < header < following:
-                        after[index] += 1
+                        after[index][0] += 1
+                        after[index][1] += any(frame.words[1:9])
         run.compared[lane] = count
         if not count:
             errors.append(f"lane {lane}: no frame compared")
@@ -136,8 +143,11 @@ def compare_after_windows(run: PhaseMoveRun, pairs: List[Tuple[int, int]],
 # Test body
 # ----------------------------------------------------------------------------
 async def pair_sweep(dut, mode: int, release_phase: int,
-                     previous: Optional[PhaseMoveRun]) -> PhaseMoveRun:
-    """Every first phase and gap at one RELEASE_PHASE, the pairs back to back."""
+                     previous: Optional[PhaseMoveRun]) -> Tuple[PhaseMoveRun, List[str]]:
+    """Every first phase and gap at one RELEASE_PHASE, the pairs back to back.
+
+    Returns the run and its errors.
+    """
     name = MODE_NAMES[mode]
     seed = seed_of(MODULE, f"pairs_{name}") + release_phase
     rng = random.Random(seed)
@@ -161,7 +171,7 @@ async def pair_sweep(dut, mode: int, release_phase: int,
     run.run_model()
 
     timeline = run.result.timeline
-    modelled = [run.model_cycle(pulse) for pair in pairs for pulse in pair]
+    modelled = [run.model_cycle(pulse) for first, second, _ in pairs for pulse in (first, second)]
     errors = []
     if timeline.jumps[-len(modelled):] != modelled:
         errors.append(f"model restarts {timeline.jumps[-len(modelled):][:6]}, pulses "
@@ -169,20 +179,28 @@ async def pair_sweep(dut, mode: int, release_phase: int,
     start = run.model_cycle(first_clean)
     compared, after = compare_after_windows(run, pairs, start)
     errors += compared + run.check_counters() + restart_flags(run, timeline.jumps)
-    few = [pairs[index] for index, count in after.items() if count < LEAST_AFTER]
+    few = [pairs[index] for index, (count, _) in after.items() if count < LEAST_AFTER]
     if few:
         errors.append(f"{len(few)} pairs are followed by fewer than {LEAST_AFTER} compared "
                       f"maxima frames, first at {few[0]}")
+    empty = [pairs[index] for index, (_, loaded) in after.items()
+             if pairs[index][2] and not loaded]
+    if empty:
+        errors.append(f"{len(empty)} pairs that keep the BX ID are followed by no compared "
+                      f"maxima frame with a payload, first at {empty[0]}")
+    loaded = sum(count for _, count in after.values())
     dut._log.info(f"{name}, RELEASE_PHASE {release_phase}: {len(pairs)} pairs, frames "
-                  f"compared per output lane {run.compared}")
-    assert not errors, "\n".join(errors[:12])
-    return run
+                  f"compared per output lane {run.compared}, {loaded} maxima frames with a "
+                  f"payload right after a pair, {len(errors)} errors")
+    return run, [f"RELEASE_PHASE {release_phase}: {error}" for error in errors]
 
 
 async def pairs_in_mode(dut, mode: int):
-    previous = None
+    previous, errors = None, []
     for release_phase in RELEASE_PHASES:
-        previous = await pair_sweep(dut, mode, release_phase, previous)
+        previous, found = await pair_sweep(dut, mode, release_phase, previous)
+        errors += found
+    assert not errors, "\n".join(errors[:12])
 
 
 def _case(mode: int):
