@@ -138,13 +138,15 @@ them.
        the last error of a run must be degraded at every read point and the next 8 clean at the
        main point
    * - ``dv/tests/test_bcr_pairs.py``
-     - Two BCR errors 1 to 9 cycles apart, the first in each timer phase 0 to 9 after a new
-       BCR_OFFSET, 90 pairs back to back in one run per chip mode (ECAL, HCAL and selector) at
-       release phases 1 and 0, with random traffic from senders that follow every BCR. The bound
-       checkers must hold throughout. Every frame whose header leaves after the restart windows of
-       the second BCR must equal the model, at least two maxima frames must be compared after every
-       pair, every whole frame inside a window must be degraded, and the lane counters and
-       BCR_ERRORS are checked
+     - Two BCR errors 1 to 9 cycles apart, the first in each timer phase 0 to 9, 90 pairs back to
+       back in one run per chip mode (ECAL, HCAL and selector) at release phases 1 and 0, with
+       random traffic from senders that follow every BCR. Before a pair of odd gap BCR_OFFSET is
+       set one above the BX ID that follows, which keeps the BX ID and the sequence number in step,
+       so the crossings held before the pair are read after it. Before a pair of even gap it is a
+       random BX ID. The bound checkers must hold throughout. Every frame whose header leaves after
+       the restart windows of the second BCR must equal the model, at least two maxima frames must
+       be compared after every pair and one with a payload after every pair of odd gap, every whole
+       frame inside a window must be degraded, and the lane counters and BCR_ERRORS are checked
    * - ``dv/tests/test_clears.py``
      - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
        recurring event, BCR_ERRORS counting to saturation

@@ -49,7 +49,8 @@ def pair_plan(seed: int, mode: int, release_phase: int):
 # ----------------------------------------------------------------------------
 # Stimulus
 # ----------------------------------------------------------------------------
-async def bcr_pair(run: PhaseMoveRun, phase: int, gap: int, rng: random.Random) -> Tuple[int, int]:
+async def bcr_pair(run: PhaseMoveRun, phase: int, gap: int,
+                   rng: random.Random) -> Tuple[int, int, bool]:
     """A new BCR_OFFSET, then a BCR in timer ``phase`` and another ``gap`` cycles later.
 
     Both move the timeline. Returns the cycles of the two pulses and whether the
@@ -61,11 +62,12 @@ async def bcr_pair(run: PhaseMoveRun, phase: int, gap: int, rng: random.Random) 
         first += 1
     await at_cycle(env, first - OFFSET_LEAD)
 
-    # Each pulse starts a crossing, so one above the BX ID that follows keeps the
-    # BX ID and the sequence number in step after the pair, and the read points
-    # find the crossings held before it. An even gap jumps to a random BX ID
-    # instead, after which the held crossings are lost. Neither is the BX ID
-    # that follows, which a BCR in phase 7 would only keep.
+    # Each pulse starts a crossing of its own, so a BCR_OFFSET one above the BX ID
+    # that follows keeps the BX ID and the sequence number in step after the pair,
+    # and the read points still find the crossings held before it. After an even
+    # gap the pair jumps to a random BX ID instead, and the held crossings are lost.
+    # A BCR in phase 7 onto the BX ID that follows would keep the timeline, so
+    # neither choice takes it.
     crossing, _ = env.timeline.locate(first + BCR_EFFECT - 1)
     following = (env.timeline.bx(crossing) + 1) % env.timeline.orbit
     kept = gap % 2 == 1
