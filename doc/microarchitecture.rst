@@ -709,7 +709,9 @@ written from the rule.
 The combiner takes the ECAL maxima from words 1 to 8 of logical lanes 18 to 21 of the main stream
 (offsets 3 to 10) and moves the complete set, with its BX ID, into one of two entries with word 8,
 because the next crossing's first words arrive while this crossing is still being looked up. Each
-block pair takes the entry that holds its own BX ID. The block pairs of
+block pair takes the entry that holds its own BX ID. After a restart both entries can hold the same
+BX ID, so a pair takes the entry loaded last when its BX ID matches, because that is the one loaded
+by its own stream whenever the crossing is outside the restart windows. The block pairs of
 ``epc_maxfind`` arrive at offsets 12, 14, 16 and 18. Each pair is split into one block per cycle, so
 block ``b`` passes through the stages given in the following table at offset ``13 + b`` and later.
 

@@ -86,18 +86,21 @@ module epc_hcal_comb (
   // being looked up. Each complete set therefore moves into one of two
   // entries with its last word, and a block pair picks the entry holding its
   // own BX ID. This leaves ten cycles of margin if the cluster path deepens.
+  // After a restart both entries can hold the same BX ID, so the pair takes
+  // the newer entry when its BX ID matches, which is the one its own stream
+  // loaded.
   reg     [STAGED*ECAL_W-1:0] hcb_ecal_stage_q;
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal_next;
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal0_q;
   reg     [MAXIMA*ECAL_W-1:0] hcb_ecal1_q;
-  // The first entry's BX is read by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg     [     EPC_BX_W-1:0] hcb_ecal0_bx_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg     [     EPC_BX_W-1:0] hcb_ecal1_bx_q;
   reg                         hcb_ecal_entry_q;
   wire                        hcb_ecal_last = aln_main_valid_i && aln_main_idx_i == LAST_IDX;
   wire    [             31:0] hcb_word_idx = {29'd0, aln_main_idx_i};
+  wire    [     EPC_BX_W-1:0] hcb_ecal_newer_bx;
+
+  assign hcb_ecal_newer_bx = hcb_ecal_entry_q ? hcb_ecal0_bx_q : hcb_ecal1_bx_q;
 
   // ECAL maximum 8 * lane + block keeps ET and address only
   always @(*) begin
@@ -188,7 +191,7 @@ module epc_hcal_comb (
       hcb_route_h1      <= hcb_route_s0;
       hcb_bx_h1         <= mxf_bx_i;
       hcb_bank_h1       <= hcb_bank_s0;
-      hcb_ecal_entry_h1 <= mxf_bx_i == hcb_ecal1_bx_q;
+      hcb_ecal_entry_h1 <= hcb_ecal_entry_q ^ (mxf_bx_i == hcb_ecal_newer_bx);
     end
   end
 
