@@ -13,6 +13,7 @@ module epc_hcal_comb_checker (
     input logic [ 2:0] aln_main_idx_i,
     input logic [11:0] hcb_ecal0_bx_q,
     input logic [11:0] hcb_ecal1_bx_q,
+    input logic        hcb_ecal_entry_q,
     input logic        hcb_ecal_entry_h1,
     input logic        hcb_take_h2,
     input logic        hcb_hcal_h1,
@@ -47,6 +48,9 @@ module epc_hcal_comb_checker (
   localparam int STROBE_CYCLE = 27;
   // a block enters the lookups in h2, four cycles before h6
   localparam int LOOKUP0_CYCLE = BLOCK0_CYCLE - 4;
+  localparam int LAST_WORD_CYCLE = 7;
+  localparam int LOAD_AGE0 = LOOKUP0_CYCLE - LAST_WORD_CYCLE;
+  localparam int LOAD_DEPTH = LOAD_AGE0 + 7;
 
   // --------------------------------------------------------------------------
   // Crossings cut by a restart
@@ -114,6 +118,48 @@ module epc_hcal_comb_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       !cut_result && pid_valid_i && hcb_hcal_out |-> hcb_done_bx_q == pid_bx_i)
   else $error("hcal: combined BX %0d sent for BX %0d", hcb_done_bx_q, pid_bx_i);
+
+  // --------------------------------------------------------------------------
+  // ECAL entry loaded by the crossing's own stream
+  // --------------------------------------------------------------------------
+  // Two crossings can hold the same BX ID after a restart, so the BX check
+  // above cannot tell their entries apart. The own stream's last word comes
+  // LOAD_AGE0 + b cycles before block b enters the lookups, and no later
+  // load may have written the entry that the block reads.
+  wire                   main_last = aln_main_valid_i && aln_main_idx_i == 3'd7;
+  logic [LOAD_DEPTH-1:0] load_history_q;
+  logic [LOAD_DEPTH-1:0] load_entry_history_q;
+  logic                  own_load_h2;
+  logic                  own_entry_h2;
+  logic                  entry_reloaded_h2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_history_q       <= '0;
+      load_entry_history_q <= '0;
+    end else begin
+      load_history_q       <= {load_history_q[LOAD_DEPTH-2:0], main_last};
+      load_entry_history_q <= {load_entry_history_q[LOAD_DEPTH-2:0], hcb_ecal_entry_q};
+    end
+  end
+
+  always_comb begin
+    own_load_h2       = load_history_q[LOAD_AGE0-1+int'(block_h2)];
+    own_entry_h2      = load_entry_history_q[LOAD_AGE0-1+int'(block_h2)];
+    entry_reloaded_h2 = 1'b0;
+    for (int age = 0; age < LOAD_DEPTH; age++) begin
+      if (age < LOAD_AGE0 - 1 + int'(block_h2) && load_history_q[age] &&
+          load_entry_history_q[age] == own_entry_h2)
+        entry_reloaded_h2 = 1'b1;
+    end
+  end
+
+  a_ecal_own_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cut_h2 && hcb_take_h2 && hcb_hcal_h1 |->
+      own_load_h2 && hcb_ecal_entry_h1 == own_entry_h2 && !entry_reloaded_h2)
+  else $error("hcal: block %0d of BX %0d reads ECAL entry %0d, its own stream loaded entry %0d",
+              block_h2, hcb_bx_h1, hcb_ecal_entry_h1, own_entry_h2);
 
   // --------------------------------------------------------------------------
   // Matches and combined ET
@@ -228,6 +274,7 @@ bind epc_hcal_comb epc_hcal_comb_checker u_hcal_comb_checker (
     .aln_main_idx_i   (aln_main_idx_i),
     .hcb_ecal0_bx_q   (hcb_ecal0_bx_q),
     .hcb_ecal1_bx_q   (hcb_ecal1_bx_q),
+    .hcb_ecal_entry_q (hcb_ecal_entry_q),
     .hcb_ecal_entry_h1(hcb_ecal_entry_h1),
     .hcb_take_h2      (hcb_take_h2),
     .hcb_hcal_h1      (hcb_hcal_h1),
