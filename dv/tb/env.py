@@ -23,6 +23,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 
 from model import frames
 from model.frames import OutLane
+from model.lanepath import BCR_DISTURB
 from tb import fcov, regs
 from tb.monitor import LaneMonitor
 from tb.serializer import Serializer
@@ -40,6 +41,7 @@ HALO_TO_HEADER   = 14
 RESET_RELEASE    = 2
 BCR_EFFECT       = 3
 BCR_PHASE        = PHASES - BCR_EFFECT
+FIRST_WINDOW     = BCR_DISTURB
 
 
 @dataclass
@@ -171,6 +173,7 @@ class Env:
         self.last_bcr = None
         self.last_move = None
         self.moves = []
+        self.sync_cycle = None
         self.reset_release = None
         self._bcr_request = None
         self._bcr_high = False
@@ -293,6 +296,39 @@ class Env:
         self._bcr_request = Event()
         await self._bcr_request.wait()
         return self.last_bcr
+
+    async def sync(self, write=None) -> int:
+        """First BCR, with crossing 0 the first crossing after its window.
+
+        The first BCR moves the timer as it runs from reset, so the 32 schedule
+        crossings that begin after it are degraded (section 5.1). The pulse
+        therefore loads BCR_OFFSET less FIRST_WINDOW and BCR_OFFSET is written
+        back after it, so crossing 0 keeps BX ID BCR_OFFSET and the window's
+        crossings are numbered below it. ``write(address, value)`` makes the two
+        writes, env.write when None. Returns in ``sync_cycle``, where a pulse
+        would have started crossing 0, and that cycle.
+        """
+        timeline = self.timeline
+        if timeline.synced:
+            raise RuntimeError("sync() must give the first BCR of the timeline")
+        write = write or self.write
+        offset = timeline.offset
+        early = (offset - FIRST_WINDOW) % timeline.orbit
+        await write(self.regs.REG_BCR_OFFSET, early)
+        timeline.offset = early
+        pulse = await self.bcr()
+
+        numbered, start, loaded = timeline.segments[-1]
+        timeline.segments = [(numbered - FIRST_WINDOW, start, loaded)]
+        timeline.segment_orbits = {numbered - FIRST_WINDOW: timeline.segment_orbits[numbered]}
+
+        # BCR_OFFSET is sampled in the cycle after the pulse
+        await self.cycles(2)
+        await write(self.regs.REG_BCR_OFFSET, offset)
+        timeline.offset = offset
+        self.sync_cycle = pulse + PHASES * FIRST_WINDOW
+        await self.until(self.sync_cycle)
+        return self.sync_cycle
 
     def moves_timeline(self, cycle: int) -> bool:
         """True unless a BCR in ``cycle`` acts where phase 0 of BX ID BCR_OFFSET falls anyway.
