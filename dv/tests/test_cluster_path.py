@@ -249,12 +249,14 @@ async def irq_record(env: Env, plan: Plan) -> Dict[int, int]:
 async def commit_banks(env: Env, plan: Plan, write_bank) -> Tuple[int, List[int]]:
     """The first bank before the BCR, then a commit per bank once the shadow is free.
 
+    Crossing 0 is the first one after the first BCR's window (Env.sync).
     ``write_bank(known, bank, index)`` programs the shadow bank. Returns the
     BCR cycle and the first crossing of every commit.
     """
     known = [dict(RESET_BANK_WORDS), dict(RESET_BANK_WORDS)]
     await write_bank(known[1], plan.banks[0], 0)
-    bcr_cycle = await env.bcr()
+    await env.sync()
+    bcr_cycle = env.last_bcr
     env.serializer.start(0, last=len(plan.lanes) - 1)
 
     commits = []
