@@ -82,9 +82,9 @@ async def identity_registers(dut):
 
 @cocotb.test()
 async def idle_frames(dut):
-    """After a BCR each output lane sends one frame per crossing on time."""
+    """After the first BCR's window each output lane sends one frame per crossing on time."""
     env = await started(dut)
-    bcr = await env.bcr()
+    bcr = await env.sync()
     await env.cycles(RUN_CROSSINGS * frames.PHASES + 60)
 
     assert await env.read(env.regs.REG_STATUS) & env.regs.STATUS_BX_SYNCED_MASK
@@ -102,7 +102,7 @@ async def lanes_lock(dut):
     for lane, latency in latencies.items():
         await env.set_lane_latency(lane, latency)
 
-    bcr = await env.bcr()
+    bcr = await env.sync()
     env.serializer.start(0)
     await env.cycles(RUN_CROSSINGS * frames.PHASES + 60)
 
