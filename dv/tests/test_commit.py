@@ -81,10 +81,14 @@ class History:
 # Frame checks
 # ----------------------------------------------------------------------------
 def first_checked(bench: Bench) -> int:
-    """First crossing whose frames all leave after the outputs settled from the last BCR."""
+    """First crossing whose frames all leave after the outputs settled from the first BCR.
+
+    The settling counts from ``sync_cycle``, where a pulse would have started crossing 0,
+    the first crossing after the BCR's window.
+    """
     env = bench.env
-    settle = env.last_bcr + BCR_EFFECT + env.delay.phase + MAIN_TO_HEADER + PHASES
-    crossing = env.timeline.locate(env.last_bcr + BCR_EFFECT)[0] - env.delay.align
+    settle = env.sync_cycle + BCR_EFFECT + env.delay.phase + MAIN_TO_HEADER + PHASES
+    crossing = env.timeline.locate(env.sync_cycle + BCR_EFFECT)[0] - env.delay.align
     while env.header_cycle(OutLane.HALO_LEFT, crossing) < settle:
         crossing += 1
     return crossing
@@ -233,7 +237,7 @@ async def quiet_commit(bench: Bench, history: History, settings: Settings,
 async def commit_bench(dut, delay: Delay, orbit: int = ORBIT_RESET, offset: int = 0) -> Bench:
     bench = await started(dut)
     await bench.setup_timing(delay, orbit, offset)
-    await bench.bcr()
+    await bench.sync()
     await bench.env.cycles(BCR_EFFECT + 1)
     return bench
 

@@ -498,6 +498,12 @@ class Bench:
             raise AssertionError(f"BCR driven in cycle {driven}, due in {cycle}")
         return driven
 
+    async def sync(self) -> int:
+        """First BCR with crossing 0 after its window (Env.sync), through this bench's APB."""
+        async def write(address: int, value: int):
+            await self.put(address, value, what="BCR_OFFSET around the first BCR")
+        return await self.env.sync(write)
+
     async def bad_bcr(self, phase: int = 5) -> int:
         """A BCR whose restart acts in ``phase``, not 0, which the block must count as an error."""
         env = self.env
