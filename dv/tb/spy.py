@@ -29,17 +29,22 @@ ROW_WORDS  = 8
 # ----------------------------------------------------------------------------
 # Start and local timer
 # ----------------------------------------------------------------------------
-async def started(dut, seed: int, orbit: Optional[int] = None) -> Env:
+async def started(dut, seed: int, orbit: Optional[int] = None,
+                  after_window: bool = False) -> Env:
     """Environment out of reset and a few cycles past its first BCR.
 
-    ``orbit`` is written to ORBIT_LEN before the BCR.
+    ``orbit`` is written to ORBIT_LEN before the BCR. With ``after_window`` the
+    BCR is Env.sync(), so the cycles count from the end of its window.
     """
     env = Env(dut, seed=seed)
     await env.start()
     await env.reset()
     if orbit is not None:
         await env.set_orbit(length=orbit)
-    await env.bcr()
+    if after_window:
+        await env.sync()
+    else:
+        await env.bcr()
     await env.cycles(BCR_EFFECT + 3)
     return env
 

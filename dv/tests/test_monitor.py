@@ -39,7 +39,7 @@ async def started(dut, seed: int, rng, images: dict, faults=(), zeroed=None) -> 
 
     ``zeroed`` collects the lanes that each fault zeroes, by crossing.
     """
-    env = await access.started(dut, seed)
+    env = await access.started(dut, seed, after_window=True)
 
     def source(lane, crossing, bx):
         if crossing not in images:
