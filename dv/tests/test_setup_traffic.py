@@ -8,8 +8,8 @@ import pytest
 
 import sim
 from model.frames import Mode
-from model.lanepath import SetupWrite, counter_value, latency_register
-from tb.env import Delay
+from model.lanepath import BCR_DISTURB, SetupWrite, counter_value, latency_register
+from tb.env import BCR_EFFECT, Delay
 from test_commit_traffic import FRAME_WORDS, MAIN_TO_HEADER, PHASES, TrafficRun
 from test_registers import BX_SYNCED, IRQ_BCR_ERROR, started
 
@@ -148,7 +148,10 @@ async def bcr_offset_under_traffic(dut):
     """A BCR_OFFSET write touches no crossing, and the next BCR compares against it."""
     run = await setup_run(dut)
     env = run.env
-    await crossings(run, 4)
+
+    # the write comes a few clean crossings after the first BCR's window
+    window_end = env.moves[0] + BCR_EFFECT + run.delay.phase + PHASES * BCR_DISTURB
+    await env.until(window_end + MAIN_TO_HEADER + 4 * PHASES)
 
     # the orbit BCRs follow the new offset from the next wrap on
     new = (run.offset + 31) % run.orbit
@@ -158,7 +161,7 @@ async def bcr_offset_under_traffic(dut):
     await crossings(run, 2 * run.orbit)
     await finish_setup(run, "BCR_OFFSET")
     degraded = [frame for frame in run.result.frames[0]
-                if frame.header_cycle + run.origin > env.moves[0] + 3 * MAIN_TO_HEADER
+                if frame.header_cycle + run.origin >= window_end + MAIN_TO_HEADER
                 and frame.degraded]
     run.bench.check(not degraded, f"{len(degraded)} maxima frames degraded in the model")
     run.bench.check(run.wraps >= 1, f"{run.wraps} BCRs on the orbit wrap")
