@@ -342,7 +342,8 @@ No test is marked as an expected failure.
 * A BCR pulse in cycle ``w - 1`` is judged natural or not by the BX timer in cycle ``w``, with the
   BX ID that follows under the old length, where section 5.4 makes the step of ``w + 2`` take the
   new one. When the two lengths disagree on the wrap there, a BCR that section 5.1 calls natural
-  counts as a BCR error, with a restart window and RELEASE_PHASE taken at once, or the reverse. The
+  moves the timeline (a BCR error once BX_SYNCED is set), with a restart window and RELEASE_PHASE
+  taken at once, or the reverse. The
   BX ID and phase that follow are the same either way. The BX timer proof assumes that no ORBIT_LEN
   write completes in that cycle, and no test aims a BCR at it.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
@@ -354,11 +355,27 @@ No test is marked as an expected failure.
   simulation checks.
 * The commit proofs name two internal registers of ``epc_cfg_commit`` (``cfg_ring_q`` and
   ``cfg_left_next_q``) in their lemmas, so renaming them breaks the proofs.
-* ``a_error_offset_bound`` of ``epc_bx_timer_checker`` bounds the first offset 0 after a BCR error
-  only while RELEASE_PHASE keeps the value it had at the last BCR. A RELEASE_PHASE write in between
+* ``a_jump_offset_bound`` of ``epc_bx_timer_checker`` bounds the first offset 0 after a BCR that
+  moves the timeline only while RELEASE_PHASE keeps the value it had at the last BCR. A RELEASE_PHASE write in between
   adds the wait of section 5.4 of the interface specification, which repeated writes can stretch
   without limit, so only the disturbed mark of that offset 0 is checked then. No test writes
   RELEASE_PHASE in that span.
+* A BCR in phase 7 whose BCR_OFFSET differs from the BX ID that follows moves the timeline without
+  moving the schedule offsets, so the crossings around it still stream whole. The occupancy monitor
+  leaves out the crossings checked in the nine cycles before it all the same, as section 15.4 of the
+  interface specification states for every BCR that moves the timeline.
+* ``test_monitor_restart.py`` sweeps the BCR over the ten phases in ECAL mode at MON_THRESHOLD 0
+  only. At that threshold the part sums of two crossings added as one cannot be told from one whole
+  crossing, and a cut crossing added after a clear at a nonzero threshold is not tried. The proof
+  ``monitor_saturation`` and ``a_add_when_due`` cover both cases by the add cycle.
+* Every crossing with a BX ID sent twice after a BCR now lies in a BCR window, so the check of
+  ``test_hcal_repeated_bx.py`` that no clean frame carries a repeated BX ID cannot fail. Its
+  degraded twin frames are compared with the model only, because section 5.1 lets a crossing in
+  the window be read from a frame of the old timeline.
+* Most top-level tests start their checks after the 32 crossings that the first BCR degrades
+  (``Env.sync`` in ``dv/tb/env.py``), so the crossings of that window are checked only by the tests
+  of the first BCR and of cut crossings (``test_first_bcr_window.py``, ``test_bcr_sync.py``,
+  ``test_cut_crossing_header.py`` and ``test_cut_header_pid.py``).
 * The frame-sync proof names four internal registers of ``epc_lane_rx`` as lemmas, so renaming
   them breaks it.
 * Verilator 5.052 samples ``$past`` of a wire declared inside a generate loop from the loop's first

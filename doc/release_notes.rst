@@ -2,12 +2,12 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-``VERSION`` reads 1.2. Release 1.2 adds the two-cluster neutral-pion tag, the second of the later
-features, in the RTL, specification, model and tests: an ECAL chip tags its two leading photons when
-their mass figure lies in a banked window, and the selector ranks tagged pairs in slots of type 3.
-The latency stays 38 cycles in every mode. No test is marked as an expected failure. Of the
-partitions whose RTL the tag changed, the new unit and the top-n selector were laid out on it, and
-the configuration unit and the particle ID were not (section 4).
+``VERSION`` reads 1.2.1. Release 1.2.1 corrects six defects of release 1.2, found at the pins after
+its release, in the BX timer, the spare failover, the occupancy monitor, the HCAL combiner and three
+bound checkers. It also judges every layout at both corners and corrects or completes the interface
+specification where it disagreed with the design or left a rule open. The register map is
+unchanged (VERSION register 0x00010100), and the latency stays 38 cycles in every mode. No test is
+marked as an expected failure. Release 1.2 added the two-cluster neutral-pion tag (section 3).
 
 1. Contents
 ===========
@@ -39,10 +39,80 @@ figures of ``make synth``, ``make gatesim`` and ``make pnr`` come from runs outs
 RTL of its own run. The RTL commit of each layout is given in ``syn/pnr/README.rst`` (Partition
 layout).
 
-2. Changes since release 1.1
-============================
+2. Release 1.2.1
+================
 
-2.1 Neutral-pion tag
+2.1 Defects corrected
+---------------------
+
+The defects are listed in the following table with the fix and the tests that cover it. Each test
+named fails on release 1.2 and passes on this release. The section numbers are those of
+the Interface Specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case in release 1.2
+     - Fix
+     - Tests
+   * - Frames stored before the first BCR, under the timer's own numbering, are read clean after a
+       first BCR that moves the timeline by less than about 31 crossings
+     - Every BCR that moves the timeline, the first one included, degrades the crossings read in
+       the 32 schedule crossings after it. Only a later one counts as a BCR error (section 5.1)
+     - ``test_first_bcr_window.py``, proof ``bx_timeline``
+   * - The first schedule crossing after reset reads BX ID 0 at every read point, so BX ID 0 leaves
+       twice on every output lane
+     - The read points and every copy of them reset to the load that BX ID 0 gives with the reset
+       values of DELAY and ORBIT_LEN (section 5.3)
+     - ``test_first_crossing_points.py``, proof ``bx_timeline``
+   * - A latched lane that a commit disables keeps the point's only latch, so the next failover
+       never happens
+     - Every evaluation drops the latch of a lane that the point does not evaluate in the
+       crossing's bank (section 7.4)
+     - ``test_failover_disabled_latch.py``, proof ``failover_latches``
+   * - After a BCR that moves the timeline the occupancy monitor adds a crossing twice, or the row
+       groups of two crossings as one
+     - A crossing whose main release check lies in the nine cycles before the restarted timeline is
+       left out of the counts, through a copy of the timer's restart flop (section 15.4)
+     - ``test_monitor_restart.py``, proof ``monitor_saturation``
+   * - After two BCRs nine cycles apart that load one BX ID, an HCAL crossing after the restart
+       windows adds the ECAL maxima of the crossing that the first restart cut
+     - A block pair takes the newer ECAL entry when its BX ID matches
+     - ``test_bcr_pairs.py::pairs_hcal``, assertion ``a_ecal_own_stream``
+   * - The particle ID, HCAL combiner and pion checkers stop the simulation on two BCRs a few cycles
+       apart
+     - The checkers skip only checks inside the restart windows of section 5.1, counted from the
+       timer's restart pulse
+     - ``test_bcr_pairs.py``
+
+The window after the first BCR changes the start of most top-level tests. The shared testbench
+(``Env.sync`` in ``dv/tb/env.py``) lets the first BCR load BCR_OFFSET - 32 and writes BCR_OFFSET
+back, so each run numbers its crossings from the first one after the window and every check after
+it is as before. Tests whose point is the crossing after a first BCR now expect the flag.
+
+2.2 Layout sign-off
+-------------------
+
+``syn/pnr/report.py`` requires and judges setup and hold at both the slow (WC) and the fast (BC)
+corner, and ``make pnr`` fails on a partition that misses a target. Release 1.2 judged setup at WC
+and hold at BC only and printed a miss without failing. The aligner repairs hold to a margin of
+15 ps, because its routed layout at 12 lanes had -3.4 ps of hold slack at WC. The runs of this
+release are given in section 5 and in ``syn/pnr/README.rst``.
+
+2.3 Specification
+-----------------
+
+Sections 1.1 (the cycles of leaving reset), 6.1 (the words that FORCE_HUNT drops), 5.4 (a
+RELEASE_PHASE write during a wait), 9.3 (PARITY_INJECT with partial strobes), 12.1 (a WC register
+written with every strobe low), 13.2 (writes refused in the cycle the commit fires), 15.1 (WRAPPED)
+and 15.3 (the start of a playback) now state what the design does. Section 12.2 gives the first
+cycle in which each count and status bit shows its event.
+
+3. Release 1.2
+==============
+
+3.1 Neutral-pion tag
 --------------------
 
 In ECAL mode a photon is a block maximum with flags 01 and an ET above PI0_CTRL.MIN_ET. The two
@@ -75,14 +145,14 @@ Model and tests                        ``dv/model/pi0.py``, the chip and selecto
 Review rows 33 to 37 of the Design Review give the findings of the feature's review and the tests
 that cover them.
 
-3. Release 1.1
+4. Release 1.1
 ==============
 
 Release 1.1 fixed in the RTL the three deviations that release 1.0 listed as expected failures and
 the causes of its two layout misses, and added the position refinement. The fixes were planned as
 release 1.0.1 and are contained in release 1.1, which had no separate 1.0.1 version.
 
-3.1 Fixes
+4.1 Fixes
 ---------
 
 The fixes are listed in the following table, each with the tests that cover it. The review rows
@@ -141,7 +211,7 @@ read all 256 rows of every spy RAM. The output framer checker now starts its BX 
 crossings after a timeline event, where it started after four, because a degraded header that an
 ORBIT_LEN write sends through the main point can leave 52 cycles after the write.
 
-3.2 Position refinement
+4.2 Position refinement
 -----------------------
 
 Every block maximum of ECAL and HCAL mode carries the center of gravity of its cluster as two signed
@@ -153,7 +223,7 @@ in release 1.1 every partition whose RTL it changed was laid out on it and met e
 ``test_position_probe.py`` checks the offsets against a calculation written from the specification
 alone.
 
-4. Closure figures
+5. Closure figures
 ==================
 
 The synthesis and layout figures are listed in the following table. Every figure was read from a
@@ -190,7 +260,7 @@ The whole ``epc_top`` (about 508,000 cells and 56 macros) is not laid out as one
 60,000 cells already take 18 GB of the 24 GB layout machine. It is laid out unit by unit instead,
 with the top-n selector, the cluster former and the aligner at reduced size.
 
-5. Continuous integration run
+6. Continuous integration run
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
@@ -218,7 +288,7 @@ Lint and elaboration  No finding                                      ``make lin
 The tests run once, on the models built with line coverage, and lint, elaboration, the proofs and
 the mutants run beside them.
 
-6. Known issues
+7. Known issues
 ===============
 
 Every open item is listed in Known Issues, and the README summarizes the main ones. No test is
@@ -227,11 +297,11 @@ global routing stopped on congestion, and only its 12-lane layout meets them. Th
 moves the timeline or a setup write under traffic. A frame that they affect is flagged degraded,
 left out, or cut short before its CRC word, so a receiving chip never takes it as a clean crossing.
 
-7. Release 1.0
+8. Release 1.0
 ==============
 
 Release 1.0 held every unit of the requirements at the top level and met the four performance
 targets in simulation. It listed eight expected failures, missed the limit on waived mutants as
 then counted, the hold target of the aligner partition and the setup target of the spy partition.
 The changes since fix each of these in the RTL. On the new RTL the spy meets its layout targets,
-and the aligner meets them at 12 of its 24 lanes but not at full size (section 4).
+and the aligner meets them at 12 of its 24 lanes but not at full size (section 5).
