@@ -367,7 +367,8 @@ No test is marked as an expected failure.
 * ``test_monitor_restart.py`` sweeps the BCR over the ten phases in ECAL mode at MON_THRESHOLD 0
   only. At that threshold the part sums of two crossings added as one cannot be told from one whole
   crossing, and a cut crossing added after a clear at a nonzero threshold is not tried. The proof
-  ``monitor_saturation`` and ``a_add_when_due`` cover both cases by the add cycle.
+  ``monitor_saturation`` and the assertion ``a_add_when_due`` check the add cycles themselves,
+  whatever the threshold.
 * Every crossing with a BX ID sent twice after a BCR now lies in a BCR window, so the check of
   ``test_hcal_repeated_bx.py`` that no clean frame carries a repeated BX ID cannot fail. Its
   degraded twin frames are compared with the model only, because section 5.1 lets a crossing in
