@@ -23,18 +23,21 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 export PRE_CTS_TCL          = $(PNR_HOME)/units/align_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/units/align_repair.tcl
 
-# Hold is repaired to 15 ps above zero at both corners, because the routed
+# Hold is repaired to 5 ps above zero at both corners, because the routed
 # parasitics took the register files' write paths 3.4 ps under zero at WC
-# where repair on the estimated ones had left them just above it.
-export HOLD_SLACK_MARGIN    = 15
+# where repair on the estimated ones had left them just above it. A margin of
+# 15 ps doubled the hold buffers to 7,271 and the 12-lane layout then failed
+# global routing on 37 congested edges.
+export HOLD_SLACK_MARGIN    = 5
 
 # A reduced layout sets the lane count on the command line, for example
 # ALIGN_LANES=12, which keeps two register files per lane. At 12 lanes the
-# register files and logic take half the area, so the die side is 130 um.
+# register files and logic take half the area, so the die side is 136 um,
+# where 130 um left global routing 37 edges short with the hold margin.
 ALIGN_LANES              ?= 24
 export VERILOG_TOP_PARAMS = LANES $(ALIGN_LANES)
 ifeq ($(strip $(ALIGN_LANES)),12)
-PNR_DIE_SIDE         = 130
+PNR_DIE_SIDE         = 136
 endif
 
 # Two register files within 30 um per clock leaf brought their clock closer
