@@ -30,9 +30,11 @@ the block through `sw/epc_regs.h`.
                  +-------------------------------------------------------------------+
 ```
 
-## Release 1.2
+## Release 1.2.1
 
-`VERSION` reads 1.2. The release adds the two-cluster neutral-pion tag, the second of the later
+`VERSION` reads 1.2.1. The release corrects six defects of release 1.2 in the BX timer, the spare
+failover, the occupancy monitor, the HCAL combiner and three bound checkers, and judges every layout
+at both corners. Release 1.2 added the two-cluster neutral-pion tag, the second of the later
 features, to the ECAL chip and the selector. `doc/release_notes.rst` lists the changes, the closure
 figures and the record of the last CI run, and what is still missed.
 
@@ -84,17 +86,17 @@ it. A target marked missed or partly run is described in the release notes with 
 |--------|-------------|----------|--------|-------------|
 | Latency, last payload word to maxima header, alignment delay excluded | under four crossings, at most 39 cycles, in every mode, the same for every crossing from empty to fully occupied | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, 38 cycles with shower traffic at the minimum alignment, and 38 cycles, alignment excluded, over 2,000 fully occupied selector crossings | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`, `test_selector.py::no_dead_time`, and with pions tagged `test_pi0_timing.py::latency_ecal`, `latency_hcal`, `latency_selector`) |
 | No dead time | 2,000 consecutive crossings with every tower nonzero | 2,006 fully occupied crossings in ECAL mode and 2,011 in selector mode with every input nonzero, every frame present, in order and equal to the model, and with pions 2,004 ECAL crossings (1,325 tagged) and 2,011 selector crossings with type-3 candidates | met | `make test` (`test_cluster_path.py::no_dead_time`, `test_selector.py::no_dead_time`, `test_pi0_timing.py::no_dead_time_ecal`, `no_dead_time_selector`) |
-| Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 1,549, and with the neutral-pion registers and slot types 201 commits in ECAL and 201 in selector mode with 0 mixed (1,849 and 1,673 crossings) | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`, `test_pi0_commits.py::commits_ecal`, `commits_selector`) |
+| Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 37,176 frame epochs, and with the neutral-pion registers and slot types 201 commits in ECAL and 201 in selector mode with 0 mixed (1,849 and 1,673 crossings) | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`, `test_pi0_commits.py::commits_ecal`, `commits_selector`) |
 | Failover to the spare | at most four crossings, all flagged degraded | 3 crossings, all flagged degraded and none wrong, with the spare in hunt and the sender one crossing late | met | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
-| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,500 lines in every unit and of 968 branches in every unit that has any, `epc_pi0` included, after 12 excluded points and files, 90 of 90 functional bins, 1,114 tests passed and none marked as an expected failure | met | `make coverage` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,133 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 48 rows, 38 killed and 10 proved equivalent by eqy, none waived. The last whole run (41 rows) failed m04's proof, whose source list lacked `epc_pi0`; m04 and the new rows m47 to m53 were then run alone and each killed or proved | met by the rows run alone | `make mutants` |
-| CI run time | within 30 minutes | 43 min 20 s from a fresh clone with an empty HOME on 8 cores beside a layout, a synthesis and a gate-level run (10 min 53 s on an idle machine for release 1.1) | not shown on an idle machine for this release | `bash .ci/run` |
-| Clock | one 400 MHz clock on ASAP7 | +711.1 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
-| Synthesis of the full-size design | `epc_top` synthesized and timed | 507,902 cells, 71,451.3 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 48 rows, 38 killed and 10 proved equivalent by eqy, none waived | met | `make mutants` |
+| CI run time | within 30 minutes | 17 min 56 s from a fresh clone with an empty HOME on 8 cores, beside two layouts and a synthesis | met | `bash .ci/run` |
+| Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
+| Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, separate minimum and maximum delays on all ports | `pi0` met every target on the present RTL at its first attempt. Of the other 15 partitions, 12 met every target on their present RTL, `spy` at its second attempt and `align` at 12 of its 24 lanes. `topn`, `cfg` and `pid` met every target on the RTL before the tag, and their layouts on the present RTL were not finished (known issues). The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for `pi0` and at reduced size, not finished for `topn`, `cfg` and `pid` on the present RTL, missed for the full `align` | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 480 s on a loaded machine | met | `make gatesim` |
@@ -105,25 +107,25 @@ The cells, area and worst slack of each unit from `make synth` are given below. 
 receivers are counted together, and macro area is not included. No net between units is buffered
 before placement, so every path that crosses a unit boundary is timed with the single gate that
 drives it. The timing report also lists every net read by three or more units with the worst
-slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,420.2 ps), and every
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,334.8 ps), and every
 net between units with less than 300 ps of slack (none). The worst path of the design starts at a
 BX timer flop and ends at a flop of the spy's playback.
 
 | Unit                                | Cells   | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 | ----------------------------------- | ------: | ---------: | --------------------: | ---------------: |
 | Top-n selector (`u_topn`)           | 186,742 |   24,530.8 |               7,647.9 |         +1,138.2 |
-| Cluster former (`u_cluster`)        |  87,822 |   13,247.3 |               5,056.3 |         +1,173.7 |
-| Lane receivers (`u_lane_rx`, 24)    |  48,120 |    7,142.4 |               3,075.4 |         +1,131.4 |
-| Configuration (`u_cfg`)             |  38,987 |    5,308.0 |               2,533.8 |           +713.8 |
-| Aligner and failover (`u_align`)    |  36,906 |    5,529.0 |               2,064.8 |           +726.9 |
-| Spy (`u_spy`)                       |  27,861 |    4,189.9 |               1,485.1 |           +711.1 |
-| HCAL combiner (`u_hcal_comb`)       |  19,562 |    2,709.7 |               1,194.9 |         +1,565.5 |
-| Tower image (`u_tower`)             |  17,442 |    2,716.2 |               1,537.8 |         +1,850.5 |
+| Cluster former (`u_cluster`)        |  87,457 |   13,211.8 |               5,056.3 |         +1,212.8 |
+| Lane receivers (`u_lane_rx`, 24)    |  48,124 |    7,140.5 |               3,075.4 |         +1,181.2 |
+| Configuration (`u_cfg`)             |  39,240 |    5,360.0 |               2,533.8 |           +755.1 |
+| Aligner and failover (`u_align`)    |  36,835 |    5,524.7 |               2,063.7 |           +726.9 |
+| Spy (`u_spy`)                       |  27,861 |    4,189.9 |               1,485.1 |           +711.0 |
+| HCAL combiner (`u_hcal_comb`)       |  20,048 |    2,737.9 |               1,199.5 |         +1,582.0 |
+| Tower image (`u_tower`)             |  17,442 |    2,716.2 |               1,537.8 |         +1,885.6 |
 | Particle ID (`u_pid`)               |  14,948 |    1,794.2 |                 492.1 |         +1,599.6 |
 | Maximum finder (`u_maxfind`)        |  10,312 |    1,190.3 |                 240.3 |         +1,144.0 |
 | Output framer (`u_out_framer`)      |   4,868 |      877.0 |                 506.7 |         +1,636.2 |
-| Monitor (`u_monitor`)               |   4,029 |      597.7 |                 251.7 |         +1,261.6 |
-| BX timer (`u_bx_timer`)             |   3,552 |      597.5 |                 407.9 |         +1,010.5 |
+| Monitor (`u_monitor`)               |   4,064 |      605.4 |                 256.6 |         +1,261.7 |
+| BX timer (`u_bx_timer`)             |   3,557 |      598.3 |                 407.9 |           +938.6 |
 | Neutral-pion tag (`u_pi0`)          |   2,851 |      343.1 |                  48.2 |           +920.0 |
 | Halo transmitter (`u_halo_tx`)      |   2,267 |      435.7 |                 295.3 |         +1,988.4 |
 | Position refinement (`u_cog`)       |   1,552 |      225.7 |                  89.4 |         +1,346.6 |
