@@ -22,35 +22,27 @@ expected failure names its line here.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* The full aligner (48 register files) missed its layout targets at both attempts on the present
-  RTL. The first stopped in clock tree synthesis at the flow's cap on hold buffers with -14.1 ps
-  left. The second, with a larger cap, closed hold at +0.002 ps with 10,804 buffers, and global
-  routing then stopped on congestion with 818 overflowing edges after 122 minutes. That is its best
-  figure, and it has no routed figure. The aligner at 12 of its 24 lanes meets every target
-  (``syn/pnr/README.rst``, section 3.3), which shows the write ports close but not that the
-  channels between 48 register files route. A full layout is likely to need a larger die or a
-  macro placement with wider channels.
-* The layouts of ``topn`` (4 sources), ``cfg`` and ``pid`` on the RTL of the neutral-pion tag were
-  not finished, so the layout target is not shown for the tag's changes to them. The ``topn`` run (53,554 cells after
-  synthesis at 4 sources, 37,693 before the tag) had +290.9 ps of setup slack at WC and no hold
-  failure after global routing, and it was stopped in detailed routing for lack of time. The
-  ``cfg`` run was stopped in detailed routing after its first pass (17,144 violations) to free the
-  machine's memory for ``topn``, with +2.7 ps of setup slack at WC after global routing on the path
-  from ``bxt_left_bx_i`` to ``cfg_cnt_clear_o`` and no hold failure. The ``pid`` partition was not
-  run. All three met every target on the RTL before the tag, and ``pi0`` meets every target on the
-  present RTL (``syn/pnr/README.rst``, section 3.4). Each still has its two attempts on this RTL.
-* The CI run time of this release was measured only on a loaded machine, at 43 min 20 s beside a
-  layout, a synthesis and a gate-level run. The suite grew from 1,019 to 1,114 tests, among them
-  two runs of 2,000 crossings and two of 200 commits, so the 30 minutes on an idle machine is not
-  shown for this release.
-* ``make pnr`` has met every layout target on the present RTL for every other partition, the spy
-  at its second attempt with a margin in its timing repair. The monitor's run took its strobe
-  inputs as unregistered at 1,250 ps, where they now come from flops. The smallest hold margins at
-  BC among the partitions that met are 0.1 ps (cluster former), 2.0 ps (particle ID), 2.8 ps (tower
-  image) and 3.6 ps (top-n selector and the aligner at 12 lanes). The aligner at 12 lanes misses hold
-  at WC, which is not a target, by 3.4 ps. The configuration partition meets setup by 16.8 ps on a
-  path from an input to an unregistered output, and its router needed 20.8 GB.
-  ``syn/pnr/README.rst`` gives the figures.
+* The full aligner (48 register files) missed its layout targets at both attempts on the RTL of
+  release 1.2. The first stopped in clock tree synthesis at the flow's cap on hold buffers with
+  -14.1 ps left. The second, with a larger cap, closed hold at +0.002 ps with 10,804 buffers, and
+  global routing then stopped on congestion with 818 overflowing edges after 122 minutes. That is
+  its best figure, and it has no routed figure. The aligner at 12 of its 24 lanes is laid out
+  instead (``syn/pnr/README.rst``, sections 3.3 and 3.5), which shows the write ports close but not
+  that the channels between 48 register files route. A full layout is likely to need a larger die
+  or a macro placement with wider channels.
+* The layout target holds at both corners, and ``report.py`` judges all four figures since this
+  release. The runs of ``halo_tx``, ``out_framer``, ``tower``, ``maxfind``, ``cluster``, ``spy`` and
+  ``pi0`` predate that. They met setup at WC and hold at BC, but their WC hold and BC setup figures
+  were not kept, so the target is not shown for them until they are run again. Their RTL is
+  unchanged since those runs.
+* The layouts of ``topn`` (4 sources) and ``cfg`` on the RTL of the neutral-pion tag are not
+  finished. Two runs of ``topn`` were stopped in detailed routing, for lack of time and to free the
+  machine's memory for the aligner, each with +290.9 ps of setup slack at WC after global routing.
+  The ``cfg`` run was stopped in detailed routing after its first pass, with +2.7 ps of setup slack
+  at WC after global routing on the path from ``bxt_left_bx_i`` to ``cfg_cnt_clear_o``. Its router
+  needed 20.8 GB on the RTL before the tag, so it must run alone on the machine. Both met every
+  target then judged on the RTL before the tag.
+@ALIGN_KI@
 
 3. Known test failures
 ======================

@@ -149,32 +149,32 @@ full aligner did not route on this machine, so it is also laid out at 12 of its 
 The partitions are listed below. Besides the targets of the requirements, each partition must
 show no negative recovery or removal slack at either corner. The constraints time `rst_n` as a
 registered input and take every boundary delay against a clock leaf of the partition. The attempt
-counts the runs of a partition under these constraints on the RTL of its row. The full aligner's
-hold figure is taken after clock tree synthesis, because its second attempt stopped in global
-routing. The `cfg` and `topn` rows on the present RTL give the figures after global routing of
-runs that were stopped in detailed routing, and `pid` has no run on the present RTL.
+counts the runs of a partition under these constraints on the RTL of its row. Setup is given as
+worst slack, and its total negative slack is zero in every routed row. The rows whose WC hold and
+BC setup read "not kept" come from runs made before both corners were judged, whose reports were
+not kept. The full aligner's hold figure is taken after clock tree synthesis, because its second
+attempt stopped in global routing. The `cfg` and `topn` rows give the figures after global routing
+of runs that were stopped in detailed routing.
 
-| Partition    | Size                    | RTL            | Attempt | Setup WNS / TNS at WC (ps)  | Hold WNS at BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome      |
-| ------------ | ----------------------- | -------------- | ------- | --------------------------: | ------------------: | ----------------------: | ----------: | ------------ |
-| `halo_tx`    | full                    | present        | first   |                  +318.9 / 0 |               +20.6 |        +1,709.3 / +20.6 |           0 | met          |
-| `out_framer` | full                    | present        | first   |                  +335.1 / 0 |                +7.8 |         +1,703.1 / +7.8 |           0 | met          |
-| `tower`      | full                    | present        | first   |                  +259.9 / 0 |                +2.8 |        +1,737.5 / +48.6 |           0 | met          |
-| `monitor`    | full                    | present        | first   |                  +328.5 / 0 |               +11.7 |        +1,465.5 / +10.6 |           0 | met          |
-| `lane_rx`    | one of 24               | present        | first   |                  +144.3 / 0 |                +5.8 |        +1,666.0 / +15.2 |           0 | met          |
-| `bx_timer`   | full                    | present        | first   |                  +203.8 / 0 |               +10.2 |         +1,646.4 / +9.2 |           0 | met          |
-| `cfg`        | full, 150 um die        | before the tag | first   |                   +16.8 / 0 |               +16.8 |        +1,010.2 / +20.6 |           0 | met          |
-| `cog`        | full                    | present        | first   |                  +333.6 / 0 |               +17.8 |        +1,808.3 / +21.9 |           0 | met          |
-| `pi0`        | full, 45 um die         | present        | first   |                  +343.2 / 0 |               +14.5 |         +1,843.5 / +4.0 |           0 | met          |
-| `maxfind`    | full, 100 um die        | present        | first   |                  +312.1 / 0 |               +18.5 |        +1,713.6 / +23.1 |           0 | met          |
-| `pid`        | full, 120 um die        | before the tag | first   |                  +298.8 / 0 |                +2.0 |        +1,396.2 / +16.6 |           0 | met          |
-| `hcal_comb`  | full, 4 SRAMs           | present        | first   |                  +280.7 / 0 |                +9.0 |        +1,239.6 / +21.1 |           0 | met          |
-| `topn`       | 4 of 16 sources         | before the tag | first   |                  +323.6 / 0 |                +3.6 |        +1,562.9 / +11.9 |           0 | met          |
-| `cluster`    | 8 of 16 columns         | present        | first   |                  +331.4 / 0 |                +0.1 |         +1,661.0 / +9.7 |           0 | met          |
-| `spy`        | full, 4 SRAMs, 175 um   | present        | second  |                   +21.3 / 0 |               +13.4 |        +1,153.3 / +33.7 |           0 | met          |
-| `align`      | full, 48 register files | present        | second  |                  not routed |    +0.002 after CTS |              not routed |  not routed | missed       |
-| `align`      | 12 of 24 lanes          | present        | first   |                  +270.5 / 0 |                +3.6 |        +1,499.0 / +24.6 |           0 | met          |
-| `cfg`        | full, 150 um die        | present        | first   |   +2.7 after global routing |     0 hold failures |              not routed |  not routed | not finished |
-| `topn`       | 4 of 16 sources         | present        | first   | +290.9 after global routing |     0 hold failures |              not routed |  not routed | not finished |
+| Partition    | Size                    | RTL            | Attempt | Setup WC (ps)               | Setup BC (ps) | Hold WC (ps) | Hold BC (ps)     | Recovery / removal (ps) | Routing DRC | Outcome      |
+| ------------ | ----------------------- | -------------- | ------- | --------------------------: | ------------: | -----------: | ---------------: | ----------------------: | ----------: | ------------ |
+| `bx_timer`   | full                    | present        | first   |                      +205.1 |        +358.4 |        +16.9 |            +12.1 |        +1,731.5 / +25.0 |           0 | met          |
+| `monitor`    | full                    | present        | first   |                      +322.0 |        +408.7 |        +11.3 |             +8.2 |        +1,287.5 / +14.2 |           0 | met          |
+| `lane_rx`    | one of 24               | present        | first   |                      +144.3 |        +335.9 |         +4.3 |             +5.8 |        +1,666.0 / +15.2 |           0 | met          |
+| `cog`        | full                    | present        | first   |                      +333.6 |        +415.5 |        +31.5 |            +17.8 |        +1,808.3 / +21.9 |           0 | met          |
+| `pid`        | full, 120 um die        | present        | first   |                      +298.3 |        +393.1 |        +17.9 |             +0.1 |        +1,412.5 / +10.2 |           0 | met          |
+| `hcal_comb`  | full, 4 SRAMs           | present        | first   |                      +325.6 |        +412.7 |        +20.0 |             +5.8 |        +1,217.2 / +21.4 |           0 | met          |
+@ALIGN@
+| `halo_tx`    | full                    | present        | first   |                      +318.9 |      not kept |     not kept |            +20.6 |        +1,709.3 / +20.6 |           0 | not shown at both corners |
+| `out_framer` | full                    | present        | first   |                      +335.1 |      not kept |     not kept |             +7.8 |         +1,703.1 / +7.8 |           0 | not shown at both corners |
+| `tower`      | full                    | present        | first   |                      +259.9 |      not kept |     not kept |             +2.8 |        +1,737.5 / +48.6 |           0 | not shown at both corners |
+| `maxfind`    | full, 100 um die        | present        | first   |                      +312.1 |      not kept |     not kept |            +18.5 |        +1,713.6 / +23.1 |           0 | not shown at both corners |
+| `cluster`    | 8 of 16 columns         | present        | first   |                      +331.4 |      not kept |     not kept |             +0.1 |         +1,661.0 / +9.7 |           0 | not shown at both corners |
+| `spy`        | full, 4 SRAMs, 175 um   | present        | second  |                       +21.3 |      not kept |     not kept |            +13.4 |        +1,153.3 / +33.7 |           0 | not shown at both corners |
+| `pi0`        | full, 45 um die         | present        | first   |                      +343.2 |      not kept |     not kept |            +14.5 |         +1,843.5 / +4.0 |           0 | not shown at both corners |
+| `cfg`        | full, 150 um die        | present        | first   |   +2.7 after global routing |    not routed |   not routed | 0 hold failures  |              not routed |  not routed | not finished |
+| `topn`       | 4 of 16 sources         | present        | second  | +290.9 after global routing |    not routed |   not routed | +3.3 after global routing |     not routed |  not routed | not finished |
+| `align`      | full, 48 register files | release 1.2    | second  |                  not routed |    not routed |   not routed | +0.002 after CTS |              not routed |  not routed | missed       |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
 and the runs of the aligner and the spy on the RTL of release 1.0 and on the present RTL.
@@ -183,16 +183,17 @@ and the runs of the aligner and the spy on the RTL of release 1.0 and on the pre
 
 Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
-* The layouts of the top-n selector, the configuration unit and the particle ID on the RTL of the
-  neutral-pion tag were not finished. The selector's run (53,554 cells after synthesis at 4 sources, 37,693 before the tag) had +290.9 ps of setup slack at WC and no hold failure after global routing and was still in detailed routing when it had to be stopped for lack of time. The configuration unit's run was stopped in
-  detailed routing to free the machine's memory for the selector, with +2.7 ps of setup slack at WC
-  after global routing. The particle ID was not run. All three met every target on the RTL before
-  the tag, and `pi0` meets every target on the present RTL.
-
-* The full aligner missed its layout targets at both attempts on the present RTL. Hold repair
-  closed at +0.002 ps, but global routing stopped on congestion between its 48 register files
-  (`syn/pnr/README.rst`, section 3.3). The aligner meets every target at 12 of its 24 lanes.
-  `epc_top` is not laid out whole.
+* The layouts of the top-n selector and the configuration unit on the RTL of the neutral-pion tag
+  are not finished. Both runs of the selector were stopped in detailed routing, with +290.9 ps of
+  setup slack at WC after global routing, and the configuration unit's run was stopped there with
+  +2.7 ps. Both met the targets then judged on the RTL before the tag.
+* Seven partitions (`halo_tx`, `out_framer`, `tower`, `maxfind`, `cluster`, `spy` and `pi0`) were
+  laid out before both corners were judged. They met setup at WC and hold at BC, and their WC hold
+  and BC setup figures were not kept, so the layout target is not shown for them.
+* The full aligner missed its layout targets at both attempts. Hold repair closed at +0.002 ps, but
+  global routing stopped on congestion between its 48 register files (`syn/pnr/README.rst`,
+  section 3.3). The aligner is laid out at 12 of its 24 lanes instead. `epc_top` is not laid out
+  whole.
 * `make synth` times the netlist before placement and lists, without failing, every net between
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
   path runs from a BX timer flop to a flop of the spy's playback across an unbuffered net, so it
