@@ -229,29 +229,29 @@ alone.
 The synthesis and layout figures are listed in the following table. Every figure was read from a
 run of its make target, and ``syn/pnr/README.rst`` gives the layout runs and their RTL commits.
 
-=====================================  ================  ============================================  ========================
+=====================================  ================  ============================================  ==========================
 Figure                                 Target            Value                                         Measured by
-=====================================  ================  ============================================  ========================
-Layout of ``pi0`` (new)                Every target met  Met at the first attempt, setup +343.2 ps at  ``make pnr UNIT=pi0``
-                                                         WC, hold +14.5 ps at BC, 0 DRC
-Layout of ``topn`` (4 sources) on the  Every target met  Not finished, stopped in detailed routing,    ``make pnr UNIT=topn``
-tag's RTL                                                +290.9 ps setup at WC after global routing
-Layout of ``cfg`` on the tag's RTL     Every target met  Not finished, stopped in detailed routing,    ``make pnr UNIT=cfg``
-                                                         +2.7 ps setup at WC after global routing
-Layout of ``pid`` on the tag's RTL     Every target met  Not run                                       ``make pnr UNIT=pid``
-Layouts of the other partitions        Every target met  Met on their present RTL, the spy at its      ``make pnr UNIT=<name>``
-                                                         second attempt, the aligner at 12 lanes
+=====================================  ================  ============================================  ==========================
+Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at the first attempt at both corners      ``make pnr UNIT=<name>``
+``hcal_comb``, ``pid``, ``lane_rx``
+and ``cog``
+@ALIGNCLOSURE@
+Layouts of ``topn`` (4 sources) and    Every target met  Not finished, stopped in detailed routing,    ``make pnr UNIT=topn``,
+``cfg`` on the tag's RTL                                 +290.9 ps and +2.7 ps setup at WC after       ``make pnr UNIT=cfg``
+                                                         global routing
+Layouts of ``halo_tx``,                Every target met  Setup at WC and hold at BC met, the other     ``make pnr UNIT=<name>``
+``out_framer``, ``tower``,                               two figures not kept
+``maxfind``, ``cluster``, ``spy``
+and ``pi0``
 Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``
                                                          after clock tree synthesis at the second,
                                                          whose global routing stopped on congestion
-Worst setup slack before placement     Not negative      +711.1 ps (BX timer to spy playback)          ``make synth``
-Synthesis of the full-size design      Synthesized       507,902 cells, 71,451.3 um2, selector         ``make synth``
-                                                         186,742 cells (135,133 in release 1.1)
+Worst setup slack before placement     Not negative      +711.0 ps (BX timer to spy playback)          ``make synth``
+Synthesis of the full-size design      Synthesized       508,249 cells, 71,498.5 um2                   ``make synth``
 Slack between units before placement   At least 300 ps   No net under 300 ps                           ``make synth``
-Netlist from X and netlist test        Outputs known,    Every output known from the first reset       ``make gatesim``
-                                       test passed       cycle, ``test_cluster_path.py::latency_ecal``
-                                                         passed on the netlist
-=====================================  ================  ============================================  ========================
+Netlist from X and netlist test        Outputs known,    @GATE@
+                                       test passed
+=====================================  ================  ============================================  ==========================
 
 The 300 ps margin is set by section 4.3 of the Microarchitecture, and ``make synth`` lists a net
 below it without failing. Figures before placement carry no wire load.
@@ -264,24 +264,19 @@ with the top-n selector, the cluster former and the aligner at reduced size.
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
-fresh clone of commit ``4857f98`` with an empty HOME on the eight-core machine, beside a layout, a
-synthesis and a gate-level run, so its time is not that of an idle machine. The run failed on one
-mutant row: the eqy proof of m04 listed the sources of ``epc_top`` without ``epc_pi0``. Commit
-``90c21ff`` adds it and draws rows m47 to m53, and ``dv/mutants/run.py`` then proved m04 in 184 s
-and killed or proved every new row, run alone on those rows. The commits after it change documents
-only.
+fresh clone of commit ``868e980`` with an empty HOME on the eight-core machine, beside two layouts
+and a synthesis. The commits after it change documents and layout settings only.
 
 ====================  ==============================================  ============================
 Figure                Result                                          Measured by
 ====================  ==============================================  ============================
-Run time              43 min 20 s on the loaded machine               ``bash .ci/run``
-Tests passed          1,114, and no expected failure                  ``make coverage``
-Line coverage         100 % of 2,500 in every unit                    ``make coverage``
-Branch coverage       100 % of 968 in every unit                      ``make coverage``
-Functional bins hit   90 of 90                                        ``make coverage``
+Run time              17 min 56 s                                     ``bash .ci/run``
+Tests passed          1,133, and no expected failure                  ``make coverage``
+Line coverage         100 % of 2,508 in every unit                    ``make coverage``
+Branch coverage       100 % of 972 in every unit                      ``make coverage``
+Functional bins hit   92 of 92                                        ``make coverage``
 Proofs passed         19 of 19 (10 proofs and 9 covers)               ``make formal``
-Mutant rows           41 in that run, 32 killed, 8 proved, m04 not    ``make mutants``
-                      proved; 48 now, m47 to m53 run alone
+Mutant rows           48, 38 killed and 10 proved equivalent          ``make mutants``
 Lint and elaboration  No finding                                      ``make lint``, ``make elab``
 ====================  ==============================================  ============================
 
@@ -293,7 +288,7 @@ the mutants run beside them.
 
 Every open item is listed in Known Issues, and the README summarizes the main ones. No test is
 marked as an expected failure. The full aligner misses its layout targets after two attempts, its
-global routing stopped on congestion, and only its 12-lane layout meets them. The deviations of frame contents listed there follow a BCR that
+global routing stopped on congestion, and it is laid out at 12 lanes instead. The deviations of frame contents listed there follow a BCR that
 moves the timeline or a setup write under traffic. A frame that they affect is flagged degraded,
 left out, or cut short before its CRC word, so a receiving chip never takes it as a clean crossing.
 

@@ -5,7 +5,6 @@ import random
 from typing import Dict, List, Optional, Tuple
 
 import cocotb
-import numpy as np
 import pytest
 
 import sim
@@ -13,12 +12,9 @@ from model.chip import OUT_HALO_DOWN, OUT_HALO_LEFT, RESTART_HALO_LAST, RESTART_
 from model.frames import FRAME_WORDS, Mode
 from model.lanepath import BCR_EFFECT, PHASES
 from tb.cases import seed_of
-from tb.env import Delay
-from test_failover import failover_plan
-from test_hcal import sparse_tables
+from test_cut_crossing_header import cut_plan
 from test_hcal_lut_bcr import PhaseMoveRun, shadow_free
-from test_lane_path import at_cycle, delays_for, restart_flags
-from test_silent_frames import SELECTOR_SLOTS
+from test_lane_path import at_cycle, restart_flags
 
 MODULE         = "test_bcr_pairs"
 MODE_NAMES     = {Mode.ECAL: "ecal", Mode.HCAL: "hcal", Mode.SELECTOR: "selector"}
@@ -27,23 +23,6 @@ GAPS           = range(1, PHASES)
 OFFSET_LEAD    = 20
 SPACING        = 8 * PHASES
 LEAST_AFTER    = 2
-
-
-# ----------------------------------------------------------------------------
-# Plan
-# ----------------------------------------------------------------------------
-def pair_plan(seed: int, mode: int, release_phase: int):
-    changes = {}
-    if mode == Mode.SELECTOR:
-        changes = dict(source_kind=0x0F0F, sel_slots=list(SELECTOR_SLOTS))
-    plan = failover_plan(seed, mode=mode, failover_en=0, **changes)
-    if mode == Mode.HCAL:
-        plan.route, plan.hcal_lut = sparse_tables(np.random.default_rng(seed))
-
-    # delays found at release phase 0 hold at every later one
-    delay = delays_for(plan.latencies, plan.remap, 0, slack=1)
-    plan.delay = Delay(delay.h_left, delay.h_down, delay.align, release_phase)
-    return plan
 
 
 # ----------------------------------------------------------------------------
@@ -153,7 +132,7 @@ async def pair_sweep(dut, mode: int, release_phase: int,
     name = MODE_NAMES[mode]
     seed = seed_of(MODULE, f"pairs_{name}") + release_phase
     rng = random.Random(seed)
-    plan = pair_plan(seed, mode, release_phase)
+    plan = cut_plan(seed, mode, release_phase)
     run = PhaseMoveRun(dut, plan, previous.env if previous else None)
     await run.start_after(previous)
     await run.sync()
