@@ -42,7 +42,12 @@ expected failure names its line here.
   at WC after global routing on the path from ``bxt_left_bx_i`` to ``cfg_cnt_clear_o``. Its router
   needed 20.8 GB on the RTL before the tag, so it must run alone on the machine. Both met every
   target then judged on the RTL before the tag.
-@ALIGN_KI@
+* The layout of the aligner at 12 lanes on the present RTL is not finished. The first attempt, with
+  a hold margin of 15 ps in a 130 um die, failed global routing on 37 congested edges. The second,
+  with 5 ps in a 136 um die, passed global routing with +253.8 ps of setup slack and +5.1 ps of hold
+  slack, and its detailed routing was killed in its third pass when the machine ran out of memory,
+  then stopped for lack of time (``syn/pnr/README.rst``, section 3.5). Its last routed layout, on
+  the RTL before the failover change, had -3.4 ps of hold slack at WC.
 
 3. Known test failures
 ======================

@@ -235,7 +235,10 @@ Figure                                 Target            Value                  
 Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at the first attempt at both corners      ``make pnr UNIT=<name>``
 ``hcal_comb``, ``pid``, ``lane_rx``
 and ``cog``
-@ALIGNCLOSURE@
+Layout of ``align`` at 12 lanes on     Every target met  Not finished. The first attempt failed        ``make pnr UNIT=align``
+the present RTL                                          global routing on 37 congested edges, the     ``ALIGN_LANES=12``
+                                                         second passed it (+253.8 ps setup, +5.1 ps
+                                                         hold) and was stopped in detailed routing
 Layouts of ``topn`` (4 sources) and    Every target met  Not finished, stopped in detailed routing,    ``make pnr UNIT=topn``,
 ``cfg`` on the tag's RTL                                 +290.9 ps and +2.7 ps setup at WC after       ``make pnr UNIT=cfg``
                                                          global routing
@@ -249,8 +252,10 @@ Layout of the full aligner             Every target met  Missed at both attempts
 Worst setup slack before placement     Not negative      +711.0 ps (BX timer to spy playback)          ``make synth``
 Synthesis of the full-size design      Synthesized       508,249 cells, 71,498.5 um2                   ``make synth``
 Slack between units before placement   At least 300 ps   No net under 300 ps                           ``make synth``
-Netlist from X and netlist test        Outputs known,    @GATE@
-                                       test passed
+Netlist from X and netlist test        Outputs known,    Every output known from the first reset       ``make gatesim``
+                                       test passed       cycle, and ``latency_ecal`` of
+                                                         ``test_cluster_path.py`` passed on the
+                                                         netlist
 =====================================  ================  ============================================  ==========================
 
 The 300 ps margin is set by section 4.3 of the Microarchitecture, and ``make synth`` lists a net

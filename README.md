@@ -74,9 +74,9 @@ figures and the record of the last CI run, and what is still missed.
 
 Every unit of the requirements is built and runs at the top level. Of the later work, the position
 refinement and the neutral-pion tag are built and tested at the top level. Every partition whose RTL
-changed in this release, and the particle ID, is laid out and judged at both corners. The top-n
-selector and the configuration unit have layouts on the RTL before the tag only (see the known
-issues).
+changed in this release, and the particle ID, is laid out and judged at both corners, except the
+aligner at 12 lanes, whose layout on the present RTL is not finished. The top-n selector and the
+configuration unit have layouts on the RTL before the tag only (see the known issues).
 
 ### Targets and measured results
 
@@ -98,9 +98,9 @@ it. A target marked missed or partly run is described in the release notes with 
 | CI run time | within 30 minutes | 17 min 56 s from a fresh clone with an empty HOME on 8 cores, beside two layouts and a synthesis | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-@LAYOUTROW@
+| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor` and `hcal_comb`, whose RTL this release changed, and `pid`, `lane_rx` and `cog` met every target at both corners at their first attempt on the present RTL. The aligner at 12 lanes was not finished on the present RTL: the first attempt failed global routing on 37 congested edges, and the second was stopped in detailed routing. Seven partitions met setup at WC and hold at BC on their present RTL, with the other two figures not kept. `topn` and `cfg` were not finished on the present RTL. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for six partitions at both corners, not shown at both corners for seven, not finished for `align` at 12 lanes, `topn` and `cfg`, missed for the full `align` | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
-| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 480 s on a loaded machine | met | `make gatesim` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 146 s | met | `make gatesim` |
 
 ### Synthesis by unit
 
@@ -132,9 +132,13 @@ BX timer flop and ends at a flop of the spy's playback.
 | Position refinement (`u_cog`)       |   1,552 |      225.7 |                  89.4 |         +1,346.6 |
 | Reset synchronizer (`u_reset_sync`) |      81 |       17.0 |                  15.2 |         +2,207.2 |
 
-The last `make synth`, on the present RTL, took 54 min 54 s and 2.33 GB resident on a machine
-shared with a layout, the tests and mutant runs, measured with `/usr/bin/time -v`. The last `make gatesim`, on that netlist, took
-23 min 49 s and 7.06 GB beside the same work.
+The last `make synth`, on the present RTL, took 22 min 9 s and 2.34 GB resident on a machine
+shared with two layouts and the test suite, measured with `/usr/bin/time -v`. The last
+`make gatesim`, on that netlist, built the cell models in 67 s and 4.7 GB, compiled and ran the
+reset check in 108 s and 7.1 GB, and ran the netlist test in 146 s. Its first netlist test ran
+the test files of the synthesized commit, which still expected the first crossing after a moving
+BCR to be clean, and failed on the degraded bit alone. `make gatesim-test` then ran the present
+test on the same netlist and passed.
 
 ### Layout partitions
 
@@ -165,7 +169,7 @@ of runs that were stopped in detailed routing.
 | `cog`        | full                    | present        | first   |                      +333.6 |        +415.5 |        +31.5 |            +17.8 |        +1,808.3 / +21.9 |           0 | met          |
 | `pid`        | full, 120 um die        | present        | first   |                      +298.3 |        +393.1 |        +17.9 |             +0.1 |        +1,412.5 / +10.2 |           0 | met          |
 | `hcal_comb`  | full, 4 SRAMs           | present        | first   |                      +325.6 |        +412.7 |        +20.0 |             +5.8 |        +1,217.2 / +21.4 |           0 | met          |
-@ALIGN@
+| `align`      | 12 of 24 lanes          | present        | second  | +253.8 after global routing |    not routed |   not routed | +5.1 after global routing |     not routed |  not routed | not finished |
 | `halo_tx`    | full                    | present        | first   |                      +318.9 |      not kept |     not kept |            +20.6 |        +1,709.3 / +20.6 |           0 | not shown at both corners |
 | `out_framer` | full                    | present        | first   |                      +335.1 |      not kept |     not kept |             +7.8 |         +1,703.1 / +7.8 |           0 | not shown at both corners |
 | `tower`      | full                    | present        | first   |                      +259.9 |      not kept |     not kept |             +2.8 |        +1,737.5 / +48.6 |           0 | not shown at both corners |
