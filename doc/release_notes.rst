@@ -269,13 +269,16 @@ with the top-n selector, the cluster former and the aligner at reduced size.
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
-fresh clone of commit ``868e980`` with an empty HOME on the eight-core machine, beside two layouts
-and a synthesis. The commits after it change documents and layout settings only.
+fresh clone of commit ``58bfb44`` with an empty HOME on the eight-core machine with no other work.
+The commits after it change documents only. A run from ``868e980`` beside two layouts and a
+synthesis passed in 17 min 56 s with the same counts. A run from ``da250b0`` beside three layouts,
+in which the machine ran out of memory, failed three proofs on their 600 s time-out, and
+``make formal`` on the same clone then passed 19 of 19 in 32 s.
 
 ====================  ==============================================  ============================
 Figure                Result                                          Measured by
 ====================  ==============================================  ============================
-Run time              17 min 56 s                                     ``bash .ci/run``
+Run time              14 min 58 s                                     ``bash .ci/run``
 Tests passed          1,133, and no expected failure                  ``make coverage``
 Line coverage         100 % of 2,508 in every unit                    ``make coverage``
 Branch coverage       100 % of 972 in every unit                      ``make coverage``

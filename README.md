@@ -95,7 +95,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,133 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 48 rows, 38 killed and 10 proved equivalent by eqy, none waived | met | `make mutants` |
-| CI run time | within 30 minutes | 17 min 56 s from a fresh clone with an empty HOME on 8 cores, beside two layouts and a synthesis | met | `bash .ci/run` |
+| CI run time | within 30 minutes | 14 min 58 s from a fresh clone with an empty HOME on 8 cores, and 17 min 56 s beside two layouts and a synthesis | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor` and `hcal_comb`, whose RTL this release changed, and `pid`, `lane_rx` and `cog` met every target at both corners at their first attempt on the present RTL. The aligner at 12 lanes was not finished on the present RTL: the first attempt failed global routing on 37 congested edges, and the second was stopped in detailed routing. Seven partitions met setup at WC and hold at BC on their present RTL, with the other two figures not kept. `topn` and `cfg` were not finished on the present RTL. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for six partitions at both corners, not shown at both corners for seven, not finished for `align` at 12 lanes, `topn` and `cfg`, missed for the full `align` | `make pnr UNIT=<partition>` |
