@@ -155,12 +155,12 @@ them.
        release phases 2, 4, 6 and 8 with dense match rows. Each of its sweeps opens with one pair
        per timer phase that loads the BX ID one ahead twice, nine cycles apart, and a commit is
        armed before every fourth pair for the left halo read of one of the two restarts. ECAL mode
-       runs with the pion tag on at release phases 3, 6 and 9, and the selector at 2, 5 and 8. Each
-       restart must load the BX ID planned for it, the bound checkers must hold, every frame whose
-       header leaves after the restart windows must equal the model, every whole frame inside a
-       window must be degraded, and every commit must fire. A further ECAL case gives the first
-       BCR after reset and a second one 1, 2, 3, 6 or 9 cycles later, of which only the second
-       counts in BCR_ERRORS
+       runs with the pion tag on at release phases 3, 6 (in 3x3 cluster mode) and 9, and the
+       selector at 2, 5 and 8. Each restart must load the BX ID planned for it, the bound checkers
+       must hold, every frame whose header leaves after the restart windows must equal the model,
+       every whole frame inside a window must be degraded, and every commit must fire. A further
+       ECAL case gives the first BCR after reset and a second one 1, 2, 3, 6 or 9 cycles later, of
+       which only the second counts in BCR_ERRORS
    * - ``dv/tests/test_clears.py``
      - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
        recurring event, BCR_ERRORS counting to saturation

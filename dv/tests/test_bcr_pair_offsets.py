@@ -36,6 +36,7 @@ SWEEPS = {
     Mode.SELECTOR: (2, 5, 8),
 }
 PAIRS_PER_SWEEP = {Mode.HCAL: 8, Mode.ECAL: 9, Mode.SELECTOR: 9}
+CLUSTER3_PHASE  = 6
 
 
 # ----------------------------------------------------------------------------
@@ -88,16 +89,18 @@ class PairRun(PhaseMoveRun):
     """Traffic with BCR_OFFSET written between the pulses of a pair.
 
     In ECAL mode the pion tag is on with a window that takes every pair, so the
-    pion checker sees a tag in most crossings.
+    pion checker sees a tag in most crossings, and ``cluster3`` selects 3x3 mode.
     """
 
-    def __init__(self, dut, plan, env=None):
+    def __init__(self, dut, plan, env=None, cluster3: bool = False):
         super().__init__(dut, plan, env)
         self.bank_written = False
+        self.cluster3 = cluster3
 
     def bank(self):
         bank = super().bank()
         if self.plan.mode == Mode.ECAL:
+            bank.cluster3 = int(self.cluster3)
             bank.pi0_enable = 1
             bank.pi0_mass_hi = MASS_ALL
         return bank
@@ -237,7 +240,8 @@ async def pair_sweep(dut, mode: int, release_phase: int, commits: bool,
     if mode == Mode.HCAL:
         # dense match rows, so that most HCAL crossings tell the two entries apart
         plan.route, plan.hcal_lut = match_tables(np.random.default_rng(seed))
-    run = PairRun(dut, plan, previous.env if previous else None)
+    run = PairRun(dut, plan, previous.env if previous else None,
+                  cluster3=mode == Mode.ECAL and release_phase == CLUSTER3_PHASE)
     await run.start_after(previous)
     await run.sync()
     env = run.env
