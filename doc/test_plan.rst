@@ -158,9 +158,12 @@ them.
        runs with the pion tag on at release phases 3, 6 (in 3x3 cluster mode) and 9, and the
        selector at 2, 5 and 8. Each restart must load the BX ID planned for it, the bound checkers
        must hold, every frame whose header leaves after the restart windows must equal the model,
-       every whole frame inside a window must be degraded, and every commit must fire. A further
-       ECAL case gives the first BCR after reset and a second one 1, 2, 3, 6 or 9 cycles later, of
-       which only the second counts in BCR_ERRORS
+       every whole frame inside a window must be degraded, and every commit must fire. In an HCAL
+       case at release phases 3 and 7 every pair follows a commit to the other of two banks with
+       different ROUTE and match LUT, armed for the left halo read of one of the two restarts, and
+       maxima frames after the pairs must differ between the banks. An ECAL case gives the first
+       BCR after reset and a second one 1, 2, 3, 6 or 9 cycles later, of which only the second
+       counts in BCR_ERRORS
    * - ``dv/tests/test_clears.py``
      - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
        recurring event, BCR_ERRORS counting to saturation

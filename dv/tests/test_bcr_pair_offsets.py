@@ -2,7 +2,7 @@
 # test_bcr_pair_offsets.py : BCR pairs with BCR_OFFSET rewritten between pulses
 # ============================================================================
 import random
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from typing import Callable, List, Optional, Tuple
 
 import cocotb
@@ -10,14 +10,16 @@ import numpy as np
 import pytest
 
 import sim
+from model.chip import RESTART_MAIN_LAST, ChipModel
 from model.config import BankConfig
 from model.frames import Mode
-from model.lanepath import BCR_DISTURB, BCR_EFFECT, PHASES
+from model.lanepath import BCR_DISTURB, BCR_EFFECT, PHASES, SetupWrite
 from tb.cases import seed_of
+from tb.env import MAIN_TO_HEADER, model_inputs
 from test_bcr_pairs import compare_after_windows
 from test_cut_crossing_header import cut_plan
 from test_hcal_lut_bcr import PhaseMoveRun, shadow_free
-from test_hcal_repeated_bx import match_tables
+from test_hcal_repeated_bx import combined, match_tables
 from test_lane_path import RESET_SYNC, at_cycle, restart_flags
 from test_registers import Apb
 
@@ -322,6 +324,112 @@ async def offsets_selector(dut):
 
 
 # ----------------------------------------------------------------------------
+# Commits between two HCAL banks around the pairs
+# ----------------------------------------------------------------------------
+BANK_PHASES = (3, 7)
+BANK_PAIRS  = [("ahead twice", 9, "first"), ("repeat twice", 4, "first"),
+               ("older", 6, "first"), ("ahead twice", 5, "second"),
+               ("older by 2", 9, "first"), ("repeat, older", 2, "first"),
+               ("in step", 7, "second"), ("wrap back", 3, "first")]
+
+
+class BankSwapRun(PairRun):
+    """HCAL traffic whose commits turn between two banks of other ROUTE and match LUT."""
+
+    def __init__(self, dut, plan, env=None):
+        super().__init__(dut, plan, env)
+        route, lut = match_tables(np.random.default_rng((plan.seed, 2)))
+        self.first_bank = super().bank()
+        self.second_bank = replace(self.first_bank, route=route, hcal_lut=lut)
+        self.committed = [self.first_bank]
+
+    async def write_next(self):
+        """The other bank into the shadow bank, once it is free."""
+        await shadow_free(self)
+        bank = self.second_bank if len(self.committed) % 2 else self.first_bank
+        await self.write_bank(bank, previous=None if self.bank_written else BankConfig())
+        self.bank_written = True
+        self.committed.append(bank)
+
+    def run_model(self):
+        self.origin = self.find_origin()
+        words, valid, bcr = model_inputs(self.pins, self.origin, max(self.pins))
+        banks = {0: BankConfig()}
+        for count, bank in enumerate(self.committed, start=1):
+            banks[count] = bank
+        writes = [SetupWrite(cycle=self.model_cycle(cycle), bcr_offset=value)
+                  for cycle, value in self.offset_writes] + self.sync_setup_writes()
+        model = ChipModel(self.setup_config(), banks, self.model_commits())
+        self.result = model.run(words, valid, bcr, setup_writes=writes)
+        return self.result
+
+
+def telling_frames(run: BankSwapRun, pairs: List[Pair]) -> int:
+    """Main releases after a pair's windows whose HCAL maxima differ between the two banks."""
+    ends = [run.model_cycle(pair.second) + RESTART_MAIN_LAST for pair in pairs]
+    count = 0
+    for rel in run.result.releases["main"]:
+        header = rel.check_cycle + MAIN_TO_HEADER
+        if not any(end < header <= end + SPACING for end in ends):
+            continue
+        first = combined(rel.lanes, rel.lanes, run.first_bank)
+        count += first != combined(rel.lanes, rel.lanes, run.second_bank)
+    return count
+
+
+async def bank_sweep(dut, release_phase: int, previous: Optional[BankSwapRun]):
+    seed = seed_of(MODULE, "commits_hcal") + release_phase
+    plan = cut_plan(seed, Mode.HCAL, release_phase)
+    plan.route, plan.hcal_lut = match_tables(np.random.default_rng(seed))
+    run = BankSwapRun(dut, plan, previous.env if previous else None)
+    await run.start_after(previous)
+    await run.sync()
+    env = run.env
+    run.arms.append((run.arm_cycle, (plan.bcr_offset + run.commit_crossing) % plan.orbit))
+    apb = Apb(env)
+    kinds = {kind.name: kind for kind in KINDS}
+
+    first_clean = env.cycle + PHASES * (plan.delay.align + 2)
+    await env.until(first_clean)
+    pairs = []
+    for index, (name, gap, aim) in enumerate(BANK_PAIRS):
+        phase = (release_phase + 3 * index) % PHASES
+        lag = 1 if index % 2 else gap
+        await run.write_next()
+        pair = await offset_pair(run, apb, phase, gap, kinds[name], lag, aim)
+        pairs.append(pair)
+        await env.until(pair.second + SPACING)
+    await env.cycles(PHASES * 4)
+    await run.finish()
+    run.run_model()
+
+    timeline = run.result.timeline
+    errors = loaded_errors(run, pairs)
+    compared, _ = compare_after_windows(run, [pair.as_sweep() for pair in pairs],
+                                        run.model_cycle(first_clean))
+    errors += compared + run.check_counters() + restart_flags(run, timeline.jumps)
+    errors += commit_errors(run, pairs) + [f"APB: {text}" for text in apb.problems]
+    telling = telling_frames(run, pairs)
+    if not telling:
+        errors.append("no maxima frame after a pair differs between the two banks")
+    dut._log.info(f"RELEASE_PHASE {release_phase}: {len(pairs)} pairs, {len(run.committed)} "
+                  f"commits, frames compared per output lane {run.compared}, {telling} "
+                  f"maxima frames after a pair that differ between the banks, "
+                  f"{len(errors)} errors")
+    return run, [f"RELEASE_PHASE {release_phase}: {error}" for error in errors]
+
+
+@cocotb.test()
+async def commits_hcal(dut):
+    """HCAL mode, a commit to the other bank armed for a crossing that a BCR pair reads."""
+    previous, errors = None, []
+    for release_phase in BANK_PHASES:
+        previous, found = await bank_sweep(dut, release_phase, previous)
+        errors += found
+    assert not errors, "\n".join(errors[:16])
+
+
+# ----------------------------------------------------------------------------
 # First BCR after reset followed by a second
 # ----------------------------------------------------------------------------
 FIRST_PAIR_GAPS = (1, 2, 3, 6, 9)
@@ -413,7 +521,8 @@ async def first_pair_ecal(dut):
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
-TESTS = ["offsets_hcal", "offsets_ecal", "offsets_selector", "first_pair_ecal"]
+TESTS = ["offsets_hcal", "offsets_ecal", "offsets_selector", "commits_hcal",
+         "first_pair_ecal"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
