@@ -163,7 +163,9 @@ them.
        different ROUTE and match LUT, armed for the left halo read of one of the two restarts, and
        maxima frames after the pairs must differ between the banks. An ECAL case gives the first
        BCR after reset and a second one 1, 2, 3, 6 or 9 cycles later, of which only the second
-       counts in BCR_ERRORS
+       counts in BCR_ERRORS. On an idle chip with the reset values of every register, pulses
+       before, during and in the two cycles after a reset must change nothing, and pulses from
+       the first running cycle on act as usual, checked on every frame, BX_SYNCED and BCR_ERRORS
    * - ``dv/tests/test_clears.py``
      - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
        recurring event, BCR_ERRORS counting to saturation

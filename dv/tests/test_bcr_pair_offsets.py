@@ -15,12 +15,14 @@ from model.config import BankConfig
 from model.frames import Mode
 from model.lanepath import BCR_DISTURB, BCR_EFFECT, PHASES, SetupWrite
 from tb.cases import seed_of
-from tb.env import MAIN_TO_HEADER, model_inputs
+from tb.env import (MAIN_TO_HEADER, RESET_BCR_OFFSET, RESET_ORBIT_LEN, Delay,
+                    model_inputs)
 from test_bcr_pairs import compare_after_windows
 from test_cut_crossing_header import cut_plan
 from test_hcal_lut_bcr import PhaseMoveRun, shadow_free
 from test_hcal_repeated_bx import combined, match_tables
-from test_lane_path import RESET_SYNC, at_cycle, restart_flags
+from test_bcr_sync import SyncRun
+from test_lane_path import RESET_SYNC, Plan, at_cycle, restart_flags, restart_skip
 from test_registers import Apb
 
 MODULE      = "test_bcr_pair_offsets"
@@ -519,10 +521,89 @@ async def first_pair_ecal(dut):
 
 
 # ----------------------------------------------------------------------------
+# Pulses around a reset
+# ----------------------------------------------------------------------------
+RESET_LOW = 4
+
+# Pulse cycles counted from the first cycle with rst_n low. With RESET_LOW cycles
+# low, cycles RESET_LOW and RESET_LOW + 1 synchronize the release and the block
+# runs from RESET_LOW + 2.
+RESET_CASES = {
+    "before and in reset":        (-3, 1),
+    "before and in the release":  (-2, RESET_LOW),
+    "in the release":             (RESET_LOW + 1,),
+    "first running cycle, twice": (RESET_LOW + 2, RESET_LOW + 4),
+    "in reset, then running":     (2, RESET_LOW + 3),
+}
+
+
+async def reset_case(dut, name: str, offsets: Tuple[int, ...],
+                     previous: Optional[SyncRun]) -> Tuple[SyncRun, List[str]]:
+    """BCR pulses around a reset of an idle chip with the reset values of every register.
+
+    The registers are not written after the reset, so the model runs from the
+    first cycle out of reset with the reset values and takes only the pulses
+    from that cycle on (section 1.1).
+    """
+    plan = Plan(seed=seed_of(MODULE, "around_reset"), orbit=RESET_ORBIT_LEN,
+                bcr_offset=RESET_BCR_OFFSET, delay=Delay())
+    run = SyncRun(dut, plan, previous.env if previous else None)
+    await run.start_after(previous)
+    env = run.env
+    start = env.cycle + 3 * PHASES
+
+    async def pulses():
+        for offset in offsets:
+            await run.bcr(start + offset)
+
+    pulsing = cocotb.start_soon(pulses())
+    await env.until(start)
+    await env.reset(RESET_LOW)
+    await pulsing
+    origin = run.last_reset() + 1 + RESET_SYNC
+    assert origin == start + RESET_LOW + RESET_SYNC, f"block runs from {origin}"
+    await env.until(origin + PHASES * (BCR_DISTURB + 12))
+    await run.finish()
+
+    run.origin = origin
+    words, valid, bcr = model_inputs(run.pins, origin, max(run.pins))
+    run.result = ChipModel(run.setup_config(), {0: BankConfig()}).run(words, valid, bcr)
+    timeline = run.result.timeline
+    for jump in timeline.jumps:
+        run.skip_windows.append(restart_skip(timeline, jump))
+
+    errors = run.compare(since=0)
+    regs, status = run.regs, run.status
+    synced = status["REG_STATUS"] >> regs.STATUS_BX_SYNCED_SHIFT & 1
+    want = (int(timeline.synced_at is not None), len(timeline.bcr_errors))
+    if (synced, status["REG_BCR_ERRORS"]) != want:
+        errors.append(f"BX_SYNCED and BCR_ERRORS {(synced, status['REG_BCR_ERRORS'])}, "
+                      f"model {want}")
+    running = [start + offset for offset in offsets if start + offset >= origin]
+    if [run.env_cycle(jump) for jump in timeline.jumps] != running[:len(timeline.jumps)] \
+            or (running and timeline.synced_at != run.model_cycle(running[0])):
+        errors.append(f"model moves {timeline.jumps}, pulses after the release {running}")
+    dut._log.info(f"{name}: pulses {[offset for offset in offsets]} from the reset, frames "
+                  f"compared per output lane {run.compared}, BX_SYNCED {synced}, BCR_ERRORS "
+                  f"{status['REG_BCR_ERRORS']}, {len(errors)} errors")
+    return run, [f"{name}: {error}" for error in errors]
+
+
+@cocotb.test()
+async def around_reset(dut):
+    """BCR pulses before, in and just after a reset, only those after it acting."""
+    previous, errors = None, []
+    for name, offsets in RESET_CASES.items():
+        previous, found = await reset_case(dut, name, offsets, previous)
+        errors += found
+    assert not errors, "\n".join(errors[:16])
+
+
+# ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["offsets_hcal", "offsets_ecal", "offsets_selector", "commits_hcal",
-         "first_pair_ecal"]
+         "first_pair_ecal", "around_reset"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
