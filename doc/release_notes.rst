@@ -2,12 +2,12 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-``VERSION`` reads 1.2.1. Release 1.2.1 corrects six defects of release 1.2, found at the pins after
-its release, in the BX timer, the spare failover, the occupancy monitor, the HCAL combiner and three
-bound checkers. It also judges every layout at both corners and corrects or completes the interface
-specification where it disagreed with the design or left a rule open. The register map is
-unchanged (VERSION register 0x00010100), and the latency stays 38 cycles in every mode. No test is
-marked as an expected failure. Release 1.2 added the two-cluster neutral-pion tag (section 3).
+``VERSION`` reads 1.2.1. Release 1.2.1 corrects six defects of release 1.2 in the BX timer, the
+spare failover, the occupancy monitor, the HCAL combiner and three bound checkers. It also judges
+every layout at both corners and corrects or completes the interface specification where it
+disagreed with the design or left a rule open. The register map is that of release 1.2 (section
+3.1), and the latency stays 38 cycles in every mode. Release 1.2 added the two-cluster neutral-pion
+tag.
 
 1. Contents
 ===========
@@ -31,8 +31,7 @@ Specifications and test documents  ``doc``
 
 The documents are the Interface Specification, the Microarchitecture, the Design Review, the Test
 Plan, Formal Verification, the Chain Testbench, Known Issues, Partition layout
-(``syn/pnr/README.rst``) and these notes. The register map version read from VERSION is 0x00010100,
-because the three neutral-pion registers were added to the banked region.
+(``syn/pnr/README.rst``) and these notes.
 
 The figure of every target, with the make target that measured it, is given in the README. The
 figures of ``make synth``, ``make gatesim`` and ``make pnr`` come from runs outside CI, each on the
@@ -46,8 +45,8 @@ layout).
 ---------------------
 
 The defects are listed in the following table with the fix and the tests that cover it. Each test
-named fails on release 1.2 and passes on this release. The section numbers are those of
-the Interface Specification.
+and proof named passes on this release. The section numbers are those of the Interface
+Specification.
 
 .. list-table::
    :header-rows: 1
@@ -58,8 +57,8 @@ the Interface Specification.
      - Tests
    * - Frames stored before the first BCR, under the timer's own numbering, are read clean after a
        first BCR that moves the timeline by less than about 31 crossings
-     - Every BCR that moves the timeline, the first one included, degrades the crossings read in
-       the 32 schedule crossings after it. Only a later one counts as a BCR error (section 5.1)
+     - Every BCR that moves the timeline, the first one included, opens the degraded window of
+       section 5.1. Only a later one counts as a BCR error
      - ``test_first_bcr_window.py``, proof ``bx_timeline``
    * - The first schedule crossing after reset reads BX ID 0 at every read point, so BX ID 0 leaves
        twice on every output lane
@@ -73,8 +72,8 @@ the Interface Specification.
      - ``test_failover_disabled_latch.py``, proof ``failover_latches``
    * - After a BCR that moves the timeline the occupancy monitor adds a crossing twice, or the row
        groups of two crossings as one
-     - A crossing whose main release check lies in the nine cycles before the restarted timeline is
-       left out of the counts, through a copy of the timer's restart flop (section 15.4)
+     - The monitor leaves out every crossing whose release the restart cuts (section 15.4), through
+       its own copy of the timer's restart flop
      - ``test_monitor_restart.py``, proof ``monitor_saturation``
    * - After two BCRs nine cycles apart that load one BX ID, an HCAL crossing after the restart
        windows adds the ECAL maxima of the crossing that the first restart cut
@@ -97,8 +96,9 @@ it is as before. Tests whose point is the crossing after a first BCR now expect 
 ``syn/pnr/report.py`` requires and judges setup and hold at both the slow (WC) and the fast (BC)
 corner, and ``make pnr`` fails on a partition that misses a target. Release 1.2 judged setup at WC
 and hold at BC only and printed a miss without failing. The aligner repairs hold to a margin of
-15 ps, because its routed layout at 12 lanes had -3.4 ps of hold slack at WC. The runs of this
-release are given in section 5 and in ``syn/pnr/README.rst``.
+5 ps at both corners (``syn/pnr/units/align.mk``), because its routed layout at 12 lanes had
+-3.4 ps of hold slack at WC. The runs of this release are given in section 5 and in
+``syn/pnr/README.rst``.
 
 2.3 Specification
 -----------------
@@ -294,9 +294,9 @@ the mutants run beside them.
 7. Known issues
 ===============
 
-Every open item is listed in Known Issues, and the README summarizes the main ones. No test is
-marked as an expected failure. The full aligner misses its layout targets after two attempts, its
-global routing stopped on congestion, and it is laid out at 12 lanes instead. The deviations of frame contents listed there follow a BCR that
+Every open item is listed in Known Issues, and the README summarizes the main ones. The full
+aligner misses its layout targets after two attempts, its global routing stopped on congestion, and
+it is laid out at 12 lanes instead. The deviations of frame contents listed there follow a BCR that
 moves the timeline or a setup write under traffic. A frame that they affect is flagged degraded,
 left out, or cut short before its CRC word, so a receiving chip never takes it as a clean crossing.
 
@@ -306,5 +306,5 @@ left out, or cut short before its CRC word, so a receiving chip never takes it a
 Release 1.0 held every unit of the requirements at the top level and met the four performance
 targets in simulation. It listed eight expected failures, missed the limit on waived mutants as
 then counted, the hold target of the aligner partition and the setup target of the spy partition.
-The changes since fix each of these in the RTL. On the new RTL the spy meets its layout targets,
-and the aligner meets them at 12 of its 24 lanes but not at full size (section 5).
+The later releases fix each of these in the RTL, and section 5 gives the layout figures on the
+present RTL.
