@@ -107,17 +107,16 @@ No test is marked as an expected failure.
   checker.
 * The output framer checker is bound to ``epc_top``, so a testbench of the framer alone needs its
   own bind.
-* It is not known whether the ASAP7 register-file macro holds its read data while read enable is low.
-  The aligner captures every read in the cycle it arrives, so it does not depend on it.
+* It is not known whether the ASAP7 register-file macro holds its read data while read enable is
+  low. The aligner captures every read in the cycle it arrives, so it does not depend on it.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
 * Around a BCR that moves the timeline an HCAL match LUT access can wait longer than the 11 wait
   states of section 12.6, which the section allows without giving a figure. ``test_hcal_lut_bcr.py``
   checks the wait states at BCRs that keep the BX ID running and cut a crossing after phases 0 to 8
-  against 19, the bound when the lookups of two crossings (16 cycles) run together. Its last run on
-  the registered ``bcr`` pin measured at most 10 near a BCR and 11 elsewhere, where the run before
-  the pin flop measured up to 16. Each BCR meets one stream of accesses, so not every alignment of
-  an access with the lookups is tried.
+  against 19, the bound when the lookups of two crossings (16 cycles) run together. Its last run
+  measured at most 10 near a BCR and 11 elsewhere. Each BCR meets one stream of accesses, so not
+  every alignment of an access with the lookups is tried.
 * A lane moved straight back from the spare to its primary costs every crossing until
   FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
   links until the clear moves it back without loss, and the failover tests use that procedure.
@@ -189,17 +188,17 @@ No test is marked as an expected failure.
   by the next halo down header, which leaves early inside the window. Its header is not flagged.
   Section 5.1 allows the cut, and a receiving chip fails the frame because its CRC word never
   arrives, so the crossing is lost there rather than taken as clean.
-* The HCAL combiner holds the ECAL maxima of two crossings and takes the entry whose BX ID equals
-  that of the HCAL block pair, or the other entry when neither does. Only a BCR that moves the
-  timeline can give both entries the same BX ID, or neither the right one.
-  ``test_hcal_entry_pair.py`` places HCAL crossings on such entries after BCRs that repeat the BX
-  ID just sent, keep it running, jump it ahead by seven or take it back by two, in every timer
-  phase, at release phases 0 to 9, with the ECAL maxima lanes 2, 15 and 28 cycles late. Every
-  crossing so placed that has HCAL energy is one whose main stream the restart cut, and its maxima
-  header leaves inside the flagged window. Two entries with one BX ID never both hold ECAL energy,
-  because the second read of a BX ID finds its slot invalid (sections 6.2 and 6.3). The placed
-  crossings are found from the combiner timing of the Microarchitecture, not from signals inside
-  the combiner, and each case runs on one seed.
+* The HCAL combiner holds the ECAL maxima of two crossings. A block pair takes the newer entry when
+  its BX ID equals the pair's, and otherwise the older one. Only a BCR that moves the timeline can
+  give both entries the same BX ID, or neither the right one. ``test_hcal_entry_pair.py`` places
+  HCAL crossings on such entries after single BCRs that repeat the BX ID just sent, keep it
+  running, jump it ahead by seven or take it back by two, in every timer phase, at release phases
+  0 to 9, with the ECAL maxima lanes 2, 15 and 28 cycles late. The placed crossings are found from
+  the combiner timing of the Microarchitecture, not from signals inside the combiner, and each case
+  runs on one seed. Two BCRs 1 to 9 cycles apart are run by ``test_bcr_pairs.py::pairs_hcal`` at
+  release phases 1 and 0 on one seed each. In every top-level test ``a_ecal_own_stream`` of the
+  combiner checker requires that a block outside the restart windows reads the entry that its own
+  stream loaded.
 * The top-n selector reads SEL_SLOT and SOURCE_KIND of the crossing's bank in several stages. It
   relies on the commit rule that a bank in use is never written.
 * The top-n selector checker holds its payload checks off for 37 cycles after a cut stream or an
@@ -340,9 +339,8 @@ No test is marked as an expected failure.
   BX ID that follows under the old length, where section 5.4 makes the step of ``w + 2`` take the
   new one. When the two lengths disagree on the wrap there, a BCR that section 5.1 calls natural
   moves the timeline (a BCR error once BX_SYNCED is set), with a restart window and RELEASE_PHASE
-  taken at once, or the reverse. The
-  BX ID and phase that follow are the same either way. The BX timer proof assumes that no ORBIT_LEN
-  write completes in that cycle, and no test aims a BCR at it.
+  taken at once, or the reverse. The BX ID and phase that follow are the same either way. The BX
+  timer proof assumes that no ORBIT_LEN write completes in that cycle, and no test aims a BCR at it.
 * The formal proofs of the top-n count and prefix run at widths 8 and 13, and that of the spare
   failover at four lanes. At the full widths (128 inputs, 24 lanes) the proofs gave no result
   within 300 s and 400 s, so they are not part of ``make formal``.
@@ -353,20 +351,23 @@ No test is marked as an expected failure.
 * The commit proofs name two internal registers of ``epc_cfg_commit`` (``cfg_ring_q`` and
   ``cfg_left_next_q``) in their lemmas, so renaming them breaks the proofs.
 * ``a_jump_offset_bound`` of ``epc_bx_timer_checker`` bounds the first offset 0 after a BCR that
-  moves the timeline only while RELEASE_PHASE keeps the value it had at the last BCR. A RELEASE_PHASE write in between
-  adds the wait of section 5.4 of the interface specification, which repeated writes can stretch
-  without limit, so only the disturbed mark of that offset 0 is checked then. No test writes
-  RELEASE_PHASE in that span.
+  moves the timeline only while RELEASE_PHASE keeps the value it had at the last BCR. A
+  RELEASE_PHASE write in between adds the wait of section 5.4 of the interface specification, which
+  repeated writes can stretch without limit, so only the disturbed mark of that offset 0 is checked
+  then. No test writes RELEASE_PHASE in that span.
 * A BCR in phase 7 whose BCR_OFFSET differs from the BX ID that follows moves the timeline without
   moving the schedule offsets, so the crossings around it still stream whole. The occupancy monitor
   leaves out the crossings checked in the nine cycles before it all the same, as section 15.4 of the
   interface specification states for every BCR that moves the timeline.
 * ``test_monitor_restart.py`` sweeps the BCR over the ten phases in ECAL mode at MON_THRESHOLD 0
   only. At that threshold the part sums of two crossings added as one cannot be told from one whole
-  crossing, and a cut crossing added after a clear at a nonzero threshold is not tried. The proof
-  ``monitor_saturation`` and the assertion ``a_add_when_due`` check the add cycles themselves,
-  whatever the threshold.
-* Every crossing with a BX ID sent twice after a BCR now lies in a BCR window, so the check of
+  crossing, and a cut crossing added after a clear at a nonzero threshold is not tried. The add
+  cycles are checked whatever the threshold: the proof ``monitor_saturation`` shows that no
+  crossing is added when it is not due, and the assertion ``a_add_when_due`` compares the add
+  cycles with the reference in both directions in every top-level test.
+* ``a_add_when_due`` reads the internal register ``mon_add_q`` of ``epc_monitor``, so renaming it
+  breaks the checker.
+* Every crossing with a BX ID sent twice after a BCR lies in a BCR window, so the check of
   ``test_hcal_repeated_bx.py`` that no clean frame carries a repeated BX ID cannot fail. Its
   degraded twin frames are compared with the model only, because section 5.1 lets a crossing in
   the window be read from a frame of the old timeline.
@@ -380,8 +381,9 @@ No test is marked as an expected failure.
   iteration. The failover and monitor checkers therefore keep their per-lane and per-block history
   in flops. A ``$past`` of a slice of a signal declared outside the loop is sampled correctly.
 * ``make gatesim`` runs one top-level test on the netlist, ``test_cluster_path.py::latency_ecal``
-  in ECAL mode. The HCAL combiner, the top-n selector, the spy and the failover paths are not
-  simulated at gate level, and no bound checker runs on the netlist.
+  in ECAL mode with the neutral-pion tag disabled. The HCAL combiner, the top-n selector, the
+  tag, the spy and the failover paths are not simulated at gate level, and no bound checker runs on
+  the netlist.
 * The reset check of ``make gatesim`` holds every input low, so it shows that every output is known
   after reset with the lanes idle and no APB access. Under traffic only the top-level test looks
   at them, and it samples ``out_valid``, ``out_data`` and ``irq`` every cycle and fails on an
@@ -424,7 +426,8 @@ No test is marked as an expected failure.
   of ``dv/tb/env.py``. ``test_cluster_path.py``, ``test_registers.py`` and ``dv/tb/spy.py`` type
   their own register fields. ``test_hcal_entry_pair.py`` keeps its own frame judge, which differs
   from ``judge_lanes`` of ``test_spy_timeline.py`` in its idle frames, its lane IDs taken from each
-  epoch's bank and the frames it reads from the pins beside a BCR. The other repeated parts are cocotb tests, pytest entries and test
-  openings (seed, environment and generator) of the same shape, among them the test lists of
-  ``test_cut_header_pid.py``, ``test_failover_bcr_latch.py``, ``test_delay_after_commit.py`` and
-  ``test_remap_hunting_spare.py`` and the test bodies of ``dv/unit/cog/cog_tests.py``.
+  epoch's bank and the frames it reads from the pins beside a BCR. The other repeated parts are
+  cocotb tests, pytest entries and test openings (seed, environment and generator) of the same
+  shape, among them the test lists of ``test_cut_header_pid.py``, ``test_failover_bcr_latch.py``,
+  ``test_delay_after_commit.py`` and ``test_remap_hunting_spare.py`` and the test bodies of
+  ``dv/unit/cog/cog_tests.py``.
