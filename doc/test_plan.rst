@@ -368,8 +368,9 @@ them.
    * - ``dv/tests/test_first_crossing_points.py``
      - The first five frames of every output lane after reset at the reset values, and after a
        reset that follows other DELAY and ORBIT_LEN values and a BCR. The first headers must read
-       BX IDs 3563, 3562 and 3560 at the left halo, down halo and main points (section 5.3), every
-       frame must equal the model, and each lane's BX IDs must step by one
+       the BX IDs that section 5.3 of the interface specification gives for the left halo, down
+       halo and main points, every frame must equal the model, and each lane's BX IDs must step by
+       one
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
@@ -420,9 +421,9 @@ them.
        late, H_LEFT 2, H_DOWN 2 and ALIGN 3. At RELEASE_PHASE 8, 0 and 3, a SNAPSHOT with CLEAR is
        followed by a BCR in each of the ten timer phases, with BCR_OFFSET 100 above the BX ID, and
        by a SNAPSHOT 60 cycles after the clear. Every MON_COUNT must be a whole multiple of 64 and
-       equal to 64 times the model's count of crossings added in the window, which leaves out every
-       crossing whose main release check lies from six cycles before to two after a BCR. Python-only
-       probes check the model's cut window and the strobes meeting an add cycle
+       equal to 64 times the model's count of crossings added in the window, which leaves out the
+       cut crossings of section 15.4 of the interface specification. Python-only probes check the
+       model's cut window and the strobes meeting an add cycle
    * - ``dv/tests/test_monitor_degraded.py``
      - Degraded crossings in the counts: three crossings degraded at release by CRC faults, counted
        with the failed columns as zero and shown not to fit a count that skips them or one of the
@@ -714,15 +715,16 @@ The requirements' targets and the tests that measure them are listed in the foll
    * - Latency under four crossings (at most 39 cycles) in every mode, identical for every crossing
      - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``,
        ``test_selector.py::no_dead_time``, ``test_position.py::selector_latency_phase0`` to
-       ``phase9``
+       ``phase9``, ``test_pi0_timing.py::latency_ecal``, ``latency_hcal``, ``latency_selector``
      - Measured in all three modes, with the offsets compared in every mode
    * - No dead time over 2,000 fully occupied crossings
      - ``test_cluster_path.py::no_dead_time``, ``test_selector.py::no_dead_time``,
-       ``test_position.py::selector_no_dead_time``
+       ``test_position.py::selector_no_dead_time``, ``test_pi0_timing.py::no_dead_time_ecal``,
+       ``no_dead_time_selector``
      - Measured in ECAL and selector mode, with the offsets compared in both
    * - 200 random commits under traffic with no mixed crossing
      - ``test_commit_traffic.py::commits_ecal``, ``commits_hcal``, ``commits_selector``,
-       ``test_position_commits.py``
+       ``test_position_commits.py``, ``test_pi0_commits.py::commits_ecal``, ``commits_selector``
      - Measured in every chip mode, whole frames with the offsets compared
    * - Failover costs at most four crossings, all degraded
      - ``test_failover.py::link_dies_mid_run``
@@ -1228,9 +1230,8 @@ the test drawn for its unit was given the test named in its result.
      - ``test_registers.py::bank_views``
      - Killed
 
-The last run of the whole table, in the CI run of section 4.5 and before the neutral-pion rows,
-killed all 32 rows that have a catching test, and the nine proofs of the equivalent rows passed.
-An earlier run of the 39 rows before m45 and m46, ``make mutants JOBS=2`` on an eight-core machine
+The outcome of the last run of the whole table, in the CI run of section 6 of the release notes,
+is given there. An earlier run of the 39 rows before m45 and m46, ``make mutants JOBS=2`` on an eight-core machine
 shared with layout runs, took 596 s of wall time and 1,417 s of processor time. Most of the
 processor time goes to the eqy proofs and the ``epc_top`` builds, while a mutant run takes 2 to
 20 s, because a killed mutant fails early.
@@ -1239,9 +1240,9 @@ Once the neutral-pion feature had landed, the 15 earlier rows of the particle ID
 selector, the configuration unit and its growth were run again with ``run.py --jobs 3`` beside a
 layout and a synthesis run. Every line was still found and built, the 12 rows with a catching test
 were killed, and the proofs of m10, m17 and m28 passed in 289 s, 478 s and 87 s. That run took
-878 s of wall time and 2,593 s of processor time. The proof of m04 reads the whole top level, and
-it failed to elaborate until the pion unit was added to its sources as a black box. The new rows
-m47 to m53, run with m04 in the same way, took 378 s of wall time and 1,280 s of processor time.
+878 s of wall time and 2,593 s of processor time. The proof of m04 reads the whole top level and
+takes the pion unit as a black box. The new rows m47 to m53, run with m04 in the same way, took
+378 s of wall time and 1,280 s of processor time.
 Each mutant run took 4 to 17 s, and the proofs of m04 and m50 took 184 s and 194 s.
 
 3.4 Equivalent rows
@@ -1357,199 +1358,10 @@ coverage.
 4.2 Results
 -----------
 
-The figures of the following table were measured by ``make coverage`` in the CI run of section 4.5,
-after the exclusions of section 4.3. Every unit reaches 100 % of its lines, and of its branches
-where it has any, and all 72 functional bins are hit.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Unit
-     - Lines
-     - Branches
-     - Line share
-     - Branch share
-   * - ``common/epc_reset_sync.v``
-     - 10 of 10
-     - 4 of 4
-     - 100.0 %
-     - 100.0 %
-   * - ``common/epc_crc16_d32.v``
-     - 5 of 5
-     - none (listed)
-     - 100.0 %
-     - \-
-   * - ``common/epc_ram_1r1w.v``
-     - 6 of 6
-     - 4 of 4
-     - 100.0 %
-     - 100.0 %
-   * - ``common/epc_ram_1rw.v``
-     - 8 of 8
-     - 4 of 4
-     - 100.0 %
-     - 100.0 %
-   * - ``cfg/epc_cfg_apb.v``
-     - 117 of 117
-     - 55 of 55
-     - 100.0 %
-     - 100.0 %
-   * - ``cfg/epc_cfg_setup.v``
-     - 130 of 130
-     - 44 of 44
-     - 100.0 %
-     - 100.0 %
-   * - ``cfg/epc_cfg_bank.v``
-     - 99 of 99
-     - 52 of 52
-     - 100.0 %
-     - 100.0 %
-   * - ``cfg/epc_cfg_commit.v``
-     - 34 of 34
-     - 14 of 14
-     - 100.0 %
-     - 100.0 %
-   * - ``cfg/epc_cfg.v``
-     - 4 of 4
-     - 6 of 6
-     - 100.0 %
-     - 100.0 %
-   * - ``rx/epc_rx_counter.v``
-     - 7 of 7
-     - 2 of 2
-     - 100.0 %
-     - 100.0 %
-   * - ``rx/epc_lane_rx.v``
-     - 164 of 164
-     - 65 of 65
-     - 100.0 %
-     - 100.0 %
-   * - ``align/epc_bx_timer.v``
-     - 153 of 153
-     - 50 of 50
-     - 100.0 %
-     - 100.0 %
-   * - ``align/epc_align_xbar.v``
-     - 5 of 5
-     - none (listed)
-     - 100.0 %
-     - \-
-   * - ``align/epc_align_failover.v``
-     - 42 of 42
-     - 20 of 20
-     - 100.0 %
-     - 100.0 %
-   * - ``align/epc_align.v``
-     - 140 of 140
-     - 90 of 90
-     - 100.0 %
-     - 100.0 %
-   * - ``align/epc_halo_tx.v``
-     - 53 of 53
-     - 26 of 26
-     - 100.0 %
-     - 100.0 %
-   * - ``cluster/epc_tower.v``
-     - 63 of 63
-     - 32 of 32
-     - 100.0 %
-     - 100.0 %
-   * - ``cluster/epc_cluster.v``
-     - 98 of 98
-     - 22 of 22
-     - 100.0 %
-     - 100.0 %
-   * - ``pid/epc_maxfind.v``
-     - 104 of 104
-     - 18 of 18
-     - 100.0 %
-     - 100.0 %
-   * - ``pid/epc_cog.v``
-     - 124 of 124
-     - 54 of 54
-     - 100.0 %
-     - 100.0 %
-   * - ``pid/epc_pid.v``
-     - 125 of 125
-     - 40 of 40
-     - 100.0 %
-     - 100.0 %
-   * - ``topn/epc_topn_count.v``
-     - 15 of 15
-     - none (listed)
-     - 100.0 %
-     - \-
-   * - ``topn/epc_topn_prefix.v``
-     - 15 of 15
-     - none (listed)
-     - 100.0 %
-     - \-
-   * - ``topn/epc_topn_stage.v``
-     - 14 of 14
-     - 7 of 7
-     - 100.0 %
-     - 100.0 %
-   * - ``topn/epc_topn_slot.v``
-     - 59 of 59
-     - 7 of 7
-     - 100.0 %
-     - 100.0 %
-   * - ``topn/epc_topn.v``
-     - 93 of 93
-     - 22 of 22
-     - 100.0 %
-     - 100.0 %
-   * - ``hcal/epc_hcal_lut.v``
-     - 56 of 56
-     - 29 of 29
-     - 100.0 %
-     - 100.0 %
-   * - ``hcal/epc_hcal_comb.v``
-     - 187 of 187
-     - 72 of 72
-     - 100.0 %
-     - 100.0 %
-   * - ``out/epc_out_framer.v``
-     - 108 of 108
-     - 23 of 23
-     - 100.0 %
-     - 100.0 %
-   * - ``spy/epc_spy_play.v``
-     - 27 of 27
-     - 16 of 16
-     - 100.0 %
-     - 100.0 %
-   * - ``spy/epc_spy.v``
-     - 188 of 188
-     - 88 of 88
-     - 100.0 %
-     - 100.0 %
-   * - ``spy/epc_monitor_popcount.v``
-     - no points
-     - no points
-     - n/a
-     - n/a
-   * - ``spy/epc_monitor.v``
-     - 57 of 57
-     - 24 of 24
-     - 100.0 %
-     - 100.0 %
-   * - ``epc_top.v``
-     - 2 of 2
-     - 4 of 4
-     - 100.0 %
-     - 100.0 %
-   * - Total
-     - 2,312 of 2,312
-     - 894 of 894
-     - 100.0 %
-     - 100.0 %
-
-Note that Verilator places line points in always blocks only, so a continuous assignment counts
-through the conditional operators it holds and not as a line. The run, in ``bash .ci/run`` from a
-fresh clone, passed 1,019 tests with no expected failure and read 422 coverage files of the unit,
-top-level and chain models and the bin files of 358 simulations. No unit was below the target and no bin was unhit.
+``dv/coverage/report.py`` prints the lines and branches of every unit of ``rtl/epc_top.f`` and the
+bins hit. The totals of the last CI run are given in section 6 of the release notes. Note that
+Verilator places line points in always blocks only, so a continuous assignment counts through the
+conditional operators it holds and not as a line.
 
 4.3 Exclusions
 --------------
@@ -1728,9 +1540,7 @@ coverage builds and a second pass of the suite to the 13 min 22 s, about 33 minu
 plain builds and tests already keep the eight cores busy. That is past the half hour that CI aims
 at, so CI builds only the coverage models. The first CI run in this form, from a fresh clone on
 eight idle cores, took 10 min 54 s in all, of which pytest on the coverage models took 4 min 47 s,
-well inside the estimate. The last run, from a fresh clone with an empty HOME on the eight cores
-with no layout beside it, took 10 min 53 s, of which pytest took 5 min 46 s for 1,019 tests and no
-expected failure.
+well inside the estimate. The figures of the last run are given in section 6 of the release notes.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
 there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
@@ -1857,39 +1667,9 @@ the netlist, because the signals they name do not survive synthesis.
 5.3 Results
 -----------
 
-``make gatesim`` passed on the netlist of the present RTL (452,133 cells and 56 macros) in 16 min
-04 s on the eight-core machine, shared with layout and CI runs, with a peak of 6.29 GB in the Icarus
-compiles. The netlist was written from commit ``7870ba7``, and the RTL has not changed since. The
-reset check left reset in cycle 7 with every output known in all 407 samples, and
-``test_cluster_path.py::latency_ecal`` passed on the netlist in 623 s. The steps of that run are
-given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 48 15 15
-
-   * - Step
-     - Result
-     - Wall time
-     - Peak memory
-   * - Cell models and netlist checks
-     - No latch, clock gate or scan flop, and every clock pin on ``clk``
-     - 103 s
-     - 4.18 GB
-   * - Reset check
-     - Passed. Outputs unknown before reset, and every output known in all 407 samples from the
-       first reset cycle to 400 cycles after the release
-     - 70 s compile, 100 s run
-     - 6.29 GB compile, 2.15 GB run
-   * - ``latency_ecal``
-     - Passed. 40 crossings equal to the model, offsets included, with commits at crossings 2 and
-       18, latency 38 cycles, 1,505 ns simulated in 560 s
-     - 67 s compile, 690 s in all
-     - 6.29 GB
-
-The machine ran layouts and a CI run beside it, so these times are upper figures. An earlier run on
-an idle machine simulated the same test in 79 s. A copy of the reset testbench that never asserts
-``rst_n`` fails on every sample.
+The figures of the last ``make gatesim``, on the netlist of the present RTL, are given in the
+README. A copy of the reset testbench that never asserts ``rst_n`` failed on every sample, so the
+reset check can fail.
 
 6. CI Run Time
 ==============
@@ -1930,8 +1710,8 @@ the model code at -O1.
 Each piece was timed alone with two jobs on the shared eight-core machine, while other work kept its
 load between 7 and 26, so the figures compare settings rather than give the times of an idle
 machine. On the -O1 models the tests of the four unit testbenches, the ten long tests,
-``inject_showers`` and ``random_crossings_2x2`` passed, and the rest of ``make test`` was not run. A
-whole CI run was not timed after the changes. The results are given in the following table.
+``inject_showers`` and ``random_crossings_2x2`` passed, and the rest of ``make test`` was not run.
+The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1987,7 +1767,7 @@ whole CI run was not timed after the changes. The results are given in the follo
      - 55.2 s, 16.1 s, 4.5 s and 68.0 s
      - 46.3 s, 15.6 s, 4.0 s and 67.0 s
 
-The ten long tests of ``dv/conftest.py`` were run on the -O1 models with
+The ten tests that ``dv/conftest.py`` then listed as long were run on the -O1 models with
 ``python -m pytest -n 2 --maxschedchunk=1 --durations=0`` in ``dv``, at a load between 15 and 26.
 All ten passed in 13 min 8 s, and their times are given in the following table.
 
@@ -2020,7 +1800,7 @@ All ten passed in 13 min 8 s, and their times are given in the following table.
 
 With eight workers the old order gave ``long_orbit_wraps`` and ``bcr_errors_saturate`` to one worker
 and ``test_latency.py`` and ``commits_along_chain`` to another, 570 s and 591 s of long tests at
-these times. With the new order every worker starts with one long test, and the last two start when
-the first worker is free, so ``long_orbit_wraps`` ends the long tests at 415 s. The order of both
-versions was checked with eight xdist workers on the whole suite, with every test replaced by a
-sleep.
+these times. With the new order and those ten tests every worker starts with one long test, and the
+last two start when the first worker is free, so ``long_orbit_wraps`` ends the long tests at 415 s.
+The order of both versions was checked with eight xdist workers on the whole suite, with every test
+replaced by a sleep.
