@@ -115,13 +115,10 @@ The findings of both readings are listed in the following table.
      - Medium
      - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
        at reduced size.
-     - ``make synth`` (452,133 cells, the top-n selector at 135,133 and the cluster former at
-       87,217 past 40,000), ``make pnr UNIT=halo_tx``, ``UNIT=out_framer``, ``UNIT=tower``,
-       ``UNIT=monitor``, ``UNIT=lane_rx``, ``UNIT=maxfind``, ``UNIT=bx_timer``, ``UNIT=cog``,
-       ``UNIT=pid``, ``UNIT=hcal_comb``, ``UNIT=topn`` (4 of 16 sources), ``UNIT=cluster`` (8 of 16
-       columns), ``UNIT=cfg``, ``UNIT=spy`` and ``UNIT=align ALIGN_LANES=12``, each meeting every
-       target on the present RTL, and ``UNIT=align`` at full size, which missed at both attempts
-       when its global routing stopped on congestion (``syn/pnr/README.rst``)
+     - ``make synth``, in which the top-n selector and the cluster former are past 40,000 cells
+       (figures in the README), and ``make pnr UNIT=<partition>`` for every unit, with ``topn`` at 4
+       of 16 sources, ``cluster`` at 8 of 16 columns and ``align`` also at 12 of 24 lanes. The
+       outcome of each partition is given in ``syn/pnr/README.rst``
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,
