@@ -266,8 +266,7 @@ BCR that moves the timeline, the first one included, marks as degraded every cro
 read point during the 32 schedule crossings that begin in cycle ``t + 3`` or later (section 5.3).
 The frames held in the delay buffers were numbered on the old timeline, so their crossings no longer
 line up with the local ones. A BCR that moves the timeline while BX_SYNCED is set is a BCR error,
-which also increments BCR_ERRORS and sets IRQ_STATUS.BCR_ERROR. The first BCR does not count as an
-error, even when it moves the timeline, and a BCR that changes nothing marks no crossing.
+which also increments BCR_ERRORS and sets IRQ_STATUS.BCR_ERROR, so the first BCR is never an error.
 
 Until the first BCR the local BX IDs have no meaning to the senders, so a crossing read by any read
 point in a schedule crossing that begins while STATUS.BX_SYNCED is clear is degraded. A crossing can
@@ -473,13 +472,13 @@ while H_LEFT equals H_DOWN, because that cycle then read the same slots.
 ----------------
 
 A crossing read by a point is degraded if any live logical lane that the point consumes fails the
-checks of its source, or passes with the sender's degraded bit set, or if the read falls within the 32
-schedule crossings after a BCR that moves the timeline, or begins while STATUS.BX_SYNCED is clear
-(section 5.1). The main release consumes every used lane of the mode. The left
-halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and 17, in
-ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit set are
-kept. A crossing whose PID LUT read or HCAL match LUT lookup has a parity error is also degraded
-(sections 9.3 and 9.6).
+checks of its source, or passes with the sender's degraded bit set, or if the read falls within the
+window that a BCR or a setup write moving the timeline opens (sections 5.1 and 5.4), or begins while
+STATUS.BX_SYNCED is clear (section 5.1). The main release consumes every used lane of the mode. The
+left halo point consumes logical lane 0 and the down halo point consumes logical lanes 0 to 15 and
+17, in ECAL and HCAL mode. Failed lanes are zeroed. Data from a lane with the sender's degraded bit
+set are kept. A crossing whose PID LUT read or HCAL match LUT lookup has a parity error is also
+degraded (sections 9.3 and 9.6).
 
 The degraded bit of a crossing is carried to every frame that the crossing produces. Idle frames are
 never degraded. An idle frame carries the BX ID and epoch of its crossing, the lane ID of its output
@@ -1254,7 +1253,7 @@ degraded flag to those of section 5.1. It holds unless a run of BCRs keeps the s
 offset 0 while the sequence steps past 32 or more crossings. A crossing stepped past can then report
 the epoch recorded for an earlier crossing with the same sequence number. That epoch is still the
 old or the active one, its bank stays in use until the crossing has left, and the crossing is
-degraded, because it is read within the 32 schedule crossings that follow the last BCR of the run.
+degraded, because it is read within the window that the last BCR of the run opens (section 5.1).
 
 13.2 Requests that meet
 -----------------------
@@ -1315,7 +1314,7 @@ The outcome of requests that meet on one register or resource is given in the fo
        value. Frames that fail are dropped, counted in CNT_BX and zeroed at release (section 5.4)
    * - ORBIT_LEN or DELAY write that changes a field, with BX_SYNCED set
      - The timeline moves without cutting a frame, the frames in the delay buffers are discarded
-       and every crossing read in the next 32 schedule crossings is degraded. BCR_ERRORS and
+       and every crossing read in the window of section 5.4 is degraded. BCR_ERRORS and
        BX_SYNCED do not change (section 5.4)
    * - RELEASE_PHASE change and a BCR that moves the timeline during the wait
      - The BCR restarts the timeline with the new RELEASE_PHASE, as in section 5.1
@@ -1331,7 +1330,7 @@ The outcome of requests that meet on one register or resource is given in the fo
      - The capture stops in that cycle and TRIGGERED is set. A write in any earlier cycle leaves
        TRIGGERED clear, even when the trigger cycle has been captured
    * - DELAY or ORBIT_LEN write and a BCR that moves the timeline, or two such writes, close together
-     - The window of 32 degraded schedule crossings is counted from the later event, and BCR_ERRORS
+     - The window of degraded schedule crossings is counted from the later event, and BCR_ERRORS
        counts only a BCR error
 
 14. Error Cases
