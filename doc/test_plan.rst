@@ -139,8 +139,8 @@ them.
        main point
    * - ``dv/tests/test_bcr_pairs.py``
      - Two BCR errors 1 to 9 cycles apart, the first in each timer phase 0 to 9, 90 pairs back to
-       back in one run per chip mode (ECAL, HCAL and selector) at release phases 1 and 0, with
-       random traffic from senders that follow every BCR. Before a pair of odd gap BCR_OFFSET is
+       back at release phase 1 and 90 more at release phase 0, in one run per chip mode (ECAL, HCAL
+       and selector), with random traffic from senders that follow every BCR. Before a pair of odd gap BCR_OFFSET is
        set one above the BX ID that follows, which keeps the BX ID and the sequence number in step,
        so the crossings held before the pair are read after it. Before a pair of even gap it is a
        random BX ID. The bound checkers must hold throughout. Every frame whose header leaves after
