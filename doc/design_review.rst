@@ -118,7 +118,7 @@ The findings of both readings are listed in the following table.
      - ``make synth``, in which the top-n selector and the cluster former are past 40,000 cells
        (figures in the README), and ``make pnr UNIT=<partition>`` for every unit, with ``topn`` at 4
        of 16 sources, ``cluster`` at 8 of 16 columns and ``align`` also at 12 of 24 lanes. The
-       outcome of each partition is given in ``syn/pnr/README.rst``
+       outcome of each partition is given in Partition layout (``syn/pnr/README.rst``)
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,
