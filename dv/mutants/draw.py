@@ -49,23 +49,34 @@ SIZES = {
 # size, and never fewer than MIN_ROWS, with the line count of their file when
 # its own tests first passed.
 LATER_SIZES = {
-    "cog":         295,
-    "pi0":         256,
-    "pid_pi0":      79,
-    "topn_pi0":    141,
-    "cfg_pi0":      56,
+    "cog":          295,
+    "pi0":          256,
+    "pid_pi0":       79,
+    "topn_pi0":     141,
+    "cfg_pi0":       56,
+    "bx_timer_121":  40,
+    "failover_121":   5,
+    "monitor_121":   20,
+    "hcal_121":       7,
 }
 
-# A growth unit holds the lines that a feature added to the files of a unit
-# drawn before it, sized by those lines. Its pool is taken from a diff against
-# the last commit before the feature, which is fixed here because a diff
-# against any later commit would miss the feature's own lines, and the lines
-# older than the feature already had their draw.
-PI0_BASE = "e87b78af509b2ca215289df9ca4dc7e0833f5fff"
+# A growth unit holds the lines that a feature or a corrective release added
+# to the files of a unit drawn before it, sized by those lines. Its pool is
+# taken from a diff against the last commit before the change, which is fixed
+# here because a diff against any later commit would miss the change's own
+# lines, and the older lines already had their draw. The top level has no
+# growth unit, because the lines that release 1.2.1 added to it are one
+# declaration and two port connections, which no operator changes.
+PI0_BASE         = "e87b78af509b2ca215289df9ca4dc7e0833f5fff"
+RELEASE_121_BASE = "e1199dce8dc70e6841154a8b4df81117a0aeca5f"
 GROWTH = {
-    "pid_pi0":  PI0_BASE,
-    "topn_pi0": PI0_BASE,
-    "cfg_pi0":  PI0_BASE,
+    "pid_pi0":      PI0_BASE,
+    "topn_pi0":     PI0_BASE,
+    "cfg_pi0":      PI0_BASE,
+    "bx_timer_121": RELEASE_121_BASE,
+    "failover_121": RELEASE_121_BASE,
+    "monitor_121":  RELEASE_121_BASE,
+    "hcal_121":     RELEASE_121_BASE,
 }
 
 CFG_FILES = ["rtl/cfg/epc_cfg.v", "rtl/cfg/epc_cfg_apb.v", "rtl/cfg/epc_cfg_bank.v",
@@ -93,6 +104,10 @@ FILES = {
 FILES["pid_pi0"] = FILES["pid"]
 FILES["topn_pi0"] = FILES["topn"]
 FILES["cfg_pi0"] = CFG_FILES
+FILES["bx_timer_121"] = FILES["bx_timer"]
+FILES["failover_121"] = FILES["failover"]
+FILES["monitor_121"] = FILES["monitor"]
+FILES["hcal_121"] = FILES["hcal"]
 
 # Every unit of GROUPS holds at least MIN_ROWS rows. A unit below that after
 # its share gets top-up rows, one control and one data line first.
@@ -140,6 +155,11 @@ TESTS = {
     "pid_pi0":    "dv/tests/test_pi0.py::test_pi0[ranking]",
     "topn_pi0":   "dv/unit/topn/test_topn_unit.py::test_topn_unit[pion_random_crossings]",
     "cfg_pi0":    "dv/tests/test_registers.py::test_registers[bank_views]",
+    "bx_timer_121": "dv/tests/test_first_bcr_window.py::test_first_bcr_window[first_bcr_ecal]",
+    "failover_121": "dv/tests/test_failover_disabled_latch.py::"
+                    "test_failover_disabled_latch[disabled_lane_frees_spare_0]",
+    "monitor_121":  "dv/tests/test_monitor_restart.py::test_monitor_restart[release_phase_8]",
+    "hcal_121":     "dv/tests/test_hcal_entry_pair.py::test_hcal_entry_pair[phase0_level]",
 }
 
 # ----------------------------------------------------------------------------
