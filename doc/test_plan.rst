@@ -748,7 +748,11 @@ m46) at the first release's rate of rows per line with a floor of two rows, one 
 data, when its own tests first passed. The neutral-pion tag unit drew its share (m47 and m48) in
 the same way. The neutral-pion feature also changed lines of the particle ID, the top-n selector
 and the configuration unit, and each of these got a growth unit (m49 to m53), whose pool holds
-only the logic lines that the feature added or changed.
+only the logic lines that the feature added or changed. Release 1.2.1 corrected defects in the BX
+timer, the spare failover, the monitor and the HCAL combiner, and each of these got a growth unit in
+the same way (m54 to m60), with its pool taken against the last commit of release 1.2. The lines
+that the release added to the top level are one declaration and two port connections, which no
+operator changes, so the top level has no growth unit.
 
 3.1 Draw
 --------
@@ -848,7 +852,7 @@ top-up, got one row beside m02. A line that holds a condition or a valid, enable
 strobe, counter or lock signal is a control line, and every other logic line is a data line. The
 share draw alternates the odd row of each unit between the two pools, and the top-up draws first the
 kind that a unit lacks. The halo transmitter has no data line, so both of its rows are control
-rows. Of the 48 rows in the table, 25 carry the control label and 23 the data label. Row m18
+rows. Of the 55 rows in the table, 27 carry the control label and 28 the data label. Row m18
 (``hcb_block_h3``) was labelled a control row because the draw then matched lock inside block, and
 by the rule above it is a data line. ``draw.py`` now matches these names only as whole parts of a
 signal name. Each row's fault is
@@ -889,11 +893,29 @@ and its pool is taken from ``git diff`` against the last commit before the featu
      - 56
      - Added
      - m53
+   * - BX timer, release 1.2.1
+     - 40
+     - Added
+     - m54 and m55
+   * - Spare failover, release 1.2.1
+     - 5
+     - Added
+     - m56 and m57
+   * - Monitor, release 1.2.1
+     - 20
+     - Added
+     - m58
+   * - HCAL combiner, release 1.2.1
+     - 7
+     - Added
+     - m59 and m60
 
 The configuration unit's growth has one row, below the floor, because the feature's new lines there
 are declarations, case labels, port maps and binary constants, which no operator changes, and only
 the slot count rule of the APB decoder is left. ``draw.py`` lets a growth unit take every line of
-such a short pool.
+such a short pool. The monitor's growth has one row for the same reason. Its other changed logic
+line is the reset branch of a new register, whose text row m41 already holds in the same file, and
+a line's text is drawn once per file.
 
 3.2 Runner
 ----------
@@ -1227,6 +1249,48 @@ the test drawn for its unit was given the test named in its result.
      - Change compare
      - ``test_registers.py::bank_views``
      - Killed
+   * - m54
+     - BX timer, release 1.2.1
+     - Control
+     - Swap and/or
+     - ``test_first_bcr_window.py::first_bcr_ecal``
+     - Killed by the BX timer checker
+   * - m55
+     - BX timer, release 1.2.1
+     - Data
+     - Change compare
+     - Proof ``m55.eqy``
+     - Equivalent, proved
+   * - m56
+     - Spare failover, release 1.2.1
+     - Data
+     - Swap and/or
+     - ``test_failover_disabled_latch.py::disabled_lane_frees_spare_0``
+     - Killed by the failover latch checker
+   * - m57
+     - Spare failover, release 1.2.1
+     - Data
+     - Swap and/or
+     - ``test_failover_commit.py::spare_moved_away``
+     - Killed by the failover latch checker
+   * - m58
+     - Monitor, release 1.2.1
+     - Control
+     - Swap and/or
+     - ``test_monitor_restart.py::release_phase_8``
+     - Killed by the monitor count checker
+   * - m59
+     - HCAL combiner, release 1.2.1
+     - Data
+     - Change compare
+     - ``test_hcal_entry_pair.py::phase0_level``
+     - Killed by the HCAL checker
+   * - m60
+     - HCAL combiner, release 1.2.1
+     - Data
+     - Swap mux inputs
+     - ``test_hcal_entry_pair.py::phase0_level``
+     - Killed by the HCAL checker
 
 The last run of the whole table, in the CI run of section 4.5 and before the neutral-pion rows,
 killed all 32 rows that have a catching test, and the nine proofs of the equivalent rows passed.
@@ -1244,10 +1308,24 @@ it failed to elaborate until the pion unit was added to its sources as a black b
 m47 to m53, run with m04 in the same way, took 378 s of wall time and 1,280 s of processor time.
 Each mutant run took 4 to 17 s, and the proofs of m04 and m50 took 184 s and 194 s.
 
+The rows of release 1.2.1, m54 to m60, were run with ``run.py --jobs 2`` on an eight-core machine
+shared with other builds. Each of the six mutant runs with a catching test took 2 to 3 s and was
+stopped by a bound checker, and the proof of m55 passed in 8 s. The run took 108 s of wall time and
+221 s of processor time, most of it in the ``epc_top`` build. The baselines of the five new catching
+tests took 2.5 to 12 s each. The proof of m55 tries eqy's SAT strategy first, because the sby
+strategy alone took 70 s. The failover latch checker of m56 and m57 is
+``epc_align_failover_checker`` in ``dv/sva/epc_align_checker.sv``. Row m57 survived the test drawn
+for its unit, because the commit in that test changes LANE_ENABLE alone, so no lane is moved and the
+one latched lane is dropped by the rule for lanes that are not live in either design.
+``test_failover_commit.py`` moves SPARE away from a latched lane. There the mutant drops the latch
+of a moved lane at every evaluation in the new bank, not only at the first, and the failover latch
+checker, whose own drop rule keeps the latch after the first evaluation, sees a failover counted
+without a new latch.
+
 3.4 Equivalent rows
 -------------------
 
-The ten rows in the following table change nothing that can be seen at a port or by a bound
+The eleven rows in the following table change nothing that can be seen at a port or by a bound
 checker, and each is shown equivalent by its eqy proof in ``dv/mutants/equiv``. Eight of them give a
 register that is read only under a valid or a write strobe a different reset value. Their proofs
 keep the register and its valid out of the match points, so that the two are proved together by
@@ -1302,8 +1380,13 @@ the APB and setup state as one partition with eqy's SAT strategy.
      - The pair number that the particle ID passes to the pion unit is read only with its pair
        valid, which is set only in the cycle after the number is loaded. The proof keeps the
        number, its valid and the pion unit's stage-0 wires out of the match points.
+   * - m55
+     - ``(OFS_DOWN_TAG == PHASE_ZERO)``
+     - The left tag is read at offset 0, so the first arm of the tag copies' reset address always
+       gives the left point's reset sequence and the down-tag arm is never taken. Both designs
+       elaborate to the same logic, and the proof matches every register.
 
-A row settled by a passing proof is not a waiver, so none of the ten counts against the limit of
+A row settled by a passing proof is not a waiver, so none of the eleven counts against the limit of
 two waived rows, and no row of the table is waived.
 
 4. Coverage
