@@ -30,6 +30,7 @@ While the block is in reset, and during the two cycles of synchronization:
 
 * ``apb_pready`` is low, so no APB transfer completes and none is accepted;
 * the lane receivers ignore ``phy_data`` and ``phy_valid``;
+* the BX timer ignores ``bcr``;
 * ``out_data`` is zero and ``out_valid`` is low on every lane, and ``irq`` is low.
 
 A reset clears every register to the reset value given in section 12, clears every counter, status
@@ -265,8 +266,10 @@ The first BCR after reset synchronizes the timer (STATUS.BX_SYNCED, set from cyc
 BCR that moves the timeline, the first one included, marks as degraded every crossing read by any
 read point during the 32 schedule crossings that begin in cycle ``t + 3`` or later (section 5.3).
 The frames held in the delay buffers were numbered on the old timeline, so their crossings no longer
-line up with the local ones. A BCR that moves the timeline while BX_SYNCED is set is a BCR error,
-which also increments BCR_ERRORS and sets IRQ_STATUS.BCR_ERROR, so the first BCR is never an error.
+line up with the local ones. A BCR that moves the timeline after an earlier BCR since reset is a
+BCR error, which also increments BCR_ERRORS and sets IRQ_STATUS.BCR_ERROR, so the first BCR is never
+an error. A moving BCR one or two cycles after the first one is therefore an error, although
+STATUS.BX_SYNCED still reads clear then.
 
 Until the first BCR the local BX IDs have no meaning to the senders, so a crossing read by any read
 point in a schedule crossing that begins while STATUS.BX_SYNCED is clear is degraded. A crossing can
