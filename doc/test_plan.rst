@@ -312,6 +312,24 @@ them.
        its latch until a FAILOVER_CLEAR. Each point that held the latch must drop it once, and
        CNT_FAILOVER must count each failover once. A Python-only probe checks the model's drops for
        LANE_ENABLE, a change to HCAL mode and a change to selector mode at each point
+   * - ``dv/tests/test_failover_drop_probe.py``
+     - Drops of latched lanes that a commit takes out of use, reached from the orderings, modes
+       and register values that ``test_failover_disabled_latch.py`` leaves out, against the chip
+       model and the data as sent with a standby spare. A second lane is moved onto the spare one
+       crossing before the commit that disables the latched lane and must be latched in each
+       point's drop evaluation, also with H_LEFT equal to H_DOWN and ALIGN one above, and with the
+       free left point latching lane 0 one crossing before the main and down points. A lane is
+       latched in the last crossing before the commit and another in the first one after it.
+       FAILOVER_CLEAR completes in the main point's evaluation that drops one lane and latches
+       another. Halo column 17 is switched off by a commit at BX ID 0 of a 64-crossing orbit, an
+       unerased ECAL maxima lane is disabled in HCAL mode, source lane 6 is disabled in selector
+       mode, and a commit to selector mode retires halo column 17, each before another lane
+       fails, which must cost at most four crossings. With two commits, a lane enabled again while
+       its primary is still dead must be latched again and counted twice, and lane 0 disabled in
+       an epoch with FAILOVER_EN clear must read its repaired primary afterwards. A latch must be
+       kept, and counted once, through an epoch with FAILOVER_EN clear, a LANE_ENABLE change of
+       another lane and a commit to HCAL mode, which still uses preshower lane 18. The latch
+       events, drops, degraded crossings and CNT_FAILOVER are checked at every read point
    * - ``dv/tests/test_halo_restart_check.py``
      - BCR errors whose restart lands on a halo check offset while the spare alone holds lane 0 of
        that crossing: the evaluation cycle of the left (RELEASE_PHASE 9) or down (RELEASE_PHASE 2)
