@@ -16,8 +16,12 @@ from test_failover import (DEATH, TARGET_COST, FailoverRun, checked_range, failo
 from test_failover_commit import CHANGE, POINTS, check_clean, expect, hcal_run, users
 from test_failover_disabled_latch import (ENABLE_AGAIN, LATER, REPAIR, ModeChangeRun,
                                           check_takeover, drops_of)
-from test_failover_more import (evaluation_cycle, latch_events, next_read, selector_errors,
-                                widen_align)
+from model.lanepath import BCR_EFFECT, PHASES
+from test_failover_bcr_latch import CLEAN_AFTER, latch_plan
+from test_failover_commit import HCAL_UNUSED
+from test_failover_more import (BCR_WINDOW, evaluation_cycle, latch_events, next_read,
+                                second_spare, selector_errors, widen_align)
+from test_lane_path import restart_flags, restart_skip, schedule_starts
 
 MODULE       = "test_failover_drop_probe"
 CROSSINGS    = LATER + 20
@@ -450,6 +454,76 @@ async def live_lane_keeps_latch(dut):
 
 
 # ----------------------------------------------------------------------------
+# BCR error in the first evaluation of a new epoch
+# ----------------------------------------------------------------------------
+async def spare_move_cancelled(dut, case: str, point: str):
+    """SPARE leaves latched lane 0 for a lane carrying lane 9, and a BCR error cancels
+    ``point``'s first evaluation of the new epoch, which must then drop at its next one."""
+    seed = seed_of(MODULE, case)
+    plan = latch_plan(seed, Mode.HCAL)
+    run = FailoverRun(dut, plan)
+    other = second_spare(run, HCAL_UNUSED)
+    run.kill(0, DEATH, CHANGE - 2)
+    run.move(0, DEATH, CHANGE + 2)
+    run.kill(9, DEATH + 6)
+    run.move(9, CHANGE - 2, physical=other)
+    run.standby.add(other)
+    await run.commit_after_sync(CHANGE, spare_lane=other)
+    effect = evaluation_cycle(run, point, CHANGE)
+    await run.restart_at(effect)
+    await run.env.until(effect + PHASES * (BCR_WINDOW + plan.delay.align + 2 * CLEAN_AFTER))
+    await run.finish()
+    run.run_model()
+
+    # frames in flight at the restart may be cut or moved
+    timeline = run.result.timeline
+    restart = run.model_cycle(effect)
+    assert timeline.bcr_errors == [restart - BCR_EFFECT], timeline.bcr_errors
+    run.skip_windows.append(restart_skip(timeline, timeline.bcr_errors[0]))
+    errors = run.compare() + run.check_counters() + restart_flags(run, timeline.jumps)
+    last = len(timeline.phase) - 1
+    if run.result.failover.counts(last) != run.failover_counts:
+        errors.append(f"CNT_FAILOVER {run.failover_counts}, model "
+                      f"{run.result.failover.counts(last)}")
+    assert not errors, "\n".join(errors)
+
+    # after the window lane 0 reads its primary and lane 9 the new spare at every user
+    starts = schedule_starts(timeline, timeline.bcr_errors[0])
+    for name in POINTS:
+        later = [rel for rel in run.result.releases[name]
+                 if starts[BCR_WINDOW] <= rel.check_cycle < starts[BCR_WINDOW + CLEAN_AFTER]]
+        assert len(later) == CLEAN_AFTER, (name, len(later))
+        for rel in later:
+            assert not rel.degraded, (name, rel.bx)
+            assert rel.passed[0] and not rel.spare_used[0], (name, rel.bx)
+            if name in users(9, plan.mode):
+                assert rel.passed[9] and rel.spare_used[9], (name, rel.bx)
+                assert rel.bank.spare_lane == other, (name, rel.bx)
+
+    # the cancelled point drops and latches only after the restart
+    drops = [cycle for name, cycle, lane in run.result.failover.drops
+             if name == point and lane == 0]
+    sets = [cycle for name, cycle, lane, _ in run.result.failover.events
+            if name == point and lane == 9]
+    assert len(drops) == 1 and drops[0] > restart, (drops, restart)
+    assert len(sets) == 1 and sets[0] > restart, (sets, restart)
+    assert run.failover_counts[plan.remap[0]] == 1, run.failover_counts
+    assert run.failover_counts[plan.remap[9]] == 1, run.failover_counts
+
+
+@cocotb.test()
+async def spare_move_cancelled_main(dut):
+    """The main point's first evaluation under the new SPARE is cancelled by a BCR error."""
+    await spare_move_cancelled(dut, "spare_move_cancelled_main", "main")
+
+
+@cocotb.test()
+async def spare_move_cancelled_down(dut):
+    """The down point's first evaluation under the new SPARE is cancelled by a BCR error."""
+    await spare_move_cancelled(dut, "spare_move_cancelled_down", "down")
+
+
+# ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [
@@ -466,6 +540,8 @@ TESTS = [
     "disabled_with_failover_off",
     "failover_off_keeps_latch",
     "live_lane_keeps_latch",
+    "spare_move_cancelled_main",
+    "spare_move_cancelled_down",
 ]
 KNOWN = {}
 
