@@ -328,8 +328,11 @@ them.
        its primary is still dead must be latched again and counted twice, and lane 0 disabled in
        an epoch with FAILOVER_EN clear must read its repaired primary afterwards. A latch must be
        kept, and counted once, through an epoch with FAILOVER_EN clear, a LANE_ENABLE change of
-       another lane and a commit to HCAL mode, which still uses preshower lane 18. The latch
-       events, drops, degraded crossings and CNT_FAILOVER are checked at every read point
+       another lane and a commit to HCAL mode, which still uses preshower lane 18. In HCAL mode a
+       BCR error cancels the main or down point's first evaluation after a commit that moves SPARE
+       from latched lane 0 to a lane carrying lane 9, and the point must drop the latch and take
+       lane 9 at its next evaluation, so that both lanes read clean after the 32-crossing window.
+       The latch events, drops, degraded crossings and CNT_FAILOVER are checked at every read point
    * - ``dv/tests/test_halo_restart_check.py``
      - BCR errors whose restart lands on a halo check offset while the spare alone holds lane 0 of
        that crossing: the evaluation cycle of the left (RELEASE_PHASE 9) or down (RELEASE_PHASE 2)
