@@ -454,6 +454,45 @@ async def live_lane_keeps_latch(dut):
 
 
 # ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def reset_frees_spare(dut):
+    """Lane A latched when rst_n is asserted, then lane B fails onto the standby spare."""
+    seed = seed_of(MODULE, "reset_frees_spare")
+    latched, = pick(seed, 0, 8)
+    failed, = pick(seed + 1, 8, 16)
+    before = FailoverRun(dut, failover_plan(seed, crossings=DEATH + 16, spare_idle=True))
+    before.kill(latched, DEATH)
+    before.move(latched, DEATH)
+    await before.start()
+    await before.sync()
+    await finished(before)
+    _, held = checked_range(before)
+    assert held > DEATH, held
+    expect(before, latched, range(DEATH, held), passed=True, spare=True)
+
+    # the same seed gives the same REMAP, so A comes back on its own primary
+    plan = failover_plan(seed, crossings=DEATH + 24, spare_idle=True)
+    run = FailoverRun(dut, plan, before.env)
+    run.kill(failed, DEATH)
+    run.move(failed, DEATH)
+    await run.start_after(before)
+    await run.sync()
+    await finished(run)
+
+    first, last = checked_range(run)
+    assert last >= DEATH + 2 * TARGET_COST, last
+    errors, degraded = run.silent_errors(first, last)
+    assert not errors and not degraded, (errors[:8], degraded)
+    expect(run, latched, range(first, last), passed=True, spare=False)
+    expect(run, failed, range(DEATH, last), passed=True, spare=True)
+    check_latches(run, [(DEATH, failed, point) for point in users(failed, plan.mode)])
+    assert run.failover_counts[plan.remap[latched]] == 0, run.failover_counts
+    assert run.failover_counts[plan.remap[failed]] == 1, run.failover_counts
+
+
+# ----------------------------------------------------------------------------
 # BCR error in the first evaluation of a new epoch
 # ----------------------------------------------------------------------------
 async def spare_move_cancelled(dut, case: str, point: str):
@@ -540,6 +579,7 @@ TESTS = [
     "disabled_with_failover_off",
     "failover_off_keeps_latch",
     "live_lane_keeps_latch",
+    "reset_frees_spare",
     "spare_move_cancelled_main",
     "spare_move_cancelled_down",
 ]
