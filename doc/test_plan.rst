@@ -332,6 +332,8 @@ them.
        BCR error cancels the main or down point's first evaluation after a commit that moves SPARE
        from latched lane 0 to a lane carrying lane 9, and the point must drop the latch and take
        lane 9 at its next evaluation, so that both lanes read clean after the 32-crossing window.
+       A lane latched when ``rst_n`` is asserted, 80 cycles after its senders stop, must leave the
+       spare free for a lane that fails after the reset.
        The latch events, drops, degraded crossings and CNT_FAILOVER are checked at every read point
    * - ``dv/tests/test_halo_restart_check.py``
      - BCR errors whose restart lands on a halo check offset while the spare alone holds lane 0 of
