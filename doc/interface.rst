@@ -525,7 +525,7 @@ Each point switches at the first crossing it reads whose primary fails and whose
 so crossings that still wait in the buffer for a later point keep their good primary data. The
 points that use a lane therefore latch it at the same BX ID. They can switch at different BX IDs only
 when a frame became valid between the checks of two points (section 5.3), or when another lane holds
-the latch of one of the points. In ECAL mode the left halo point evaluates only lane 0, so it can be
+the latch of one of the points. The left halo point evaluates only lane 0, so it can be
 free while the other points still hold another lane's latch, and it then latches lane 0 earlier.
 
 A lane is zeroed and the crossing degraded, as in section 7.2, exactly when the source read for it
