@@ -432,6 +432,17 @@ them.
    * - ``dv/tests/test_monitor_saturation.py``
      - Live counts preloaded through the simulator just below 0xFFFFFFFF, which stop there, beside
        counts that keep adding whole crossings, and a clear after saturation
+   * - ``dv/tests/test_monitor_moves.py``
+     - Counts around timeline moves, judged window by window against the model's release of every
+       main check, so that a cut crossing or a crossing added twice changes the expected counts. A
+       SNAPSHOT with CLEAR written 4 to 24 cycles after a BCR in each timer phase, with shower
+       traffic at MON_THRESHOLD 1 and RELEASE_PHASE 8 and 5. Pairs of BCRs 2 to 10 cycles apart in
+       HCAL mode with ORBIT_LEN 64 and BCR_OFFSET 63, and pairs in consecutive cycles in every
+       timer phase. RELEASE_PHASE changes with a BCR in the wait, and with a strobe on the add cycle
+       of the crossing checked last before the wait. Commits that alternate ECAL and selector mode,
+       each fired beside a BCR that keeps the BX IDs, where selector crossings add nothing. A reset
+       8 to 21 cycles after a BCR, after which the counts read zero and then add one crossing per
+       main check of the timer running from reset
    * - ``dv/tests/test_hcal_repeated_bx.py``
      - HCAL traffic with new ECAL maxima in every crossing, from senders running from reset. A first
        BCR and ten BCR errors in timer phases 0 to 9 restart the timer on the BX ID in progress or
