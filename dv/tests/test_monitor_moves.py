@@ -275,12 +275,13 @@ async def strobes_beside_restarts(dut, release_phase: int):
 
     log_counts(run)
     errors = run.errors(whole=False)
-    counted = [hits for _, hits in run.adds if any(hits)]
+    assert not errors, "\n".join(errors)
+
     # a cut crossing with towers shows in the counts if it is added
+    counted = [hits for _, hits in run.adds if any(hits)]
     cut = len(run.cut_with_towers)
     assert cut >= PHASES, f"{cut} cut crossings with towers"
     assert len(counted) >= 3 * PHASES, f"only {len(counted)} crossings with towers counted"
-    assert not errors, "\n".join(errors)
 
 
 @cocotb.test()
