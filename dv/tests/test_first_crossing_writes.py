@@ -12,7 +12,8 @@ from model import frames
 from model.chip import (OUT_CAND, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_MAXIMA, RESTART_HALO_LAST,
                         RESTART_MAIN_LAST, ChipModel)
 from model.config import BankConfig, SetupConfig
-from model.lanepath import BCR_DISTURB, BCR_EFFECT, SetupWrite, header_word
+from model.lanepath import (BCR_DISTURB, BCR_EFFECT, FT_TOWER, SetupWrite, build_frame,
+                            counter_value, header_word, status_value)
 from tb.cases import seed_of
 from tb.env import HALO_TO_HEADER, MAIN_TO_HEADER, PHASES, Delay, Env, at_cycle
 from tb.pin_apb import PinTransfer
@@ -24,6 +25,11 @@ RUN_CYCLES   = 32 + PHASES * 8
 NEW_DELAY    = Delay(h_left=3, h_down=6, align=11, phase=7)
 NEW_ORBIT    = 64
 HALO_LANES   = (OUT_HALO_LEFT, OUT_HALO_DOWN)
+HELD_DELAY   = Delay(h_left=1, h_down=2, align=4, phase=9)
+HELD_BCR     = 15
+HELD_FRAMES  = 6
+HELD_CYCLES  = 130
+PROBE_LANE   = 0
 RESET_SETUP  = SetupConfig()
 RESET_DELAY  = Delay(RESET_SETUP.h_left, RESET_SETUP.h_down, RESET_SETUP.align,
                      RESET_SETUP.release_phase)
@@ -56,10 +62,12 @@ async def release_reset(env: Env) -> int:
     return env.cycle + 2
 
 
-async def write_across_reset(env: Env, address: int, value: int) -> Tuple[int, int]:
+async def write_across_reset(env: Env, address: int, value: int,
+                             released=None) -> Tuple[int, int]:
     """A write whose access phase begins while rst_n is low and is held until PREADY.
 
-    Returns the first cycle the block runs and the cycle in which the write completed.
+    ``released(origin)`` is called as rst_n rises, with the first cycle the block
+    will run. Returns that cycle and the cycle in which the write completed.
     """
     dut = env.dut
     transfer = PinTransfer(env, address, value)
@@ -80,6 +88,8 @@ async def write_across_reset(env: Env, address: int, value: int) -> Tuple[int, i
     await env.cycles(RESET_LOW)
     dut.rst_n.value = 1
     origin = env.cycle + 2
+    if released is not None:
+        released(origin)
 
     # the bus is released in the cycle after the one that completed the write
     while not transfer.completions:
@@ -267,10 +277,94 @@ async def bcr_at_release(dut):
     assert not errors, "\n".join(errors)
 
 
+async def held_points_case(env: Env, offset: int, refused: int) -> List[str]:
+    """A RELEASE_PHASE 9 write across the reset and a BCR whose restart lands in the wait, so
+    the restarted crossing enters at offset 1 and the read points keep the values of the first
+    schedule crossing (sections 5.3 and 5.4). One lane sends frames from the first cycle and
+    locks just after the restart, so the window check of its third header (section 6.2) is
+    made against those values. ``refused`` is the CNT_BX that the specification gives."""
+    regs = env.regs
+    record = PinRecord(env.dut)
+    env.add_sampler(record.sample)
+
+    # frames of the probe lane, numbered by the timer as the BCR leaves it
+    words = [[0] * frames.NUM_LANES for _ in range(HELD_CYCLES)]
+    valid = [[0] * frames.NUM_LANES for _ in range(HELD_CYCLES)]
+    restart = HELD_BCR + BCR_EFFECT
+    sent = []
+    for index in range(HELD_FRAMES):
+        cycle = PHASES * index
+        bx = index if cycle < restart else (offset + (cycle - restart) // PHASES) % 3564
+        frame = build_frame(bx, PROBE_LANE, FT_TOWER, [0x01010101 * (index + 1)] * 8)
+        sent.append((cycle, frame))
+        for position, word in enumerate(frame):
+            words[cycle + position][PROBE_LANE] = word
+            valid[cycle + position][PROBE_LANE] = 1
+
+    def place(origin: int):
+        for cycle, frame in sent:
+            env.serializer.place(PROBE_LANE, origin + cycle, frame)
+
+    origin, done = await write_across_reset(env, regs.REG_DELAY, HELD_DELAY.pack(), place)
+    await env.write(regs.REG_BCR_OFFSET, offset)
+    assert env.cycle < origin + HELD_BCR, "BCR_OFFSET written too late"
+    await bcr_in(env, origin + HELD_BCR)
+    await env.until(origin + HELD_CYCLES)
+    seen = [await env.read(env.lane_address(PROBE_LANE, getattr(regs, name)))
+            for name in ("LANE_CNT_BX", "LANE_CNT_CRC", "LANE_CNT_LOCK_LOSS", "LANE_STATUS")]
+
+    label = f"BCR_OFFSET {offset}"
+    errors = []
+    if origin != record.origin() or done - origin != 1:
+        errors.append(f"{label}: block runs from {record.origin()}, DELAY write completed "
+                      f"{done - origin} cycles after")
+    setup = SetupConfig(bcr_offset=offset)
+    model = ChipModel(setup, {0: BankConfig()})
+    result = model.run(words, valid, [HELD_BCR], setup_writes=[SetupWrite(
+        cycle=done - origin, delay=(HELD_DELAY.h_left, HELD_DELAY.h_down, HELD_DELAY.align,
+                                    HELD_DELAY.phase))])
+    trace = result.traces[PROBE_LANE]
+    last = HELD_CYCLES - 1
+    want = [counter_value(trace.bx_events, [], last), counter_value(trace.crc_events, [], last),
+            counter_value(trace.lock_events, [], last),
+            (status_value(trace, last) << 16) | trace.state[last]]
+    seen[3] &= 0xFFFF0003
+    if seen[0] != refused:
+        errors.append(f"{label}: CNT_BX {seen[0]}, expected {refused} from the window check "
+                      f"against BX ID 3560")
+    if seen != want:
+        errors.append(f"{label}: CNT_BX, CNT_CRC, CNT_LOCK_LOSS, LANE_STATUS {seen}, model "
+                      f"{want}")
+
+    # the third header is the one checked against the first crossing's points
+    checked = [frame for frame in trace.frames if frame.header_cycle == 2 * PHASES]
+    if not checked:
+        errors.append(f"{label}: the model takes no header in cycle {2 * PHASES}")
+    else:
+        main_bx = result.timeline.main_bx[2 * PHASES + 2]
+        env.dut._log.info(f"{label}: header BX {checked[0].bx} checked against main point "
+                          f"{main_bx}, distance {checked[0].distance}, accepted "
+                          f"{checked[0].accepted}, lane counters {seen}")
+    return errors
+
+
+@cocotb.test()
+async def held_points_at_release(dut):
+    """The first crossing's read points held past a BCR restart, seen at a receiver. With
+    BCR_OFFSET 3562 the third header passes the window check at distance 2 from BX ID 3560,
+    and with BCR_OFFSET 100 it fails at distance 104."""
+    env = Env(dut, seed=seed_of(MODULE, "held_points_at_release"))
+    await env.start()
+    errors = []
+    for offset, refused in ((3562, 0), (100, 1)):
+        errors += await held_points_case(env, offset, refused)
+    assert not errors, "\n".join(errors)
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
-TESTS = ["writes_at_release", "bcr_at_release"]
+TESTS = ["writes_at_release", "bcr_at_release", "held_points_at_release"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
