@@ -10,12 +10,14 @@ import pytest
 import sim
 from model import frames
 from model.frames import Mode
-from model.lanepath import BCR_DISTURB, BCR_EFFECT, CHECK_OFFSET, PHASES
+from model.lanepath import BCR_DISTURB, BCR_EFFECT, CHECK_OFFSET, PHASES, SetupWrite
 from tb.cases import seed_of
-from tb.env import MAIN_TO_HEADER
+from tb.env import MAIN_TO_HEADER, Delay
+from tb.pin_apb import PinTransfer
 from tb.serializer import Fault
 from test_first_bcr_window import (BCR_LEAD, CLEAN_AFTER, FIRST_BX, FirstBcrRun, case_plan,
                                    clean_after, old_timeline_reads, rule_errors)
+from test_hcal_lut_bcr import shadow_free
 from test_lane_path import at_cycle, restart_skip, schedule_starts
 
 MODULE        = "test_first_bcr_edges"
@@ -24,6 +26,7 @@ SHORT_ORBIT   = 64
 SHORT_OFFSET  = 10
 NATURAL_AFTER = 9
 RESET_AFTER   = 12
+WRITE_AFTER   = 10
 
 
 @dataclass
@@ -70,6 +73,29 @@ def edge_plan(seed: int, mode: int, edge: Edge):
     return plan
 
 
+class SetupRun(FirstBcrRun):
+    """A first BCR run with DELAY writes under traffic, given to the model as made."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.delay_writes: List[Tuple[int, Delay]] = []
+
+    def sync_setup_writes(self) -> List[SetupWrite]:
+        writes = super().sync_setup_writes()
+        for cycle, delay in self.delay_writes:
+            fields = (delay.h_left, delay.h_down, delay.align, delay.phase)
+            writes.append(SetupWrite(cycle=self.model_cycle(cycle), delay=fields))
+        return writes
+
+    async def write_delay(self, delay: Delay) -> int:
+        """DELAY write, which must be accepted. Returns the cycle it completed in."""
+        transfer = PinTransfer(self.env, self.regs.REG_DELAY, delay.pack())
+        await self.env.set_delay(delay)
+        cycle = transfer.completions[0][0]
+        self.delay_writes.append((cycle, delay))
+        return cycle
+
+
 # ----------------------------------------------------------------------------
 # Stimulus
 # ----------------------------------------------------------------------------
@@ -110,9 +136,9 @@ async def natural_bcr(run: FirstBcrRun, pulse: int, crossings: int) -> int:
 # ----------------------------------------------------------------------------
 # Checks
 # ----------------------------------------------------------------------------
-def old_read_indices(run: FirstBcrRun, effect: int, starts: List[int]) -> List[int]:
-    """Schedule crossings of the window whose main read takes frames sent before the BCR."""
-    window_end = starts[BCR_DISTURB]
+def old_read_indices(run: FirstBcrRun, effect: int, starts: List[int],
+                     window_end: int) -> List[int]:
+    """Schedule crossings from the restart whose main read takes frames sent before the BCR."""
     found = old_timeline_reads(run, effect, window_end)
     indices = []
     for rel in run.result.releases["main"]:
@@ -121,9 +147,11 @@ def old_read_indices(run: FirstBcrRun, effect: int, starts: List[int]) -> List[i
     return sorted(indices)
 
 
-def window_errors(run: FirstBcrRun, pulses: List[int], sent: int, edge: Edge) -> List[str]:
+def window_errors(run: FirstBcrRun, pulses: List[int], sent: int, edge: Edge,
+                  opened: Optional[int] = None) -> List[str]:
     """Flags up to the window end of the last pulse, the read of old frames, and the frames
-    around them. Every pulse moves the timeline and each after the first is a BCR error."""
+    around them. Every pulse moves the timeline and each after the first is a BCR error.
+    A window that a setup write in cycle ``opened`` starts later replaces the pulse's."""
     result = run.result
     timeline = result.timeline
     moved = [run.model_cycle(pulse) for pulse in pulses]
@@ -133,7 +161,10 @@ def window_errors(run: FirstBcrRun, pulses: List[int], sent: int, edge: Edge) ->
                       f"pulses in model cycles {moved}")
         return errors
     starts = schedule_starts(timeline, moved[-1])
-    window_end = starts[BCR_DISTURB]
+    window = starts
+    if opened is not None:
+        window = [cycle for cycle in starts if cycle > run.model_cycle(opened)]
+    window_end = window[BCR_DISTURB]
 
     # every frame read up to the window end carries the flag (section 5.1)
     first = run.model_cycle(sent)
@@ -143,7 +174,7 @@ def window_errors(run: FirstBcrRun, pulses: List[int], sent: int, edge: Edge) ->
         errors.append("no whole frame before the end of the window")
 
     # the stimulus must reach the schedule crossing it was made for
-    indices = old_read_indices(run, moved[0] + BCR_EFFECT, starts)
+    indices = old_read_indices(run, moved[0] + BCR_EFFECT, starts, window_end)
     if edge.read_at is not None and (not indices or indices[-1] != edge.read_at):
         errors.append(f"frames sent before the BCR read in window crossings {indices}, "
                       f"expected the last in {edge.read_at}")
@@ -278,11 +309,73 @@ async def first_bcr_pair(dut):
     await run_edges(dut, cases, "first_bcr_pair")
 
 
+async def setup_case(dut, seed: int, edge: Edge, previous: Optional[SetupRun],
+                     in_window: bool) -> Tuple[SetupRun, List[str]]:
+    """A DELAY write under ECAL traffic, inside the first BCR's window (ALIGN 7 to 8) or before
+    the first BCR (RELEASE_PHASE 0 to 6), whose restart then falls in the release-phase wait."""
+    plan = edge_plan(seed, Mode.ECAL, edge)
+    run = SetupRun(dut, plan, previous.env if previous else None)
+    _, now = await run.begin(previous)
+    env = run.env
+    timeline = env.timeline
+    sent = timeline.start(now + 2)
+    opened = None
+    if in_window:
+        pulse = await first_bcr(run, now, edge)
+        await at_cycle(env, pulse + BCR_EFFECT + PHASES * WRITE_AFTER)
+        opened = await run.write_delay(Delay(plan.delay.h_left, plan.delay.h_down,
+                                             plan.delay.align + 1, plan.delay.phase))
+    else:
+        # DELAY is refused until the commit from reset has freed the shadow bank
+        await shadow_free(run)
+
+        # BCR_OFFSET, the write, then a pulse whose restart acts in the last cycle of the wait
+        crossing = timeline.locate(env.cycle)[0] + 3
+        offset = (timeline.bx(crossing + 1) + edge.move) % timeline.orbit
+        await env.set_orbit(offset=offset)
+        run.offset_writes.append((env.cycle, offset))
+        await at_cycle(env, timeline.start(crossing) + 1)
+        phase = PHASES - 4
+        write = await run.write_delay(Delay(plan.delay.h_left, plan.delay.h_down,
+                                            plan.delay.align, phase))
+        assert timeline.locate(write)[1] < PHASES - 2, "write completed at offset 8 or 9"
+        pulse = await run.bcr(timeline.start(crossing + 1) + phase - 1 - BCR_EFFECT)
+
+    effect = pulse + BCR_EFFECT
+    end = effect + PHASES * (WRITE_AFTER + BCR_DISTURB + plan.delay.align + CLEAN_AFTER + 3)
+    await env.until(end + MAIN_TO_HEADER)
+    await run.finish()
+    run.run_model()
+    label = "DELAY write in the window" if in_window else "BCR in a release-phase wait"
+    errors = window_errors(run, [pulse], sent, edge, opened)
+    timeline = run.result.timeline
+    if in_window and timeline.moves[-1] != run.model_cycle(opened):
+        errors.append(f"the model does not move at the write in cycle {opened}")
+    restart = run.model_cycle(effect)
+    if not in_window and (timeline.offset[restart - 1] is not None
+                          or timeline.offset[restart] != PHASES - run.env.delay.phase):
+        errors.append(f"the restart is not in the wait, offsets "
+                      f"{timeline.offset[restart - 1]} and {timeline.offset[restart]}")
+    return run, [f"{label}, {edge}: {text}" for text in errors]
+
+
+@cocotb.test()
+async def setup_write_and_first_bcr(dut):
+    """ECAL: a DELAY write ten crossings into the first BCR's window restarts the window from
+    the write, and a first BCR whose restart falls in a release-phase wait starts its window
+    with the new RELEASE_PHASE (sections 5.1 and 5.4)."""
+    seed = seed_of(MODULE, "setup_write_and_first_bcr")
+    run, errors = await setup_case(dut, seed, Edge(5, 3), None, True)
+    _, found = await setup_case(dut, seed + 1, Edge(0, -2), run, False)
+    errors += found
+    assert not errors, "\n".join(errors[:30])
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["last_window_crossing", "orbit_wrap", "natural_bcr_in_window", "reset_in_window",
-         "first_bcr_pair"]
+         "first_bcr_pair", "setup_write_and_first_bcr"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
