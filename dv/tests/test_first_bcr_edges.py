@@ -8,7 +8,6 @@ import cocotb
 import pytest
 
 import sim
-from model import frames
 from model.frames import Mode
 from model.lanepath import BCR_DISTURB, BCR_EFFECT, CHECK_OFFSET, PHASES, SetupWrite
 from tb.cases import seed_of

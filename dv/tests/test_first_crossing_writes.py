@@ -9,8 +9,8 @@ from cocotb.triggers import RisingEdge
 
 import sim
 from model import frames
-from model.chip import (OUT_CAND, OUT_HALO_DOWN, OUT_HALO_LEFT, OUT_MAXIMA, RESTART_HALO_LAST,
-                        RESTART_MAIN_LAST, ChipModel)
+from model.chip import (OUT_HALO_DOWN, OUT_HALO_LEFT, RESTART_HALO_LAST, RESTART_MAIN_LAST,
+                        ChipModel)
 from model.config import BankConfig, SetupConfig
 from model.lanepath import (BCR_DISTURB, BCR_EFFECT, FT_TOWER, SetupWrite, build_frame,
                             counter_value, header_word, status_value)
@@ -294,7 +294,9 @@ async def held_points_case(env: Env, offset: int, refused: int) -> List[str]:
     sent = []
     for index in range(HELD_FRAMES):
         cycle = PHASES * index
-        bx = index if cycle < restart else (offset + (cycle - restart) // PHASES) % 3564
+        bx = index
+        if cycle >= restart:
+            bx = (offset + (cycle - restart) // PHASES) % RESET_SETUP.orbit_len
         frame = build_frame(bx, PROBE_LANE, FT_TOWER, [0x01010101 * (index + 1)] * 8)
         sent.append((cycle, frame))
         for position, word in enumerate(frame):
