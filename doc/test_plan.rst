@@ -370,6 +370,30 @@ them.
        reset that follows other DELAY and ORBIT_LEN values and a BCR. The first headers must read
        BX IDs 3563, 3562 and 3560 at the left halo, down halo and main points (section 5.3), every
        frame must equal the model, and each lane's BX IDs must step by one
+   * - ``dv/tests/test_first_bcr_edges.py``
+     - The first BCR's window of 32 schedule crossings probed where ``test_first_bcr_window.py``
+       does not reach. A BCR 25 crossings back, with the senders leaving out the crossing of the
+       new timeline that repeats the BX ID of the last frame sent before it, makes the main point
+       read that frame in the last crossing of the window, at RELEASE_PHASE 0 and 1 and, in
+       selector mode, across the wrap of a 64-crossing orbit. HCAL mode moves forward across the
+       same wrap. A natural BCR nine crossings into the window must neither restart nor end it, a
+       second pulse one to three cycles after the first BCR is a BCR error that restarts the
+       window, and a DELAY write ten crossings in restarts it from the write. A first BCR whose
+       restart falls in a release-phase wait takes the new RELEASE_PHASE, and a reset inside the
+       window followed by a natural first BCR must leave every crossing after that BCR clean. Every
+       frame is compared with the model outside the restart cuts, and BCR_ERRORS,
+       IRQ_STATUS.BCR_ERROR and BX_SYNCED are checked at the end of each case
+   * - ``dv/tests/test_first_crossing_writes.py``
+     - The first schedule crossings after reset with inputs that act at once. A DELAY write and an
+       ORBIT_LEN write whose access phase is held across the reset must complete in the second
+       cycle the block runs. The first crossing must still read BX IDs 3563, 3562 and 3560, and the
+       second must read with the new values (after a RELEASE_PHASE wait of 7 cycles, or modulo an
+       orbit of 64). Every output cycle is compared with the model. A first BCR in the first cycle
+       the block runs must read the same three crossings again from its restart, with the window's
+       last crossing degraded and the next one clean. A BCR in a RELEASE_PHASE 9 wait leaves the
+       first crossing's points in place past the restart, so the window check of a lane's first
+       locked header is made against BX ID 3560. CNT_BX must be 0 with BCR_OFFSET 3562 and 1 with
+       BCR_OFFSET 100
    * - ``dv/tests/test_selector.py``
      - Selector mode against the chip model: random maxima, skews and remap, a CRC error and a
        sender's degraded bit on a source lane, SOURCE_KIND per lane, SEL_SLOT changed by commits
