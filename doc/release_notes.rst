@@ -90,6 +90,15 @@ The window after the first BCR changes the start of most top-level tests. The sh
 back, so each run numbers its crossings from the first one after the window and every check after
 it is as before. Tests whose point is the crossing after a first BCR now expect the flag.
 
+Further tests reach the same rules from other directions: the end of the first BCR's window, the
+orbit wrap and a reset inside it (``test_first_bcr_edges.py``), register writes and a BCR in the
+first running cycles (``test_first_crossing_writes.py``), latch drops at commits, resets and BCR
+errors (``test_failover_drop_probe.py``), monitor strobes and commits around timeline moves
+(``test_monitor_moves.py``) and BCR_OFFSET rewritten between two close BCRs in every mode
+(``test_bcr_pair_offsets.py``). ``test_bcr_pair_offsets.py::offsets_hcal`` also fails on the HCAL
+combiner of release 1.2 by frame comparison alone. The lines that this release changed carry the
+mutant rows m54 to m60, of which six are killed and m55 is proved equivalent.
+
 2.2 Layout sign-off
 -------------------
 
@@ -108,6 +117,9 @@ RELEASE_PHASE write during a wait), 9.3 (PARITY_INJECT with partial strobes), 12
 written with every strobe low), 13.2 (writes refused in the cycle the commit fires), 15.1 (WRAPPED)
 and 15.3 (the start of a playback) now state what the design does. Section 12.2 gives the first
 cycle in which each count and status bit shows its event.
+Section 1.1 states that ``bcr`` is ignored in reset, section 5.1 that a moving BCR one or two
+cycles after the first one is a BCR error, and section 7.3 that a point held by another lane's latch
+can switch at a different BX ID from the other points.
 
 3. Release 1.2
 ==============
