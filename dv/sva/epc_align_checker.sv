@@ -481,28 +481,37 @@ module epc_halo_tx_checker (
   // Steady input streams
   // --------------------------------------------------------------------------
   // Strobes are due every ten cycles only while the input streams are. Any
-  // stream start off that beat holds the period checks off for 30 cycles.
+  // stream start, left last word or down word off that beat holds the period
+  // checks off for 30 cycles. The left last word is tracked on its own
+  // because a restart can cut a stream before word 7, and the strobe it
+  // loses is due before the next stream starts.
   localparam int SETTLE = 30;
 
   logic [3:0] left_gap_q;
+  logic [3:0] left_last_gap_q;
   logic [3:0] down_gap_q;
   logic [4:0] settle_q;
   logic       left_start;
+  logic       left_last;
   logic       left_irregular;
   logic       down_irregular;
 
   assign left_start = left_in_valid && left_in_idx == 3'd0;
-  assign left_irregular = left_start ? (left_gap_q != 4'd9) : (left_gap_q == 4'd9);
+  assign left_last = left_in_valid && left_in_idx == 3'd7;
+  assign left_irregular = (left_start ? (left_gap_q != 4'd9) : (left_gap_q == 4'd9)) ||
+                          (left_last ? (left_last_gap_q != 4'd9) : (left_last_gap_q == 4'd9));
   assign down_irregular = down_in_valid ? (down_gap_q != 4'd9) : (down_gap_q == 4'd9);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      left_gap_q <= 4'd0;
-      down_gap_q <= 4'd0;
-      settle_q   <= 5'(SETTLE);
+      left_gap_q      <= 4'd0;
+      left_last_gap_q <= 4'd0;
+      down_gap_q      <= 4'd0;
+      settle_q        <= 5'(SETTLE);
     end else begin
-      left_gap_q <= (left_start || left_gap_q == 4'd9) ? 4'd0 : left_gap_q + 4'd1;
-      down_gap_q <= (down_in_valid || down_gap_q == 4'd9) ? 4'd0 : down_gap_q + 4'd1;
+      left_gap_q      <= (left_start || left_gap_q == 4'd9) ? 4'd0 : left_gap_q + 4'd1;
+      left_last_gap_q <= (left_last || left_last_gap_q == 4'd9) ? 4'd0 : left_last_gap_q + 4'd1;
+      down_gap_q      <= (down_in_valid || down_gap_q == 4'd9) ? 4'd0 : down_gap_q + 4'd1;
       if (left_irregular || down_irregular) settle_q <= 5'(SETTLE);
       else if (settle_q != 5'd0) settle_q <= settle_q - 5'd1;
     end
@@ -524,7 +533,7 @@ module epc_halo_tx_checker (
   // --------------------------------------------------------------------------
   a_left_after_last_word :
   assert property (@(posedge clk) disable iff (!rst_n) left_valid == $past(
-      left_in_valid && left_in_idx == 3'd7
+      left_last
   ) || !running_q[0]);
 
   a_down_two_after_word :
