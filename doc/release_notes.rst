@@ -84,6 +84,11 @@ Specification.
      - The checkers skip only checks inside the restart windows of section 5.1, counted from the
        timer's restart pulse
      - ``test_bcr_pairs.py``
+   * - The halo transmitter's checker stops the simulation when BCRs in two consecutive cycles cut
+       the left halo stream before its last word
+     - The checker holds its period checks off when the last word, as well as the start, leaves
+       the ten-cycle beat
+     - ``test_monitor_moves.py::consecutive_pulses``
 
 The window after the first BCR changes the start of most top-level tests. The shared testbench
 (``Env.sync`` in ``dv/tb/env.py``) lets the first BCR load BCR_OFFSET - 32 and writes BCR_OFFSET
