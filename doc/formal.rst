@@ -5,11 +5,9 @@ Epicenter-L0CALO Formal Verification
 SymbiYosys proves the rules of eight units that simulation reaches least easily: the CRC step for
 every word, frame sync and its loss rule, the BX timeline, commit and bank drain, spare failover,
 the top-n population counts for every input, the APB handshake and the monitor's saturation and
-add rule. Each
-proof has one harness module in ``dv/formal`` that instantiates the unit unchanged and leaves its
-inputs free except for the assumptions of section 3. A harness of a clocked unit holds reset low in
-the first cycle only.
-A harness states its properties from the interface specification and reads the unit's ports. The
+add rule. Each proof has one harness module in ``dv/formal`` that instantiates the unit unchanged
+and leaves its inputs free except for the assumptions of section 3. A harness of a clocked unit
+holds reset low in the first cycle only. A harness states its properties from the interface specification and reads the unit's ports. The
 frame-sync, BX timer and commit harnesses also read internal registers, as lemmas for k-induction
 (section 4).
 
@@ -75,8 +73,9 @@ two later ones, with 71 s of processor time. The two commit rows come from a lat
 proof passed and the target took 135 s on the machine under load from other work. The failover
 row and its cover come from ``run.py failover_latches failover_reaches_held`` with two jobs, after
 the latch of a lane that is not live was dropped at every evaluation, and the rest of the target
-was not run then. The BX timer rows come from ``run.py`` with one job, after ORBIT_LEN was made free
-in its harness. The monitor rows come from ``run.py monitor_saturation monitor_reaches_max`` with
+was not run then. The BX timer rows come from ``run.py`` with one job, after the first BCR's window
+and the reset values of the read points were added to the harness, and before ``a_mon_restart`` was
+added (section 5). The monitor rows come from ``run.py monitor_saturation monitor_reaches_max`` with
 two jobs, after the cut crossings of a BCR restart were added to the harness.
 
 .. list-table::
@@ -112,8 +111,9 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
        strobes at offsets 1, 2 and 9, tag read strobe and slot, disturbed window after every BCR
        that moves the timeline (the first one included) and every crossing before the first BCR
        disturbed, ``bxt_discard`` one cycle after a setup move, read-point BX and sequence, their
-       reset values and the left tag slot in the first cycle out of reset, and the configuration
-       and receiver copies equal to the aligner's in every cycle
+       reset values and the left tag slot in the first cycle out of reset, the configuration
+       and receiver copies equal to the aligner's in every cycle, and the monitor's restart copy
+       equal to ``bxt_restart``
      - ``epc_bx_timer`` (RX_COPIES=1)
      - smtbmc yices
      - proof (k-induction, 14)
@@ -271,7 +271,8 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 0.9 s
 
 The whole target has not been run since the cover tasks were added. Run through ``run.py`` one at
-a time, the ten proofs then passed in 66 s and the nine cover tasks in 32 s. The depth of each cover
+a time when the cover tasks were added, the ten proofs passed in 66 s and the nine cover tasks in
+32 s. The depth of each cover
 task leaves a margin over the step reached, and the commit covers are the deepest because BCR is
 held low, so every crossing takes ten cycles.
 
@@ -281,11 +282,10 @@ epoch, the skipped-entry fill of the epoch ring, the failover clear, one term of
 the prefix, PSLVERR without PREADY, the window answer, the shadow-free refusal and the monitor
 saturation). Each fault failed its proof. The miss-count fault gave an undecided result, because the
 basecase of depth 12 is shorter than four missed markers, and the target fails on it as on any other
-undecided proof. The faults of the frame-sync, failover and monitor proofs gave the same results
-again after the reference machines were moved into ``dv/sva``. The CRC feedback tap fault now fails
-the frame-sync proof as well, which passed it before because its reference machine used
-``epc_crc16_d32``. After ``bcr`` was registered at the pin, the timer proof failed on three
-faults in a copy of the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term left
+undecided proof. The faults of the frame-sync, failover and monitor proofs were run again with the
+reference machines in ``dv/sva`` and gave the same results. The CRC feedback tap fault also fails
+the frame-sync proof (section 4). With ``bcr`` registered at the pin, the timer proof failed on
+three faults in a copy of the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term left
 out of the disturbed flag, and the disturbed count loaded a cycle early.
 
 The cover tasks were checked on copies of the harnesses outside the repository. With PENABLE assumed
@@ -380,8 +380,7 @@ also asserts that its reference sequence and disturbed count equal ``bxt_seq_q``
 ``bxt_disturb_count_q`` of the timer one cycle earlier. k-induction needs them, because a release
 phase wait can keep the schedule away from offset 0 for longer than the depth, so renaming those
 registers breaks the harness. Its bound on ORBIT_LEN reads the lead BX ID ``bxt_bx_q`` as well.
-A new input port
-is left undriven by the harness and must be added to it. ``epc_ref_failover`` also encodes the
+A new input port is left undriven by the harness and must be added to it. ``epc_ref_failover`` also encodes the
 clear rules and the drops of a moved lane's latch at a commit and of a lane that is not live, with
 the bank, the moved lanes and the live lanes as free inputs.
 
@@ -403,53 +402,48 @@ of ``test_failover.py``, ``test_monitor.py``, ``test_monitor_saturation.py`` and
 ``test_lane_path.py`` passed on a rebuilt ``epc_top`` model, as did the 14 of the lane receiver
 testbench (pytest on two workers, 348 s). The rest of the suite was not run again.
 
-In simulation ``a_drained`` of ``epc_cfg_commit_checker`` found that a BCR that moves the timeline
-could leave an epoch ring entry unwritten, so that a later crossing took the epoch of an earlier
-lap. The commit controller now fills such entries, and the checker and both commit proofs hold the
-rule without exception. With the changed checker, the 51 tests of ``test_commit.py``,
-``test_commit_traffic.py``, ``test_lane_path.py``, ``test_setup_traffic.py``, ``test_clears.py``,
-``test_failover_commit.py``, ``test_epoch_bcr.py`` and
-``test_failover.py::test_failover[bcr_error_while_latched]`` passed on two workers in 690 s, and
-the 44 tests of ``test_registers.py``, ``test_failover.py``, ``test_selector.py`` and
-``test_hcal.py`` in 211 s, and the 14 of ``test_spy.py``, ``test_spy_smoke.py``, ``test_smoke.py``,
+``a_drained`` of ``epc_cfg_commit_checker`` requires that the main and down points read crossings
+of the present epoch while SHADOW_FREE is set, so no crossing at a read point uses the shadow bank.
+A BCR that moves the timeline can step the sequence past epoch ring entries, and the commit
+controller fills every entry that it skips with the present epoch, so a later crossing never takes
+the epoch of an earlier lap. The checker and both commit proofs hold the rule in every cycle. With
+this checker, the 51 tests of ``test_commit.py``, ``test_commit_traffic.py``, ``test_lane_path.py``,
+``test_setup_traffic.py``, ``test_clears.py``, ``test_failover_commit.py``, ``test_epoch_bcr.py``
+and ``test_failover.py::test_failover[bcr_error_while_latched]`` passed on two workers in 690 s, the
+44 tests of ``test_registers.py``, ``test_failover.py``, ``test_selector.py`` and ``test_hcal.py``
+in 211 s, and the 14 of ``test_spy.py``, ``test_spy_smoke.py``, ``test_smoke.py``,
 ``test_latency.py`` and ``test_monitor.py`` in 220 s. The rest of the suite and the chain model
 were not run with it.
 
-After a BCR error ``epc_bx_timer_checker`` requires the first offset 0 to be disturbed
-(``a_disturbed_after_error``) and to come at most 10 cycles after the last BCR
-(``a_error_offset_bound``), because every BCR restarts the phase at 0 and offset 0 falls in the
-cycle whose phase equals RELEASE_PHASE. A later BCR of a run therefore moves the bound, where the
-earlier form of the property counted nine cycles from the first BCR error and failed on a third
-BCR. The bound is held while RELEASE_PHASE keeps the value it had at the last BCR
-(``doc/known_issues.rst`` section 4). The timer proof does not carry these two properties. With
-the changed checker, ``test_bcr_bursts.py`` passed, and the 38 tests of ``test_epoch_bcr.py``,
-``test_lane_path.py``, ``test_bcr_phase_move.py`` (two expected failures), ``test_hcal_lut_bcr.py``,
-``test_failover_more.py``, ``test_clears.py`` and ``test_setup_traffic.py`` ran on one worker in
-533 s with no other failure. The earlier form of the property failed ``test_bcr_bursts.py`` in its
-first run of BCRs. On a copy of the timer whose BCR error does not load the disturbed count, the
-changed checker failed the test at ``a_disturbed_after_error`` in the same run.
-
-Since every BCR that moves the timeline starts the window, the first one included, the two
-properties are named ``a_disturbed_after_jump`` and ``a_jump_offset_bound`` and hold after every
-such BCR. ``a_disturbed_window`` compares the disturbed flag at every offset 0 with a reference
+After every BCR that moves the timeline, the first one included, ``epc_bx_timer_checker`` requires
+the first offset 0 to be disturbed (``a_disturbed_after_jump``) and to come at most 10 cycles after
+the last BCR (``a_jump_offset_bound``). Every BCR restarts the phase at 0, and offset 0 falls in the
+cycle whose phase equals RELEASE_PHASE, so each BCR of a run moves the bound. The bound is checked
+only while RELEASE_PHASE keeps the value it had at the last BCR (``doc/known_issues.rst``
+section 4). ``a_disturbed_window`` compares the disturbed flag at every offset 0 with a reference
 count of the window. ``a_points_reset`` checks the read points of the first schedule crossing out
-of reset against the reset values of DELAY and ORBIT_LEN, and ``a_unit_copies`` and ``a_rx_copies``
-of ``epc_bx_timer_rules_checker`` compare the configuration, aligner offset and receiver copies
-with the aligner's from the first cycle on. The timer proof holds the same rules. On copies of the
-timer in which the first BCR did not load the disturbed count, or the receivers' main BX, the
-configuration copy of the left sequence or the tag slot kept a reset value of zero, the proof
-failed at ``a_disturbed``, ``a_rx_copies``, ``a_cfg_copies`` and ``a_tag_reset``, and the timer of
-release 1.2 failed at ``a_points_reset``. In simulation the checker stopped
-``test_reset_release.py::test_reset_release[release_in_same_cycle]`` and
+of reset against the reset values of DELAY and ORBIT_LEN. ``a_unit_copies`` and ``a_rx_copies`` of
+``epc_bx_timer_rules_checker`` compare the configuration, aligner offset and receiver copies with
+the aligner's from the first cycle on, and ``a_mon_restart_copy`` compares the monitor's restart
+flag with ``bxt_restart``.
+
+The timer proof holds the same rules, except for the offset bound. Its ``a_disturbed`` compares the
+disturbed flag at every offset 0 with its own count of the window, which covers the first offset 0
+after a moving BCR. On copies of the timer in which the first BCR did not load the disturbed count,
+or the receivers' main BX, the configuration copy of the left sequence or the tag slot kept a reset
+value of zero, the proof failed at ``a_disturbed``, ``a_rx_copies``, ``a_cfg_copies`` and
+``a_tag_reset``, and the timer of release 1.2 failed at ``a_points_reset``. In simulation the
+checker stopped ``test_reset_release.py::test_reset_release[release_in_same_cycle]`` and
 ``test_lane_path.py::test_lane_path[clean_traffic]`` at ``a_points_reset`` in the first cycle on
 the timer of release 1.2, and the second test at ``a_disturbed_after_jump`` on the copy whose first
-BCR did not load the count. With the changed checkers no bound assertion failed in the
-62 tests of ``test_bcr_*.py``, ``test_epoch_bcr.py``, ``test_restart_same_bx.py``,
-``test_reset_release.py``, ``test_setup_traffic.py``, ``test_lane_path.py`` and ``test_latency.py``,
-nor in the 125 of ``test_smoke.py``, ``test_cluster_path.py``, ``test_selector.py``,
-``test_commit.py``, ``test_spy_timeline.py``, ``test_halo_restart_check.py``,
-``test_cut_crossing_header.py``, ``test_failover_bcr_latch.py``, ``test_registers.py`` and
-``test_hcal.py``.
+BCR did not load the count. No planted fault is recorded against ``a_jump_offset_bound``. No
+bound assertion failed in the 62 tests of ``test_bcr_*.py``, ``test_epoch_bcr.py``,
+``test_restart_same_bx.py``, ``test_reset_release.py``, ``test_setup_traffic.py``,
+``test_lane_path.py`` and ``test_latency.py``, nor in the 125 of ``test_smoke.py``,
+``test_cluster_path.py``, ``test_selector.py``, ``test_commit.py``, ``test_spy_timeline.py``,
+``test_halo_restart_check.py``, ``test_cut_crossing_header.py``, ``test_failover_bcr_latch.py``,
+``test_registers.py`` and ``test_hcal.py``. Those runs predate ``a_mon_restart_copy`` and the
+proof's ``a_mon_restart``, and no run with them is recorded.
 
 The monitor proof asserts only that no crossing is added that is not due, because the sums of a
 crossing due are not modelled. The converse is checked in simulation, where
