@@ -91,6 +91,9 @@ No test is marked as an expected failure.
   it. A skew between the chosen flop and the launching or capturing flop of the neighbour beyond the
   20 ps of clock uncertainty is not modelled.
 * The cfg submodules each repeat the address decode constants of the lane and bank regions.
+  ``epc_cfg_apb``, ``epc_cfg_setup`` and ``epc_cfg_bank`` each decode the address themselves from
+  the byte addresses of ``epc_regs.vh``, so a change to the layout of a region must be made in
+  every one of them.
 * The mutant draw over the neutral-pion changes of the configuration unit has one row, where every
   other unit has at least two. The changed lines there are declarations, case labels, port
   connections and constants that none of the five operators of the draw script changes, so only one
@@ -261,9 +264,13 @@ No test is marked as an expected failure.
 * The BCR restart window is checked along the chain after the first BCR, with every chip in epoch
   0, and at the BCR errors of ``test_chain_more.py::failover_and_bcr_error``, in epoch 1. A BCR
   that meets a commit is not run along the chain.
-* ``phy_valid`` is not captured, so a capture played back loses the valid gaps it saw. SPY_GAP plays
-  gaps on one lane and one row range at a time.
-* Playback does not realign its frames to a timeline moved by a BCR.
+* ``phy_valid`` is not captured, so a capture played back loses the valid gaps it saw. The eight
+  32-bit lane words fill the whole 256-bit row of an input RAM (one 256 x 256 macro each), so the
+  valid bits would need another RAM. SPY_GAP plays gaps on one lane and one row range at a time.
+* Playback does not realign its frames to a timeline moved by a BCR. The spy aligns only row 0 to
+  the phase and then steps one row per cycle, and it has no input from the BCR restart, so after
+  such a BCR the played headers reach the receivers at another phase until the playback is stopped
+  and started again.
 * The spy keeps a written flag per RAM row in flops (1,024 in all), as the HCAL match LUT does, so
   that an unwritten row reads and plays as zero.
 * The monitor counts saturate after about 67 million crossings at threshold 0, and no register
