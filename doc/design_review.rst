@@ -251,8 +251,8 @@ the RTL afterwards. Each is kept with its fix and the test that covers it.
      - The particle ID unit and the HCAL combiner carry each crossing's BX ID, epoch and degraded
        bit, or its parity flag, down a shift chain of their own to the result strobe.
      - ``test_cut_header_pid.py`` (ECAL and HCAL crossings cut with gaps of 3, 6, 8 and 9 cycles),
-       ``test_cut_crossing_header.py`` (gaps 1 to 9 at every release phase below the gap, in every
-       chip mode)
+       ``test_cut_crossing_header.py`` (the next crossing 1 to 9 cycles after the cut one, at every
+       release phase below that gap, in every chip mode)
    * - 27
      - A BCR error restarts the timeline onto the BX ID that has just ended, so a lane with less
        than a crossing of latency sends two frames with that BX ID ten cycles apart. Both land in one
