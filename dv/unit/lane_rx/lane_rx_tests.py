@@ -159,7 +159,8 @@ async def lock_loss_after_four_misses(dut):
 
 @cocotb.test()
 async def force_hunt(dut):
-    """FORCE_HUNT drops the frame in progress without counting, locked or confirming."""
+    """FORCE_HUNT drops the frame of the PHY word one cycle before the strobe, uncounted, and
+    hunts from the strobe cycle's word, locked or confirming."""
     start_clock(dut)
 
     bench = Bench(dut, default_setup(), 260)
