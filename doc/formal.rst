@@ -394,10 +394,10 @@ The checkers of section 2 are bound by every top-level and chain build, because 
 every file of ``dv/sva``. The lane receiver testbench also binds ``epc_crc16_checker`` and
 ``epc_lane_sync_checker`` (with ``epc_ref_crc16`` and ``epc_ref_lane_sync``), and the two top-n
 testbenches bind ``epc_topn_count_checker`` and ``epc_topn_prefix_checker``. ``make lint-checkers``
-passes with them. With every checker bound, the 548 tests of ``dv/tests`` passed on the ``epc_top``
-model with pytest on two workers in 636 s, as did the 14 tests of the lane receiver testbench and
-the 5 of the small top-n testbench. The chain model and the full-size top-n testbench were not
-rebuilt with the new checkers. After the reference machines were moved into ``dv/sva``, the 35 tests
+passes with them. When these checkers were first bound, the 548 tests then in ``dv/tests`` passed
+on the ``epc_top`` model with pytest on two workers in 636 s, as did the 14 tests of the lane
+receiver testbench and the 5 then in the small top-n testbench. The chain model and the full-size
+top-n testbench were not run in that pass. After the reference machines were moved into ``dv/sva``, the 35 tests
 of ``test_failover.py``, ``test_monitor.py``, ``test_monitor_saturation.py`` and
 ``test_lane_path.py`` passed on a rebuilt ``epc_top`` model, as did the 14 of the lane receiver
 testbench (pytest on two workers, 348 s). The rest of the suite was not run again.
