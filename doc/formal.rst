@@ -4,12 +4,12 @@ Epicenter-L0CALO Formal Verification
 
 SymbiYosys proves the rules of eight units that simulation reaches least easily: the CRC step for
 every word, frame sync and its loss rule, the BX timeline, commit and bank drain, spare failover,
-the top-n population counts for every input, the APB handshake and the monitor's saturation and
-add rule. Each proof has one harness module in ``dv/formal`` that instantiates the unit unchanged
-and leaves its inputs free except for the assumptions of section 3. A harness of a clocked unit
-holds reset low in the first cycle only. A harness states its properties from the interface specification and reads the unit's ports. The
-frame-sync, BX timer and commit harnesses also read internal registers, as lemmas for k-induction
-(section 4).
+the top-n population counts for every input, the APB handshake and the monitor's saturation and add
+rule. Each proof has one harness module in ``dv/formal`` that instantiates the unit unchanged and
+leaves its inputs free except for the assumptions of section 3. A harness of a clocked unit holds
+reset low in the first cycle only. A harness states its properties from the interface specification
+and reads the unit's ports. The frame-sync, BX timer and commit harnesses also read internal
+registers, as lemmas for k-induction (section 4).
 
 Every property is also written as concurrent SVA in a checker of ``dv/sva``, bound to the unit in
 the same way as the other checkers, so it runs in every Verilator simulation with assertions on.
@@ -44,8 +44,8 @@ Verilator.
 Every harness also carries one or two cover statements for states that only real traffic reaches,
 such as a frame accepted, a commit drained or a failover latch held. sby removes the covers in a
 proof task and the assertions in a cover task. The cover task therefore shows that the assumptions
-of section 3 admit that traffic. A proof whose assumptions exclude it would still pass, and its cover task fails the
-target instead.
+of section 3 admit that traffic. A proof whose assumptions exclude it would still pass, and its
+cover task fails the target instead.
 
 1. Running
 ==========
@@ -272,9 +272,8 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
 
 The whole target has not been run since the cover tasks were added. Run through ``run.py`` one at
 a time when the cover tasks were added, the ten proofs passed in 66 s and the nine cover tasks in
-32 s. The depth of each cover
-task leaves a margin over the step reached, and the commit covers are the deepest because BCR is
-held low, so every crossing takes ten cycles.
+32 s. The depth of each cover task leaves a margin over the step reached, and the commit covers are
+the deepest because BCR is held low, so every crossing takes ten cycles.
 
 Every harness was checked against one-line faults in a copy of the RTL, one or two per proof (the
 CRC feedback tap, the miss count of the loss rule, the orbit wrap compare, DISARM, the SHADOW_FREE
@@ -285,8 +284,8 @@ basecase of depth 12 is shorter than four missed markers, and the target fails o
 undecided proof. The faults of the frame-sync, failover and monitor proofs were run again with the
 reference machines in ``dv/sva`` and gave the same results. The CRC feedback tap fault also fails
 the frame-sync proof (section 4). With ``bcr`` registered at the pin, the timer proof failed on
-three faults in a copy of the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term left
-out of the disturbed flag, and the disturbed count loaded a cycle early.
+three faults in a copy of the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term
+left out of the disturbed flag, and the disturbed count loaded a cycle early.
 
 The cover tasks were checked on copies of the harnesses outside the repository. With PENABLE assumed
 low in the APB harness, or the last input assumed low in the top-n harness at WIDTH=13, the proof
@@ -379,10 +378,10 @@ specification. A change that keeps the ports and the rules keeps them valid. The
 also asserts that its reference sequence and disturbed count equal ``bxt_seq_q`` and
 ``bxt_disturb_count_q`` of the timer one cycle earlier. k-induction needs them, because a release
 phase wait can keep the schedule away from offset 0 for longer than the depth, so renaming those
-registers breaks the harness. Its bound on ORBIT_LEN reads the lead BX ID ``bxt_bx_q`` as well.
-A new input port is left undriven by the harness and must be added to it. ``epc_ref_failover`` also encodes the
-clear rules and the drops of a moved lane's latch at a commit and of a lane that is not live, with
-the bank, the moved lanes and the live lanes as free inputs.
+registers breaks the harness. Its bound on ORBIT_LEN reads the lead BX ID ``bxt_bx_q`` as well. A
+new input port is left undriven by the harness and must be added to it. ``epc_ref_failover`` also
+encodes the clear rules and the drops of a moved lane's latch at a commit and of a lane that is not
+live, with the bank, the moved lanes and the live lanes as free inputs.
 
 The frame-sync harness ties the receiver's spy playback inputs low, so the proof covers frames
 from the PHY pins. A played lane goes through the same input register and state machine.
@@ -394,11 +393,11 @@ The checkers of section 2 are bound by every top-level and chain build, because 
 every file of ``dv/sva``. The lane receiver testbench also binds ``epc_crc16_checker`` and
 ``epc_lane_sync_checker`` (with ``epc_ref_crc16`` and ``epc_ref_lane_sync``), and the two top-n
 testbenches bind ``epc_topn_count_checker`` and ``epc_topn_prefix_checker``. ``make lint-checkers``
-passes with them. When these checkers were first bound, the 548 tests then in ``dv/tests`` passed
-on the ``epc_top`` model with pytest on two workers in 636 s, as did the 14 tests of the lane
-receiver testbench and the 5 then in the small top-n testbench. The chain model and the full-size
-top-n testbench were not run in that pass. After the reference machines were moved into ``dv/sva``, the 35 tests
-of ``test_failover.py``, ``test_monitor.py``, ``test_monitor_saturation.py`` and
+passes with them. When these checkers were first bound, the 548 tests then in ``dv/tests`` passed on
+the ``epc_top`` model with pytest on two workers in 636 s, as did the 14 tests of the lane receiver
+testbench and the 5 then in the small top-n testbench. The chain model and the full-size top-n
+testbench were not run in that pass. After the reference machines were moved into ``dv/sva``, the 35
+tests of ``test_failover.py``, ``test_monitor.py``, ``test_monitor_saturation.py`` and
 ``test_lane_path.py`` passed on a rebuilt ``epc_top`` model, as did the 14 of the lane receiver
 testbench (pytest on two workers, 348 s). The rest of the suite was not run again.
 
