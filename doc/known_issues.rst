@@ -368,7 +368,8 @@ No test is marked as an expected failure.
   moves the timeline only while RELEASE_PHASE keeps the value it had at the last BCR. A
   RELEASE_PHASE write in between adds the wait of section 5.4 of the interface specification, which
   repeated writes can stretch without limit, so only the disturbed mark of that offset 0 is checked
-  then. No test writes RELEASE_PHASE in that span.
+  then. No test writes RELEASE_PHASE in that span, and no planted fault has been run against the
+  assertion under its present form.
 * A BCR in phase 7 whose BCR_OFFSET differs from the BX ID that follows moves the timeline without
   moving the schedule offsets, so the crossings around it still stream whole. The occupancy monitor
   leaves out the crossings checked in the nine cycles before it all the same, as section 15.4 of the
