@@ -30,24 +30,16 @@ expected failure names its line here.
   instead (``syn/pnr/README.rst``, sections 3.3 and 3.5), which shows the write ports close but not
   that the channels between 48 register files route. A full layout is likely to need a larger die
   or a macro placement with wider channels.
-* The layout target holds at both corners, and ``report.py`` judges all four figures since this
-  release. The runs of ``halo_tx``, ``out_framer``, ``tower``, ``maxfind``, ``cluster``, ``spy`` and
-  ``pi0`` predate that. They met setup at WC and hold at BC, but their WC hold and BC setup figures
-  were not kept, so the target is not shown for them until they are run again. Their RTL is
-  unchanged since those runs.
-* The layouts of ``topn`` (4 sources) and ``cfg`` on the RTL of the neutral-pion tag are not
-  finished. Two runs of ``topn`` were stopped in detailed routing, for lack of time and to free the
-  machine's memory for the aligner, each with +290.9 ps of setup slack at WC after global routing.
-  The ``cfg`` run was stopped in detailed routing after its first pass, with +2.7 ps of setup slack
-  at WC after global routing on the path from ``bxt_left_bx_i`` to ``cfg_cnt_clear_o``. Its router
-  needed 20.8 GB on the RTL before the tag, so it must run alone on the machine. Both met every
-  target then judged on the RTL before the tag.
-* The layout of the aligner at 12 lanes on the present RTL is not finished. The first attempt, with
-  a hold margin of 15 ps in a 130 um die, failed global routing on 37 congested edges. The second,
-  with 5 ps in a 136 um die, passed global routing with +253.8 ps of setup slack and +5.1 ps of hold
-  slack, and its detailed routing was killed in its third pass when the machine ran out of memory,
-  then stopped for lack of time (``syn/pnr/README.rst``, section 3.5). Its last routed layout, on
-  the RTL before the failover change, had -3.4 ps of hold slack at WC.
+* The layout target holds at both corners, and ``report.py`` judges all four figures. ``tower``,
+  ``maxfind``, ``cluster`` and ``spy`` were last laid out before that. They met setup at WC and hold
+  at BC, but their WC hold and BC setup figures were not kept, so the target is not shown for them
+  until they are run again. Their RTL is unchanged since those runs. The routers of ``cluster`` and
+  ``spy`` need about 17 GB, so each needs the machine nearly to itself.
+* The top-n selector (4 sources) missed hold at BC by 2.4 ps (TNS -14.4 ps) on the RTL of the
+  neutral-pion tag, on one flop-to-flop path of its header register that hold repair had left at
+  +3.3 ps on the estimated parasitics (``syn/pnr/README.rst``, section 3.5). It is the first
+  finished run on that RTL. ``topn.mk`` now repairs hold to a margin of 5 ps, and the run with that
+  margin has not been made.
 
 3. Known test failures
 ======================

@@ -111,7 +111,8 @@ mutant rows m54 to m60, of which six are killed and m55 is proved equivalent.
 corner, and ``make pnr`` fails on a partition that misses a target. Release 1.2 judged setup at WC
 and hold at BC only and printed a miss without failing. The aligner repairs hold to a margin of
 5 ps at both corners (``syn/pnr/units/align.mk``), because its routed layout at 12 lanes had
--3.4 ps of hold slack at WC. The runs of this release are given in section 5 and in
+-3.4 ps of hold slack at WC, and the top-n selector does the same (``topn.mk``) after its layout
+missed hold at BC by 2.4 ps. The runs of this release are given in section 5 and in
 ``syn/pnr/README.rst``.
 
 2.3 Specification
@@ -249,20 +250,16 @@ run of its make target, and ``syn/pnr/README.rst`` gives the layout runs and the
 =====================================  ================  ============================================  ==========================
 Figure                                 Target            Value                                         Measured by
 =====================================  ================  ============================================  ==========================
-Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at the first attempt at both corners      ``make pnr UNIT=<name>``
-``hcal_comb``, ``pid``, ``lane_rx``
-and ``cog``
-Layout of ``align`` at 12 lanes on     Every target met  Not finished. The first attempt failed        ``make pnr UNIT=align``
-the present RTL                                          global routing on 37 congested edges, the     ``ALIGN_LANES=12``
-                                                         second passed it (+253.8 ps setup, +5.1 ps
-                                                         hold) and was stopped in detailed routing
-Layouts of ``topn`` (4 sources) and    Every target met  Not finished, stopped in detailed routing,    ``make pnr UNIT=topn``,
-``cfg`` on the tag's RTL                                 +290.9 ps and +2.7 ps setup at WC after       ``make pnr UNIT=cfg``
-                                                         global routing
-Layouts of ``halo_tx``,                Every target met  Setup at WC and hold at BC met, the other     ``make pnr UNIT=<name>``
-``out_framer``, ``tower``,                               two figures not kept
-``maxfind``, ``cluster``, ``spy``
-and ``pi0``
+Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at both corners, ``align`` and ``cfg``     ``make pnr UNIT=<name>``
+``hcal_comb``, ``pid``, ``lane_rx``,                     at their second attempt                       (``ALIGN_LANES=12`` for
+``cog``, ``cfg``, ``pi0``,                                                                             ``align``)
+``halo_tx``, ``out_framer`` and
+``align`` at 12 lanes
+Layout of ``topn`` (4 sources) on the  Every target met  Missed hold at BC by 2.4 ps at the first       ``make pnr UNIT=topn``
+tag's RTL                                                finished run. The run with a 5 ps hold
+                                                         margin has not been made
+Layouts of ``tower``, ``maxfind``,     Every target met  Setup at WC and hold at BC met, the other     ``make pnr UNIT=<name>``
+``cluster`` and ``spy``                                  two figures not kept
 Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``
                                                          after clock tree synthesis at the second,
                                                          whose global routing stopped on congestion
@@ -271,7 +268,7 @@ Synthesis of the full-size design      Synthesized       508,249 cells, 71,498.5
 Slack between units before placement   At least 300 ps   No net under 300 ps                           ``make synth``
 Netlist from X and netlist test        Outputs known,    Every output known from the first reset       ``make gatesim``
                                        test passed       cycle, and ``latency_ecal`` of
-                                                         ``test_cluster_path.py`` passed on the
+                                                         ``test_cluster_path.py`` passed on the        ``make gatesim-test``
                                                          netlist
 =====================================  ================  ============================================  ==========================
 

@@ -98,7 +98,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | CI run time | within 30 minutes | 14 min 58 s from a fresh clone with an empty HOME on 8 cores, and 17 min 56 s beside two layouts and a synthesis | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor` and `hcal_comb`, whose RTL this release changed, and `pid`, `lane_rx` and `cog` met every target at both corners at their first attempt on the present RTL. The aligner at 12 lanes was not finished on the present RTL: the first attempt failed global routing on 37 congested edges, and the second was stopped in detailed routing. Seven partitions met setup at WC and hold at BC on their present RTL, with the other two figures not kept. `topn` and `cfg` were not finished on the present RTL. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for six partitions at both corners, not shown at both corners for seven, not finished for `align` at 12 lanes, `topn` and `cfg`, missed for the full `align` | `make pnr UNIT=<partition>` |
+| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer` and `align` at 12 lanes met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC by 2.4 ps at its first finished run, and its run with a 5 ps hold margin has not been made. `tower`, `maxfind`, `cluster` and `spy` met setup at WC and hold at BC on their present RTL, with the other two figures not kept. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for eleven partitions at both corners, missed for `topn` (hold at BC) and the full `align`, not shown at both corners for four | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 146 s | met | `make gatesim-test` |
 
@@ -152,32 +152,32 @@ full aligner did not route on this machine, so it is also laid out at 12 of its 
 The partitions are listed below. Besides the targets of the requirements, each partition must
 show no negative recovery or removal slack at either corner. The constraints time `rst_n` as a
 registered input and take every boundary delay against a clock leaf of the partition. The attempt
-counts the runs of a partition under these constraints on the RTL of its row. Setup is given as
-worst slack, and its total negative slack is zero in every routed row. The rows whose WC hold and
-BC setup read "not kept" come from runs made before both corners were judged, whose reports were
-not kept. The full aligner's hold figure is taken after clock tree synthesis, because its second
-attempt stopped in global routing. The `cfg` and `topn` rows give the figures after global routing
-of runs that were stopped in detailed routing.
+counts the runs of a partition under these constraints on the RTL of its row, and a run stopped
+before it finished counts as an attempt but not as a miss. Setup is given as worst slack, and its
+total negative slack is zero in every routed row. The rows whose WC hold and BC setup read "not
+kept" come from runs made before both corners were judged, whose reports were not kept. The full
+aligner's hold figure is taken after clock tree synthesis, because its second attempt stopped in
+global routing.
 
-| Partition    | Size                    | RTL            | Attempt | Setup WC (ps)               | Setup BC (ps) | Hold WC (ps) | Hold BC (ps)     | Recovery / removal (ps) | Routing DRC | Outcome      |
-| ------------ | ----------------------- | -------------- | ------- | --------------------------: | ------------: | -----------: | ---------------: | ----------------------: | ----------: | ------------ |
-| `bx_timer`   | full                    | present        | first   |                      +205.1 |        +358.4 |        +16.9 |            +12.1 |        +1,731.5 / +25.0 |           0 | met          |
-| `monitor`    | full                    | present        | first   |                      +322.0 |        +408.7 |        +11.3 |             +8.2 |        +1,287.5 / +14.2 |           0 | met          |
-| `lane_rx`    | one of 24               | present        | first   |                      +144.3 |        +335.9 |         +4.3 |             +5.8 |        +1,666.0 / +15.2 |           0 | met          |
-| `cog`        | full                    | present        | first   |                      +333.6 |        +415.5 |        +31.5 |            +17.8 |        +1,808.3 / +21.9 |           0 | met          |
-| `pid`        | full, 120 um die        | present        | first   |                      +298.3 |        +393.1 |        +17.9 |             +0.1 |        +1,412.5 / +10.2 |           0 | met          |
-| `hcal_comb`  | full, 4 SRAMs           | present        | first   |                      +325.6 |        +412.7 |        +20.0 |             +5.8 |        +1,217.2 / +21.4 |           0 | met          |
-| `align`      | 12 of 24 lanes          | present        | second  | +253.8 after global routing |    not routed |   not routed | +5.1 after global routing |     not routed |  not routed | not finished |
-| `halo_tx`    | full                    | present        | first   |                      +318.9 |      not kept |     not kept |            +20.6 |        +1,709.3 / +20.6 |           0 | not shown at both corners |
-| `out_framer` | full                    | present        | first   |                      +335.1 |      not kept |     not kept |             +7.8 |         +1,703.1 / +7.8 |           0 | not shown at both corners |
-| `tower`      | full                    | present        | first   |                      +259.9 |      not kept |     not kept |             +2.8 |        +1,737.5 / +48.6 |           0 | not shown at both corners |
-| `maxfind`    | full, 100 um die        | present        | first   |                      +312.1 |      not kept |     not kept |            +18.5 |        +1,713.6 / +23.1 |           0 | not shown at both corners |
-| `cluster`    | 8 of 16 columns         | present        | first   |                      +331.4 |      not kept |     not kept |             +0.1 |         +1,661.0 / +9.7 |           0 | not shown at both corners |
-| `spy`        | full, 4 SRAMs, 175 um   | present        | second  |                       +21.3 |      not kept |     not kept |            +13.4 |        +1,153.3 / +33.7 |           0 | not shown at both corners |
-| `pi0`        | full, 45 um die         | present        | first   |                      +343.2 |      not kept |     not kept |            +14.5 |         +1,843.5 / +4.0 |           0 | not shown at both corners |
-| `cfg`        | full, 150 um die        | present        | first   |   +2.7 after global routing |    not routed |   not routed | 0 hold failures  |              not routed |  not routed | not finished |
-| `topn`       | 4 of 16 sources         | present        | second  | +290.9 after global routing |    not routed |   not routed | +3.3 after global routing |     not routed |  not routed | not finished |
-| `align`      | full, 48 register files | release 1.2    | second  |                  not routed |    not routed |   not routed | +0.002 after CTS |              not routed |  not routed | missed       |
+| Partition    | Size                    | RTL            | Attempt | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps)     | Recovery / removal (ps) | Routing DRC | Outcome      |
+| ------------ | ----------------------- | -------------- | ------- | ------------: | ------------: | -----------: | ---------------: | ----------------------: | ----------: | ------------ |
+| `bx_timer`   | full                    | present        | first   |        +205.1 |        +358.4 |        +16.9 |            +12.1 |        +1,731.5 / +25.0 |           0 | met          |
+| `monitor`    | full                    | present        | first   |        +322.0 |        +408.7 |        +11.3 |             +8.2 |        +1,287.5 / +14.2 |           0 | met          |
+| `lane_rx`    | one of 24               | present        | first   |        +144.3 |        +335.9 |         +4.3 |             +5.8 |        +1,666.0 / +15.2 |           0 | met          |
+| `cog`        | full                    | present        | first   |        +333.6 |        +415.5 |        +31.5 |            +17.8 |        +1,808.3 / +21.9 |           0 | met          |
+| `pid`        | full, 120 um die        | present        | first   |        +298.3 |        +393.1 |        +17.9 |             +0.1 |        +1,412.5 / +10.2 |           0 | met          |
+| `hcal_comb`  | full, 4 SRAMs           | present        | first   |        +325.6 |        +412.7 |        +20.0 |             +5.8 |        +1,217.2 / +21.4 |           0 | met          |
+| `align`      | 12 of 24 lanes          | present        | second  |        +256.8 |        +372.5 |         +8.4 |             +5.9 |        +1,486.8 / +71.0 |           0 | met          |
+| `pi0`        | full, 45 um die         | present        | second  |        +343.2 |        +421.1 |         +4.0 |            +14.5 |         +1,843.5 / +4.0 |           0 | met          |
+| `halo_tx`    | full                    | present        | second  |        +318.9 |        +405.9 |        +32.1 |            +20.6 |        +1,709.3 / +20.6 |           0 | met          |
+| `out_framer` | full                    | present        | second  |        +335.1 |        +410.9 |         +8.0 |             +7.8 |         +1,703.1 / +7.8 |           0 | met          |
+| `maxfind`    | full, 100 um die        | present        | first   |        +312.1 |      not kept |     not kept |            +18.5 |        +1,713.6 / +23.1 |           0 | not shown at both corners |
+| `topn`       | 4 of 16 sources         | present        | second  |        +298.9 |        +396.6 |         +5.6 |             -2.4 |        +1,274.2 / +15.0 |           0 | missed (hold at BC) |
+| `cfg`        | full, 150 um die        | present        | second  |         +13.6 |        +318.5 |        +34.4 |            +10.5 |        +1,060.3 / +34.4 |           0 | met          |
+| `tower`      | full                    | present        | first   |        +259.9 |      not kept |     not kept |             +2.8 |        +1,737.5 / +48.6 |           0 | not shown at both corners |
+| `cluster`    | 8 of 16 columns         | present        | first   |        +331.4 |      not kept |     not kept |             +0.1 |         +1,661.0 / +9.7 |           0 | not shown at both corners |
+| `spy`        | full, 4 SRAMs, 175 um   | present        | second  |         +21.3 |      not kept |     not kept |            +13.4 |        +1,153.3 / +33.7 |           0 | not shown at both corners |
+| `align`      | full, 48 register files | release 1.2    | second  |    not routed |    not routed |   not routed | +0.002 after CTS |              not routed |  not routed | missed       |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
 and the runs of the aligner and the spy on the RTL of release 1.0 and on the present RTL.
@@ -186,13 +186,12 @@ and the runs of the aligner and the spy on the RTL of release 1.0 and on the pre
 
 Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
-* The layouts of the top-n selector and the configuration unit on the RTL of the neutral-pion tag
-  are not finished. Both runs of the selector were stopped in detailed routing, with +290.9 ps of
-  setup slack at WC after global routing, and the configuration unit's run was stopped there with
-  +2.7 ps. Both met the targets then judged on the RTL before the tag.
-* Seven partitions (`halo_tx`, `out_framer`, `tower`, `maxfind`, `cluster`, `spy` and `pi0`) were
-  laid out before both corners were judged. They met setup at WC and hold at BC, and their WC hold
-  and BC setup figures were not kept, so the layout target is not shown for them.
+* The top-n selector (4 sources) missed hold at BC by 2.4 ps at its first finished layout on the
+  RTL of the neutral-pion tag. Its partition now repairs hold to a 5 ps margin, and that run has
+  not been made.
+* `tower`, `maxfind`, `cluster` and `spy` were laid out before both corners were judged. They met
+  setup at WC and hold at BC, and their WC hold and BC setup figures were not kept, so the layout
+  target is not shown for them.
 * The full aligner missed its layout targets at both attempts. Hold repair closed at +0.002 ps, but
   global routing stopped on congestion between its 48 register files (`syn/pnr/README.rst`,
   section 3.3). The aligner is laid out at 12 of its 24 lanes instead. `epc_top` is not laid out
