@@ -65,18 +65,10 @@ not part of it (section 4).
 2. Results
 ==========
 
-The proofs and their results from ``make formal`` with three jobs are listed in the following
-table. The times are wall-clock seconds on the shared eight-core machine while other builds ran,
-so they are upper figures. The whole target took 91 s in that run and between 96 s and 109 s in
-two later ones, with 71 s of processor time. The two commit rows come from a later run with
-``FORMAL_JOBS=2``, after the epoch ring fill and the second commit proof were added, in which every
-proof passed and the target took 135 s on the machine under load from other work. The failover
-row and its cover come from ``run.py failover_latches failover_reaches_held`` with two jobs, after
-the latch of a lane that is not live was dropped at every evaluation, and the rest of the target
-was not run then. The BX timer rows come from ``run.py`` with one job, after the first BCR's window
-and the reset values of the read points were added to the harness, and before ``a_mon_restart`` was
-added (section 5). The monitor rows come from ``run.py monitor_saturation monitor_reaches_max`` with
-two jobs, after the cut crossings of a BCR restart were added to the harness.
+The proofs and their results from ``make formal`` with three jobs, in the CI run of section 6 of
+the release notes, are listed in the following table. That run shared the eight-core machine with
+the tests, the mutants and two layouts, so the times are wall-clock upper figures. The whole target
+took 177 s.
 
 .. list-table::
    :header-rows: 1
@@ -95,7 +87,7 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
      - abc pdr
      - proof
      - pass
-     - 6.8 s
+     - 4.9 s
      - ``epc_crc16_checker``
    * - Sync state and lock loss equal the reference hunt, confirm and lock machine of the
        specification, and only a locked lane writes
@@ -103,7 +95,7 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
      - smtbmc yices
      - proof (k-induction, 12)
      - pass
-     - 10.3 s
+     - 11.4 s
      - ``epc_lane_sync_checker``
    * - Phase 0 to 9, BX below ORBIT_LEN once ten cycles have passed since it changed, orbit wrap
        at the length of the cycle before the step under ORBIT_LEN writes in any cycle, BCR restart
@@ -118,7 +110,7 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
      - smtbmc yices
      - proof (k-induction, 14)
      - pass
-     - 6.7 s
+     - 86.3 s
      - ``epc_bx_timer_checker``, ``epc_bx_timer_rules_checker``
    * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
        epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, no crossing at a
@@ -129,14 +121,14 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
      - smtbmc yices
      - proof (k-induction, 20)
      - pass
-     - 25.2 s
+     - 38.3 s
      - ``epc_cfg_commit_checker``
    * - The same with the down halo point between the other two
      - ``epc_cfg_commit`` (H_LEFT 1, H_DOWN 2, ALIGN 4)
      - smtbmc yices
      - proof (k-induction, 20)
      - pass
-     - 94.0 s
+     - 97.9 s
      - ``epc_cfg_commit_checker``
    * - At most one lane per read point on the spare, latch set and clear rules including a clear
        in the evaluation cycle, a latch dropped at the first evaluation of a point in the other
@@ -147,21 +139,21 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
      - abc pdr
      - proof
      - pass
-     - 9.2 s
+     - 57.8 s
      - ``epc_failover_checker``
    * - Count and prefix equal the saturating population counts for every input
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=8)
      - abc pdr
      - proof
      - pass
-     - 3.4 s
+     - 1.7 s
      - ``epc_topn_count_checker``, ``epc_topn_prefix_checker``
    * - The same at a width that is not a power of two
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=13)
      - abc pdr
      - proof
      - pass
-     - 4.9 s
+     - 3.3 s
      - as above
    * - PSLVERR only with PREADY, PREADY only in the access phase, exactly one wait state outside
        the window, window request held until answered and completed the cycle after, refused
@@ -171,7 +163,7 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
      - abc pdr
      - proof
      - pass
-     - 21.6 s
+     - 9.8 s
      - ``epc_apb_checker``, ``epc_cfg_apb_checker``
    * - Snapshots hold between snapshot writes and never fall without a clear, so the counts
        saturate and hold instead of wrapping. Two snapshots in a row differ only by a clear or by a
@@ -181,7 +173,7 @@ two jobs, after the cut crossings of a BCR restart were added to the harness.
      - abc pdr
      - proof
      - pass
-     - 14.0 s
+     - 35.9 s
      - ``epc_monitor_count_checker``
 
 The cover tasks are listed in the following table. Each was run alone with ``sby``, one at a time,
@@ -442,7 +434,8 @@ bound assertion failed in the 62 tests of ``test_bcr_*.py``, ``test_epoch_bcr.py
 ``test_cluster_path.py``, ``test_selector.py``, ``test_commit.py``, ``test_spy_timeline.py``,
 ``test_halo_restart_check.py``, ``test_cut_crossing_header.py``, ``test_failover_bcr_latch.py``,
 ``test_registers.py`` and ``test_hcal.py``. Those runs predate ``a_mon_restart_copy`` and the
-proof's ``a_mon_restart``, and no run with them is recorded.
+proof's ``a_mon_restart``. Both held in the CI run of section 6 of the release notes, in every
+top-level test and in the BX timer proof.
 
 The monitor proof asserts only that no crossing is added that is not due, because the sums of a
 crossing due are not modelled. The converse is checked in simulation, where
