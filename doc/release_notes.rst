@@ -283,22 +283,21 @@ with the top-n selector, the cluster former and the aligner at reduced size.
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
-fresh clone of commit ``58bfb44`` with an empty HOME on the eight-core machine with no other work.
-The commits after it change documents only. A run from ``868e980`` beside two layouts and a
-synthesis passed in 17 min 56 s with the same counts. A run from ``da250b0`` beside three layouts,
-in which the machine ran out of memory, failed three proofs on their 600 s time-out, and
-``make formal`` on the same clone then passed 19 of 19 in 32 s.
+fresh clone of commit ``9d68dc0`` with an empty HOME on the eight-core machine, beside the detailed
+routing of one layout and the clock tree and global routing of another. The commits after it
+change documents only. The suite before this release's further tests, 1,133 tests, took 14 min
+58 s with the machine otherwise idle.
 
 ====================  ==============================================  ============================
 Figure                Result                                          Measured by
 ====================  ==============================================  ============================
-Run time              14 min 58 s                                     ``bash .ci/run``
-Tests passed          1,133, and no expected failure                  ``make coverage``
+Run time              27 min 8 s                                      ``bash .ci/run``
+Tests passed          1,171, and no expected failure                  ``make coverage``
 Line coverage         100 % of 2,508 in every unit                    ``make coverage``
 Branch coverage       100 % of 972 in every unit                      ``make coverage``
 Functional bins hit   92 of 92                                        ``make coverage``
 Proofs passed         19 of 19 (10 proofs and 9 covers)               ``make formal``
-Mutant rows           48, 38 killed and 10 proved equivalent          ``make mutants``
+Mutant rows           55, 44 killed and 11 proved equivalent          ``make mutants``
 Lint and elaboration  No finding                                      ``make lint``, ``make elab``
 ====================  ==============================================  ============================
 

@@ -92,10 +92,10 @@ it. A target marked missed or partly run is described in the release notes with 
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
-| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,133 tests passed and none marked as an expected failure | met | `make coverage` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,171 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 48 rows, 38 killed and 10 proved equivalent by eqy, none waived | met | `make mutants` |
-| CI run time | within 30 minutes | 14 min 58 s from a fresh clone with an empty HOME on 8 cores, and 17 min 56 s beside two layouts and a synthesis | met | `bash .ci/run` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 55 rows, 44 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
+| CI run time | within 30 minutes | 27 min 8 s from a fresh clone with an empty HOME on 8 cores beside two layouts, and 14 min 58 s with the machine otherwise idle for the earlier suite of 1,133 tests | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer` and `align` at 12 lanes met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC by 2.4 ps at its first finished run, and its run with a 5 ps hold margin has not been made. `tower`, `maxfind`, `cluster` and `spy` met setup at WC and hold at BC on their present RTL, with the other two figures not kept. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for eleven partitions at both corners, missed for `topn` (hold at BC) and the full `align`, not shown at both corners for four | `make pnr UNIT=<partition>` |
