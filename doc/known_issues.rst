@@ -31,10 +31,10 @@ expected failure names its line here.
   that the channels between 48 register files route. A full layout is likely to need a larger die
   or a macro placement with wider channels.
 * The layout target holds at both corners, and ``report.py`` judges all four figures. ``tower``,
-  ``maxfind``, ``cluster`` and ``spy`` were last laid out before that. They met setup at WC and hold
-  at BC, but their WC hold and BC setup figures were not kept, so the target is not shown for them
-  until they are run again. Their RTL is unchanged since those runs. The routers of ``cluster`` and
-  ``spy`` need about 17 GB, so each needs the machine nearly to itself.
+  ``cluster`` and ``spy`` were last laid out before that. They met setup at WC and hold at BC, but
+  their WC hold and BC setup figures were not kept, so the target is not shown for them until they
+  are run again. Their RTL is unchanged since those runs. The routers of ``cluster`` and ``spy``
+  need about 17 GB, so each needs the machine nearly to itself.
 * The top-n selector (4 sources) missed hold at BC by 2.4 ps (TNS -14.4 ps) on the RTL of the
   neutral-pion tag, on one flop-to-flop path of its header register that hold repair had left at
   +3.3 ps on the estimated parasitics (``syn/pnr/README.rst``, section 3.5). It is the first

@@ -253,13 +253,13 @@ Figure                                 Target            Value                  
 Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at both corners, ``align`` and ``cfg``     ``make pnr UNIT=<name>``
 ``hcal_comb``, ``pid``, ``lane_rx``,                     at their second attempt                       (``ALIGN_LANES=12`` for
 ``cog``, ``cfg``, ``pi0``,                                                                             ``align``)
-``halo_tx``, ``out_framer`` and
-``align`` at 12 lanes
+``halo_tx``, ``out_framer``,
+``maxfind`` and ``align`` at 12 lanes
 Layout of ``topn`` (4 sources) on the  Every target met  Missed hold at BC by 2.4 ps at the first       ``make pnr UNIT=topn``
 tag's RTL                                                finished run. The run with a 5 ps hold
                                                          margin has not been made
-Layouts of ``tower``, ``maxfind``,     Every target met  Setup at WC and hold at BC met, the other     ``make pnr UNIT=<name>``
-``cluster`` and ``spy``                                  two figures not kept
+Layouts of ``tower``, ``cluster``      Every target met  Setup at WC and hold at BC met, the other     ``make pnr UNIT=<name>``
+and ``spy``                                              two figures not kept
 Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``
                                                          after clock tree synthesis at the second,
                                                          whose global routing stopped on congestion
