@@ -35,11 +35,12 @@ expected failure names its line here.
   their WC hold and BC setup figures were not kept, so the target is not shown for them until they
   are run again. Their RTL is unchanged since those runs. The routers of ``cluster`` and ``spy``
   need about 17 GB, so each needs the machine nearly to itself.
-* The top-n selector (4 sources) missed hold at BC by 2.4 ps (TNS -14.4 ps) on the RTL of the
-  neutral-pion tag, on one flop-to-flop path of its header register that hold repair had left at
-  +3.3 ps on the estimated parasitics (``syn/pnr/README.rst``, section 3.5). It is the first
-  finished run on that RTL. ``topn.mk`` now repairs hold to a margin of 5 ps, and the run with that
-  margin has not been made.
+* The top-n selector (4 sources) missed hold at BC at both of its finished layouts on the RTL of the
+  neutral-pion tag, by 2.4 ps (TNS -14.4 ps) and, with hold repaired to a 5 ps margin, by 0.9 ps
+  (``syn/pnr/README.rst``, section 3.5). That is its best figure. Both misses are flop-to-flop paths
+  of the header register through one inverter, which hold repair sees above zero on the estimated
+  parasitics. A larger hold margin or a delay cell on those paths is the next step, and the layout
+  target is missed for ``topn`` until then.
 
 3. Known test failures
 ======================

@@ -255,9 +255,9 @@ Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at both corners, ``
 ``cog``, ``cfg``, ``pi0``,                                                                             ``align``)
 ``halo_tx``, ``out_framer``,
 ``maxfind`` and ``align`` at 12 lanes
-Layout of ``topn`` (4 sources) on the  Every target met  Missed hold at BC by 2.4 ps at the first       ``make pnr UNIT=topn``
-tag's RTL                                                finished run. The run with a 5 ps hold
-                                                         margin has not been made
+Layout of ``topn`` (4 sources) on the  Every target met  Missed hold at BC at both finished runs, by    ``make pnr UNIT=topn``
+tag's RTL                                                2.4 ps and, with a 5 ps hold margin,
+                                                         0.9 ps
 Layouts of ``tower``, ``cluster``      Every target met  Setup at WC and hold at BC met, the other     ``make pnr UNIT=<name>``
 and ``spy``                                              two figures not kept
 Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``

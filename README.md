@@ -98,7 +98,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | CI run time | within 30 minutes | 27 min 8 s from a fresh clone with an empty HOME on 8 cores beside two layouts, and 14 min 58 s with the machine otherwise idle for the earlier suite of 1,133 tests | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind` and `align` at 12 lanes met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC by 2.4 ps at its first finished run, and its run with a 5 ps hold margin has not been made. `tower`, `cluster` and `spy` met setup at WC and hold at BC on their present RTL, with the other two figures not kept. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for twelve partitions at both corners, missed for `topn` (hold at BC) and the full `align`, not shown at both corners for three | `make pnr UNIT=<partition>` |
+| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind` and `align` at 12 lanes met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. `tower`, `cluster` and `spy` met setup at WC and hold at BC on their present RTL, with the other two figures not kept. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for twelve partitions at both corners, missed for `topn` (hold at BC) and the full `align`, not shown at both corners for three | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 146 s | met | `make gatesim-test` |
 
@@ -172,7 +172,7 @@ global routing.
 | `halo_tx`    | full                    | present        | second  |        +318.9 |        +405.9 |        +32.1 |            +20.6 |        +1,709.3 / +20.6 |           0 | met          |
 | `out_framer` | full                    | present        | second  |        +335.1 |        +410.9 |         +8.0 |             +7.8 |         +1,703.1 / +7.8 |           0 | met          |
 | `maxfind`    | full, 100 um die        | present        | second  |        +312.1 |        +396.0 |        +40.9 |            +18.5 |        +1,713.6 / +23.1 |           0 | met          |
-| `topn`       | 4 of 16 sources         | present        | second  |        +298.9 |        +396.6 |         +5.6 |             -2.4 |        +1,274.2 / +15.0 |           0 | missed (hold at BC) |
+| `topn`       | 4 of 16 sources         | present        | third   |        +298.9 |        +395.9 |         +5.9 |             -0.9 |        +1,280.4 / +15.6 |           0 | missed (hold at BC) |
 | `cfg`        | full, 150 um die        | present        | second  |         +13.6 |        +318.5 |        +34.4 |            +10.5 |        +1,060.3 / +34.4 |           0 | met          |
 | `tower`      | full                    | present        | first   |        +259.9 |      not kept |     not kept |             +2.8 |        +1,737.5 / +48.6 |           0 | not shown at both corners |
 | `cluster`    | 8 of 16 columns         | present        | first   |        +331.4 |      not kept |     not kept |             +0.1 |         +1,661.0 / +9.7 |           0 | not shown at both corners |
@@ -186,9 +186,8 @@ and the runs of the aligner and the spy on the RTL of release 1.0 and on the pre
 
 Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
-* The top-n selector (4 sources) missed hold at BC by 2.4 ps at its first finished layout on the
-  RTL of the neutral-pion tag. Its partition now repairs hold to a 5 ps margin, and that run has
-  not been made.
+* The top-n selector (4 sources) missed hold at BC at both finished layouts on the RTL of the
+  neutral-pion tag, by 2.4 ps and then 0.9 ps with a 5 ps hold margin.
 * `tower`, `cluster` and `spy` were laid out before both corners were judged. They met setup at
   WC and hold at BC, and their WC hold and BC setup figures were not kept, so the layout target is
   not shown for them.
