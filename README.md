@@ -73,10 +73,10 @@ figures and the record of the last CI run, and what is still missed.
   is unchanged.
 
 Every unit of the requirements is built and runs at the top level. Of the later work, the position
-refinement and the neutral-pion tag are built and tested at the top level. Every partition whose RTL
-changed in this release, and the particle ID, is laid out and judged at both corners, except the
-aligner at 12 lanes, whose layout on the present RTL is not finished. The top-n selector and the
-configuration unit have layouts on the RTL before the tag only (see the known issues).
+refinement and the neutral-pion tag are built and tested at the top level. Every partition is laid
+out on the present RTL at the size its layout row gives, the aligner at 12 of its 24 lanes, and all
+but `tower`, `cluster` and `spy` are judged at both corners. `topn` misses hold at BC (see the
+known issues).
 
 ### Targets and measured results
 
