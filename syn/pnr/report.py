@@ -4,6 +4,7 @@
 # ============================================================================
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -31,10 +32,31 @@ def read_text(path):
     return path.read_text()
 
 
+# A slack of INF means a check with no path, which is as unreadable as text
+def number(text, path):
+    try:
+        value = float(text)
+    except (TypeError, ValueError):
+        value = math.nan
+    if not math.isfinite(value):
+        raise ReportError(f"'{text}' is not a finite number in {path}")
+    return value
+
+
 def read_metric(metrics, key, path):
     if key not in metrics:
         raise ReportError(f"no {key} in {path}")
-    return float(metrics[key])
+    return number(metrics[key], path)
+
+
+# The slacks are printed to 0.01 ps, so -0.00 is a negative slack and keeps
+# its sign through float() and worst().
+def negative(value):
+    return math.copysign(1.0, value) < 0
+
+
+def worst(values):
+    return min(values, key=lambda value: (value, not negative(value)))
 
 
 # ----------------------------------------------------------------------------
@@ -48,14 +70,14 @@ def corner_slack(reports):
             continue
         match = CORNER.match(line)
         if match:
-            corner, check, worst, total = match.groups()
-            slack[(corner, check)] = (float(worst), float(total))
+            corner, check, worst_text, total_text = match.groups()
+            slack[(corner, check)] = (number(worst_text, path), number(total_text, path))
             continue
         match = ASYNC.match(line)
         if not match:
             raise ReportError(f"cannot parse '{line}' in {path}")
-        corner, check, worst = match.groups()
-        slack[(corner, check)] = (float(worst), 0.0)
+        corner, check, worst_text = match.groups()
+        slack[(corner, check)] = (number(worst_text, path), 0.0)
     needed = [(corner, check) for corner in CORNERS
               for check in ("setup", "hold", "recovery", "removal")]
     for corner, check in needed:
@@ -140,8 +162,8 @@ def partition(work):
         "hold_wc": slack[("WC", "hold")][0],
         "hold_tns_wc": slack[("WC", "hold")][1],
         "hold_bc": slack[("BC", "hold")][0],
-        "recovery": min(slack[(corner, "recovery")][0] for corner in CORNERS),
-        "removal": min(slack[(corner, "removal")][0] for corner in CORNERS),
+        "recovery": worst(slack[(corner, "recovery")][0] for corner in CORNERS),
+        "removal": worst(slack[(corner, "removal")][0] for corner in CORNERS),
         "drc": drc,
         "minutes": seconds / 60.0,
         "peak_gb": peak_kb / 1024.0 / 1024.0,
@@ -150,7 +172,7 @@ def partition(work):
 
 def met(row):
     slacks = ("setup_wc", "setup_bc", "hold_wc", "hold_bc", "recovery", "removal")
-    return all(row[name] >= 0 for name in slacks) and row["drc"] == 0
+    return not any(negative(row[name]) for name in slacks) and row["drc"] == 0
 
 
 # A partition that misses a target fails the summary as a missing report does.
