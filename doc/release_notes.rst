@@ -108,8 +108,9 @@ mutant rows m54 to m60, of which six are killed and m55 is proved equivalent.
 -------------------
 
 ``syn/pnr/report.py`` requires and judges setup and hold at both the slow (WC) and the fast (BC)
-corner, and ``make pnr`` fails on a partition that misses a target. Release 1.2 judged setup at WC
-and hold at BC only and printed a miss without failing. The aligner repairs hold to a margin of
+corner, and ``make pnr`` fails on a partition that misses a target. A slack printed as -0.00 counts
+as negative, and a figure that is not a finite number fails the summary. Release 1.2 judged setup
+at WC and hold at BC only and printed a miss without failing. The aligner repairs hold to a margin of
 5 ps at both corners (``syn/pnr/units/align.mk``), because its routed layout at 12 lanes had
 -3.4 ps of hold slack at WC, and the top-n selector does the same (``topn.mk``) after its layout
 missed hold at BC by 2.4 ps. The runs of this release are given in section 5 and in
