@@ -2,12 +2,12 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-``VERSION`` reads 1.2.1. Release 1.2.1 corrects six defects of release 1.2 in the BX timer, the
-spare failover, the occupancy monitor, the HCAL combiner and three bound checkers. It also judges
-every layout at both corners and corrects or completes the interface specification where it
-disagreed with the design or left a rule open. The register map is that of release 1.2 (section
-3.1), and the latency stays 38 cycles in every mode. Release 1.2 added the two-cluster neutral-pion
-tag.
+``VERSION`` reads 1.2.1. Release 1.2.1 corrects five defects of release 1.2 in the BX timer, the
+spare failover, the occupancy monitor and the HCAL combiner, and two in four bound checkers. It
+also judges every layout at both corners and corrects or completes the interface specification
+where it disagreed with the design or left a rule open. The register map is that of release 1.2
+(section 3.1), and the latency stays 38 cycles in every mode. Release 1.2 added the two-cluster
+neutral-pion tag.
 
 1. Contents
 ===========
