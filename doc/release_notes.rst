@@ -295,7 +295,7 @@ Figure                Result                                          Measured b
 Run time              27 min 8 s                                      ``bash .ci/run``
 Tests passed          1,171, and no expected failure                  ``make coverage``
 Line coverage         100 % of 2,508 in every unit                    ``make coverage``
-Branch coverage       100 % of 972 in every unit                      ``make coverage``
+Branch coverage       100 % of 972 in every unit that has branches    ``make coverage``
 Functional bins hit   92 of 92                                        ``make coverage``
 Proofs passed         19 of 19 (10 proofs and 9 covers)               ``make formal``
 Mutant rows           55, 44 killed and 11 proved equivalent          ``make mutants``
