@@ -199,8 +199,8 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
   path runs from a BX timer flop to a flop of the spy's playback across an unbuffered net, so it
   will cost more after placement.
-* The top-n selector is 186,742 cells, over four times the 40,000 planned for it, after the type-3
-  slot added about 38 % to it, and the cluster former 87,457 since it forms the position terms.
+* The top-n selector is 186,742 cells in `make synth`, over four times the 40,000 planned for it,
+  and is laid out at 4 of its 16 sources.
 * A crossing that a BCR cuts keeps its own header, but the
   payload of its maxima and candidate frames is not defined, and frames near the cut can be left
   out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
