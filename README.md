@@ -201,10 +201,10 @@ Every open item is listed in `doc/known_issues.rst`. The main ones are these.
   will cost more after placement.
 * The top-n selector is 186,742 cells in `make synth`, over four times the 40,000 planned for it,
   and is laid out at 4 of its 16 sources.
-* A crossing that a BCR cuts keeps its own header, but the
-  payload of its maxima and candidate frames is not defined, and frames near the cut can be left
-  out or sent twice, as section 5.1 of the interface specification allows. A receiving chip sees
-  every such frame as degraded or missing.
+* Around a BCR that cuts a crossing, a maxima or candidate frame can carry the payload of another
+  crossing behind its header, frames can be left out or sent twice, and a halo down frame can be
+  cut short before its CRC word, as section 5.1 of the interface specification allows. A receiving
+  chip sees every such frame as degraded or missing.
 * Target 4 holds while the sender moves a failed lane onto the spare within one crossing and the
   spare's LANE_LATENCY already matches its link. A lane moved straight back to its primary costs
   every crossing until FAILOVER_CLEAR.
