@@ -310,8 +310,9 @@ No test is marked as an expected failure.
   RELEASE_PHASE writes in the last cycles of a schedule crossing and an ORBIT_LEN below the present
   BX ID are run by ``test_silent_frames.py``, which compares every frame with the model in both
   directions, degraded bit included, and checks that no crossing is repeated or skipped unflagged.
-* The BCR_ERRORS saturation test takes 70 to 110 seconds with the selector, the spy and their
-  checkers in the top level, because 65,535 BCR errors need 131,070 cycles.
+* The BCR_ERRORS saturation test (``test_clears.py::bcr_errors_saturate``) is one of the long
+  tests of ``make test``, because 65,535 BCR errors need 131,070 cycles of the whole top level with
+  the selector, the spy and their checkers.
 * The reference model applies a RELEASE_PHASE value at a BCR that comes before its wait starts
   (sections 5.4 and 13.2 of the interface specification cover a BCR during the wait only). The RTL
   agrees with the model in every test that meets this case, but the specification does not state it.
