@@ -262,10 +262,8 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - pass
      - 0.9 s
 
-The whole target has not been run since the cover tasks were added. Run through ``run.py`` one at
-a time when the cover tasks were added, the ten proofs passed in 66 s and the nine cover tasks in
-32 s. The depth of each cover task leaves a margin over the step reached, and the commit covers are
-the deepest because BCR is held low, so every crossing takes ten cycles.
+The depth of each cover task leaves a margin over the step reached, and the commit covers are the
+deepest because BCR is held low, so every crossing takes ten cycles.
 
 Every harness was checked against one-line faults in a copy of the RTL, one or two per proof (the
 CRC feedback tap, the miss count of the loss rule, the orbit wrap compare, DISARM, the SHADOW_FREE
