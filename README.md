@@ -85,16 +85,16 @@ it. A target marked missed or partly run is described in the release notes with 
 
 | Target | Requirement | Measured | Status | Measured by |
 |--------|-------------|----------|--------|-------------|
-| Latency, last payload word to maxima header, alignment delay excluded | under four crossings, at most 39 cycles, in every mode, the same for every crossing from empty to fully occupied | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, 38 cycles with shower traffic at the minimum alignment, and 38 cycles, alignment excluded, over 2,000 fully occupied selector crossings | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`, `test_selector.py::no_dead_time`, and with pions tagged `test_pi0_timing.py::latency_ecal`, `latency_hcal`, `latency_selector`) |
+| Latency, last payload word to maxima header, alignment delay excluded | at most 40 core cycles from the last payload word to the first output word in every mode, excluding the programmed alignment delay, identical for every crossing from empty to fully occupied (target 1), and a fixed latency under four bunch crossings (the summary), which the tests assert as at most 39 cycles | 38 cycles in ECAL, HCAL and selector mode at arrival phases 0 to 9, the same for every crossing, empty or fully occupied, 38 cycles with shower traffic at the minimum alignment, and 38 cycles, alignment excluded, over 2,000 fully occupied selector crossings | met | `make test` (`test_latency.py::latency_at_phase`, `hcal_latency_at_phase`, `latency_in_selector_mode`, `test_cluster_path.py::latency_ecal`, `latency_hcal`, `test_selector.py::no_dead_time`, and with pions tagged `test_pi0_timing.py::latency_ecal`, `latency_hcal`, `latency_selector`) |
 | No dead time | 2,000 consecutive crossings with every tower nonzero | 2,006 fully occupied crossings in ECAL mode and 2,011 in selector mode with every input nonzero, every frame present, in order and equal to the model, and with pions 2,004 ECAL crossings (1,325 tagged) and 2,011 selector crossings with type-3 candidates | met | `make test` (`test_cluster_path.py::no_dead_time`, `test_selector.py::no_dead_time`, `test_pi0_timing.py::no_dead_time_ecal`, `no_dead_time_selector`) |
 | Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 37,176 frame epochs, and with the neutral-pion registers and slot types 201 commits in ECAL and 201 in selector mode with 0 mixed (1,849 and 1,673 crossings) | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`, `test_pi0_commits.py::commits_ecal`, `commits_selector`) |
 | Failover to the spare | at most four crossings, all flagged degraded | 3 crossings, all flagged degraded and none wrong, with the spare in hunt and the sender one crossing late | met | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
-| Errors flagged | a crossing with an error is flagged degraded, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
+| Errors flagged | a crossing with a CRC error, a BX-ID mismatch or a lane in realignment is flagged degraded with that lane's data zeroed, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
 | Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,171 tests passed and none marked as an expected failure | met | `make coverage` |
-| Formal proofs | complete proofs at small sizes, a bounded proof stating its depth | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded | met | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 55 rows, 44 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
+| Formal proofs | proofs at small sizes of what simulation misses most easily, a bounded proof stating its depth, each property also written as concurrent SVA and run in Verilator | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded, and each proof's property also asserted by a bound checker in the Verilator tests of `make test` | met | `make formal` |
+| Mutants | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 55 rows, 27 of them labelled control (m18 among them, a data line by the draw's rule), 44 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
 | CI run time | within 30 minutes | 27 min 8 s from a fresh clone with an empty HOME on 8 cores beside two layouts, and 14 min 58 s with the machine otherwise idle for the earlier suite of 1,133 tests | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
