@@ -789,7 +789,8 @@ The requirements' targets and the tests that measure them are listed in the foll
    * - Target
      - Test
      - State
-   * - Latency under four crossings (at most 39 cycles) in every mode, identical for every crossing
+   * - Latency of at most 40 core cycles (target 1) and under four crossings (the summary) in every
+       mode, identical for every crossing, asserted as at most 39 cycles
      - ``test_latency.py``, ``test_cluster_path.py::latency_ecal``, ``latency_hcal``,
        ``test_selector.py::no_dead_time``, ``test_position.py::selector_latency_phase0`` to
        ``phase9``, ``test_pi0_timing.py::latency_ecal``, ``latency_hcal``, ``latency_selector``
