@@ -11,7 +11,6 @@ expected failure names its line here.
 
 * Three features of the requirements' later work are not built: triple-voted control registers
   with LUT scrubbing, the isolation sum per candidate and the crate-level merge of selector outputs.
-  They follow one at a time after the neutral-pion tag.
 
 2. Targets not yet measured or missed
 =====================================
@@ -50,9 +49,9 @@ No test is marked as an expected failure.
 4. Weaknesses
 =============
 
-* The 64 fraction products are the largest part of the cluster former, about a third of its area
-  after the product registers were removed. They cannot be shared, because every candidate of a
-  row group can be a local maximum when the masks clear its links.
+* The 64 fraction products are the largest part of the cluster former, about a third of its area.
+  They cannot be shared, because every candidate of a row group can be a local maximum when the
+  masks clear its links.
 * The cluster former is laid out at 8 of its 16 columns. Its column logic is the same at both
   sizes, but the mode, fraction and row-group registers of its pipeline drive twice as many
   candidates at full size, so their fan-out at full size is timed only by ``make synth``, before
@@ -158,10 +157,10 @@ No test is marked as an expected failure.
   alone. ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its commit, and
   ``test_remap_hunting_spare.py`` writes full random tables.
 * The top-n selector is 186,742 cells in ``make synth``, more than four times the 40,000 that the
-  architecture planned for it, mostly in the ten threshold stages of each of the three slots and,
-  since the neutral-pion tag, the pair-ET planes and comparators (135,133 cells before it). It is
-  laid out at 4 of its 16 sources (``NUM_SOURCES``), so the fan-out of its pipeline registers at
-  full size is timed only by ``make synth``, before placement.
+  architecture planned for it, mostly in the ten threshold stages of each of the three slots and in
+  the pair-ET planes and comparators. It is laid out at 4 of its 16 sources (``NUM_SOURCES``), so
+  the fan-out of its pipeline registers at full size is timed only by ``make synth``, before
+  placement.
 * The top-n selector copies its capture planes to a snapshot in the last cycle before the next
   crossing can overwrite them, so it needs crossings at least ten cycles apart. After a BCR that
   moves the timeline, a crossing started sooner spoils the candidates of the one in flight, and the
