@@ -212,11 +212,11 @@ No test is marked as an expected failure.
   because the offsets of block 7 come too late for the multiply. A pion whose photons fall in one
   cluster or on two chips is not tagged, and a chip whose towers span a cell-size boundary must keep
   PI0_CTRL.ENABLE clear (section 9.8 of the interface specification).
-* The selector compares every input's pair ET with the MIN_ET of each of the three slots in cycle 8,
-  as the reviewed plan places it. These 384 comparators are about a third of the logic that the
-  type-3 slot adds, and the selector at 4 sources grew by about 30 % in area. Applying MIN_ET to the
-  four extracted words of a type-3 slot would give the same candidates at less cost, but it departs
-  from the reviewed plan and has not been made.
+* The selector compares every input's pair ET with the MIN_ET of each of the three slots in cycle
+  8, as the microarchitecture places it. These 384 comparators are about a third of the logic that
+  the type-3 slot adds, and the selector at 4 sources grew by about 30 % in area. Applying MIN_ET
+  to the four extracted words of a type-3 slot would give the same candidates at less cost, but it
+  departs from the microarchitecture and has not been made.
 * The restart sweep of the neutral-pion tests (``test_pi0_timing.py``) runs in ECAL 2x2 mode and in
   selector mode. It does not run in 3x3 mode or in HCAL mode, where the tag bits are zero.
 * The functional bins of the neutral-pion tag are hit when the model computes a case, like every
