@@ -132,11 +132,10 @@ BX timer flop and ends at a flop of the spy's playback.
 | Position refinement (`u_cog`)       |   1,552 |      225.7 |                  89.4 |         +1,346.6 |
 | Reset synchronizer (`u_reset_sync`) |      81 |       17.0 |                  15.2 |         +2,207.2 |
 
-The last `make synth`, on the present RTL, took 22 min 9 s and 2.34 GB resident on a machine
-shared with two layouts and the test suite, measured with `/usr/bin/time -v`. The last
-`make gatesim`, on that netlist, built the cell models in 67 s and 4.7 GB, compiled and ran the
-reset check in 108 s and 7.1 GB, and `make gatesim-test` ran the netlist test with the present
-test files in 146 s.
+The last `make synth`, on the present RTL, took 22 min 9 s and 2.34 GB resident on a machine shared
+with two layouts and the test suite, measured with GNU time. The last `make gatesim`, on that
+netlist, built the cell models in 67 s and 4.7 GB, compiled and ran the reset check in 108 s and
+7.1 GB, and `make gatesim-test` ran the netlist test with the present test files in 146 s.
 
 ### Layout partitions
 
