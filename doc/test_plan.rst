@@ -933,11 +933,10 @@ strobe, counter or lock signal is a control line, and every other logic line is 
 share draw alternates the odd row of each unit between the two pools, and the top-up draws first the
 kind that a unit lacks. The halo transmitter has no data line, so both of its rows are control
 rows. Of the 55 rows in the table, 27 carry the control label and 28 the data label. Row m18
-(``hcb_block_h3``) was labelled a control row because the draw then matched lock inside block, and
-by the rule above it is a data line. ``draw.py`` now matches these names only as whole parts of a
-signal name. Each row's fault is
-picked from five operators: invert a condition, swap and with or, change a comparison, change a
-constant by one and swap the inputs of a mux.
+(``hcb_block_h3``) carries the control label although by this rule it is a data line, so 26 rows
+are control lines by the rule. ``draw.py`` matches each name only as a whole part of a signal name.
+Each row's fault is picked from five operators: invert a condition, swap and with or, change a
+comparison, change a constant by one and swap the inputs of a mux.
 
 The units of later features draw at the first release's rate of rows per line, with a floor of two
 rows, as given in the following table. A new unit is sized by the lines of its file when its own
