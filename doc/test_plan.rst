@@ -1371,34 +1371,19 @@ the test drawn for its unit was given the test named in its result.
      - ``test_hcal_entry_pair.py::phase0_level``
      - Killed by the HCAL checker
 
-The outcome of the last run of the whole table, in the CI run of section 6 of the release notes,
-is given there. An earlier run of the 39 rows before m45 and m46, ``make mutants JOBS=2`` on an eight-core machine
-shared with layout runs, took 596 s of wall time and 1,417 s of processor time. Most of the
-processor time goes to the eqy proofs and the ``epc_top`` builds, while a mutant run takes 2 to
-20 s, because a killed mutant fails early.
+The last ``make mutants``, in the CI run of section 6 of the release notes, killed 44 rows and
+proved 11 equivalent, and no row is waived. A killed mutant fails early, so most of the target's
+time goes to the eqy proofs and the ``epc_top`` build. The proof of m04 reads the whole top level
+and takes the pion unit as a black box. The proofs of m04, m17 and m55 try eqy's SAT strategy
+before the sby strategy.
 
-Once the neutral-pion feature had landed, the 15 earlier rows of the particle ID, the top-n
-selector, the configuration unit and its growth were run again with ``run.py --jobs 3`` beside a
-layout and a synthesis run. Every line was still found and built, the 12 rows with a catching test
-were killed, and the proofs of m10, m17 and m28 passed in 289 s, 478 s and 87 s. That run took
-878 s of wall time and 2,593 s of processor time. The proof of m04 reads the whole top level and
-takes the pion unit as a black box. The new rows m47 to m53, run with m04 in the same way, took
-378 s of wall time and 1,280 s of processor time.
-Each mutant run took 4 to 17 s, and the proofs of m04 and m50 took 184 s and 194 s.
-
-The rows of release 1.2.1, m54 to m60, were run with ``run.py --jobs 2`` on an eight-core machine
-shared with other builds. Each of the six mutant runs with a catching test took 2 to 3 s and was
-stopped by a bound checker, and the proof of m55 passed in 8 s. The run took 108 s of wall time and
-221 s of processor time, most of it in the ``epc_top`` build. The baselines of the five new catching
-tests took 2.5 to 12 s each. The proof of m55 tries eqy's SAT strategy first, because the sby
-strategy alone took 70 s. The failover latch checker of m56 and m57 is
-``epc_align_failover_checker`` in ``dv/sva/epc_align_checker.sv``. Row m57 survived the test drawn
-for its unit, because the commit in that test changes LANE_ENABLE alone, so no lane is moved and the
-one latched lane is dropped by the rule for lanes that are not live in either design.
-``test_failover_commit.py`` moves SPARE away from a latched lane. There the mutant drops the latch
-of a moved lane at every evaluation in the new bank, not only at the first, and the failover latch
-checker, whose own drop rule keeps the latch after the first evaluation, sees a failover counted
-without a new latch.
+The failover latch checker of m56 and m57 is ``epc_align_failover_checker`` in
+``dv/sva/epc_align_checker.sv``. Row m57 survives the test drawn for its unit, because the commit
+in that test changes LANE_ENABLE alone, so no lane is moved and the one latched lane is dropped by
+the rule for lanes that are not live in either design. ``test_failover_commit.py`` moves SPARE away
+from a latched lane. There the mutant drops the latch of a moved lane at every evaluation in the
+new bank, not only at the first, and the failover latch checker, whose own drop rule keeps the
+latch after the first evaluation, sees a failover counted without a new latch.
 
 3.4 Equivalent rows
 -------------------
