@@ -107,11 +107,12 @@ No test is marked as an expected failure.
 * The HCAL match LUT keeps a written flag per row in flops (1,024 in all), so that a row not written
   since reset reads as zero. A row scrub at reset would save them but makes reset last 256 cycles.
 * Around a BCR that moves the timeline an HCAL match LUT access can wait longer than the 11 wait
-  states of section 12.6, which the section allows without giving a figure. ``test_hcal_lut_bcr.py``
-  checks the wait states at BCRs that keep the BX ID running and cut a crossing after phases 0 to 8
-  against 19, the bound when the lookups of two crossings (16 cycles) run together. Its last run
-  measured at most 10 near a BCR and 11 elsewhere. Each BCR meets one stream of accesses, so not
-  every alignment of an access with the lookups is tried.
+  states of section 12.6, which the section allows without giving a figure.
+  ``test_hcal_lut_bcr.py`` checks the wait states at BCRs that keep the BX ID running and cut a
+  crossing after phases 0 to 8 against 19, the bound when the lookups of two crossings (16 cycles)
+  run together. On its fixed seed in ``make test`` it measures at most 10 near a BCR and 11
+  elsewhere. Each BCR meets one stream of accesses, so not every alignment of an access with the
+  lookups is tried.
 * A lane moved straight back from the spare to its primary costs every crossing until
   FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
   links until the clear moves it back without loss, and the failover tests use that procedure.
@@ -214,9 +215,10 @@ No test is marked as an expected failure.
   PI0_CTRL.ENABLE clear (section 9.8 of the interface specification).
 * The selector compares every input's pair ET with the MIN_ET of each of the three slots in cycle
   8, as the microarchitecture places it. These 384 comparators are about a third of the logic that
-  the type-3 slot adds, and the selector at 4 sources grew by about 30 % in area. Applying MIN_ET
-  to the four extracted words of a type-3 slot would give the same candidates at less cost, but it
-  departs from the microarchitecture and has not been made.
+  the type-3 slot adds, and in ``make pnr UNIT=topn`` the selector at 4 sources synthesizes to
+  53,554 cells, against 37,693 without the slot. Applying MIN_ET to the four extracted words of a
+  type-3 slot would give the same candidates at less cost, but it departs from the
+  microarchitecture and has not been made.
 * The restart sweep of the neutral-pion tests (``test_pi0_timing.py``) runs in ECAL 2x2 mode and in
   selector mode. It does not run in 3x3 mode or in HCAL mode, where the tag bits are zero.
 * The functional bins of the neutral-pion tag are hit when the model computes a case, like every
@@ -298,11 +300,11 @@ No test is marked as an expected failure.
 * The clear tests sweep the clear over ten consecutive cycles and judge the rule by the number of
   reads that still see the event (two when a meeting event is lost, three when it is kept), not by
   the cycles that section 12.2 of the interface specification gives.
-* In the random commit runs about 15 percent of the commit boundaries in ECAL mode, 27 percent in
-  HCAL mode and 20 percent in selector mode give the same payloads under both banks. There a
-  crossing computed with the old bank under the new epoch would not be seen. On the fixed seeds 167,
-  146 and 160 of 201 commit boundaries tell the banks apart, and a run below 70, 60 or 65 percent
-  fails.
+* In the random commit runs of ``make test`` about 16 percent of the commit boundaries in ECAL
+  mode, 24 percent in HCAL mode and 20 percent in selector mode give the same payloads under both
+  banks. There a crossing computed with the old bank under the new epoch would not be seen. On the
+  fixed seeds 168, 152 and 160 of 201 commit boundaries tell the banks apart, and a run below 70,
+  60 or 65 percent fails.
 * A changed HCAL match LUT row shows in the output only when a routed ECAL maximum reads it, which
   happens for few of the rows that the random commits change.
 * ``test_setup_traffic.py`` completes every write at schedule offset 4. Writes at every offset,
@@ -401,8 +403,8 @@ No test is marked as an expected failure.
   data in that case and merges a write with the old row by OR, so it cannot run the block. The
   hold has not been confirmed for a real register-file macro.
 * Icarus compiles the netlist without its nodangle pass, which did not finish in 18 minutes on the
-  55,000 flops (test plan, section 5). The compile depends on the layout of the Icarus installation
-  that ``iverilog-vpi --install-dir`` reports.
+  55,000 flops in the Icarus compile of ``make gatesim`` (test plan, section 5). The compile
+  depends on the layout of the Icarus installation that ``iverilog-vpi --install-dir`` reports.
 * The BX timer proof reads three internal registers of ``epc_bx_timer`` (``bxt_seq_q`` and
   ``bxt_disturb_count_q``, which its k-induction needs, and ``bxt_bx_q`` in its bound on
   ORBIT_LEN), so renaming them breaks it.
@@ -423,9 +425,10 @@ No test is marked as an expected failure.
   but does not fail on one. The slack is that of the netlist before placement, with no wire load,
   so the margin after layout is smaller. Identical RTL gives identical figures, but a change in one
   unit moved the figures of others by up to 180 ps between runs.
-* The last CI run took 27 min 8 s of its 30-minute limit, with two layouts on the same machine. The
-  suite has not been timed with the machine otherwise idle since this release's further tests
-  were added, and more tests will need either fewer simulated cycles or a faster machine.
+* The last CI run (``bash .ci/run``) took 27 min 8 s of its 30-minute limit, with two layouts on
+  the same machine. The suite has not been timed with the machine otherwise idle since this
+  release's further tests were added, and more tests will need either fewer simulated cycles or a
+  faster machine.
 * CI builds only the coverage models, so a fault that only a plain build would show is not seen
   there. The two builds differ only in line coverage, and the random initial state is seeded per
   variable name, so both start from the same state.
