@@ -1623,13 +1623,11 @@ the timeline is not binned as one. The bin is hit by ``test_setup_traffic.py`` (
      - MON_CTRL snapshot and clear, a crossing left out because a BCR cut its release
      - Spy model, environment
 
-The bins of HCAL parity in slots 0 and 3 and of a played frame without a marker were first hit by
-the tests added for them (``test_hcal_parity_slots.py`` and ``test_spy_unmarked.py``). The bin of a
-dropped latch is hit by ``test_failover_disabled_latch.py`` and the bin of a cut crossing by
-``test_monitor_restart.py``. The 17
-position bins were first hit by ``test_position.py``, ``test_position_restart.py`` and
-``test_position_commits.py``, run with the bins recorded on plain models of the position refinement
-RTL.
+The bins of HCAL parity in slots 0 and 3 are meant for ``test_hcal_parity_slots.py``, the bin of
+a played frame without a marker for ``test_spy_unmarked.py``, the bin of a dropped latch for
+``test_failover_disabled_latch.py`` and the bin of a cut crossing for ``test_monitor_restart.py``.
+The 17 position bins are meant for ``test_position.py``, ``test_position_restart.py`` and
+``test_position_commits.py``.
 
 The 18 neutral-pion bins are recorded from the crossings that the model computes, the tag bins for
 ECAL crossings only. The tag bins are meant for ``test_pi0.py``, ``test_pi0_paths.py`` and
