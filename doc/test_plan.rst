@@ -1638,103 +1638,15 @@ case of its own.
 4.5 Run time and CI
 -------------------
 
-CI runs the test suite once, as ``make coverage``, which runs ``make test`` on the coverage models.
-The requirements allow this when both targets run and check the same tests, which holds because one
-target runs the other. The choice rests on the cost of the coverage models, given in the following
-table. Each row was run side by side in both forms, at the same load, on the shared eight-core
-machine while other builds and layouts kept its load between 4 and 21. The figures therefore compare
-the two kinds of model and are not CI times.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Step
-     - Plain model
-     - Coverage model
-     - Ratio
-   * - ``epc_top`` model build, one compile job, processor time
-     - 224 s
-     - 351 s
-     - 1.57
-   * - ``epc_top`` model build, one compile job, wall time
-     - 243 s
-     - 371 s
-     - 1.53
-   * - ``test_commit_traffic.py::commits_ecal``, bins recorded on the coverage model
-     - 30.6 s
-     - 38.4 s
-     - 1.26
-   * - ``test_latency.py``, without and with bins recorded
-     - 82.9 s
-     - 89.6 s and 89.6 s
-     - 1.08
-   * - ``test_clears.py::bcr_errors_saturate``, without and with bins recorded
-     - 106.9 s
-     - 129.1 s and 127.4 s
-     - 1.21 and 1.19
-
-A coverage model takes about 1.6 times the processor time of a plain one to build, and its tests run
-8 to 26 percent slower. Recording the bins costs nothing that these runs could separate from the
-noise of the load. An earlier CI run took 13 min 22 s on eight idle cores, of which pytest took
-6 min 14 s after the model builds. With the ratios above, one run on the coverage models comes to
-about 11 minutes of builds and 8 minutes of tests, 20 minutes in all. Two runs would add the
-coverage builds and a second pass of the suite to the 13 min 22 s, about 33 minutes, because the
-plain builds and tests already keep the eight cores busy. That is past the half hour that CI aims
-at, so CI builds only the coverage models. The first CI run in this form, from a fresh clone on
-eight idle cores, took 10 min 54 s in all, of which pytest on the coverage models took 4 min 47 s,
-well inside the estimate. The figures of the last run are given in section 6 of the release notes.
+CI runs the test suite once, as ``make coverage``, which runs ``make test`` on the coverage models,
+so both targets run and check the same tests. The last CI run took 27 min 8 s beside two layouts
+(section 6 of the release notes), so a second build and pass of the suite on the plain models
+would not fit the half hour that CI aims at.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
 there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
 value of each variable from its scope and name, so both kinds of model start from the same state.
 The bins are recorded by reading the design and the model only, and no check depends on them.
-
-The steps of an earlier run of ``make coverage``, which passed 628 tests and read 194 coverage
-files, were timed as given in the following table. At most three processes of this run worked at a
-time, so the models were built with one compile job each and in groups, not by the build step of
-``make coverage``, which builds all eight models at once with ``JOBS`` compile jobs each. The steps
-overlapped and took 24 min 18 s of wall time in all, beside the plain model and test runs of the
-table above. ``make coverage`` was then run as one command on the built models, with
-``SIM_MODELS=top`` so that its build step only found the ``epc_top`` model up to date, and gave the
-same figures. It is the last row.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Step
-     - Processes
-     - Wall time
-     - Processor time
-   * - Five unit coverage models, one after another
-     - 1 compile job
-     - 5 min 13 s
-     - 4 min 53 s
-   * - ``epc_top`` coverage model
-     - 1 compile job
-     - 6 min 11 s
-     - 5 min 51 s
-   * - Chain coverage model
-     - 1 compile job
-     - 6 min 45 s
-     - 6 min 25 s
-   * - Unit and top-level tests, 618 items
-     - 2 pytest workers
-     - 13 min 35 s
-     - 19 min 19 s
-   * - Chain tests, 10 items
-     - 1 process
-     - 5 min 1 s
-     - 4 min 53 s
-   * - Report, reading and merging 194 coverage files
-     - 1
-     - 16 s
-     - 16 s
-   * - ``make coverage`` with the models built, 628 tests, load 11 to 23
-     - 3 pytest workers
-     - 19 min 15 s
-     - 25 min 32 s
 
 5. Gate-Level Simulation
 ========================
@@ -1817,133 +1729,21 @@ reset check can fail.
 6. CI Run Time
 ==============
 
-6.1 Critical Path
------------------
-
 ``bash .ci/run`` starts ``make lint``, ``make elab``, ``make formal`` and ``make mutants`` in the
 background and then runs ``make coverage`` in the foreground, which builds the coverage models and
-runs every test of ``make test`` on them (section 4.5). The figures of this section were measured
-while the foreground target was still ``make test``, so the run ended with ``make test`` unless a
-background target took longer. ``make mutants`` took 620 s of an earlier CI run of 13 min 22 s from
-a fresh clone, after the changes of section 6.2, which made ``make test`` the critical path. In the
-first run with ``make coverage`` in the foreground (10 min 54 s) it took 453 s. ``make test`` builds
-its eight models side by side and starts pytest only when the last of them is done, and pytest ends
-when the worker with the longest list of long tests ends.
+runs every test of ``make test`` on them (section 4.5). The run ends when the last of these targets
+ends. The release notes give the time of the whole run, 27 min 8 s in the last one, and not the
+time of each target.
 
-Three models of the size of ``epc_top`` are compiled at the start of the run: the ``epc_top`` model
-and the chain model of ``make test``, and the copy of ``epc_top`` with the mutant schemata for
-``make mutants``. The ten eqy proofs and the proofs of ``make formal`` run beside them, so the
-eight cores are shared by all of these until the builds are done. Verilator takes about 20 s to
-write the ``epc_top`` model, and almost all of the rest of its build is the C++ compile of the model
-code, which ran at -O2. At -O1 that compile takes about half the processor time, and the
-simulations timed on both ran between 1 % faster and 7 % slower, so the model code is now compiled
-at -O1. The runtime library stays at -O2.
+``make test`` builds its models side by side, the ``epc_top`` model, the chain model and one
+model per unit testbench, and starts pytest only when the last of them is done. pytest ends when
+the worker with the longest list of long tests ends. The ``epc_top`` and chain models of
+``make coverage`` and the ``epc_top`` copies of ``make mutants`` are compiled at the start of the
+run, beside the eleven eqy proofs and the proofs of ``make formal``, so the eight cores are shared
+by all of these until the builds are done. Most of a model build is the C++ compile of the model
+code, which ``dv/sim.py`` compiles at -O1, with the runtime library at -O2.
 
-Two further changes shorten the pytest part and ``make mutants``. ``dv/conftest.py`` places one
-short test after each long test. An xdist worker is handed two tests at a time and runs the second
-after the first, so with eight workers the old order, with the long tests next to each other, gave
-five workers two long tests in a row. eqy now proves two partitions of a proof at a time. Two of
-the 45 partitions of the m17 proof, ``sel_cap_et_q`` and ``sel_spread_s1``, take more than half of
-its time, so more processes would gain little. The model figures of section 4.5 were measured with
-the model code at -O1.
-
-6.2 Measurements
-----------------
-
-Each piece was timed alone with two jobs on the shared eight-core machine, while other work kept its
-load between 7 and 26, so the figures compare settings rather than give the times of an idle
-machine. On the -O1 models the tests of the four unit testbenches, the ten long tests,
-``inject_showers`` and ``random_crossings_2x2`` passed, and the rest of ``make test`` was not run.
-The results are given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 36 15 15
-
-   * - Piece and setting
-     - Command
-     - Wall time
-     - Processor time
-   * - ``epc_top`` model, model code at -O2, load 7 to 10
-     - ``python dv/sim.py --build B --jobs 2 top``
-     - 8 min 8 s
-     - 711 s
-   * - ``epc_top`` model, model code at -O1, load 16 to 20
-     - ``python dv/sim.py --build B --jobs 2 top``
-     - 5 min 40 s
-     - 346 s
-   * - Chain model, model code at -O2, load 16 to 18
-     - ``python dv/sim.py --build B --jobs 2 chain``
-     - 8 min 20 s
-     - 621 s
-   * - Chain model, model code at -O1, load 14 to 18
-     - ``python dv/sim.py --build B --jobs 2 chain``
-     - 4 min 43 s
-     - 341 s
-   * - ``test_clears.py::bcr_errors_saturate``, on the -O2 and the -O1 model side by side
-     - ``python -m pytest`` in ``dv``
-     - 135 s and 145 s
-     - 121 s and 129 s
-   * - ``test_chain_more.py::commits_along_chain``, on the -O2 and the -O1 chain model side by side
-     - ``python -m pytest`` in ``dv``
-     - 241 s and 252 s
-     - 201 s and 210 s
-   * - ``test_spy.py::inject_showers``, on the -O2 and the -O1 model side by side
-     - ``python -m pytest`` in ``dv``
-     - 26.1 s and 25.8 s
-     - 25.4 s and 25.2 s
-   * - ``test_cluster_path.py::random_crossings_2x2``, on the -O2 and the -O1 model side by side
-     - ``python -m pytest`` in ``dv``
-     - 6.6 s and 6.2 s
-     - 6.6 s and 6.5 s
-   * - m17 proof, one eqy process, load 15 to 17
-     - ``eqy -f m17.eqy``
-     - 358 s
-     - 272 s
-   * - m17 proof, two eqy processes, load 16 to 17
-     - ``eqy -j 2 -f m17.eqy``
-     - 256 s
-     - 293 s
-   * - ``Vtop___024root__0.cpp`` of the ``epc_top`` model (2.0 MB), compiled alone at -O2, -O1,
-       -O0 and -Os
-     - ``c++`` with the flags of the model's make file
-     - 55.2 s, 16.1 s, 4.5 s and 68.0 s
-     - 46.3 s, 15.6 s, 4.0 s and 67.0 s
-
-The ten tests that ``dv/conftest.py`` then listed as long were run on the -O1 models with
-``python -m pytest -n 2 --maxschedchunk=1 --durations=0`` in ``dv``, at a load between 15 and 26.
-All ten passed in 13 min 8 s, and their times are given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20
-
-   * - Test
-     - Time
-   * - ``test_lane_path.py::long_orbit_wraps``
-     - 414.9 s
-   * - ``test_latency.py``
-     - 320.9 s
-   * - ``test_chain_more.py::commits_along_chain``
-     - 269.8 s
-   * - ``test_clears.py::bcr_errors_saturate``
-     - 155.3 s
-   * - ``test_commit_traffic.py::commits_hcal``
-     - 81.3 s
-   * - ``test_selector.py::no_dead_time``
-     - 75.7 s
-   * - ``test_commit_traffic.py::commits_selector``
-     - 62.8 s
-   * - ``test_cluster_path.py::no_dead_time``
-     - 62.2 s
-   * - ``test_commit_traffic.py::commits_ecal``
-     - 61.4 s
-   * - ``test_spy_smoke.py``
-     - 32.7 s
-
-With eight workers the old order gave ``long_orbit_wraps`` and ``bcr_errors_saturate`` to one worker
-and ``test_latency.py`` and ``commits_along_chain`` to another, 570 s and 591 s of long tests at
-these times. With the new order and those ten tests every worker starts with one long test, and the
-last two start when the first worker is free, so ``long_orbit_wraps`` ends the long tests at 415 s.
-The order of both versions was checked with eight xdist workers on the whole suite, with every test
-replaced by a sleep.
+``dv/conftest.py`` starts the long tests first, longest first, and places one short test after
+each of them. An xdist worker is handed two tests at a time and runs the second after the first,
+so two long tests next to each other in the list would run one after the other on one worker.
+``make mutants`` has eqy prove two partitions of a proof at a time.
