@@ -1661,9 +1661,10 @@ the RAM wrappers assume. A single-port SRAM gives unknown read data after every 
 read, and a register file holds its read data while ``ren_in`` is low.
 
 Icarus compiles the netlist without its nodangle pass, which merges the identical clock events of
-the 55,000 flops one at a time and did not finish in 18 minutes. The pass only removes unused nets
-and events. ``make gatesim`` therefore points ``iverilog -B`` at a copy of the Icarus setup in
-``build/gate/ivl`` whose configuration leaves it out.
+the 55,000 flops one at a time and did not finish in 18 minutes in the Icarus compile of
+``make gatesim``. The pass only removes unused nets and events. ``make gatesim`` therefore points
+``iverilog -B`` at a copy of the Icarus setup in ``build/gate/ivl`` whose configuration leaves it
+out.
 
 Before any simulation Yosys flattens the netlist and checks that it holds no latch, clock gate or
 scan flop, and that the clock pin of every flop and macro is the ``clk`` port itself. Every flop is
