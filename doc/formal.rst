@@ -269,13 +269,13 @@ Every harness was checked against one-line faults in a copy of the RTL, one or t
 CRC feedback tap, the miss count of the loss rule, the orbit wrap compare, DISARM, the SHADOW_FREE
 epoch, the skipped-entry fill of the epoch ring, the failover clear, one term of the count and of
 the prefix, PSLVERR without PREADY, the window answer, the shadow-free refusal and the monitor
-saturation). Each fault failed its proof. The miss-count fault gave an undecided result, because the
-basecase of depth 12 is shorter than four missed markers, and the target fails on it as on any other
-undecided proof. The faults of the frame-sync, failover and monitor proofs were run again with the
-reference machines in ``dv/sva`` and gave the same results. The CRC feedback tap fault also fails
-the frame-sync proof (section 4). With ``bcr`` registered at the pin, the timer proof failed on
-three faults in a copy of the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term
-left out of the disturbed flag, and the disturbed count loaded a cycle early.
+saturation). Each fault failed its proof. The miss-count fault gave an undecided result, because
+the basecase of depth 12 is shorter than four missed markers, and the target fails on it as on any
+other undecided proof. The faults of the frame-sync, failover and monitor proofs were run again
+with the reference machines in ``dv/sva`` and gave the same results. The CRC feedback tap fault
+also fails the frame-sync proof (section 4). The timer proof failed on three faults in a copy of
+the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term left out of the disturbed
+flag, and the disturbed count loaded a cycle early.
 
 The cover tasks were checked on copies of the harnesses outside the repository. With PENABLE assumed
 low in the APB harness, or the last input assumed low in the top-n harness at WIDTH=13, the proof
@@ -383,26 +383,16 @@ The checkers of section 2 are bound by every top-level and chain build, because 
 every file of ``dv/sva``. The lane receiver testbench also binds ``epc_crc16_checker`` and
 ``epc_lane_sync_checker`` (with ``epc_ref_crc16`` and ``epc_ref_lane_sync``), and the two top-n
 testbenches bind ``epc_topn_count_checker`` and ``epc_topn_prefix_checker``. ``make lint-checkers``
-passes with them. When these checkers were first bound, the 548 tests then in ``dv/tests`` passed on
-the ``epc_top`` model with pytest on two workers in 636 s, as did the 14 tests of the lane receiver
-testbench and the 5 then in the small top-n testbench. The chain model and the full-size top-n
-testbench were not run in that pass. After the reference machines were moved into ``dv/sva``, the 35
-tests of ``test_failover.py``, ``test_monitor.py``, ``test_monitor_saturation.py`` and
-``test_lane_path.py`` passed on a rebuilt ``epc_top`` model, as did the 14 of the lane receiver
-testbench (pytest on two workers, 348 s). The rest of the suite was not run again.
+passes with them. Every checker of ``dv/sva`` therefore runs in every top-level and chain test of
+``make test``, and each of these unit checkers in every test of its testbench. In the CI run of
+section 6 of the release notes ``make coverage`` passed all 1,171 tests of ``make test`` with them,
+none marked as an expected failure.
 
 ``a_drained`` of ``epc_cfg_commit_checker`` requires that the main and down points read crossings
 of the present epoch while SHADOW_FREE is set, so no crossing at a read point uses the shadow bank.
 A BCR that moves the timeline can step the sequence past epoch ring entries, and the commit
 controller fills every entry that it skips with the present epoch, so a later crossing never takes
-the epoch of an earlier lap. The checker and both commit proofs hold the rule in every cycle. With
-this checker, the 51 tests of ``test_commit.py``, ``test_commit_traffic.py``, ``test_lane_path.py``,
-``test_setup_traffic.py``, ``test_clears.py``, ``test_failover_commit.py``, ``test_epoch_bcr.py``
-and ``test_failover.py::test_failover[bcr_error_while_latched]`` passed on two workers in 690 s, the
-44 tests of ``test_registers.py``, ``test_failover.py``, ``test_selector.py`` and ``test_hcal.py``
-in 211 s, and the 14 of ``test_spy.py``, ``test_spy_smoke.py``, ``test_smoke.py``,
-``test_latency.py`` and ``test_monitor.py`` in 220 s. The rest of the suite and the chain model
-were not run with it.
+the epoch of an earlier lap. The checker and both commit proofs hold the rule in every cycle.
 
 After every BCR that moves the timeline, the first one included, ``epc_bx_timer_checker`` requires
 the first offset 0 to be disturbed (``a_disturbed_after_jump``) and to come at most 10 cycles after
@@ -425,15 +415,10 @@ value of zero, the proof failed at ``a_disturbed``, ``a_rx_copies``, ``a_cfg_cop
 checker stopped ``test_reset_release.py::test_reset_release[release_in_same_cycle]`` and
 ``test_lane_path.py::test_lane_path[clean_traffic]`` at ``a_points_reset`` in the first cycle on
 the timer of release 1.2, and the second test at ``a_disturbed_after_jump`` on the copy whose first
-BCR did not load the count. No planted fault is recorded against ``a_jump_offset_bound``. No
-bound assertion failed in the 62 tests of ``test_bcr_*.py``, ``test_epoch_bcr.py``,
-``test_restart_same_bx.py``, ``test_reset_release.py``, ``test_setup_traffic.py``,
-``test_lane_path.py`` and ``test_latency.py``, nor in the 125 of ``test_smoke.py``,
-``test_cluster_path.py``, ``test_selector.py``, ``test_commit.py``, ``test_spy_timeline.py``,
-``test_halo_restart_check.py``, ``test_cut_crossing_header.py``, ``test_failover_bcr_latch.py``,
-``test_registers.py`` and ``test_hcal.py``. Those runs predate ``a_mon_restart_copy`` and the
-proof's ``a_mon_restart``. Both held in the CI run of section 6 of the release notes, in every
-top-level test and in the BX timer proof.
+BCR did not load the count. No planted fault is recorded against ``a_jump_offset_bound``. Every
+assertion of the timer checkers, ``a_mon_restart_copy`` among them, held in every top-level test of
+the CI run of section 6 of the release notes, and the proof's ``a_mon_restart`` held in the BX
+timer proof of ``make formal`` there.
 
 The monitor proof asserts only that no crossing is added that is not due, because the sums of a
 crossing due are not modelled. The converse is checked in simulation, where
