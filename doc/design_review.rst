@@ -144,8 +144,7 @@ The findings of both readings are listed in the following table.
 
 The cases below were not found by an independent review. They came from case work during the design
 of the selector, HCAL combiner, failover, setup writes and spy, and from test failures checked
-against the specification. Rows 27 to 29 were expected failures of release 1.0 that were fixed in
-the RTL afterwards. Each is kept with its fix and the test that covers it.
+against the specification. Each is kept with its fix and the test that covers it.
 
 .. list-table::
    :header-rows: 1
