@@ -90,7 +90,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Commits under traffic | 200 random commits with no crossing computed under mixed settings | 201 commits in each mode with 0 mixed crossings (1,787 crossings in ECAL, 2,225 in HCAL and 1,701 in selector mode), and 52 commits along the six-chip chain with 0 mixed in 37,176 frame epochs, and with the neutral-pion registers and slot types 201 commits in ECAL and 201 in selector mode with 0 mixed (1,849 and 1,673 crossings) | met | `make test` (`test_commit_traffic.py::commits_ecal`, `commits_hcal`, `commits_selector`, `test_chain_more.py::commits_along_chain`, `test_pi0_commits.py::commits_ecal`, `commits_selector`) |
 | Failover to the spare | at most four crossings, all flagged degraded | 3 crossings, all flagged degraded and none wrong, with the spare in hunt and the sender one crossing late | met | `make test` (`test_failover.py::link_dies_mid_run`) |
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
-| Errors flagged | a crossing with a CRC error, a BX-ID mismatch or a lane in realignment is flagged degraded with that lane's data zeroed, never silently wrong | CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_chain.py::crc_error_two_chips_away`) |
+| Errors flagged | a crossing with a CRC error, a BX-ID mismatch or a lane in realignment is flagged degraded with that lane's data zeroed, never silently wrong | CRC, valid, lane ID and type errors, a lane one BX ahead, a lane whose latency moves and a lane that loses lock each degrade their crossings with that lane's data left out, and every frame equals the model, and a CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_lane_path.py::lane_errors`, `bx_mismatch`, `lane_realignment`, `test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
 | Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,171 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | proofs at small sizes of what simulation misses most easily, a bounded proof stating its depth, each property also written as concurrent SVA and run in Verilator | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded, and each proof's property also asserted by a bound checker in the Verilator tests of `make test` | met | `make formal` |
