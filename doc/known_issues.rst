@@ -314,9 +314,14 @@ No test is marked as an expected failure.
 * The BCR_ERRORS saturation test (``test_clears.py::bcr_errors_saturate``) is one of the long
   tests of ``make test``, because 65,535 BCR errors need 131,070 cycles of the whole top level with
   the selector, the spy and their checkers.
-* The reference model applies a RELEASE_PHASE value at a BCR that comes before its wait starts
-  (sections 5.4 and 13.2 of the interface specification cover a BCR during the wait only). The RTL
-  agrees with the model in every test that meets this case, but the specification does not state it.
+* Sections 5.4 and 13.2 of the interface specification give no landing for a RELEASE_PHASE change
+  that completes near a BCR before its wait starts, and cover a BCR during the wait only. With the
+  BCR in cycle ``t``, the RTL applies a change completing in ``t - 2`` to ``t`` at the restart, and
+  one completing in ``t + 1`` or ``t + 2`` only after offset 9 of the first schedule crossing of the
+  new timeline, with a wait (at RELEASE_PHASE 9 changed to 4, the first offset 0 comes 14 cycles
+  after the restart). The reference model applies all of them at the restart. So
+  ``test_bcr_release_write.py::write_1_after_bcr`` does not assert the landing and judges the frames
+  after the windows by their own data, not by the model.
 * The reference model counts CNT_BX for a header that fails its checks in cycle ``w - 2`` or
   ``w - 1`` of a FORCE_HUNT write, which section 6.1 of the interface specification and the RTL do
   not count. No test meets this case.

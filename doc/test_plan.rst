@@ -166,6 +166,17 @@ them.
        counts in BCR_ERRORS. On an idle chip with the reset values of every register, pulses
        before, during and in the two cycles after a reset must change nothing, and pulses from
        the first running cycle on act as usual, checked on every frame, BX_SYNCED and BCR_ERRORS
+   * - ``dv/tests/test_bcr_release_write.py``
+     - A RELEASE_PHASE change from 9 completing 1, 3, 6 or 9 cycles after a BCR error, and two
+       changes back to back in that span, the second of one pair completing in the wait, in ECAL
+       mode under traffic. The first offset 0 must fall where sections 5.3 and 5.4 of the interface
+       specification put it on all four output lanes, no whole clean frame may leave in the
+       restart windows, the 32 schedule crossings from that offset 0 must be whole and degraded
+       and every later one clean, every frame must carry the BX ID of its read point, and clean
+       frames must equal their own crossing's data and, where the model lands on the same offset 0,
+       the model. The write completing one cycle after the BCR, for which the specification gives
+       no landing, and the write into the wait, which the model applies a crossing late, are judged
+       by their own data only (``doc/known_issues.rst``)
    * - ``dv/tests/test_clears.py``
      - A counter clear, an IRQ_STATUS clear and a PARITY_STATUS clear in each cycle around a
        recurring event, BCR_ERRORS counting to saturation
