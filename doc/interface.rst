@@ -516,7 +516,8 @@ latches until its next evaluation.
 The crossing that sets the latch is already read from the spare. While a latch is set and failover is
 enabled for the crossing, the point reads lane ``l`` from the spare lane of the crossing's bank and
 does not look at the primary. With failover disabled in the crossing's bank, every lane reads its
-primary, no latch is set and the latches keep their state, apart from the drops of section 7.4. A
+primary, no latch is set and the point drops every latch (section 7.4), so a lane still carried on
+the spare when failover is enabled again is latched and counted again by the rules above. A
 lane that the point does not evaluate never sets a latch, and a disabled or unused lane reads zero
 and is not degraded. The spare's frame carries one lane ID, so at most one latch per point can be
 set, and at most one logical lane per point reads the spare in any crossing.
@@ -558,7 +559,8 @@ The following cases follow from these rules.
 * The spare also fails. No latch is set, and the lane is zeroed and degraded.
 * The spare changes to another lane ID while a lane is latched and no commit moves it. The latched
   lane is zeroed and degraded, and the new lane cannot be latched until FAILOVER_CLEAR.
-* FAILOVER_EN or SPARE_EN is clear. The failed lane stays zeroed and degraded.
+* FAILOVER_EN or SPARE_EN is clear. The failed lane stays zeroed and degraded, and the point holds
+  no latch from its first evaluation in that bank on.
 * HCAL mode. The same rules apply with the HCAL types of section 4.1, including the unerased ECAL
   maxima lanes 18 to 21.
 * Selector mode. The same rules apply to source lanes 0 to 15 with type 5 at the main release
@@ -587,15 +589,17 @@ These crossings are flagged degraded.
 
 A latch records that the spare lane of a bank carries logical lane ``l`` in place of the primary
 ``REMAP[l]`` of that bank, so it holds only while both physical lanes stay the same and the point
-still uses the lane. Each point therefore drops the latch of lane ``l`` before it evaluates a
-crossing, whether failover is enabled or not, when either of these holds:
+still uses the lane and the spare. Each point therefore drops the latch of lane ``l`` before it
+evaluates a crossing when any of these holds:
 
 * the evaluation is the point's first in a new epoch, and the bank of the new epoch differs from the
   bank of the point's previous evaluation in ``REMAP[l]`` or in SPARE bits 4:0;
 * the point does not evaluate lane ``l`` in the crossing's bank (section 7.3), because LANE_ENABLE
-  disables it, the chip mode leaves it unused or, in selector mode, the point is a halo point.
+  disables it, the chip mode leaves it unused or, in selector mode, the point is a halo point;
+* failover is disabled for the crossing at that point, because MODE.FAILOVER_EN or SPARE.SPARE_EN is
+  clear in the crossing's bank.
 
-The other banked fields, SPARE_EN and FAILOVER_EN included, drop no latch. No register shows the
+The other banked fields drop no latch. No register shows the
 latches, and CNT_FAILOVER keeps its value when a latch is dropped.
 
 The drop takes effect before the evaluation, which then treats the lane as unlatched under the rules
@@ -626,6 +630,10 @@ The following cases follow from these rules.
 * LANE_ENABLE disables a latched lane, or the chip mode leaves it unused. The lane reads zero and is
   not degraded, and the spare is free from the first evaluation of the new epoch at each point, so
   the next failed lane whose frames it carries is latched without a FAILOVER_CLEAR.
+* A commit clears FAILOVER_EN or SPARE_EN while a lane is latched. Each point drops the latch at its
+  first evaluation in the new epoch, and a commit that enables failover again starts with no latch.
+  A lane still carried on the spare is then latched and counted again at its first crossing whose
+  primary fails, and a lane moved back to its primary meanwhile reads its primary.
 
 8. Tower Image and Clusters
 ===========================
