@@ -415,7 +415,14 @@ value of zero, the proof failed at ``a_disturbed``, ``a_rx_copies``, ``a_cfg_cop
 checker stopped ``test_reset_release.py::test_reset_release[release_in_same_cycle]`` and
 ``test_lane_path.py::test_lane_path[clean_traffic]`` at ``a_points_reset`` in the first cycle on
 the timer of release 1.2, and the second test at ``a_disturbed_after_jump`` on the copy whose first
-BCR did not load the count. No planted fault is recorded against ``a_jump_offset_bound``. Every
+BCR did not load the count. Four faults were planted against ``a_jump_offset_bound`` on copies of
+the timer, each run with the BCR tests of ``make test`` and ``test_bcr_release_write.py``. On the
+copy where a moving BCR leaves a pending RELEASE_PHASE change to the wait, the assertion alone
+stopped ``test_monitor_moves.py::test_monitor_moves[restart_in_phase_wait]`` in the rounds that
+lower the release phase. On the copies whose first offset 0 after a moving BCR came one phase late
+or a crossing late, or whose restart phase was 9, ``a_wait_entry``, ``a_offset_last`` or
+``a_bcr_restart`` fired first or in the same cycle, because with RELEASE_PHASE steady those
+assertions already fix the offset of every cycle after a BCR. Every
 assertion of the timer checkers, ``a_mon_restart_copy`` among them, held in every top-level test of
 the CI run of section 6 of the release notes, and the proof's ``a_mon_restart`` held in the BX
 timer proof of ``make formal`` there.

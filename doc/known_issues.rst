@@ -368,8 +368,13 @@ No test is marked as an expected failure.
   moves the timeline only while RELEASE_PHASE keeps the value it had at the last BCR. A
   RELEASE_PHASE write in between adds the wait of section 5.4 of the interface specification, which
   repeated writes can stretch without limit, so only the disturbed mark of that offset 0 is checked
-  then. No test writes RELEASE_PHASE in that span, and no planted fault has been run against the
-  assertion under its present form.
+  then. ``test_bcr_release_write.py`` writes RELEASE_PHASE 1 to 12 cycles after such a BCR.
+* No timer assertion checks that a moving BCR applies a pending RELEASE_PHASE change at once, since
+  ``a_release_taken`` also allows the applied phase to stay and the other offset checks compare
+  with the applied value. On a copy of the timer that leaves the change to the wait, a change that
+  lowers the phase stopped ``a_jump_offset_bound``, but one that raises it fired no assertion and
+  was caught only by the frame checks of ``test_first_bcr_edges.py`` and
+  ``test_first_crossing_writes.py`` (``doc/formal.rst``, section 5).
 * A BCR in phase 7 whose BCR_OFFSET differs from the BX ID that follows moves the timeline without
   moving the schedule offsets, so the crossings around it still stream whole. The occupancy monitor
   leaves out the crossings checked in the nine cycles before it all the same, as section 15.4 of the
