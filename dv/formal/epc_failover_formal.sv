@@ -111,6 +111,7 @@ module epc_failover_formal #(
   // --------------------------------------------------------------------------
   logic [3:0] offset_q;
   logic main_held_q;
+  logic main_dropped_q;
 
   wire main_evaluating = aln_main_eval_i && offset_q == 4'd0;
   wire evaluating = main_evaluating || (aln_left_eval_i && offset_q == 4'd1) ||
@@ -118,12 +119,22 @@ module epc_failover_formal #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_q    <= 4'd15;
-      main_held_q <= 1'b0;
+      offset_q       <= 4'd15;
+      main_held_q    <= 1'b0;
+      main_dropped_q <= 1'b0;
     end else begin
       offset_q <= aln_check_offset_i;
       if (main_evaluating) main_held_q <= use_spare[0] && !cfg_failover_clear_i;
       else if (cfg_failover_clear_i) main_held_q <= 1'b0;
+
+      // lane 0 held into an evaluation with failover disabled, still live
+      // and not moved, so only the disabled drop can free the spare
+      if (main_evaluating) begin
+        main_dropped_q <= main_held_q && !aln_enable_i && aln_live_i[0] && !aln_moved_i[0] &&
+                          !cfg_failover_clear_i;
+      end else if (cfg_failover_clear_i) begin
+        main_dropped_q <= 1'b0;
+      end
     end
   end
 
@@ -163,6 +174,16 @@ module epc_failover_formal #(
       c_unused_freed :
       cover (main_evaluating && main_held_q && !aln_live_i[0] && !aln_moved_i[0] &&
              newly[1] && use_spare[1]);
+    end
+  end
+
+  // latch dropped by an evaluation with failover disabled, and the spare
+  // taken by another lane at the next evaluation with failover enabled
+  always_comb begin
+    if (rst_n) begin
+      c_disabled_freed :
+      cover (main_evaluating && main_dropped_q && aln_enable_i && aln_live_i[0] &&
+             !aln_moved_i[0] && newly[1] && use_spare[1]);
     end
   end
 

@@ -341,15 +341,18 @@ module epc_align_failover_checker #(
     end
   end
 
-  // latches dropped by an evaluation, of lanes that are not live and of
-  // lanes moved since an evaluation in the other bank
+  // latches dropped by an evaluation, of lanes that are not live, of lanes
+  // moved since an evaluation in the other bank and, with failover disabled,
+  // of every lane
+  logic [LANES-1:0] disabled;
   logic [LANES-1:0] main_drop;
   logic [LANES-1:0] left_drop;
   logic [LANES-1:0] down_drop;
 
-  assign main_drop = main_eval ? ~live | (bank != main_bank ? moved : '0) : '0;
-  assign left_drop = left_eval ? ~live | (bank != left_bank ? moved : '0) : '0;
-  assign down_drop = down_eval ? ~live | (bank != down_bank ? moved : '0) : '0;
+  assign disabled  = enable ? '0 : '1;
+  assign main_drop = main_eval ? ~live | disabled | (bank != main_bank ? moved : '0) : '0;
+  assign left_drop = left_eval ? ~live | disabled | (bank != left_bank ? moved : '0) : '0;
+  assign down_drop = down_eval ? ~live | disabled | (bank != down_bank ? moved : '0) : '0;
 
   // --------------------------------------------------------------------------
   // Latch set and clear

@@ -74,9 +74,11 @@ module epc_ref_failover #(
     end
 
     // the first evaluation in the other bank drops the latches of moved lanes,
-    // and every evaluation drops those of lanes that are not live
+    // every evaluation drops those of lanes that are not live, and one with
+    // failover disabled drops them all
     if (evaluating != '0 && aln_bank_i != last_bank) latched = latched & ~aln_moved_i;
     if (evaluating != '0) latched = latched & aln_live_i;
+    if (evaluating != '0 && !aln_enable_i) latched = '0;
     newly = (evaluating != '0 && latched == '0 && aln_enable_i) ?
         aln_live_i & ~aln_primary_pass_i & aln_spare_pass_i : '0;
     newly_lane = 5'd0;

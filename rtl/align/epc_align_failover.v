@@ -84,10 +84,13 @@ module epc_align_failover #(
   // the latch was set for the physical lanes of the old bank. Every
   // evaluation also drops the latch of a lane that is not live, or a lane
   // disabled while latched would hold the spare against the next failover.
+  // An evaluation with failover disabled drops every latch, because the
+  // spare may carry another lane by the time failover is enabled again.
   wire fov_switch = fov_eval & (aln_bank_i != fov_last_bank);
   wire [LANES-1:0] fov_unused = {LANES{fov_eval}} & ~aln_live_i;
   wire [LANES-1:0] fov_drop = ({LANES{fov_switch}} & aln_moved_i) | fov_unused;
-  wire [LANES-1:0] fov_held = fov_latched & ~fov_drop;
+  wire [LANES-1:0] fov_disabled = {LANES{fov_eval & ~aln_enable_i}};
+  wire [LANES-1:0] fov_held = fov_latched & ~(fov_drop | fov_disabled);
   wire fov_free = ~|fov_held;
 
   // A lane takes the spare only while no other lane of the point holds it,
