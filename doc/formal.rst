@@ -133,7 +133,8 @@ took 177 s.
    * - At most one lane per read point on the spare, latch set and clear rules including a clear
        in the evaluation cycle, a latch dropped at the first evaluation of a point in the other
        bank when its lane moves between the banks, a latch dropped at every evaluation of a lane
-       that is not live, an evaluation strobe that acts only right after the point's own check
+       that is not live, every latch dropped at an evaluation with failover disabled, an
+       evaluation strobe that acts only right after the point's own check
        offset, failover count two cycles after the latch
      - ``epc_align_failover`` (LANES=4)
      - abc pdr
@@ -235,9 +236,11 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - ``epc_align_failover`` (LANES=4)
      - A latch set at a main evaluation is held at a later one without the spare passing, and the
        failover count of the primary lane is 1. The main latch of a lane that is no longer live is
-       dropped and another lane takes the spare in the same evaluation, in the same bank
+       dropped and another lane takes the spare in the same evaluation, in the same bank. A latch
+       held into an evaluation with failover disabled is dropped, and another lane takes the spare
+       at the next evaluation with failover enabled
      - 10
-     - 4, 3
+     - 4, 3, 4
      - pass
      - 1.2 s
    * - ``topn_reaches_fourth``
@@ -275,7 +278,9 @@ other undecided proof. The faults of the frame-sync, failover and monitor proofs
 with the reference machines in ``dv/sva`` and gave the same results. The CRC feedback tap fault
 also fails the frame-sync proof (section 4). The timer proof failed on three faults in a copy of
 the timer: the pin flop bypassed in the phase restart, the BX_SYNCED term left out of the disturbed
-flag, and the disturbed count loaded a cycle early.
+flag, and the disturbed count loaded a cycle early. On a copy of the failover unit that keeps its
+latches at an evaluation with failover disabled, the failover proof failed at ``a_spare_choice`` in
+step 4 and ``c_disabled_freed`` was not reached.
 
 The cover tasks were checked on copies of the harnesses outside the repository. With PENABLE assumed
 low in the APB harness, or the last input assumed low in the top-n harness at WIDTH=13, the proof
@@ -370,8 +375,8 @@ also asserts that its reference sequence and disturbed count equal ``bxt_seq_q``
 phase wait can keep the schedule away from offset 0 for longer than the depth, so renaming those
 registers breaks the harness. Its bound on ORBIT_LEN reads the lead BX ID ``bxt_bx_q`` as well. A
 new input port is left undriven by the harness and must be added to it. ``epc_ref_failover`` also
-encodes the clear rules and the drops of a moved lane's latch at a commit and of a lane that is not
-live, with the bank, the moved lanes and the live lanes as free inputs.
+encodes the clear rules and the drops of a moved lane's latch at a commit, of a lane that is not
+live and of every latch at an evaluation with failover disabled, with the bank, the moved lanes and the live lanes as free inputs.
 
 The frame-sync harness ties the receiver's spy playback inputs low, so the proof covers frames
 from the PHY pins. A played lane goes through the same input register and state machine.
