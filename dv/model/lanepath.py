@@ -652,8 +652,10 @@ class Failover:
     spare lane differs between the two banks. Every evaluation also drops the
     latch of a lane that the point does not evaluate in the crossing's bank,
     because LANE_ENABLE or the chip mode took it out of use or, in selector
-    mode, the point is a halo point. A halo check that a restart leaves
-    without its tag read fails every lane, so its evaluation sets no latch.
+    mode, the point is a halo point. An evaluation of a crossing whose bank
+    has MODE.FAILOVER_EN or SPARE.SPARE_EN clear drops every latch of the
+    point. A halo check that a restart leaves without its tag read fails
+    every lane, so its evaluation sets no latch.
     """
 
     def __init__(self, clears: Sequence[int] = ()):
@@ -684,6 +686,11 @@ class Failover:
                     self.latched[point][lane] = False
                     self.drops.append((point, evaluation, lane))
                     fcov.hit("failover/drop_unused")
+            if not (bank.failover_en and bank.spare_en):
+                for lane, held in enumerate(self.latched[point]):
+                    if held:
+                        self.latched[point][lane] = False
+                        self.drops.append((point, evaluation, lane))
             self.last_bank[point] = bank
         self.clear_after[point] = evaluation in self.clears
         self.last_evaluation[point] = evaluation

@@ -289,13 +289,13 @@ def test_model_drop_rule():
     """A live lane's latch drops only when a bank moves its primary or the spare."""
     failover = Failover()
     enable = sum(1 << lane for lane in used_lanes(Mode.ECAL))
-    first = BankConfig(lane_enable=enable)
-    same = BankConfig(lane_enable=enable, pid_lut=[1] * 256)
-    other_lane = BankConfig(lane_enable=enable)
+    first = BankConfig(lane_enable=enable, failover_en=1, spare_en=1)
+    same = BankConfig(lane_enable=enable, failover_en=1, spare_en=1, pid_lut=[1] * 256)
+    other_lane = BankConfig(lane_enable=enable, failover_en=1, spare_en=1)
     other_lane.remap[4], other_lane.remap[23] = 23, 4
-    moved = BankConfig(lane_enable=enable)
+    moved = BankConfig(lane_enable=enable, failover_en=1, spare_en=1)
     moved.remap[3], moved.remap[22] = 22, 3
-    spare = BankConfig(lane_enable=enable, spare_lane=21)
+    spare = BankConfig(lane_enable=enable, failover_en=1, spare_en=1, spare_lane=21)
 
     def evaluate(cycle, bank, new_lane=None):
         seen = list(failover.begin("main", cycle, bank))

@@ -261,10 +261,11 @@ def evaluate(failover: Failover, point: str, cycle: int, bank: BankConfig, new_l
 def test_model_drops_lanes_not_evaluated():
     """Each point drops a latch before it evaluates a crossing whose bank takes the lane from it."""
     failover = Failover()
-    ecal = BankConfig(lane_enable=sum(1 << lane for lane in used_lanes(Mode.ECAL)))
+    ecal = BankConfig(lane_enable=sum(1 << lane for lane in used_lanes(Mode.ECAL)),
+                      failover_en=1, spare_en=1)
     without_5 = replace(ecal, lane_enable=ecal.lane_enable & ~(1 << 5))
     hcal = replace(ecal, chip_mode=Mode.HCAL)
-    selector = replace(ecal, chip_mode=Mode.SELECTOR, failover_en=0)
+    selector = replace(ecal, chip_mode=Mode.SELECTOR)
 
     # LANE_ENABLE, point by point
     evaluate(failover, "main", 10, ecal, 5)
