@@ -2,12 +2,14 @@
 # test_failover_drop_probe.py : latch drops of lanes a commit retires
 # ============================================================================
 import random
+from dataclasses import replace
 from typing import List, Tuple
 
 import cocotb
 import pytest
 
 import sim
+from model.config import BankConfig
 from model.frames import Mode
 from tb.cases import seed_of
 from tb.env import Delay
@@ -15,8 +17,8 @@ from test_failover import (DEATH, TARGET_COST, FailoverRun, checked_range, failo
                            finished, used_lanes)
 from test_failover_commit import CHANGE, POINTS, check_clean, expect, hcal_run, users
 from test_failover_disabled_latch import (ENABLE_AGAIN, LATER, REPAIR, ModeChangeRun,
-                                          check_takeover, drops_of)
-from model.lanepath import BCR_EFFECT, PHASES
+                                          check_takeover, drops_of, evaluate)
+from model.lanepath import BCR_EFFECT, PHASES, Failover
 from test_failover_bcr_latch import CLEAN_AFTER, latch_plan
 from test_failover_commit import HCAL_UNUSED
 from test_failover_more import (BCR_WINDOW, evaluation_cycle, latch_events, next_read,
@@ -32,6 +34,9 @@ SHORT_ORBIT  = 64
 HALO_COLUMN  = 17
 SOURCE_KINDS = 1 << 6 | 1 << 11
 SEL_SLOTS    = [(20, 0, 4), (20, 1, 4), (0, 2, 4)]
+SECOND_DEATH = REPAIR + 6
+# A primary back from silence locks on two frames and writes the third.
+LOCK_FRAMES  = 2
 
 
 def pick(seed: int, first: int, last: int, count: int = 1) -> List[int]:
@@ -391,9 +396,9 @@ async def disabled_with_failover_off(dut):
 
 
 @cocotb.test()
-async def failover_off_keeps_latch(dut):
-    """A latched lane stays live through an epoch with FAILOVER_EN clear, then reads the spare."""
-    seed = seed_of(MODULE, "failover_off_keeps_latch")
+async def failover_off_drops_latch(dut):
+    """A latch dropped in an epoch with FAILOVER_EN clear, then set and counted again."""
+    seed = seed_of(MODULE, "failover_off_drops_latch")
     lane, = pick(seed, 0, 16)
     plan = failover_plan(seed, crossings=TWO_COMMITS, spare_idle=True)
     run = FailoverRun(dut, plan)
@@ -404,18 +409,86 @@ async def failover_off_keeps_latch(dut):
     await run.commit(first_bank, ENABLE_AGAIN)
     await finished(run)
 
-    # the epoch without failover reads the dead primary, then the kept latch reads the spare
+    # the epoch without failover reads the dead primary, then the free spare is taken again
     first, last = check_clean(run)
     assert last >= ENABLE_AGAIN + 2 * TARGET_COST, last
+    holders = users(lane, plan.mode)
     expect(run, lane, range(DEATH, CHANGE), passed=True, spare=True)
     expect(run, lane, range(CHANGE, ENABLE_AGAIN), passed=False, spare=False)
     expect(run, lane, range(ENABLE_AGAIN, last), passed=True, spare=True)
     for point in POINTS:
-        lost = list(range(CHANGE, ENABLE_AGAIN)) if point in users(lane, plan.mode) else []
+        lost = list(range(CHANGE, ENABLE_AGAIN)) if point in holders else []
         assert degraded_at(run, point, first, last) == lost, point
-    check_latches(run, [(DEATH, lane, point) for point in users(lane, plan.mode)])
-    assert not run.result.failover.drops, run.result.failover.drops
-    assert run.failover_counts[plan.remap[lane]] == 1, run.failover_counts
+    check_latches(run, [(crossing, lane, point) for point in holders
+                        for crossing in (DEATH, ENABLE_AGAIN)])
+    assert drops_of(run, lane) == sorted(holders), run.result.failover.drops
+    assert run.failover_counts[plan.remap[lane]] == 2, run.failover_counts
+
+
+async def off_then_on(dut, name: str, repaired: int, moved: int, **off):
+    """``repaired`` latched, failover off while it goes back to its primary and ``moved`` takes
+    the spare, then failover on again with REMAP and SPARE unchanged."""
+    plan = failover_plan(seed_of(MODULE, name), crossings=ENABLE_AGAIN + 24, spare_idle=True)
+    run = FailoverRun(dut, plan)
+    run.kill(repaired, DEATH, REPAIR)
+    run.move(repaired, DEATH, REPAIR)
+    run.kill(moved, SECOND_DEATH)
+    run.move(moved, SECOND_DEATH)
+    first_bank = run.bank()
+    second = await run.commit_after_sync(CHANGE, **off)
+    await run.commit(first_bank, ENABLE_AGAIN)
+    await finished(run)
+
+    first, last = check_clean(run)
+    assert last >= ENABLE_AGAIN + 2 * TARGET_COST, last
+    assert second.remap == first_bank.remap and second.spare_lane == first_bank.spare_lane
+    for point in POINTS:
+        rel = run.release(point, CHANGE)
+        assert not (rel.bank.failover_en and rel.bank.spare_en), point
+        rel = run.release(point, ENABLE_AGAIN)
+        assert rel.bank.failover_en and rel.bank.spare_en, point
+
+    # the repaired lane reads its primary once locked, the moved lane the spare from the enable
+    back = REPAIR + LOCK_FRAMES
+    expect(run, repaired, range(DEATH, CHANGE), passed=True, spare=True)
+    expect(run, repaired, range(CHANGE, back), passed=False, spare=False)
+    expect(run, repaired, range(back, last), passed=True, spare=False)
+    expect(run, moved, range(first, SECOND_DEATH), passed=True, spare=False)
+    expect(run, moved, range(SECOND_DEATH, ENABLE_AGAIN), passed=False, spare=False)
+    check_takeover(run, moved, ENABLE_AGAIN, last)
+
+    # a standby spare costs the moved lane nothing once failover is on
+    for point in POINTS:
+        lost = set()
+        if point in users(repaired, plan.mode):
+            lost.update(range(CHANGE, back))
+        if point in users(moved, plan.mode):
+            lost.update(range(SECOND_DEATH, ENABLE_AGAIN))
+        assert degraded_at(run, point, first, last) == sorted(lost), point
+
+    check_latches(run, [(DEATH, repaired, point) for point in users(repaired, plan.mode)]
+                  + [(ENABLE_AGAIN, moved, point) for point in users(moved, plan.mode)])
+    assert drops_of(run, repaired) == sorted(users(repaired, plan.mode)), \
+        run.result.failover.drops
+    assert drops_of(run, moved) == [], run.result.failover.drops
+    assert run.failover_counts[plan.remap[repaired]] == 1, run.failover_counts
+    assert run.failover_counts[plan.remap[moved]] == 1, run.failover_counts
+    assert sum(run.failover_counts) == 2, run.failover_counts
+
+
+@cocotb.test()
+async def failover_off_then_on(dut):
+    """FAILOVER_EN cleared while A of 1 to 7 is latched, set again after B of 8 to 15 moved."""
+    seed = seed_of(MODULE, "failover_off_then_on")
+    await off_then_on(dut, "failover_off_then_on", pick(seed, 1, 8)[0],
+                      pick(seed + 1, 8, 16)[0], failover_en=0)
+
+
+@cocotb.test()
+async def spare_off_then_on(dut):
+    """SPARE_EN cleared while lane 0 is latched at all three points, set again after B moved."""
+    seed = seed_of(MODULE, "spare_off_then_on")
+    await off_then_on(dut, "spare_off_then_on", 0, pick(seed, 8, 16)[0], spare_en=0)
 
 
 @cocotb.test()
@@ -563,6 +636,28 @@ async def spare_move_cancelled_down(dut):
 
 
 # ----------------------------------------------------------------------------
+# Model rule
+# ----------------------------------------------------------------------------
+def test_model_drops_with_failover_off():
+    """Either enable clear drops every latch of the point that evaluates under it."""
+    failover = Failover()
+    enable = sum(1 << lane for lane in used_lanes(Mode.ECAL))
+    on = BankConfig(lane_enable=enable, failover_en=1, spare_en=1)
+    drops = []
+    for cycle, off in ((100, replace(on, failover_en=0)), (200, replace(on, spare_en=0))):
+        evaluate(failover, "main", cycle, on, 5)
+        evaluate(failover, "down", cycle + 1, on, 5)
+        assert evaluate(failover, "main", cycle + 10, on)[5]
+        assert evaluate(failover, "down", cycle + 11, on)[5]
+        assert not any(evaluate(failover, "main", cycle + 20, off))
+        assert not any(evaluate(failover, "down", cycle + 21, off))
+        assert not any(evaluate(failover, "main", cycle + 30, on))
+        assert not any(evaluate(failover, "down", cycle + 31, on))
+        drops += [("main", cycle + 20, 5), ("down", cycle + 21, 5)]
+    assert failover.drops == drops, failover.drops
+
+
+# ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = [
@@ -577,7 +672,9 @@ TESTS = [
     "selector_mode_retires_halo_column",
     "enabled_again_while_dead",
     "disabled_with_failover_off",
-    "failover_off_keeps_latch",
+    "failover_off_drops_latch",
+    "failover_off_then_on",
+    "spare_off_then_on",
     "live_lane_keeps_latch",
     "reset_frees_spare",
     "spare_move_cancelled_main",
