@@ -116,13 +116,6 @@ No test is marked as an expected failure.
 * A lane moved straight back from the spare to its primary costs every crossing until
   FAILOVER_CLEAR, about ALIGN + 1, all flagged degraded. Only a sender that carries the lane on both
   links until the clear moves it back without loss, and the failover tests use that procedure.
-* A failover latch is kept through an epoch with MODE.FAILOVER_EN or SPARE.SPARE_EN clear, as
-  section 7.4 of the interface specification gives. A lane that the sender moves back to its
-  primary during that epoch reads the spare again, zeroed and degraded, once failover is enabled,
-  and holds the spare until FAILOVER_CLEAR, with no register showing the latch. Software must write
-  FAILOVER_CLEAR after it enables failover again. This follows from the specification and was not
-  simulated in this exact order (``test_failover_drop_probe.py::failover_off_keeps_latch`` shows the
-  latch kept).
 * Target 4 holds only while the sender moves a failed lane onto the spare within one crossing and
   the spare's LANE_LATENCY already matches its link. The tests measure that case and no later move.
 * A BCR error in the crossings of a failover is run twice (``test_failover_more.py``), once between

@@ -2,7 +2,7 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-``VERSION`` reads 1.2.1. Release 1.2.1 corrects five defects of release 1.2 in the BX timer, the
+``VERSION`` reads 1.2.1. Release 1.2.1 corrects six defects of release 1.2 in the BX timer, the
 spare failover, the occupancy monitor and the HCAL combiner, and two in four bound checkers. It
 also judges every layout at both corners and corrects or completes the interface specification
 where it disagreed with the design or left a rule open. The register map is that of release 1.2
@@ -70,6 +70,13 @@ Specification.
      - Every evaluation drops the latch of a lane that the point does not evaluate in the
        crossing's bank (section 7.4)
      - ``test_failover_disabled_latch.py``, proof ``failover_latches``
+   * - A latch kept through an epoch with failover disabled reads a spare that no longer carries
+       the lane once failover is enabled again, and holds off the failover of another lane until
+       FAILOVER_CLEAR
+     - Every evaluation with failover disabled in the crossing's bank drops every latch of the
+       point (sections 7.3 and 7.4)
+     - ``test_failover_drop_probe.py::failover_off_then_on``, ``spare_off_then_on``,
+       ``failover_off_drops_latch``, proof ``failover_latches``
    * - After a BCR that moves the timeline the occupancy monitor adds a crossing twice, or the row
        groups of two crossings as one
      - The monitor leaves out every crossing whose release the restart cuts (section 15.4), through
@@ -126,7 +133,8 @@ and 15.3 (the start of a playback) now state what the design does. Section 12.2 
 cycle in which each count and status bit shows its event.
 Section 1.1 states that ``bcr`` is ignored in reset, section 5.1 that a moving BCR one or two
 cycles after the first one is a BCR error, and section 7.3 that a point held by another lane's latch
-can switch at a different BX ID from the other points.
+can switch at a different BX ID from the other points. Sections 7.3 and 7.4 drop every latch of a
+point at an evaluation with failover disabled, where they kept the latches before.
 
 3. Release 1.2
 ==============

@@ -357,8 +357,13 @@ them.
        fails, which must cost at most four crossings. With two commits, a lane enabled again while
        its primary is still dead must be latched again and counted twice, and lane 0 disabled in
        an epoch with FAILOVER_EN clear must read its repaired primary afterwards. A latch must be
-       kept, and counted once, through an epoch with FAILOVER_EN clear, a LANE_ENABLE change of
-       another lane and a commit to HCAL mode, which still uses preshower lane 18. In HCAL mode a
+       dropped by each point that uses the lane in an epoch with FAILOVER_EN clear, and set and
+       counted again once failover is enabled. With FAILOVER_EN or SPARE_EN cleared while a lane is
+       latched, that lane repaired and moved back to its primary and a second lane moved onto the
+       spare in that epoch, the first must read its primary clean and the second must be latched in
+       the first crossing after failover is enabled again, with no crossing degraded from then on.
+       A latch must be kept, and counted once, through a LANE_ENABLE change of another lane and a
+       commit to HCAL mode, which still uses preshower lane 18. In HCAL mode a
        BCR error cancels the main or down point's first evaluation after a commit that moves SPARE
        from latched lane 0 to a lane carrying lane 9, and the point must drop the latch and take
        lane 9 at its next evaluation, so that both lanes read clean after the 32-crossing window.

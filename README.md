@@ -32,7 +32,7 @@ the block through `sw/epc_regs.h`.
 
 ## Release 1.2.1
 
-`VERSION` reads 1.2.1. The release corrects five defects of release 1.2 in the BX timer, the spare
+`VERSION` reads 1.2.1. The release corrects six defects of release 1.2 in the BX timer, the spare
 failover, the occupancy monitor and the HCAL combiner, and two in four bound checkers, and judges
 every layout at both corners. Release 1.2 added the two-cluster neutral-pion tag, the second of the
 later features, to the ECAL chip and the selector. `doc/release_notes.rst` lists the changes, the
