@@ -49,15 +49,16 @@ SIZES = {
 # size, and never fewer than MIN_ROWS, with the line count of their file when
 # its own tests first passed.
 LATER_SIZES = {
-    "cog":          295,
-    "pi0":          256,
-    "pid_pi0":       79,
-    "topn_pi0":     141,
-    "cfg_pi0":       56,
-    "bx_timer_121":  40,
-    "failover_121":   5,
-    "monitor_121":   20,
-    "hcal_121":       7,
+    "cog":               295,
+    "pi0":               256,
+    "pid_pi0":            79,
+    "topn_pi0":          141,
+    "cfg_pi0":            56,
+    "bx_timer_121":       40,
+    "failover_121":        5,
+    "monitor_121":        20,
+    "hcal_121":            7,
+    "failover_121_off":    4,
 }
 
 # A growth unit holds the lines that a feature or a corrective release added
@@ -66,17 +67,21 @@ LATER_SIZES = {
 # here because a diff against any later commit would miss the change's own
 # lines, and the older lines already had their draw. The top level has no
 # growth unit, because the lines that release 1.2.1 added to it are one
-# declaration and two port connections, which no operator changes.
-PI0_BASE         = "e87b78af509b2ca215289df9ca4dc7e0833f5fff"
-RELEASE_121_BASE = "e1199dce8dc70e6841154a8b4df81117a0aeca5f"
+# declaration and two port connections, which no operator changes. The
+# failover drop with failover disabled came after the release's first growth
+# draw, so its lines are taken against the commit just before that change.
+PI0_BASE          = "e87b78af509b2ca215289df9ca4dc7e0833f5fff"
+RELEASE_121_BASE  = "e1199dce8dc70e6841154a8b4df81117a0aeca5f"
+FAILOVER_OFF_BASE = "8b32439fb1f3a987e00e026e25c6d16de63813da"
 GROWTH = {
-    "pid_pi0":      PI0_BASE,
-    "topn_pi0":     PI0_BASE,
-    "cfg_pi0":      PI0_BASE,
-    "bx_timer_121": RELEASE_121_BASE,
-    "failover_121": RELEASE_121_BASE,
-    "monitor_121":  RELEASE_121_BASE,
-    "hcal_121":     RELEASE_121_BASE,
+    "pid_pi0":          PI0_BASE,
+    "topn_pi0":         PI0_BASE,
+    "cfg_pi0":          PI0_BASE,
+    "bx_timer_121":     RELEASE_121_BASE,
+    "failover_121":     RELEASE_121_BASE,
+    "monitor_121":      RELEASE_121_BASE,
+    "hcal_121":         RELEASE_121_BASE,
+    "failover_121_off": FAILOVER_OFF_BASE,
 }
 
 CFG_FILES = ["rtl/cfg/epc_cfg.v", "rtl/cfg/epc_cfg_apb.v", "rtl/cfg/epc_cfg_bank.v",
@@ -108,6 +113,7 @@ FILES["bx_timer_121"] = FILES["bx_timer"]
 FILES["failover_121"] = FILES["failover"]
 FILES["monitor_121"] = FILES["monitor"]
 FILES["hcal_121"] = FILES["hcal"]
+FILES["failover_121_off"] = FILES["failover"]
 
 # Every unit of GROUPS holds at least MIN_ROWS rows. A unit below that after
 # its share gets top-up rows, one control and one data line first.
@@ -160,6 +166,8 @@ TESTS = {
                     "test_failover_disabled_latch[disabled_lane_frees_spare_0]",
     "monitor_121":  "dv/tests/test_monitor_restart.py::test_monitor_restart[release_phase_8]",
     "hcal_121":     "dv/tests/test_hcal_entry_pair.py::test_hcal_entry_pair[phase0_level]",
+    "failover_121_off": "dv/tests/test_failover_drop_probe.py::"
+                        "test_failover_drop_probe[failover_off_drops_latch]",
 }
 
 # ----------------------------------------------------------------------------
