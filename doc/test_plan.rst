@@ -846,7 +846,9 @@ the same way. The neutral-pion feature also changed lines of the particle ID, th
 and the configuration unit, and each of these got a growth unit (m49 to m53), whose pool holds
 only the logic lines that the feature added or changed. Release 1.2.1 corrected defects in the BX
 timer, the spare failover, the monitor and the HCAL combiner, and each of these got a growth unit in
-the same way (m54 to m60), with its pool taken against the last commit of release 1.2. The lines
+the same way (m54 to m60), with its pool taken against the last commit of release 1.2. The drop of
+every failover latch at an evaluation with failover disabled came later in the release and has a
+growth unit of its own (m61 and m62), with its pool taken against the commit before it. The lines
 that the release added to the top level are one declaration and two port connections, which no
 operator changes, so the top level has no growth unit.
 
@@ -948,8 +950,8 @@ top-up, got one row beside m02. A line that holds a condition or a valid, enable
 strobe, counter or lock signal is a control line, and every other logic line is a data line. The
 share draw alternates the odd row of each unit between the two pools, and the top-up draws first the
 kind that a unit lacks. The halo transmitter has no data line, so both of its rows are control
-rows. Of the 55 rows in the table, 27 carry the control label and 28 the data label. Row m18
-(``hcb_block_h3``) carries the control label although by this rule it is a data line, so 26 rows
+rows. Of the 57 rows in the table, 28 carry the control label and 29 the data label. Row m18
+(``hcb_block_h3``) carries the control label although by this rule it is a data line, so 27 rows
 are control lines by the rule. ``draw.py`` matches each name only as a whole part of a signal name.
 Each row's fault is picked from five operators: invert a condition, swap and with or, change a
 comparison, change a constant by one and swap the inputs of a mux.
@@ -1004,6 +1006,10 @@ and its pool is taken from ``git diff`` against the last commit before the featu
      - 7
      - Added
      - m59 and m60
+   * - Spare failover, failover disabled drop
+     - 4
+     - Added
+     - m61 and m62
 
 The configuration unit's growth has one row, below the floor, because the feature's new lines there
 are declarations, case labels, port maps and binary constants, which no operator changes, and only
@@ -1386,6 +1392,23 @@ the test drawn for its unit was given the test named in its result.
      - Swap mux inputs
      - ``test_hcal_entry_pair.py::phase0_level``
      - Killed by the HCAL checker
+   * - m61
+     - Spare failover, failover disabled drop
+     - Control
+     - Swap and/or
+     - ``test_failover_drop_probe.py::failover_off_drops_latch``
+     - Killed by the failover latch checker
+   * - m62
+     - Spare failover, failover disabled drop
+     - Data
+     - Swap and/or
+     - ``test_failover_drop_probe.py::failover_off_drops_latch``
+     - Killed by the failover latch checker
+
+Row m61 leaves the design unchanged while failover is disabled, but with failover enabled it drops
+every latch at every evaluation, so a lane that still fails is latched and counted again. Row m62
+makes every lane that is not dropped read the spare. Both are killed before the epoch with failover
+disabled.
 
 The last ``make mutants``, in the CI run of section 6 of the release notes, killed 44 rows and
 proved 11 equivalent, and no row is waived. A killed mutant fails early, so most of the target's
