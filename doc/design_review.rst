@@ -387,3 +387,38 @@ architecture. Its findings are listed in the following table.
 The widths (M at most 1,241,183,394, an ET product of 20 bits and a squared distance of 11 bits),
 the ECAL timing, the bank bit carried through a commit, erase, HCAL mode, parity and the
 restart-window rule were also worked through, and no fault was found there.
+
+5. Release 1.2.1 Mends
+======================
+
+The mends of release 1.2.1 were read against their defect cases for the same cause in other units:
+every copy of the timer's read points, every holder of frames stored under an old timeline, every
+latch kept across a commit, every sum built from the parts of a crossing and every checker that
+waits for a regular stream. One case was found and is fixed, as listed in the following table. The
+cut window of the occupancy monitor was also run at the entry offsets that its tests leave out
+(release phases 9, 1 and 2), and the BCR pairs of ``test_bcr_pairs.py`` at release phases 8, 9 and
+2 in every chip mode, with no fault found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 38
+     - A failover latch is kept through an epoch with FAILOVER_EN or SPARE_EN clear. When failover
+       is enabled again, the point reads the lane from a spare that no longer carries it, zeroes a
+       repaired primary and holds off the failover of another lane until FAILOVER_CLEAR.
+     - High
+     - Every evaluation with failover disabled in the crossing's bank drops every latch of the
+       point (sections 7.3 and 7.4 of the interface specification).
+     - ``test_failover_drop_probe.py::failover_off_then_on``, ``spare_off_then_on`` and
+       ``failover_off_drops_latch``, proof ``failover_latches``
+
+Two reset values differ from the first load without effect. ``cfg_left_next_q`` of
+``epc_cfg_commit`` resets to 0 where the first left sequence number is 31, so the first entry fills
+slots 0 to 30 with epoch 0, which they already hold. ``aln_tag_re_q`` of ``epc_align`` resets to 0,
+so the first main check reads no tag, when no slot can be valid.
