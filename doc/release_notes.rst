@@ -273,7 +273,7 @@ Layout of the full aligner             Every target met  Missed at both attempts
                                                          after clock tree synthesis at the second,
                                                          whose global routing stopped on congestion
 Worst setup slack before placement     Not negative      +711.0 ps (BX timer to spy playback)          ``make synth``
-Synthesis of the full-size design      Synthesized       508,249 cells, 71,498.5 um2                   ``make synth``
+Synthesis of the full-size design      Synthesized       508,589 cells, 71,530.9 um2                   ``make synth``
 Slack between units before placement   At least 300 ps   No net under 300 ps                           ``make synth``
 Netlist from X and netlist test        Outputs known,    Every output known from the first reset       ``make gatesim``
                                        test passed       cycle, and ``latency_ecal`` of

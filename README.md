@@ -97,7 +97,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Mutants | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 55 rows, 27 of them labelled control (m18 among them, a data line by the draw's rule), 44 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
 | CI run time | within 30 minutes | 27 min 8 s from a fresh clone with an empty HOME on 8 cores beside two layouts, and 14 min 58 s with the machine otherwise idle for the earlier suite of 1,133 tests | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
-| Synthesis of the full-size design | `epc_top` synthesized and timed | 508,249 cells, 71,498.5 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
+| Synthesis of the full-size design | `epc_top` synthesized and timed | 508,589 cells, 71,530.9 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind` and `align` at 12 lanes met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. `tower`, `cluster` and `spy` met setup at WC and hold at BC on their present RTL, with the other two figures not kept. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for twelve partitions at both corners, missed for `topn` (hold at BC) and the full `align`, not shown at both corners for three | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 146 s | met | `make gatesim-test` |
@@ -115,10 +115,10 @@ BX timer flop and ends at a flop of the spy's playback.
 | Unit                                | Cells   | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 | ----------------------------------- | ------: | ---------: | --------------------: | ---------------: |
 | Top-n selector (`u_topn`)           | 186,742 |   24,530.8 |               7,647.9 |         +1,138.2 |
-| Cluster former (`u_cluster`)        |  87,457 |   13,211.8 |               5,056.3 |         +1,212.8 |
+| Cluster former (`u_cluster`)        |  87,657 |   13,229.8 |               5,056.3 |         +1,165.4 |
 | Lane receivers (`u_lane_rx`, 24)    |  48,124 |    7,140.5 |               3,075.4 |         +1,181.2 |
 | Configuration (`u_cfg`)             |  39,240 |    5,360.0 |               2,533.8 |           +755.1 |
-| Aligner and failover (`u_align`)    |  36,835 |    5,524.7 |               2,063.7 |           +726.9 |
+| Aligner and failover (`u_align`)    |  36,975 |    5,539.1 |               2,063.7 |           +726.9 |
 | Spy (`u_spy`)                       |  27,861 |    4,189.9 |               1,485.1 |           +711.0 |
 | HCAL combiner (`u_hcal_comb`)       |  20,048 |    2,737.9 |               1,199.5 |         +1,582.0 |
 | Tower image (`u_tower`)             |  17,442 |    2,716.2 |               1,537.8 |         +1,885.6 |
@@ -132,8 +132,8 @@ BX timer flop and ends at a flop of the spy's playback.
 | Position refinement (`u_cog`)       |   1,552 |      225.7 |                  89.4 |         +1,346.6 |
 | Reset synchronizer (`u_reset_sync`) |      81 |       17.0 |                  15.2 |         +2,207.2 |
 
-The last `make synth`, on the present RTL, took 22 min 9 s and 2.34 GB resident on a machine shared
-with two layouts and the test suite, measured with GNU time. The last `make gatesim`, on that
+The last `make synth`, on the present RTL, took 14 min 47 s and 2.34 GB resident on a machine shared
+with layouts and simulations, measured with GNU time. The last `make gatesim`, on that
 netlist, built the cell models in 67 s and 4.7 GB, compiled and ran the reset check in 108 s and
 7.1 GB, and `make gatesim-test` ran the netlist test with the present test files in 146 s.
 
