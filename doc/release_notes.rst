@@ -246,9 +246,9 @@ offsets in eighths of a tower, in bits 21:18 and 25:22 of its maxima word, and t
 the offsets of its candidates in words 5 to 7 of its maxima frame (sections 8.5 and 10.5). The new
 unit ``epc_cog`` divides them with two pipelined shift-and-subtract dividers. The latency stays 38
 cycles in every mode and no register is added. ``make synth``, coverage and mutants include it, and
-in release 1.1 every partition whose RTL it changed was laid out on it and met every target.
-``test_position_probe.py`` checks the offsets against a calculation written from the specification
-alone.
+in release 1.1 every partition whose RTL it changed was laid out on it and met the targets then
+judged, setup at WC and hold at BC. ``test_position_probe.py`` checks the offsets against a
+calculation written from the specification alone.
 
 5. Closure figures
 ==================
@@ -285,7 +285,8 @@ The 300 ps margin is set by section 4.3 of the Microarchitecture, and ``make syn
 below it without failing. Figures before placement carry no wire load.
 
 The whole ``epc_top`` (about 508,000 cells and 56 macros) is not laid out as one block, because
-60,000 cells already take 18 GB of the 24 GB layout machine. It is laid out unit by unit instead,
+the 58,287 cells of ``cfg`` already peak at 20.4 GB of the 24 GB layout machine in
+``make pnr UNIT=cfg``. It is laid out unit by unit instead,
 with the top-n selector, the cluster former and the aligner at reduced size.
 
 6. Continuous integration run

@@ -142,8 +142,8 @@ netlist, built the cell models in 67 s and 4.7 GB, compiled and ran the reset ch
 Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
 ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
 budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 508,000 cells with
-56 macros, does not fit the 24 GB layout machine, where 60,000 cells already take 18 GB, so it is
-not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
+56 macros, does not fit the 24 GB layout machine, where the 58,287 cells of `cfg` already peak at
+20.4 GB in `make pnr UNIT=cfg`, so it is not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
 the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`). The
 full aligner did not route on this machine, so it is also laid out at 12 of its 24 lanes
 (`make pnr UNIT=align ALIGN_LANES=12`), with two register files per lane as at full size.
