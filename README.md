@@ -100,7 +100,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,589 cells, 71,530.9 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind` and `align` at 12 lanes met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. `tower`, `cluster` and `spy` met setup at WC and hold at BC on their present RTL, with the other two figures not kept. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for twelve partitions at both corners, missed for `topn` (hold at BC) and the full `align`, not shown at both corners for three | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
-| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 146 s | met | `make gatesim-test` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 148 s | met | `make gatesim-test` |
 
 ### Synthesis by unit
 
@@ -133,9 +133,9 @@ BX timer flop and ends at a flop of the spy's playback.
 | Reset synchronizer (`u_reset_sync`) |      81 |       17.0 |                  15.2 |         +2,207.2 |
 
 The last `make synth`, on the present RTL, took 14 min 47 s and 2.34 GB resident on a machine shared
-with layouts and simulations, measured with GNU time. The last `make gatesim`, on that
-netlist, built the cell models in 67 s and 4.7 GB, compiled and ran the reset check in 108 s and
-7.1 GB, and `make gatesim-test` ran the netlist test with the present test files in 146 s.
+with layouts and simulations, measured with GNU time. The last `make gatesim`, on that netlist,
+built the cell models in 60 s and 4.7 GB, compiled and ran the reset check in 97 s and 7.1 GB, and
+ran the netlist test in 148 s.
 
 ### Layout partitions
 
@@ -173,9 +173,9 @@ global routing.
 | `maxfind`    | full, 100 um die        | present        | second  |        +312.1 |        +396.0 |        +40.9 |            +18.5 |        +1,713.6 / +23.1 |           0 | met          |
 | `topn`       | 4 of 16 sources         | present        | third   |        +298.9 |        +395.9 |         +5.9 |             -0.9 |        +1,280.4 / +15.6 |           0 | missed (hold at BC) |
 | `cfg`        | full, 150 um die        | present        | second  |         +13.6 |        +318.5 |        +34.4 |            +10.5 |        +1,060.3 / +34.4 |           0 | met          |
-| `tower`      | full                    | present        | first   |        +259.9 |      not kept |     not kept |             +2.8 |        +1,737.5 / +48.6 |           0 | not shown at both corners |
+| `tower`      | full                    | present        | second  |        +259.9 |        +365.3 |        +42.9 |             +2.8 |        +1,737.5 / +48.6 |           0 | met          |
 | `cluster`    | 8 of 16 columns         | present        | first   |        +331.4 |      not kept |     not kept |             +0.1 |         +1,661.0 / +9.7 |           0 | not shown at both corners |
-| `spy`        | full, 4 SRAMs, 175 um   | present        | second  |         +21.3 |      not kept |     not kept |            +13.4 |        +1,153.3 / +33.7 |           0 | not shown at both corners |
+| `spy`        | full, 4 SRAMs, 175 um   | present        | third   |         +21.3 |        +331.2 |        +12.3 |            +13.4 |        +1,153.3 / +33.7 |           0 | met          |
 | `align`      | full, 48 register files | release 1.2    | second  |    not routed |    not routed |   not routed | +0.002 after CTS |              not routed |  not routed | missed       |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
