@@ -26,17 +26,14 @@ expected failure names its line here.
   -14.1 ps left. The second, with a larger cap, closed hold at +0.002 ps with 10,804 buffers, and
   global routing then stopped on congestion with 818 overflowing edges after 122 minutes. That is
   its best figure, and it has no routed figure. The aligner at 12 of its 24 lanes is laid out
-  instead (``syn/pnr/README.rst``, sections 3.3 and 3.5), which shows the write ports close but not
+  instead (``syn/pnr/README.rst``, sections 3.2 and 3.4), which shows the write ports close but not
   that the channels between 48 register files route. A full layout is likely to need a larger die
   or a macro placement with wider channels.
-* The layout target holds at both corners, and ``report.py`` judges all four figures. ``tower``,
-  ``cluster`` and ``spy`` were last laid out before that. They met setup at WC and hold at BC, but
-  their WC hold and BC setup figures were not kept, so the target is not shown for them until they
-  are run again. Their RTL is unchanged since those runs. The routers of ``cluster`` and ``spy``
-  need about 17 GB, so each needs the machine nearly to itself.
+* The detailed routers of ``cluster``, ``spy``, ``topn`` and ``cfg`` peak at 16.4 to 20.4 GB
+  (``make pnr``), so each needs the 24 GB layout machine nearly to itself.
 * The top-n selector (4 sources) missed hold at BC at both of its finished layouts on the RTL of the
   neutral-pion tag, by 2.4 ps (TNS -14.4 ps) and, with hold repaired to a 5 ps margin, by 0.9 ps
-  (``syn/pnr/README.rst``, section 3.5). That is its best figure. Both misses are flop-to-flop paths
+  (``syn/pnr/README.rst``, section 3.4). That is its best figure. Both misses are flop-to-flop paths
   of the header register through one inverter, which hold repair sees above zero on the estimated
   parasitics. A larger hold margin or a delay cell on those paths is the next step, and the layout
   target is missed for ``topn`` until then.

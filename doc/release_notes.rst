@@ -259,16 +259,16 @@ run of its make target, and ``syn/pnr/README.rst`` gives the layout runs and the
 =====================================  ================  ============================================  ==========================
 Figure                                 Target            Value                                         Measured by
 =====================================  ================  ============================================  ==========================
-Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at both corners, ``align`` and ``cfg``     ``make pnr UNIT=<name>``
-``hcal_comb``, ``pid``, ``lane_rx``,                     at their second attempt                       (``ALIGN_LANES=12`` for
+Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at both corners                           ``make pnr UNIT=<name>``
+``hcal_comb``, ``pid``, ``lane_rx``,                                                                   (``ALIGN_LANES=12`` for
 ``cog``, ``cfg``, ``pi0``,                                                                             ``align``)
 ``halo_tx``, ``out_framer``,
-``maxfind`` and ``align`` at 12 lanes
+``maxfind``, ``tower``, ``cluster``
+(8 columns), ``spy`` and ``align`` at
+12 lanes
 Layout of ``topn`` (4 sources) on the  Every target met  Missed hold at BC at both finished runs, by    ``make pnr UNIT=topn``
 tag's RTL                                                2.4 ps and, with a 5 ps hold margin,
                                                          0.9 ps
-Layouts of ``tower``, ``cluster``      Every target met  Setup at WC and hold at BC met, the other     ``make pnr UNIT=<name>``
-and ``spy``                                              two figures not kept
 Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``
                                                          after clock tree synthesis at the second,
                                                          whose global routing stopped on congestion
@@ -319,7 +319,8 @@ the mutants run beside them.
 
 Every open item is listed in Known Issues, and the README summarizes the main ones. The full
 aligner misses its layout targets after two attempts, its global routing stopped on congestion, and
-it is laid out at 12 lanes instead. The deviations of frame contents listed there follow a BCR that
+it is laid out at 12 lanes instead. The top-n selector (4 sources) misses hold at BC by 0.9 ps
+after two finished attempts. The deviations of frame contents listed there follow a BCR that
 moves the timeline or a setup write under traffic. A frame that they affect is flagged degraded,
 left out, or cut short before its CRC word, so a receiving chip never takes it as a clean crossing.
 
