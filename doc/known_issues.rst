@@ -376,7 +376,9 @@ No test is marked as an expected failure.
   crossing is added when it is not due, and the assertion ``a_add_when_due`` compares the add
   cycles with the reference in both directions in every top-level test.
 * ``a_add_when_due`` reads the internal register ``mon_add_q`` of ``epc_monitor``, so renaming it
-  breaks the checker.
+  breaks the checker. Its reference ``epc_ref_monitor`` states the same cut window as the RTL, so
+  the assertion shows that the two agree, and the evidence that the window follows section 15.4 of
+  the interface specification comes from the frame and count checks of the Python tests.
 * Every crossing with a BX ID sent twice after a BCR lies in a BCR window, so the check of
   ``test_hcal_repeated_bx.py`` that no clean frame carries a repeated BX ID cannot fail. Its
   degraded twin frames are compared with the model only, because section 5.1 lets a crossing in
