@@ -96,8 +96,8 @@ mutants:
 # make coverage is make test on the coverage models followed by the report,
 # so both run and check the same tests and CI runs the suite once. A coverage
 # model took 1.6 times the processor time of a plain one to build and its
-# tests ran 8 to 26 % slower, which puts CI at about 20 minutes, while a
-# second build and run of the suite would take it past half an hour. Old run
+# tests ran 8 to 26 % slower, while a second build and run of the suite
+# would take CI past half an hour. Old run
 # folders are removed so that only this run is merged. A failed test and a
 # failed report each fail the target.
 .PHONY: coverage
