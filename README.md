@@ -97,7 +97,7 @@ it. A target marked missed or partly run is described in the release notes with 
 | CI run time | within 30 minutes | 27 min 8 s from a fresh clone with an empty HOME on 8 cores beside two layouts, and 14 min 58 s with the machine otherwise idle for the earlier suite of 1,133 tests | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,589 cells, 71,530.9 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind` and `align` at 12 lanes met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. `tower`, `cluster` and `spy` met setup at WC and hold at BC on their present RTL, with the other two figures not kept. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for twelve partitions at both corners, missed for `topn` (hold at BC) and the full `align`, not shown at both corners for three | `make pnr UNIT=<partition>` |
+| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind`, `tower`, `cluster` (8 of 16 columns), `spy` and `align` (12 of 24 lanes) met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for fifteen partitions at both corners, missed for `topn` (hold at BC) and the full `align` | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 148 s | met | `make gatesim-test` |
 
@@ -152,8 +152,8 @@ show no negative recovery or removal slack at either corner. The constraints tim
 registered input and take every boundary delay against a clock leaf of the partition. The attempt
 counts the runs of a partition under these constraints on the RTL of its row, and a run stopped
 before it finished counts as an attempt but not as a miss. Setup is given as worst slack, and its
-total negative slack is zero in every routed row. The full aligner's hold figure is taken after clock tree synthesis, because its second attempt stopped in
-global routing.
+total negative slack is zero in every routed row. The full aligner's hold figure is taken after
+clock tree synthesis, because its second attempt stopped in global routing.
 
 | Partition    | Size                    | RTL            | Attempt | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps)     | Recovery / removal (ps) | Routing DRC | Outcome      |
 | ------------ | ----------------------- | -------------- | ------- | ------------: | ------------: | -----------: | ---------------: | ----------------------: | ----------: | ------------ |
@@ -163,7 +163,7 @@ global routing.
 | `cog`        | full                    | present        | first   |        +333.6 |        +415.5 |        +31.5 |            +17.8 |        +1,808.3 / +21.9 |           0 | met          |
 | `pid`        | full, 120 um die        | present        | first   |        +298.3 |        +393.1 |        +17.9 |             +0.1 |        +1,412.5 / +10.2 |           0 | met          |
 | `hcal_comb`  | full, 4 SRAMs           | present        | first   |        +325.6 |        +412.7 |        +20.0 |             +5.8 |        +1,217.2 / +21.4 |           0 | met          |
-| `align`      | 12 of 24 lanes          | present        | second  |        +256.8 |        +372.5 |         +8.4 |             +5.9 |        +1,486.8 / +71.0 |           0 | met          |
+| `align`      | 12 of 24 lanes          | present        | first   |        +283.9 |        +390.2 |         +5.8 |             +1.4 |        +1,272.5 / +18.6 |           0 | met          |
 | `pi0`        | full, 45 um die         | present        | second  |        +343.2 |        +421.1 |         +4.0 |            +14.5 |         +1,843.5 / +4.0 |           0 | met          |
 | `halo_tx`    | full                    | present        | second  |        +318.9 |        +405.9 |        +32.1 |            +20.6 |        +1,709.3 / +20.6 |           0 | met          |
 | `out_framer` | full                    | present        | second  |        +335.1 |        +410.9 |         +8.0 |             +7.8 |         +1,703.1 / +7.8 |           0 | met          |
