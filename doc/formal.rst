@@ -67,8 +67,7 @@ not part of it (section 4).
 
 The proofs and their results from ``make formal`` with three jobs, in the CI run of section 6 of
 the release notes, are listed in the following table. That run shared the eight-core machine with
-the tests, the mutants and two layouts, so the times are wall-clock upper figures. The whole target
-took 177 s.
+the tests and the mutants, so the times are wall-clock upper figures. The whole target took 152 s.
 
 .. list-table::
    :header-rows: 1
@@ -87,7 +86,7 @@ took 177 s.
      - abc pdr
      - proof
      - pass
-     - 4.9 s
+     - 4.5 s
      - ``epc_crc16_checker``
    * - Sync state and lock loss equal the reference hunt, confirm and lock machine of the
        specification, and only a locked lane writes
@@ -95,7 +94,7 @@ took 177 s.
      - smtbmc yices
      - proof (k-induction, 12)
      - pass
-     - 11.4 s
+     - 12.0 s
      - ``epc_lane_sync_checker``
    * - Phase 0 to 9, BX below ORBIT_LEN once ten cycles have passed since it changed, orbit wrap
        at the length of the cycle before the step under ORBIT_LEN writes in any cycle, BCR restart
@@ -110,7 +109,7 @@ took 177 s.
      - smtbmc yices
      - proof (k-induction, 14)
      - pass
-     - 86.3 s
+     - 72.4 s
      - ``epc_bx_timer_checker``, ``epc_bx_timer_rules_checker``
    * - Commit fires exactly at offset 0 with the left-halo BX equal to COMMIT_BX while armed, the
        epoch steps by one per commit, ARM and DISARM rules, SHADOW_FREE rule, no crossing at a
@@ -121,14 +120,14 @@ took 177 s.
      - smtbmc yices
      - proof (k-induction, 20)
      - pass
-     - 38.3 s
+     - 29.5 s
      - ``epc_cfg_commit_checker``
    * - The same with the down halo point between the other two
      - ``epc_cfg_commit`` (H_LEFT 1, H_DOWN 2, ALIGN 4)
      - smtbmc yices
      - proof (k-induction, 20)
      - pass
-     - 97.9 s
+     - 83.3 s
      - ``epc_cfg_commit_checker``
    * - At most one lane per read point on the spare, latch set and clear rules including a clear
        in the evaluation cycle, a latch dropped at the first evaluation of a point in the other
@@ -140,21 +139,21 @@ took 177 s.
      - abc pdr
      - proof
      - pass
-     - 57.8 s
+     - 36.4 s
      - ``epc_failover_checker``
    * - Count and prefix equal the saturating population counts for every input
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=8)
      - abc pdr
      - proof
      - pass
-     - 1.7 s
+     - 2.0 s
      - ``epc_topn_count_checker``, ``epc_topn_prefix_checker``
    * - The same at a width that is not a power of two
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=13)
      - abc pdr
      - proof
      - pass
-     - 3.3 s
+     - 2.3 s
      - as above
    * - PSLVERR only with PREADY, PREADY only in the access phase, exactly one wait state outside
        the window, window request held until answered and completed the cycle after, refused
@@ -164,7 +163,7 @@ took 177 s.
      - abc pdr
      - proof
      - pass
-     - 9.8 s
+     - 8.9 s
      - ``epc_apb_checker``, ``epc_cfg_apb_checker``
    * - Snapshots hold between snapshot writes and never fall without a clear, so the counts
        saturate and hold instead of wrapping. Two snapshots in a row differ only by a clear or by a
@@ -174,11 +173,11 @@ took 177 s.
      - abc pdr
      - proof
      - pass
-     - 35.9 s
+     - 36.8 s
      - ``epc_monitor_count_checker``
 
-The cover tasks are listed in the following table. Each was run alone with ``sby``, one at a time,
-and the times are wall-clock seconds on the shared machine while other work ran. Every cover task
+The cover tasks are listed in the following table, with their times from the same run of
+``make formal``. Every cover task
 uses smtbmc with yices. The step is the first step of the trace at which sby reached the cover,
 counted from the reset cycle as step 0. With several covers in a harness, every step is given.
 
@@ -199,7 +198,7 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 1
      - 0
      - pass
-     - 0.7 s
+     - 1.9 s
    * - ``lane_reaches_valid``
      - ``epc_lane_rx``
      - A slot valid bit is set, after a marker is found, two frames confirm it with good CRCs and
@@ -207,7 +206,7 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 48
      - 35
      - pass
-     - 3.4 s
+     - 19.1 s
    * - ``bx_reaches_wrap``
      - ``epc_bx_timer`` (RX_COPIES=1)
      - A first BCR moves the timeline, after a BCR a crossing reaches offset 0 undisturbed, the
@@ -216,7 +215,7 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 30
      - 4, 11, 14, 24
      - pass
-     - 1.7 s
+     - 9.6 s
    * - ``commit_reaches_drain``
      - ``epc_cfg_commit`` (H_LEFT 0, H_DOWN 0, ALIGN 1)
      - With BCR low throughout, a commit fires, epoch 1 reaches OUT_EPOCH and SHADOW_FREE is set
@@ -224,14 +223,14 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 60
      - 54
      - pass
-     - 9.1 s
+     - 27.7 s
    * - ``commit_reaches_drain_124``
      - ``epc_cfg_commit`` (H_LEFT 1, H_DOWN 2, ALIGN 4)
      - The same
      - 90
      - 74
      - pass
-     - 15.7 s
+     - 37.1 s
    * - ``failover_reaches_held``
      - ``epc_align_failover`` (LANES=4)
      - A latch set at a main evaluation is held at a later one without the spare passing, and the
@@ -242,28 +241,28 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 10
      - 4, 3, 4
      - pass
-     - 1.2 s
+     - 2.1 s
    * - ``topn_reaches_fourth``
      - ``epc_topn_count``, ``epc_topn_prefix`` (WIDTH=13)
      - The last input is the fourth one set, so the count saturates only at the last prefix
      - 1
      - 0
      - pass
-     - 0.7 s
+     - 1.2 s
    * - ``apb_reaches_window``
      - ``epc_cfg_apb``
      - A shadow-bank write completes, and a window transfer completes without PSLVERR
      - 10
      - 3, 4
      - pass
-     - 0.9 s
+     - 1.8 s
    * - ``monitor_reaches_max``
      - ``epc_monitor`` (COUNT_W=8)
      - A snapshot reaches 0xFF, and a restart cuts a crossing
      - 48
      - 11, 4
      - pass
-     - 0.9 s
+     - 2.2 s
 
 The depth of each cover task leaves a margin over the step reached, and the commit covers are the
 deepest because BCR is held low, so every crossing takes ten cycles.
@@ -390,7 +389,7 @@ every file of ``dv/sva``. The lane receiver testbench also binds ``epc_crc16_che
 testbenches bind ``epc_topn_count_checker`` and ``epc_topn_prefix_checker``. ``make lint-checkers``
 passes with them. Every checker of ``dv/sva`` therefore runs in every top-level and chain test of
 ``make test``, and each of these unit checkers in every test of its testbench. In the CI run of
-section 6 of the release notes ``make coverage`` passed all 1,171 tests of ``make test`` with them,
+section 6 of the release notes ``make coverage`` passed all 1,183 tests of ``make test`` with them,
 none marked as an expected failure.
 
 ``a_drained`` of ``epc_cfg_commit_checker`` requires that the main and down points read crossings

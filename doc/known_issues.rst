@@ -427,10 +427,9 @@ No test is marked as an expected failure.
   but does not fail on one. The slack is that of the netlist before placement, with no wire load,
   so the margin after layout is smaller. Identical RTL gives identical figures, but a change in one
   unit moved the figures of others by up to 180 ps between runs.
-* The last CI run (``bash .ci/run``) took 27 min 8 s of its 30-minute limit, with two layouts on
-  the same machine. The suite has not been timed with the machine otherwise idle since this
-  release's further tests were added, and more tests will need either fewer simulated cycles or a
-  faster machine.
+* The last CI run (``bash .ci/run``) took 15 min 52 s of its 30-minute limit with the machine
+  otherwise idle, and an earlier run of a smaller suite took 27 min 8 s beside two layouts, so CI
+  must not share the machine with a layout.
 * CI builds only the coverage models, so a fault that only a plain build would show is not seen
   there. The two builds differ only in line coverage, and the random initial state is seeded per
   variable name, so both start from the same state.

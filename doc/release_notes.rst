@@ -109,7 +109,7 @@ errors (``test_failover_drop_probe.py``), monitor strobes and commits around tim
 (``test_monitor_moves.py``) and BCR_OFFSET rewritten between two close BCRs in every mode
 (``test_bcr_pair_offsets.py``). ``test_bcr_pair_offsets.py::offsets_hcal`` also fails on the HCAL
 combiner of release 1.2 by frame comparison alone. The lines that this release changed carry the
-mutant rows m54 to m60, of which six are killed and m55 is proved equivalent.
+mutant rows m54 to m62, of which eight are killed and m55 is proved equivalent.
 
 2.2 Layout sign-off
 -------------------
@@ -293,21 +293,19 @@ with the top-n selector, the cluster former and the aligner at reduced size.
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
-fresh clone of commit ``9d68dc0`` with an empty HOME on the eight-core machine, beside the detailed
-routing of one layout and the clock tree and global routing of another. The commits after it
-change documents only. The suite before this release's further tests, 1,133 tests, took 14 min
-58 s with the machine otherwise idle.
+fresh clone of commit ``b1b2b22`` with an empty HOME on the eight-core machine, with the machine
+otherwise idle. The commits after it change documents only.
 
 ====================  ==============================================  ============================
 Figure                Result                                          Measured by
 ====================  ==============================================  ============================
-Run time              27 min 8 s                                      ``bash .ci/run``
-Tests passed          1,171, and no expected failure                  ``make coverage``
+Run time              15 min 52 s                                     ``bash .ci/run``
+Tests passed          1,183, and no expected failure                  ``make coverage``
 Line coverage         100 % of 2,508 in every unit                    ``make coverage``
 Branch coverage       100 % of 972 in every unit that has branches    ``make coverage``
 Functional bins hit   92 of 92                                        ``make coverage``
 Proofs passed         19 of 19 (10 proofs and 9 covers)               ``make formal``
-Mutant rows           55, 44 killed and 11 proved equivalent          ``make mutants``
+Mutant rows           57, 46 killed and 11 proved equivalent          ``make mutants``
 Lint and elaboration  No finding                                      ``make lint``, ``make elab``
 ====================  ==============================================  ============================
 

@@ -1410,7 +1410,7 @@ every latch at every evaluation, so a lane that still fails is latched and count
 makes every lane that is not dropped read the spare. Both are killed before the epoch with failover
 disabled.
 
-The last ``make mutants``, in the CI run of section 6 of the release notes, killed 44 rows and
+The last ``make mutants``, in the CI run of section 6 of the release notes, killed 46 rows and
 proved 11 equivalent, and no row is waived. A killed mutant fails early, so most of the target's
 time goes to the eqy proofs and the ``epc_top`` build. The proof of m04 reads the whole top level
 and takes the pion unit as a black box. The proofs of m04, m17 and m55 try eqy's SAT strategy
@@ -1678,9 +1678,10 @@ case of its own.
 -------------------
 
 CI runs the test suite once, as ``make coverage``, which runs ``make test`` on the coverage models,
-so both targets run and check the same tests. The last CI run took 27 min 8 s beside two layouts
-(section 6 of the release notes), so a second build and pass of the suite on the plain models
-would not fit the half hour that CI aims at.
+so both targets run and check the same tests. The last CI run took 15 min 52 s on an otherwise
+idle machine (section 6 of the release notes), and a second build and pass of the suite on the
+plain models would leave little margin under the half hour that CI aims at, the less so beside a
+layout.
 
 CI does not build the plain models, so a fault that only a plain build would show is not seen
 there. The two builds differ in ``--coverage-line`` alone, and Verilator draws the random initial
@@ -1772,7 +1773,7 @@ reset check can fail.
 ``bash .ci/run`` starts ``make lint``, ``make elab``, ``make formal`` and ``make mutants`` in the
 background and then runs ``make coverage`` in the foreground, which builds the coverage models and
 runs every test of ``make test`` on them (section 4.5). The run ends when the last of these targets
-ends. The release notes give the time of the whole run, 27 min 8 s in the last one, and not the
+ends. The release notes give the time of the whole run, 15 min 52 s in the last one, and not the
 time of each target.
 
 ``make test`` builds its models side by side, the ``epc_top`` model, the chain model and one

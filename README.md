@@ -91,10 +91,10 @@ it. A target marked missed or partly run is described in the release notes with 
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with a CRC error, a BX-ID mismatch or a lane in realignment is flagged degraded with that lane's data zeroed, never silently wrong | CRC, valid, lane ID and type errors, a lane one BX ahead, a lane whose latency moves and a lane that loses lock each degrade their crossings with that lane's data left out, and every frame equals the model, and a CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_lane_path.py::lane_errors`, `bx_mismatch`, `lane_realignment`, `test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
-| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,171 tests passed and none marked as an expected failure | met | `make coverage` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,183 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | proofs at small sizes of what simulation misses most easily, a bounded proof stating its depth, each property also written as concurrent SVA and run in Verilator | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded, and each proof's property also asserted by a bound checker in the Verilator tests of `make test` | met | `make formal` |
-| Mutants | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 55 rows, 27 of them labelled control (m18 among them, a data line by the draw's rule), 44 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
-| CI run time | within 30 minutes | 27 min 8 s from a fresh clone with an empty HOME on 8 cores beside two layouts, and 14 min 58 s with the machine otherwise idle for the earlier suite of 1,133 tests | met | `bash .ci/run` |
+| Mutants | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 57 rows, 28 of them labelled control (m18 among them, a data line by the draw's rule), 46 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
+| CI run time | within 30 minutes | 15 min 52 s from a fresh clone with an empty HOME on 8 cores with the machine otherwise idle | met | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 508,589 cells, 71,530.9 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind`, `tower`, `cluster` (8 of 16 columns), `spy` and `align` (12 of 24 lanes) met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for fifteen partitions at both corners, missed for `topn` (hold at BC) and the full `align` | `make pnr UNIT=<partition>` |
