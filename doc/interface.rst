@@ -599,8 +599,8 @@ evaluates a crossing when any of these holds:
 * failover is disabled for the crossing at that point, because MODE.FAILOVER_EN or SPARE.SPARE_EN is
   clear in the crossing's bank.
 
-The other banked fields drop no latch. No register shows the
-latches, and CNT_FAILOVER keeps its value when a latch is dropped.
+The other banked fields drop no latch. No register shows the latches, and CNT_FAILOVER keeps its
+value when a latch is dropped.
 
 The drop takes effect before the evaluation, which then treats the lane as unlatched under the rules
 of section 7.3. The first crossing of a moved lane in the new epoch at that point is read as follows:
