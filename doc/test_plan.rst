@@ -1708,8 +1708,9 @@ out.
 
 Before any simulation Yosys flattens the netlist and checks that it holds no latch, clock gate or
 scan flop, and that the clock pin of every flop and macro is the ``clk`` port itself. Every flop is
-then clocked on the same rising edge with no cell in its clock path, so the zero-delay simulation
-has no race between flops.
+then clocked with no cell in its clock path. The flops in front of the aligner's register files
+take the falling edge, half a cycle from every rising edge, so the zero-delay simulation has no race
+between flops.
 
 5.1 Reset from X
 ----------------

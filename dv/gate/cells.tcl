@@ -60,8 +60,10 @@ flatten
 opt_clean
 
 # Zero-delay simulation is free of races only while every flop and macro is
-# clocked on the rising edge of the clk port itself, with no latch and no gate.
-select -assert-none t:DHL* t:DLL* t:ICG* t:DFFL* t:SDF*
+# clocked by the clk port itself, with no latch and no gate. The aligner's
+# falling-edge flops sample and change half a cycle from every rising edge,
+# so they cannot race a rising-edge flop.
+select -assert-none t:DHL* t:DLL* t:ICG* t:SDF*
 select -set sequential t:DFF* t:ASYNC_DFF* t:fake*
 select -assert-min 1 @sequential
 select -assert-none @sequential {%x:+[CLK,clk,rclk,wclk]} @sequential %d w:clk %d

@@ -197,6 +197,23 @@ module epc_align #(
     aln_tag_fields_q <= aln_tag_fields;
   end
 
+  // Falling-edge stage in front of the register files
+  // The register files' clock arrives up to about 150 ps after the flops'
+  // clock and their write pins need 50 ps of hold, so address and data are
+  // launched on the falling edge. They then hold for half a cycle and are
+  // still written at the same rising edge.
+  reg [NL*EPC_BUF_ADDR_W-1:0] aln_buf_waddr_fall;
+  reg [NL*ROW_W-1:0] aln_buf_wdata_fall;
+  reg [NL*EPC_TAG_ADDR_W-1:0] aln_tag_waddr_fall;
+  reg [NL*TAG_FIELDS_W-1:0] aln_tag_fields_fall;
+
+  always @(negedge clk) begin
+    aln_buf_waddr_fall  <= aln_buf_waddr_q;
+    aln_buf_wdata_fall  <= aln_buf_wdata_q;
+    aln_tag_waddr_fall  <= aln_tag_waddr_q;
+    aln_tag_fields_fall <= aln_tag_fields_q;
+  end
+
   // --------------------------------------------------------------------------
   // Delay and tag RAMs
   // --------------------------------------------------------------------------
@@ -217,8 +234,8 @@ module epc_align #(
       ) u_buf_ram (
           .clk    (clk),
           .we_i   (aln_buf_we_q[lane]),
-          .waddr_i(aln_buf_waddr_q[lane*EPC_BUF_ADDR_W+:EPC_BUF_ADDR_W]),
-          .wdata_i(aln_buf_wdata_q[lane*ROW_W+:ROW_W]),
+          .waddr_i(aln_buf_waddr_fall[lane*EPC_BUF_ADDR_W+:EPC_BUF_ADDR_W]),
+          .wdata_i(aln_buf_wdata_fall[lane*ROW_W+:ROW_W]),
           .re_i   (aln_buf_re),
           .raddr_i(aln_buf_raddr),
           .rdata_o(aln_buf_rdata[lane*ROW_W+:ROW_W])
@@ -231,8 +248,8 @@ module epc_align #(
       ) u_tag_ram (
           .clk    (clk),
           .we_i   (aln_tag_we_q[lane]),
-          .waddr_i(aln_tag_waddr_q[lane*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
-          .wdata_i({{TAG_PAD_W{1'b0}}, aln_tag_fields_q[lane*TAG_FIELDS_W+:TAG_FIELDS_W]}),
+          .waddr_i(aln_tag_waddr_fall[lane*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
+          .wdata_i({{TAG_PAD_W{1'b0}}, aln_tag_fields_fall[lane*TAG_FIELDS_W+:TAG_FIELDS_W]}),
           .re_i   (bxt_tag_re_i[GROUP]),
           .raddr_i(bxt_tag_raddr_i[GROUP*EPC_TAG_ADDR_W+:EPC_TAG_ADDR_W]),
           .rdata_o(aln_tag_rdata[lane*EPC_TAG_W+:EPC_TAG_W])
