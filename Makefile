@@ -198,27 +198,19 @@ gatesim-test:
 	    --cells $(GATE_CELLS) --ivl-base $(GATE_IVL) $(GATE_TEST)
 
 # ----------------------------------------------------------------------------
-# Layout of one partition, outside CI
+# Partition layout, outside CI
 # ----------------------------------------------------------------------------
-# make pnr UNIT=<partition> runs the OpenROAD flow on syn/pnr/units/<partition>.mk
-# into build/pnr/<partition>, times it per corner and prints its summary.
+# make pnr lays out every partition in syn/pnr/units, or the one named by
+# UNIT, into build/pnr/<partition>, times each at both corners and prints the
+# summary of report.py. Partitions run side by side as memory allows.
 PNR_DIR     := $(BUILD)/pnr
 NUM_CORES   ?= $(shell nproc)
-PNR_WORK     = $(abspath $(PNR_DIR)/$(UNIT))
-PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$(UNIT) \
-               WORK_HOME=$(PNR_WORK) NUM_CORES=$(NUM_CORES)
+PNR_UNITS   := $(sort $(basename $(notdir $(wildcard syn/pnr/units/*.mk))))
 
 .PHONY: pnr pnr-report pnr-boundary
 
 pnr:
-	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
-	@test -f syn/pnr/units/$(UNIT).mk || { echo "error: no partition syn/pnr/units/$(UNIT).mk" >&2; exit 1; }
-	@mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) > $(PNR_WORK)/flow.log 2>&1 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
-	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=6_corners > $(PNR_WORK)/corners.log 2>&1 \
-	    || { tail -n 20 $(PNR_WORK)/corners.log; exit 1; }
-	$(PYTHON) syn/pnr/report.py $(PNR_WORK)
+	$(PYTHON) syn/pnr/run.py --build $(PNR_DIR) --cores $(NUM_CORES) $(or $(UNIT),$(PNR_UNITS))
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(sort $(wildcard $(PNR_DIR)/*/))

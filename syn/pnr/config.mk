@@ -55,6 +55,15 @@ export GDS_ALLOW_EMPTY        = fake.*
 export ADDITIONAL_LEFS        = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS        = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# Hold is repaired to 5 ps above zero unless a partition asks for more,
+# because the routed parasitics take some flop-to-flop paths at BC a few ps
+# below what repair on the estimated ones left.
+export HOLD_SLACK_MARGIN     ?= 5
+
+# Peak memory of a partition's detailed routing in GB (PNR_MEMORY_GB), which
+# run.py reserves so that partitions share the machine without running it out
+# of memory. Placement up to global routing is reserved at 15 % of it.
+
 # Constraint settings read by constraint.sdc
 export PNR_UNREGISTERED_IN   ?=
 export PNR_UNREGISTERED_OUT  ?=

@@ -8,6 +8,7 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/align/epc_align.v \
                        $(REPO_HOME)/rtl/rx/epc_rx_counter.v \
                        $(REPO_HOME)/rtl/common/epc_ram_1r1w.v
 PNR_MACROS           = fakeregfile_128x64 fakeregfile_32x46
+PNR_MEMORY_GB        = 22
 # With the write register in front of the register files, hold repair at
 # 165 um (60 % utilization) fixed every path with 7,784 buffers, and detailed
 # placement then failed on 620 cells. At 190 um the power grid could not
@@ -38,6 +39,7 @@ ALIGN_LANES              ?= 24
 export VERILOG_TOP_PARAMS = LANES $(ALIGN_LANES)
 ifeq ($(strip $(ALIGN_LANES)),12)
 PNR_DIE_SIDE         = 136
+PNR_MEMORY_GB        = 13
 endif
 
 # Two register files within 30 um per clock leaf brought their clock closer

@@ -8,6 +8,7 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/cfg/epc_cfg.v \
                        $(REPO_HOME)/rtl/cfg/epc_cfg_bank.v \
                        $(REPO_HOME)/rtl/cfg/epc_cfg_commit.v
 PNR_MACROS           =
+PNR_MEMORY_GB        = 21
 # The 8,701 pins are placed on two layers each way, which halves the edge
 # they need, so the die can be 150 um. A 225 um die for one layer each way
 # would be twice the area, and the 215 um particle ID die ran the router past

@@ -7,3 +7,4 @@ export DESIGN_NAME        = epc_cluster
 export VERILOG_FILES      = $(REPO_HOME)/rtl/cluster/epc_cluster.v
 export VERILOG_TOP_PARAMS = NUM_COLS 8
 PNR_MACROS                =
+PNR_MEMORY_GB             = 17

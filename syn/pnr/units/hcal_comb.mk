@@ -6,6 +6,7 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/hcal/epc_hcal_comb.v \
                        $(REPO_HOME)/rtl/hcal/epc_hcal_lut.v \
                        $(REPO_HOME)/rtl/common/epc_ram_1rw.v
 PNR_MACROS           = fakeram7_256x34
+PNR_MEMORY_GB        = 8
 PNR_DIE_SIDE         = 95
 
 PNR_UNREGISTERED_IN  = pid_max_payload_i* 1000 \

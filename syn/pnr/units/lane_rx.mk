@@ -6,6 +6,7 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/rx/epc_lane_rx.v \
                        $(REPO_HOME)/rtl/rx/epc_rx_counter.v \
                        $(REPO_HOME)/rtl/common/epc_crc16_d32.v
 PNR_MACROS           =
+PNR_MEMORY_GB        = 2
 
 PNR_UNREGISTERED_IN  = cfg_force_hunt_i  1250 \
                        cfg_flush_i       1250 \

@@ -4,6 +4,7 @@
 export DESIGN_NAME   = epc_pid
 export VERILOG_FILES = $(REPO_HOME)/rtl/pid/epc_pid.v
 PNR_MACROS           =
+PNR_MEMORY_GB        = 11
 
 # The die is sized for the pins (3,410, and 3,457 with the pair outputs and
 # tag input of the neutral-pion unit), not for the cells. A 90 um die left

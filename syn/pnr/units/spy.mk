@@ -7,6 +7,7 @@ export VERILOG_FILES = $(REPO_HOME)/rtl/spy/epc_spy.v \
                        $(REPO_HOME)/rtl/common/epc_crc16_d32.v \
                        $(REPO_HOME)/rtl/common/epc_ram_1rw.v
 PNR_MACROS           = fakeram7_256x256 fakeram_256x128
+PNR_MEMORY_GB        = 18
 # The four SRAMs take 9,783 um2 of the 14,549 um2 the partition needs. A
 # 145 um die put it at 73 % and its global route stalled on congestion, so
 # the die is sized for about 50 %.

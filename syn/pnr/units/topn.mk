@@ -11,8 +11,9 @@ export VERILOG_FILES      = $(REPO_HOME)/rtl/topn/epc_topn.v \
                             $(REPO_HOME)/rtl/topn/epc_topn_prefix.v
 export VERILOG_TOP_PARAMS = NUM_SOURCES 4
 PNR_MACROS                =
+PNR_MEMORY_GB             = 20
 
-# Hold is repaired to 5 ps above zero, because the routed parasitics took a
-# header flop-to-flop path at BC 2.4 ps under zero where repair on the
-# estimated ones had left it 3.3 ps above.
-export HOLD_SLACK_MARGIN  = 5
+# Hold is repaired to 20 ps above zero, as in the spy. The routed parasitics
+# took header flop-to-flop paths at BC 2.4 ps under zero with no margin and
+# 0.9 ps under zero with a margin of 5 ps.
+export HOLD_SLACK_MARGIN  = 20
