@@ -22,6 +22,7 @@ export SDC_FILE               = $(PNR_HOME)/constraint.sdc
 export SYNTH_HDL_FRONTEND     = slang
 export SYNTH_ARGS             = -noabc
 export ADDER_MAP_FILE         =
+export SYNTH_CANONICALIZE_TCL = $(PNR_HOME)/keep.tcl
 
 # ----------------------------------------------------------------------------
 # Corners
