@@ -422,3 +422,37 @@ Two reset values differ from the first load without effect. ``cfg_left_next_q`` 
 ``epc_cfg_commit`` resets to 0 where the first left sequence number is 31, so the first entry fills
 slots 0 to 30 with epoch 0, which they already hold. ``aln_tag_re_q`` of ``epc_align`` resets to 0,
 so the first main check reads no tag, when no slot can be valid.
+
+6. Aligner Register-File Writes
+===============================
+
+The case below was not found by a review. It came from both layout attempts of the full aligner on
+the RTL of release 1.2 (Partition layout, section 3.2), and it is kept with its fix and the tests
+and runs that cover it in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 39
+     - The clock of the aligner's 48 register files arrives up to about 150 ps after that of the
+       write register, and their write pins need 50 ps of hold. Hold repair of the full aligner
+       needed about 10,800 buffers, and global routing then failed on congestion with 818
+       overflowing edges.
+     - Medium
+     - The write address and data pass a falling-edge stage after the write register and hold for
+       half a cycle after the rising edge that writes them. The write enables stay on the rising
+       edge and every row is written at the same edge as before, so no port sees a change. The path
+       from the stage to the register files has half the period (1,250 ps). The netlist check of
+       ``make gatesim`` accepts falling-edge flops (``DFFL``) clocked by ``clk``, because they
+       sample and change half a cycle from every rising edge and cannot race a rising-edge flop in
+       the zero-delay simulation.
+     - ``test_lane_path.py``, ``test_latency.py`` and assertions ``a_buf_write_before_valid``,
+       ``a_tag_write_before_valid`` and ``a_tag_write_before_read`` of ``epc_align_checker`` (write
+       and read cycles), ``make gatesim``, and ``make pnr UNIT=align`` at full size, which has no
+       result yet

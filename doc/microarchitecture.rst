@@ -81,11 +81,12 @@ The receiver must meet two fixed delays, because the release checks are timed ag
   is current in that cycle.
 
 Every write that the receiver presents reaches its register file one cycle later, through the
-aligner's write register (section 3.5). The write cycles of a frame whose CRC word is at the pins in
-cycle ``t`` are given in the following table, each as the cycle in which the write enable is high,
-so the row is stored by the edge that ends it. The earliest read is that of a read point whose check
-falls in cycle ``t + 5``, which reads the tag in the cycle before the check and row ``j`` of the slot
-``2j`` cycles after it (section 2.1).
+aligner's write register (section 3.5). The address and data pass a falling-edge stage after that
+register and reach the register file half a cycle into the write cycle. The write cycles of a
+frame whose CRC word is at the pins in cycle ``t`` are given in the following table, each as the
+cycle in which the write enable is high, so the row is stored by the edge that ends it. The earliest
+read is that of a read point whose check falls in cycle ``t + 5``, which reads the tag in the cycle
+before the check and row ``j`` of the slot ``2j`` cycles after it (section 2.1).
 
 ==========================  ==================  ==================  ==================
 Row                         Receiver port       Register file       Earliest read
@@ -98,6 +99,7 @@ The last payload row is stored by the edge that ends cycle ``t + 1``, three edge
 that sets the valid bit, and the first read of every row comes nine or more cycles after its write.
 A read of a frame's slot therefore never meets the write of one of its rows in the same cycle, where
 the register file would return the old row, and the write register adds no cycle to the latency.
+The falling-edge stage does not move the writing edge and adds no cycle either.
 
 2.3 Result and frame timing
 ---------------------------
@@ -485,6 +487,18 @@ the read decode of the aligner, so at the partition they still arrive from input
 ``a_buf_write_before_valid``, ``a_tag_write_before_valid`` and ``a_tag_write_before_read`` in the
 aligner checker assert that no row is written into a slot whose valid bit is set, and that a tag
 check in the cycle after a tag write still finds the slot invalid.
+
+The write address and data pass one more stage of flops, clocked on the falling edge
+(``aln_buf_waddr_fall``, ``aln_buf_wdata_fall``, ``aln_tag_waddr_fall`` and
+``aln_tag_fields_fall``), before they reach the register files. The write enables stay on the
+rising-edge flops of the write register. In layout the register files' clock arrives up to about
+150 ps after that of the flops, and their write pins need 50 ps of hold, which rising-edge flops
+meet only through several hold buffers on every pin. Launched on the falling edge, the address and
+data hold for half a cycle after the rising edge that writes them. That edge is the one that would write the row without the
+stage, which therefore adds no cycle and is not seen at any port. The path from the stage to the
+register file has half the period (1,250 ps). The stage adds one flop for every address and data
+bit, 2,424 at 24 lanes (1,704 for the data RAMs and 720 for the tag RAMs), which brings the write
+path to 4,896 flops. These are the only flops of the block clocked on the falling edge.
 
 The number of lanes is the parameter ``LANES`` (24 by default). All lane buses scale with it, REMAP
 and SPARE values at or above ``LANES`` read zero and fail their checks, and logical lanes that do not

@@ -95,11 +95,11 @@ it. A target marked missed or partly run is described in the release notes with 
 | Formal proofs | proofs at small sizes of what simulation misses most easily, a bounded proof stating its depth, each property also written as concurrent SVA and run in Verilator | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded, and each proof's property also asserted by a bound checker in the Verilator tests of `make test` | met | `make formal` |
 | Mutants | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 57 rows, 28 of them labelled control (m18 among them, a data line by the draw's rule), 46 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
 | CI run time | within 30 minutes | 15 min 52 s from a fresh clone with an empty HOME on 8 cores with the machine otherwise idle | met | `bash .ci/run` |
-| Clock | one 400 MHz clock on ASAP7 | +711.0 ps worst setup slack at the slow corner before placement (`u_spy`), and no net between units under 300 ps | met before placement | `make synth` |
-| Synthesis of the full-size design | `epc_top` synthesized and timed | 508,589 cells, 71,530.9 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
+| Clock | one 400 MHz clock on ASAP7 | +712.6 ps worst setup slack at the slow corner before placement (`u_cfg`), and no net between units under 300 ps | met before placement | `make synth` |
+| Synthesis of the full-size design | `epc_top` synthesized and timed | 511,192 cells, 72,437.0 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
 | Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind`, `tower`, `cluster` (8 of 16 columns), `spy` and `align` (12 of 24 lanes) met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for fifteen partitions at both corners, missed for `topn` (hold at BC) and the full `align` | `make pnr UNIT=<partition>` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
-| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 148 s | met | `make gatesim-test` |
+| Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 306 s | met | `make gatesim-test` |
 
 ### Synthesis by unit
 
@@ -107,19 +107,19 @@ The cells, area and worst slack of each unit from `make synth` are given below. 
 receivers are counted together, and macro area is not included. No net between units is buffered
 before placement, so every path that crosses a unit boundary is timed with the single gate that
 drives it. The timing report also lists every net read by three or more units with the worst
-slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,334.8 ps), and every
-net between units with less than 300 ps of slack (none). The worst path of the design starts at a
-BX timer flop and ends at a flop of the spy's playback.
+slack through it (the worst is `cfg_setup_moved`, read by 25 units, at +1,386.2 ps), and every
+net between units with less than 300 ps of slack (none). The worst path of the design starts at
+the APB address input (`apb_paddr[3]`) and ends at a flop of the configuration unit.
 
 | Unit                                | Cells   | Area (um2) | Sequential area (um2) | Worst slack (ps) |
 | ----------------------------------- | ------: | ---------: | --------------------: | ---------------: |
-| Top-n selector (`u_topn`)           | 186,742 |   24,530.8 |               7,647.9 |         +1,138.2 |
-| Cluster former (`u_cluster`)        |  87,657 |   13,229.8 |               5,056.3 |         +1,165.4 |
-| Lane receivers (`u_lane_rx`, 24)    |  48,124 |    7,140.5 |               3,075.4 |         +1,181.2 |
-| Configuration (`u_cfg`)             |  39,240 |    5,360.0 |               2,533.8 |           +755.1 |
-| Aligner and failover (`u_align`)    |  36,975 |    5,539.1 |               2,063.7 |           +726.9 |
-| Spy (`u_spy`)                       |  27,861 |    4,189.9 |               1,485.1 |           +711.0 |
-| HCAL combiner (`u_hcal_comb`)       |  20,048 |    2,737.9 |               1,199.5 |         +1,582.0 |
+| Top-n selector (`u_topn`)           | 186,923 |   24,549.4 |               7,647.9 |         +1,147.7 |
+| Cluster former (`u_cluster`)        |  87,382 |   13,204.2 |               5,056.3 |         +1,143.9 |
+| Lane receivers (`u_lane_rx`, 24)    |  48,127 |    7,142.4 |               3,075.4 |         +1,100.5 |
+| Aligner and failover (`u_align`)    |  39,679 |    6,448.8 |               2,947.2 |           +726.9 |
+| Configuration (`u_cfg`)             |  39,312 |    5,368.5 |               2,533.8 |           +712.6 |
+| Spy (`u_spy`)                       |  27,779 |    4,183.0 |               1,485.1 |           +718.2 |
+| HCAL combiner (`u_hcal_comb`)       |  20,048 |    2,737.9 |               1,199.5 |         +1,582.4 |
 | Tower image (`u_tower`)             |  17,442 |    2,716.2 |               1,537.8 |         +1,885.6 |
 | Particle ID (`u_pid`)               |  14,948 |    1,794.2 |                 492.1 |         +1,599.6 |
 | Maximum finder (`u_maxfind`)        |  10,312 |    1,190.3 |                 240.3 |         +1,144.0 |
@@ -131,10 +131,10 @@ BX timer flop and ends at a flop of the spy's playback.
 | Position refinement (`u_cog`)       |   1,552 |      225.7 |                  89.4 |         +1,346.6 |
 | Reset synchronizer (`u_reset_sync`) |      81 |       17.0 |                  15.2 |         +2,207.2 |
 
-The last `make synth`, on the present RTL, took 14 min 47 s and 2.34 GB resident on a machine shared
-with layouts and simulations, measured with GNU time. The last `make gatesim`, on that netlist,
-built the cell models in 60 s and 4.7 GB, compiled and ran the reset check in 97 s and 7.1 GB, and
-ran the netlist test in 148 s.
+The last `make synth`, on the present RTL, took 23 min 11 s and 2.36 GB resident on a machine
+shared with layouts, measured with GNU time. The last `make gatesim`, on that netlist, built the
+cell models in 134 s and 4.7 GB, compiled the reset check in 99 s and 7.1 GB and ran it in 129 s,
+and built the netlist model in 95 s and ran the netlist test in 306 s.
 
 ### Layout partitions
 
