@@ -37,6 +37,9 @@ FLOW_FAILED = 10
 CORNERS_FAILED = 11
 STOP_SIGNALS = (signal.SIGINT, signal.SIGTERM, signal.SIGHUP, signal.SIGQUIT)
 
+# Variables of make that choose what runs and where, not what is laid out
+RUN_VARIABLES = ("UNIT", "BUILD", "NUM_CORES", "JOBS", "PYTHON", "FLOW_HOME")
+
 
 # ----------------------------------------------------------------------------
 # Machine
@@ -135,7 +138,9 @@ def settings_stamp(partition, environment, flow_home):
     for path in files:
         digest.update(str(path.relative_to(REPO_HOME)).encode())
         digest.update(path.read_bytes())
-    digest.update(environment.get("MAKEFLAGS", "").encode())
+    words = shlex.split(environment.get("MAKEFLAGS", "").removeprefix("-- "))
+    digest.update(" ".join(sorted(word for word in words
+                                  if word.split("=", 1)[0] not in RUN_VARIABLES)).encode())
     digest.update(flow_home.encode())
     return digest.hexdigest()
 
