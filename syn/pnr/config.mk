@@ -3,7 +3,7 @@
 # ============================================================================
 
 ifeq ($(strip $(UNIT)),)
-$(error UNIT is not set, for example make pnr UNIT=pid)
+$(error UNIT is not set, make pnr sets it for every partition)
 endif
 
 PNR_HOME      := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
@@ -51,7 +51,7 @@ else
 export CORE_UTILIZATION      ?= 45
 endif
 export PLACE_DENSITY         ?= 0.60
-export MACRO_PLACE_HALO       = 2 2
+export MACRO_PLACE_HALO      ?= 2 2
 export GDS_ALLOW_EMPTY        = fake.*
 export ADDITIONAL_LEFS        = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS        = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -74,7 +74,8 @@ if {[info exists ::env(PNR_UNREGISTERED_OUT)]} {
 # Reset
 # ----------------------------------------------------------------------------
 # rst_n comes from the unit's own copy flop in epc_reset_sync, so it is timed
-# as a registered input and recovery and removal are checked against it.
+# as a registered input and recovery and removal are checked against it. The
+# synchronizer's own rst_n_i is timed with the other inputs.
 if {[llength [get_ports -quiet rst_n]] > 0} {
     set_input_delay -max $reg_launch_max -clock clk -reference_pin $leaf [get_ports rst_n]
     set_input_delay -min $reg_launch_min -clock clk -reference_pin $leaf [get_ports rst_n]

@@ -1,9 +1,9 @@
 # ============================================================================
 # align_repair.tcl : hold buffer budget and placement reach of the aligner
 # ============================================================================
-# The register files' clock arrives up to about 150 ps after that of their
-# write flops, and hold repair after clock tree synthesis stopped at the
-# flow's cap of 20 % of the instances with -14.1 ps left, so the cap is 40 %.
+# Hold repair may insert buffers up to 40 % of the instances, twice the
+# flow's cap, because the register-file pins once needed more than 20 %. The
+# falling-edge write stage keeps the need to a few per cent.
 if {[info commands repair_timing_helper_default] eq ""} {
   rename repair_timing_helper repair_timing_helper_default
   proc repair_timing_helper { args } {
@@ -11,9 +11,9 @@ if {[info commands repair_timing_helper_default] eq ""} {
   }
 }
 
-# The hold buffers crowd the channels between register files, where 220 of
-# them found no site within the default reach, so every later legalization
-# may move a cell up to 60 um.
+# Cells in the channels between register files can find no site within the
+# default reach of legalization (220 hold buffers did once), so every later
+# legalization may move a cell up to 60 um.
 if {[info commands detailed_placement_default] eq ""} {
   rename detailed_placement detailed_placement_default
   proc detailed_placement { args } {
