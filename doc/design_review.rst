@@ -116,9 +116,9 @@ The findings of both readings are listed in the following table.
      - Slot tags move into one 32 x 46 RAM per lane, and layout runs unit by unit with large units
        at reduced size.
      - ``make synth``, in which the top-n selector and the cluster former are past 40,000 cells
-       (figures in the README), and ``make pnr UNIT=<partition>`` for every unit, with ``topn`` at 4
-       of 16 sources, ``cluster`` at 8 of 16 columns and ``align`` also at 12 of 24 lanes. The
-       outcome of each partition is given in Partition layout (``syn/pnr/README.rst``)
+       (figures in the README), and ``make pnr``, which lays out every unit, with ``topn`` at 4 of
+       16 sources and ``cluster`` at 8 of 16 columns. The outcome of each partition is given in
+       Partition layout (``syn/pnr/README.rst``)
    * - 12
      - A lane dies with no failover. Its last 32 slots keep valid tags, and after eight orbits of
        3564 (every 64 crossings at orbit length 64) the sequence number and BX ID of a slot repeat,
@@ -452,7 +452,6 @@ and runs that cover it in the following table.
        ``make gatesim`` accepts falling-edge flops (``DFFL``) clocked by ``clk``, because they
        sample and change half a cycle from every rising edge and cannot race a rising-edge flop in
        the zero-delay simulation.
-     - ``test_lane_path.py``, ``test_latency.py`` and assertions ``a_buf_write_before_valid``,
-       ``a_tag_write_before_valid`` and ``a_tag_write_before_read`` of ``epc_align_checker`` (write
-       and read cycles), ``make gatesim``, and ``make pnr UNIT=align`` at full size, which has no
-       result yet
+     - ``test_lane_path.py``, ``test_latency.py`` and the write-order assertions of
+       ``epc_align_checker`` (``a_buf_write_before_valid``, ``a_tag_write_before_valid`` and
+       ``a_tag_write_before_read``, on the write register), ``make gatesim`` and ``make pnr``

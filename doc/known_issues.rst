@@ -21,22 +21,33 @@ expected failure names its line here.
   output still hits the bin.
 * Only line and branch coverage are measured. Toggle and expression coverage are not built, and
   ``epc_monitor_popcount.v``, which holds continuous assignments only, has no point at all.
-* The full aligner (48 register files) missed its layout targets at both attempts on the RTL of
-  release 1.2. The first stopped in clock tree synthesis at the flow's cap on hold buffers with
-  -14.1 ps left. The second, with a larger cap, closed hold at +0.002 ps with 10,804 buffers, and
-  global routing then stopped on congestion with 818 overflowing edges after 122 minutes. That is
-  its best figure, and it has no routed figure. The aligner at 12 of its 24 lanes is laid out
-  instead (``syn/pnr/README.rst``, sections 3.2 and 3.4), which shows the write ports close but not
-  that the channels between 48 register files route. A full layout is likely to need a larger die
-  or a macro placement with wider channels.
-* The detailed routers of ``cluster``, ``spy``, ``topn`` and ``cfg`` peak at 16.4 to 20.4 GB
-  (``make pnr``), so each needs the 24 GB layout machine nearly to itself.
-* The top-n selector (4 sources) missed hold at BC at both of its finished layouts on the RTL of the
-  neutral-pion tag, by 2.4 ps (TNS -14.4 ps) and, with hold repaired to a 5 ps margin, by 0.9 ps
-  (``syn/pnr/README.rst``, section 3.4). That is its best figure. Both misses are flop-to-flop paths
-  of the header register through one inverter, which hold repair sees above zero on the estimated
-  parasitics. A larger hold margin or a delay cell on those paths is the next step, and the layout
-  target is missed for ``topn`` until then.
+* The full aligner (48 register files) has no routed layout, so whether ``make pnr`` passes is not
+  yet known. With the
+  falling-edge write stage, hold repair after clock tree synthesis needs 2,288 buffers in the 180 um
+  die, against 10,804 before, but global routing still overflowed on 1,249 edges after its first 30
+  extra iterations, and the run was stopped in the second round. In a 200 um die with a 4 um halo
+  around every register file, hold repair inserted 1,528 buffers and global routing stopped on
+  congestion (``GRT-0116``) with 10 edges overflowing (a total overflow of 14). In a 210 um die with
+  the same halo, global routing finished with no overflow, and its detailed routing had not
+  finished when this release was made (``syn/pnr/README.rst``, section 3.5).
+* ``make pnr`` routes the partitions whose detailed routing peaks near the machine's memory
+  (``cfg``, ``topn``, ``spy``, ``cluster`` and the full ``align``, 16.4 to about 21 GB) one at a
+  time, so a run of every partition takes several hours on the eight-core machine. The run of this
+  release was stopped after 2 h 54 min with six partitions unrouted, of which the spy and the top-n
+  selector were then finished, and four were not routed (``syn/pnr/README.rst``, section 3.5).
+* The CI run of this release took 39 min 15 s, over the 30-minute target, because it shared the
+  machine with the detailed routing of two layouts. It has not been run on the idle machine, where
+  the run of release 1.2.1 took 15 min 52 s.
+* ``run.py`` reserves 15 % of a partition's routing peak for its placement phase, an estimate, and
+  the routing peaks (``PNR_MEMORY_GB``) were measured at other thread counts than the eight that
+  ``make pnr`` gives a large partition.
+* The configuration unit, the cluster former, the tower image and the particle ID were placed and
+  globally routed on release 1.2.2 but not routed in detail for lack of time, so their figures are
+  those of release 1.2.1, with no hold margin. The configuration unit's figures also describe the
+  smaller netlist in which the flow's synthesis merged the copies of its setup unit.
+* The reset synchronizer's partition times its input ``rst_n_i``, the block's asynchronous reset
+  pin, with the registered-input budget of every other input, so its recovery and removal figures
+  show that budget met, not the timing of an asynchronous pin.
 
 3. Known test failures
 ======================
@@ -53,9 +64,10 @@ No test is marked as an expected failure.
   sizes, but the mode, fraction and row-group registers of its pipeline drive twice as many
   candidates at full size, so their fan-out at full size is timed only by ``make synth``, before
   placement.
-* The aligner's routed layout is at 12 of its 24 lanes. Its crossbar, failover and read logic
-  serve twice as many lanes at full size, so their fan-out and wires at full size are timed only by
-  ``make synth``, before placement.
+* The aligner's only routed layouts are at 12 of its 24 lanes, on the RTL of release 1.2.1,
+  before the falling-edge write stage. Its crossbar, failover and read logic serve twice as many
+  lanes at full size, so their fan-out and wires at full size are timed only by ``make synth``,
+  before placement.
 * ``make synth`` times the netlist before placement. abc buffers and sizes the logic inside each
   unit only, so a net that leaves a unit is driven by one gate sized for a small load. Every
   timeline net and every copy of ORBIT_LEN reaches one unit, and the BX timer sends the tag read
@@ -147,7 +159,7 @@ No test is marked as an expected failure.
   under the two banks, and at least 12 checked crossings after it must change under each table
   alone. ``test_failover_commit.py`` routes slot 0 only and sets a few LUT rows near its commit, and
   ``test_remap_hunting_spare.py`` writes full random tables.
-* The top-n selector is 186,742 cells in ``make synth``, more than four times the 40,000 that the
+* The top-n selector is 186,923 cells in ``make synth``, more than four times the 40,000 that the
   architecture planned for it, mostly in the ten threshold stages of each of the three slots and in
   the pair-ET planes and comparators. It is laid out at 4 of its 16 sources (``NUM_SOURCES``), so
   the fan-out of its pipeline registers at full size is timed only by ``make synth``, before
@@ -205,7 +217,7 @@ No test is marked as an expected failure.
   PI0_CTRL.ENABLE clear (section 9.8 of the interface specification).
 * The selector compares every input's pair ET with the MIN_ET of each of the three slots in cycle
   8, as the microarchitecture places it. These 384 comparators are about a third of the logic that
-  the type-3 slot adds, and in ``make pnr UNIT=topn`` the selector at 4 sources synthesizes to
+  the type-3 slot adds, and in the ``topn`` partition the selector at 4 sources synthesizes to
   53,554 cells, against 37,693 without the slot. Applying MIN_ET to the four extracted words of a
   type-3 slot would give the same candidates at less cost, but it departs from the
   microarchitecture and has not been made.

@@ -977,8 +977,7 @@ clear on the same edge wins over the add.
 4.1 Registered boundaries
 -------------------------
 
-Every unit of ``epc_top`` other than the reset synchronizer is laid out as a partition of its own,
-so each unit boundary gets a fixed share of the 2,500 ps clock period. An output driven straight
+Every unit of ``epc_top`` is laid out as a partition of its own, so each unit boundary gets a fixed share of the 2,500 ps clock period. An output driven straight
 from a flop (or from a RAM macro's output) is a registered boundary. Its clock-to-Q and the route
 to the neighbouring unit are given 500 ps, which leaves the consumer 2,000 ps. The early arrival for
 hold is 40 ps on every input, the fastest clock-to-Q and route of the launching flop.
@@ -995,8 +994,10 @@ amount. A path across the boundary keeps its 2,500 ps.
 
 The ``rst_n`` input of a partition is driven by its own copy flop in ``epc_reset_sync`` and reaches
 no other partition. It is timed as a registered input, 500 ps late and 40 ps early, and the flow
-reports recovery and removal against it at both corners after routing. ``make synth`` still leaves
-reset untimed, because before placement a copy drives its whole unit with no buffer tree.
+reports recovery and removal against it at both corners after routing. The reset synchronizer's
+own input (``rst_n_i``) is the block's reset pin, and its partition times it like every other
+input. ``make synth`` still leaves reset untimed, because before placement a copy drives its whole
+unit with no buffer tree.
 
 4.2 Unregistered boundaries
 ---------------------------

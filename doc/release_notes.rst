@@ -2,12 +2,11 @@
 Epicenter-L0CALO Release Notes
 ================================
 
-``VERSION`` reads 1.2.1. Release 1.2.1 corrects six defects of release 1.2 in the BX timer, the
-spare failover, the occupancy monitor and the HCAL combiner, and two in four bound checkers. It
-also judges every layout at both corners and corrects or completes the interface specification
-where it disagreed with the design or left a rule open. The register map is that of release 1.2
-(section 3.1), and the latency stays 38 cycles in every mode. Release 1.2 added the two-cluster
-neutral-pion tag.
+``VERSION`` reads 1.2.2. Release 1.2.2 makes ``make pnr`` lay out and judge every partition in
+one run, and it mends the causes of the layout misses of release 1.2.1, the full aligner's in the
+RTL and the top-n selector's in the flow settings. No behaviour at the ports changes, the register
+map is that of release 1.2 (section 4.1), and the latency stays 38 cycles in every mode. Release
+1.2.1 corrected six defects of release 1.2, and release 1.2 added the two-cluster neutral-pion tag.
 
 1. Contents
 ===========
@@ -38,10 +37,45 @@ figures of ``make synth``, ``make gatesim`` and ``make pnr`` come from runs outs
 RTL of its own run. The RTL commit of each layout is given in ``syn/pnr/README.rst`` (Partition
 layout).
 
-2. Release 1.2.1
+2. Release 1.2.2
 ================
 
-2.1 Defects corrected
+2.1 Layout of every partition
+-----------------------------
+
+``make pnr`` without ``UNIT`` lays out the 17 partitions of ``syn/pnr/units`` side by side within
+the machine's memory and judges every one at both corners (``syn/pnr/run.py``). It fails when a
+partition misses a target or its flow fails. Release 1.2.1 stopped with an error when ``UNIT`` was
+not given. The aligner is laid out whole, and the reset synchronizer has a partition of its own
+(``reset_sync``), so every unit of ``epc_top`` is laid out.
+
+The flow's synthesis now keeps copied registers apart (``syn/pnr/keep.tcl``), as ``make synth``
+does. It merged them before, so the partitions of the BX timer and the configuration unit held one
+flop where the design has several copies. The BX timer partition now synthesizes to 5,277 cells,
+against 3,487.
+
+Hold is repaired to a margin of 5 ps in every partition (``syn/pnr/config.mk``) and to 20 ps in
+the top-n selector (``topn.mk``) and the spy (``spy.mk``). The selector's header register missed hold
+at BC by 0.9 ps with a 5 ps margin, because the routed parasitics take such flop-to-flop paths a
+few ps below what repair on the estimated ones leaves.
+
+2.2 Aligner register-file writes
+--------------------------------
+
+The write address and data of the aligner's 48 register files pass a falling-edge flop stage after
+the write register (``epc_align``, section 3.5 of the Microarchitecture). The register files' clock
+arrives up to about 150 ps after the flops' clock in layout and their write pins need 50 ps of
+hold, so rising-edge flops met it only through about 10,800 hold buffers, and global routing of the
+full aligner then failed on congestion. From the falling edge the pins hold for half a cycle, and
+every row is still written at the same rising edge, so no port sees a change. The stage adds 2,424
+flops. The netlist check of ``make gatesim`` now accepts falling-edge flops clocked by ``clk``,
+which sample and change half a cycle from every rising edge, and still refuses latches, clock gates,
+scan flops and any cell in a clock path. Review row 39 of the Design Review records the change.
+
+3. Release 1.2.1
+================
+
+3.1 Defects corrected
 ---------------------
 
 The defects are listed in the following table with the fix and the tests that cover it. Each test
@@ -111,7 +145,7 @@ errors (``test_failover_drop_probe.py``), monitor strobes and commits around tim
 combiner of release 1.2 by frame comparison alone. The lines that this release changed carry the
 mutant rows m54 to m62, of which eight are killed and m55 is proved equivalent.
 
-2.2 Layout sign-off
+3.2 Layout sign-off
 -------------------
 
 ``syn/pnr/report.py`` requires and judges setup and hold at both the slow (WC) and the fast (BC)
@@ -120,10 +154,10 @@ as negative, and a figure that is not a finite number fails the summary. Release
 at WC and hold at BC only and printed a miss without failing. The aligner repairs hold to a margin of
 5 ps at both corners (``syn/pnr/units/align.mk``), because its routed layout at 12 lanes had
 -3.4 ps of hold slack at WC, and the top-n selector does the same (``topn.mk``) after its layout
-missed hold at BC by 2.4 ps. The runs of this release are given in section 5 and in
+missed hold at BC by 2.4 ps. The runs of this release are given in
 ``syn/pnr/README.rst``.
 
-2.3 Specification
+3.3 Specification
 -----------------
 
 Sections 1.1 (the cycles of leaving reset), 6.1 (the words that FORCE_HUNT drops), 5.4 (a
@@ -136,10 +170,10 @@ cycles after the first one is a BCR error, and section 7.3 that a point held by 
 can switch at a different BX ID from the other points. Sections 7.3 and 7.4 drop every latch of a
 point at an evaluation with failover disabled, where they kept the latches before.
 
-3. Release 1.2
+4. Release 1.2
 ==============
 
-3.1 Neutral-pion tag
+4.1 Neutral-pion tag
 --------------------
 
 In ECAL mode a photon is a block maximum with flags 01 and an ET above PI0_CTRL.MIN_ET. The two
@@ -172,14 +206,14 @@ Model and tests                        ``dv/model/pi0.py``, the chip and selecto
 Review rows 33 to 37 of the Design Review give the findings of the feature's review and the tests
 that cover them.
 
-4. Release 1.1
+5. Release 1.1
 ==============
 
 Release 1.1 fixed in the RTL the three deviations that release 1.0 listed as expected failures and
 the causes of its two layout misses, and added the position refinement. The fixes were planned as
 release 1.0.1 and are contained in release 1.1, which had no separate 1.0.1 version.
 
-4.1 Fixes
+5.1 Fixes
 ---------
 
 The fixes are listed in the following table, each with the tests that cover it. The review rows
@@ -238,7 +272,7 @@ read all 256 rows of every spy RAM. The output framer checker now starts its BX 
 crossings after a timeline event, where it started after four, because a degraded header that an
 ORBIT_LEN write sends through the main point can leave 52 cycles after the write.
 
-4.2 Position refinement
+5.2 Position refinement
 -----------------------
 
 Every block maximum of ECAL and HCAL mode carries the center of gravity of its cluster as two signed
@@ -250,30 +284,29 @@ in release 1.1 every partition whose RTL it changed was laid out on it and met t
 judged, setup at WC and hold at BC. ``test_position_probe.py`` checks the offsets against a
 calculation written from the specification alone.
 
-5. Closure figures
+6. Closure figures
 ==================
 
 The synthesis and layout figures are listed in the following table. Every figure was read from a
-run of its make target, and ``syn/pnr/README.rst`` gives the layout runs and their RTL commits.
+run of its make target on the RTL of this release, and ``syn/pnr/README.rst`` gives the layout runs
+and their commits.
 
 =====================================  ================  ============================================  ==========================
 Figure                                 Target            Value                                         Measured by
 =====================================  ================  ============================================  ==========================
-Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at both corners                           ``make pnr UNIT=<name>``
-``hcal_comb``, ``pid``, ``lane_rx``,                                                                   (``ALIGN_LANES=12`` for
-``cog``, ``cfg``, ``pi0``,                                                                             ``align``)
-``halo_tx``, ``out_framer``,
-``maxfind``, ``tower``, ``cluster``
-(8 columns), ``spy`` and ``align`` at
-12 lanes
-Layout of ``topn`` (4 sources) on the  Every target met  Missed hold at BC at both finished runs, by    ``make pnr UNIT=topn``
-tag's RTL                                                2.4 ps and, with a 5 ps hold margin,
-                                                         0.9 ps
-Layout of the full aligner             Every target met  Missed at both attempts. Hold +0.002 ps       ``make pnr UNIT=align``
-                                                         after clock tree synthesis at the second,
-                                                         whose global routing stopped on congestion
-Worst setup slack before placement     Not negative      +711.0 ps (BX timer to spy playback)          ``make synth``
-Synthesis of the full-size design      Synthesized       508,589 cells, 71,530.9 um2                   ``make synth``
+Layouts of ``bx_timer``, ``monitor``,  Every target met  Met at both corners                           ``make pnr``
+``lane_rx``, ``cog``, ``reset_sync``,
+``pi0``, ``halo_tx``, ``out_framer``,
+``maxfind``, ``hcal_comb`` and
+``spy``
+Layout of ``topn`` (4 sources)         Every target met  Met at both corners, hold at BC +16.8 ps      ``make pnr UNIT=topn``
+Layout of the full aligner             Every target met  Not measured. Global routing passed in a      ``make pnr``
+                                                         210 um die, and detailed routing had not
+                                                         finished
+Layouts of ``cfg``, ``tower``,         Every target met  Not routed on this release. They met every    ``make pnr UNIT=<name>``
+``cluster`` (8 columns) and ``pid``                      target on release 1.2.1
+Worst setup slack before placement     Not negative      +712.6 ps (APB address to configuration)      ``make synth``
+Synthesis of the full-size design      Synthesized       511,192 cells, 72,437.0 um2                   ``make synth``
 Slack between units before placement   At least 300 ps   No net under 300 ps                           ``make synth``
 Netlist from X and netlist test        Outputs known,    Every output known from the first reset       ``make gatesim``
                                        test passed       cycle, and ``latency_ecal`` of
@@ -284,24 +317,25 @@ Netlist from X and netlist test        Outputs known,    Every output known from
 The 300 ps margin is set by section 4.3 of the Microarchitecture, and ``make synth`` lists a net
 below it without failing. Figures before placement carry no wire load.
 
-The whole ``epc_top`` (about 508,000 cells and 56 macros) is not laid out as one block, because
-the 58,287 cells of ``cfg`` already peak at 20.4 GB of the 24 GB layout machine in
-``make pnr UNIT=cfg``. It is laid out unit by unit instead,
-with the top-n selector, the cluster former and the aligner at reduced size.
+The whole ``epc_top`` (about 511,000 cells and 56 macros) is not laid out as one block, because
+the configuration unit alone peaks at about 20 GB of the 24 GB layout machine. ``make pnr`` lays it
+out unit by unit instead, with the top-n selector and the cluster former at reduced size.
 
-6. Continuous integration run
+7. Continuous integration run
 =============================
 
 The figures of the last run of ``bash .ci/run`` are given in the following table. It ran from a
-fresh clone of commit ``b1b2b22`` with an empty HOME on the eight-core machine, with the machine
-otherwise idle. The commits after it change documents only.
+fresh clone of commit ``3f1fed3`` with an empty HOME on the eight-core machine, beside the detailed
+routing of the top-n selector and of the aligner, so its run time is over the 30-minute target that
+release 1.2.1 met with the machine otherwise idle (15 min 52 s). The commits after it change no
+RTL and no test, only documents, comments, ``VERSION`` and the aligner's layout settings.
 
 ====================  ==============================================  ============================
 Figure                Result                                          Measured by
 ====================  ==============================================  ============================
-Run time              15 min 52 s                                     ``bash .ci/run``
+Run time              39 min 15 s, beside two layouts                 ``bash .ci/run``
 Tests passed          1,183, and no expected failure                  ``make coverage``
-Line coverage         100 % of 2,508 in every unit                    ``make coverage``
+Line coverage         100 % of 2,513 in every unit                    ``make coverage``
 Branch coverage       100 % of 972 in every unit that has branches    ``make coverage``
 Functional bins hit   92 of 92                                        ``make coverage``
 Proofs passed         19 of 19 (10 proofs and 9 covers)               ``make formal``
@@ -312,21 +346,22 @@ Lint and elaboration  No finding                                      ``make lin
 The tests run once, on the models built with line coverage, and lint, elaboration, the proofs and
 the mutants run beside them.
 
-7. Known issues
+8. Known issues
 ===============
 
 Every open item is listed in Known Issues, and the README summarizes the main ones. The full
-aligner misses its layout targets after two attempts, its global routing stopped on congestion, and
-it is laid out at 12 lanes instead. The top-n selector (4 sources) misses hold at BC by 0.9 ps
-after two finished attempts. The deviations of frame contents listed there follow a BCR that
-moves the timeline or a setup write under traffic. A frame that they affect is flagged degraded,
-left out, or cut short before its CRC word, so a receiving chip never takes it as a clean crossing.
+aligner has no routed layout. Its global routing passed in a 210 um die, and its detailed routing
+had not finished when the release was made. The configuration unit, the tower image, the cluster former and the
+particle ID were not routed on this release. The deviations of frame contents listed there follow
+a BCR that moves the timeline or a setup write under traffic. A frame that they affect is flagged
+degraded, left out, or cut short before its CRC word, so a receiving chip never takes it as a clean
+crossing.
 
-8. Release 1.0
+9. Release 1.0
 ==============
 
 Release 1.0 held every unit of the requirements at the top level and met the four performance
 targets in simulation. It listed eight expected failures, missed the limit on waived mutants as
 then counted, the hold target of the aligner partition and the setup target of the spy partition.
-The later releases fix each of these in the RTL, and section 5 gives the layout figures on the
+The later releases fix each of these in the RTL, and section 6 gives the layout figures on the
 present RTL.

@@ -30,13 +30,15 @@ the block through `sw/epc_regs.h`.
                  +-------------------------------------------------------------------+
 ```
 
-## Release 1.2.1
+## Release 1.2.2
 
-`VERSION` reads 1.2.1. The release corrects six defects of release 1.2 in the BX timer, the spare
-failover, the occupancy monitor and the HCAL combiner, and two in four bound checkers, and judges
-every layout at both corners, where `make pnr` fails on a miss. Release 1.2 added the two-cluster neutral-pion tag, the second of the
-later features, to the ECAL chip and the selector. `doc/release_notes.rst` lists the changes, the
-closure figures and the record of the last CI run, and what is still missed.
+`VERSION` reads 1.2.2. The release makes `make pnr` lay out and judge every partition in one run,
+adds a falling-edge stage in front of the aligner's register-file write pins, so that their hold no
+longer needs thousands of buffers, and repairs hold with a margin in every partition. No behaviour at
+the ports changes. Release 1.2.1 corrected six defects of release 1.2, which added the two-cluster
+neutral-pion tag, the second of the later features, to the ECAL chip and the selector.
+`doc/release_notes.rst` lists the changes, the closure figures and the record of the last CI run,
+and what is still missed.
 
 ### Features
 
@@ -73,9 +75,9 @@ closure figures and the record of the last CI run, and what is still missed.
   is unchanged.
 
 Every unit of the requirements is built and runs at the top level. Of the later work, the position
-refinement and the neutral-pion tag are built and tested at the top level. Every partition is laid
-out on the present RTL at the size its layout row gives, the aligner at 12 of its 24 lanes, and
-judged at both corners. `topn` misses hold at BC (see the known issues).
+refinement and the neutral-pion tag are built and tested at the top level. `make pnr` lays out every
+unit. Twelve partitions met every target on this release, four were not routed again on it, and
+the full aligner has no routed layout yet (see the known issues).
 
 ### Targets and measured results
 
@@ -91,13 +93,13 @@ it. A target marked missed or partly run is described in the release notes with 
 | Cluster ownership at chip boundaries | exactly one maximum per shower across a boundary | 140 showers across every boundary and the corner of a 2 x 2 ECAL chain, each reported once by the chip holding its lower-left tower | met | `make test` (`test_chain.py::boundary_showers`) |
 | Errors flagged | a crossing with a CRC error, a BX-ID mismatch or a lane in realignment is flagged degraded with that lane's data zeroed, never silently wrong | CRC, valid, lane ID and type errors, a lane one BX ahead, a lane whose latency moves and a lane that loses lock each degrade their crossings with that lane's data left out, and every frame equals the model, and a CRC error two chips away from the selector shows as the degraded bit on both selector output lanes | met | `make test` (`test_lane_path.py::lane_errors`, `bx_mismatch`, `lane_realignment`, `test_chain.py::crc_error_two_chips_away`) |
 | Lint and elaboration | no finding, every waiver with a reason | none | met | `make lint`, `make elab` |
-| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,508 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,183 tests passed and none marked as an expected failure | met | `make coverage` |
+| Coverage | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 100 % of 2,513 lines in every unit and of 972 branches in every unit that has any, after 12 excluded points and files, 92 of 92 functional bins, 1,183 tests passed and none marked as an expected failure | met | `make coverage` |
 | Formal proofs | proofs at small sizes of what simulation misses most easily, a bounded proof stating its depth, each property also written as concurrent SVA and run in Verilator | 19 of 19 passed (10 proofs of eight units by PDR or k-induction, and 9 reachability covers of stated depth, one or more per harness), every proof unbounded, and each proof's property also asserted by a bound checker in the Verilator tests of `make test` | met | `make formal` |
 | Mutants | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 57 rows, 28 of them labelled control (m18 among them, a data line by the draw's rule), 46 killed and 11 proved equivalent by eqy, none waived | met | `make mutants` |
-| CI run time | within 30 minutes | 15 min 52 s from a fresh clone with an empty HOME on 8 cores with the machine otherwise idle | met | `bash .ci/run` |
+| CI run time | within 30 minutes | 39 min 15 s from a fresh clone with an empty HOME on 8 cores, beside the detailed routing of two layouts, and 15 min 52 s on the otherwise idle machine for release 1.2.1 | not measured on an idle machine for this release | `bash .ci/run` |
 | Clock | one 400 MHz clock on ASAP7 | +712.6 ps worst setup slack at the slow corner before placement (`u_cfg`), and no net between units under 300 ps | met before placement | `make synth` |
 | Synthesis of the full-size design | `epc_top` synthesized and timed | 511,192 cells, 72,437.0 um2, plus 48 register-file and 8 SRAM macros | met | `make synth` |
-| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `hcal_comb`, `pid`, `lane_rx`, `cog`, `cfg`, `pi0`, `halo_tx`, `out_framer`, `maxfind`, `tower`, `cluster` (8 of 16 columns), `spy` and `align` (12 of 24 lanes) met every target at both corners on the present RTL. `topn` (4 sources) routed with no DRC violation and missed hold at BC at both finished runs, by 2.4 ps and, with a 5 ps hold margin, by 0.9 ps. The full `align` missed at both attempts, the second stopping in global routing on congestion (818 overflowing edges) after hold repair closed at +0.002 ps | met for fifteen partitions at both corners, missed for `topn` (hold at BC) and the full `align` | `make pnr UNIT=<partition>` |
+| Layout | every net routed, no routing DRC violation, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on all ports | `bx_timer`, `monitor`, `lane_rx`, `cog`, `reset_sync`, `pi0`, `halo_tx`, `out_framer`, `maxfind`, `hcal_comb`, `spy` and `topn` (4 of 16 sources) met every target at both corners on release 1.2.2, `topn` with +16.8 ps of hold slack at BC. `cfg`, `tower`, `cluster` (8 of 16 columns) and `pid` met every target on release 1.2.1 and were not routed again. The full `align` has no routed layout. Its global routing overflowed on 1,249 edges in a 180 um die and on 10 in a 200 um die, and passed in a 210 um die, whose detailed routing had not finished | met for twelve partitions on release 1.2.2 and four on release 1.2.1, not measured for the full `align` | `make pnr` |
 | Netlist from X | started from X in Icarus, every control output known after reset | every output known from the first reset cycle to 400 cycles after the release | met | `make gatesim` |
 | Netlist test | the netlist passes one top-level test | `test_cluster_path.py::latency_ecal` passed on the netlist of the present RTL, every frame equal to the model with the offsets, latency 38 cycles, in 306 s | met | `make gatesim-test` |
 
@@ -138,61 +140,64 @@ and built the netlist model in 95 s and ran the netlist test in 306 s.
 
 ### Layout partitions
 
-Layout runs unit by unit with `make pnr UNIT=<partition>` on the stock OpenROAD flow scripts for
+`make pnr` lays out every unit as a partition of its own on the stock OpenROAD flow scripts for
 ASAP7, from one flow configuration and one constraint file in `syn/pnr`, with the unit-boundary
-budget of section 4 of `doc/microarchitecture.rst`. The whole `epc_top`, about 508,000 cells with
-56 macros, does not fit the 24 GB layout machine, where the 58,287 cells of `cfg` already peak at
-20.4 GB in `make pnr UNIT=cfg`, so it is not laid out as one block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`),
-the lane receiver as one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`). The
-full aligner did not route on this machine, so it is also laid out at 12 of its 24 lanes
-(`make pnr UNIT=align ALIGN_LANES=12`), with two register files per lane as at full size.
+budget of section 4 of `doc/microarchitecture.rst`, and judges every partition at both corners.
+Partitions run side by side as the machine's memory allows, and `make pnr UNIT=<partition>` lays
+out one. The whole `epc_top`, about 511,000 cells with 56 macros, does not fit the 24 GB layout
+machine, where the configuration unit alone peaks at about 20 GB, so it is not laid out as one
+block. The top-n selector is laid out at 4 of its 16 sources (`NUM_SOURCES`), the lane receiver as
+one of the 24 and the cluster former at 8 of its 16 columns (`NUM_COLS`). Every other unit is laid
+out whole, the aligner with its 48 register files.
 
 The partitions are listed below. Besides the targets of the requirements, each partition must
 show no negative recovery or removal slack at either corner. The constraints time `rst_n` as a
-registered input and take every boundary delay against a clock leaf of the partition. The attempt
-counts the runs of a partition under these constraints on the RTL of its row, and a run stopped
-before it finished counts as an attempt but not as a miss. Setup is given as worst slack, and its
-total negative slack is zero in every routed row. The full aligner's hold figure is taken after
-clock tree synthesis, because its second attempt stopped in global routing.
+registered input and take every boundary delay against a clock leaf of the partition. The release
+column gives the RTL and flow settings of each row's run, and the attempt counts the runs of a
+partition on that release. Setup is given as worst slack, and its total negative slack is zero in
+every routed row. Four partitions were not routed again on release 1.2.2 for lack of time, so
+their rows give the runs of release 1.2.1.
 
-| Partition    | Size                    | RTL            | Attempt | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps)     | Recovery / removal (ps) | Routing DRC | Outcome      |
-| ------------ | ----------------------- | -------------- | ------- | ------------: | ------------: | -----------: | ---------------: | ----------------------: | ----------: | ------------ |
-| `bx_timer`   | full                    | present        | first   |        +205.1 |        +358.4 |        +16.9 |            +12.1 |        +1,731.5 / +25.0 |           0 | met          |
-| `monitor`    | full                    | present        | first   |        +322.0 |        +408.7 |        +11.3 |             +8.2 |        +1,287.5 / +14.2 |           0 | met          |
-| `lane_rx`    | one of 24               | present        | first   |        +144.3 |        +335.9 |         +4.3 |             +5.8 |        +1,666.0 / +15.2 |           0 | met          |
-| `cog`        | full                    | present        | first   |        +333.6 |        +415.5 |        +31.5 |            +17.8 |        +1,808.3 / +21.9 |           0 | met          |
-| `pid`        | full, 120 um die        | present        | first   |        +298.3 |        +393.1 |        +17.9 |             +0.1 |        +1,412.5 / +10.2 |           0 | met          |
-| `hcal_comb`  | full, 4 SRAMs           | present        | first   |        +325.6 |        +412.7 |        +20.0 |             +5.8 |        +1,217.2 / +21.4 |           0 | met          |
-| `align`      | 12 of 24 lanes          | present        | first   |        +283.9 |        +390.2 |         +5.8 |             +1.4 |        +1,272.5 / +18.6 |           0 | met          |
-| `pi0`        | full, 45 um die         | present        | second  |        +343.2 |        +421.1 |         +4.0 |            +14.5 |         +1,843.5 / +4.0 |           0 | met          |
-| `halo_tx`    | full                    | present        | second  |        +318.9 |        +405.9 |        +32.1 |            +20.6 |        +1,709.3 / +20.6 |           0 | met          |
-| `out_framer` | full                    | present        | second  |        +335.1 |        +410.9 |         +8.0 |             +7.8 |         +1,703.1 / +7.8 |           0 | met          |
-| `maxfind`    | full, 100 um die        | present        | second  |        +312.1 |        +396.0 |        +40.9 |            +18.5 |        +1,713.6 / +23.1 |           0 | met          |
-| `topn`       | 4 of 16 sources         | present        | third   |        +298.9 |        +395.9 |         +5.9 |             -0.9 |        +1,280.4 / +15.6 |           0 | missed (hold at BC) |
-| `cfg`        | full, 150 um die        | present        | second  |         +13.6 |        +318.5 |        +34.4 |            +10.5 |        +1,060.3 / +34.4 |           0 | met          |
-| `tower`      | full                    | present        | second  |        +259.9 |        +365.3 |        +42.9 |             +2.8 |        +1,737.5 / +48.6 |           0 | met          |
-| `cluster`    | 8 of 16 columns         | present        | second  |        +331.4 |        +402.9 |         +1.4 |             +0.1 |         +1,661.0 / +9.7 |           0 | met          |
-| `spy`        | full, 4 SRAMs, 175 um   | present        | third   |         +21.3 |        +331.2 |        +12.3 |            +13.4 |        +1,153.3 / +33.7 |           0 | met          |
-| `align`      | full, 48 register files | release 1.2    | second  |    not routed |    not routed |   not routed | +0.002 after CTS |              not routed |  not routed | missed       |
+| Partition    | Size                            | Release | Attempt | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Recovery / removal (ps) | Routing DRC | Outcome                                              |
+| ------------ | ------------------------------- | ------- | ------- | ------------: | ------------: | -----------: | -----------: | ----------------------: | ----------: | ---------------------------------------------------- |
+| `bx_timer`   | full                            | 1.2.2   | first   |        +311.3 |        +404.2 |        +19.2 |        +15.3 |        +1,350.4 / +16.5 |           0 | met                                                  |
+| `monitor`    | full                            | 1.2.2   | first   |        +322.0 |        +408.7 |        +11.3 |         +8.2 |        +1,287.5 / +14.2 |           0 | met                                                  |
+| `lane_rx`    | one of 24                       | 1.2.2   | first   |        +141.3 |        +337.9 |         +6.5 |         +5.7 |        +1,667.0 / +15.3 |           0 | met                                                  |
+| `cog`        | full                            | 1.2.2   | first   |        +333.6 |        +415.5 |        +31.5 |        +17.8 |        +1,808.3 / +21.9 |           0 | met                                                  |
+| `reset_sync` | full, 39 copies                 | 1.2.2   | first   |        +340.4 |        +416.2 |        +23.8 |        +19.7 |        +1,841.8 / +19.7 |           0 | met                                                  |
+| `pi0`        | full, 45 um die                 | 1.2.2   | first   |        +343.2 |        +417.9 |        +26.2 |        +17.8 |        +1,820.0 / +20.3 |           0 | met                                                  |
+| `halo_tx`    | full                            | 1.2.2   | first   |        +318.9 |        +405.9 |        +32.1 |        +20.6 |        +1,709.3 / +20.6 |           0 | met                                                  |
+| `out_framer` | full                            | 1.2.2   | first   |        +334.9 |        +410.8 |        +21.4 |        +16.8 |        +1,677.8 / +18.4 |           0 | met                                                  |
+| `maxfind`    | full, 100 um die                | 1.2.2   | first   |        +312.1 |        +396.0 |        +40.9 |        +18.5 |        +1,713.6 / +23.1 |           0 | met                                                  |
+| `hcal_comb`  | full, 4 SRAMs                   | 1.2.2   | first   |        +325.6 |        +412.7 |        +20.0 |         +5.8 |        +1,217.2 / +21.4 |           0 | met                                                  |
+| `spy`        | full, 4 SRAMs, 175 um           | 1.2.2   | first   |         +21.3 |        +331.2 |        +12.3 |        +13.4 |        +1,153.3 / +33.7 |           0 | met                                                  |
+| `topn`       | 4 of 16 sources                 | 1.2.2   | first   |        +298.5 |        +395.7 |        +31.3 |        +16.8 |        +1,286.1 / +39.0 |           0 | met                                                  |
+| `align`      | full, 48 register files, 210 um | 1.2.2   | third   |    not routed |    not routed |   not routed |   not routed |              not routed |  not routed | global routing passed, detailed routing not finished |
+| `cfg`        | full, 150 um die                | 1.2.1   | second  |         +13.6 |        +318.5 |        +34.4 |        +10.5 |        +1,060.3 / +34.4 |           0 | met on 1.2.1, not routed on 1.2.2                    |
+| `tower`      | full                            | 1.2.1   | second  |        +259.9 |        +365.3 |        +42.9 |         +2.8 |        +1,737.5 / +48.6 |           0 | met on 1.2.1, not routed on 1.2.2                    |
+| `cluster`    | 8 of 16 columns                 | 1.2.1   | second  |        +331.4 |        +402.9 |         +1.4 |         +0.1 |         +1,661.0 / +9.7 |           0 | met on 1.2.1, not routed on 1.2.2                    |
+| `pid`        | full, 120 um die                | 1.2.1   | first   |        +298.3 |        +393.1 |        +17.9 |         +0.1 |        +1,412.5 / +10.2 |           0 | met on 1.2.1, not routed on 1.2.2                    |
 
 `syn/pnr/README.rst` gives cells, areas, utilization, macros, RTL commits, run times and memory,
-and the runs of the aligner and the spy on the RTL of release 1.0 and on the present RTL.
+and the earlier runs of every partition.
 
 ### Known issues
 
 Every open item is listed in `doc/known_issues.rst`. The main ones are these.
 
-* The top-n selector (4 sources) missed hold at BC at both finished layouts on the RTL of the
-  neutral-pion tag, by 2.4 ps and then 0.9 ps with a 5 ps hold margin.
-* The full aligner missed its layout targets at both attempts. Hold repair closed at +0.002 ps, but
-  global routing stopped on congestion between its 48 register files (`syn/pnr/README.rst`,
-  section 3.2). The aligner is laid out at 12 of its 24 lanes instead. `epc_top` is not laid out
-  whole.
+* The full aligner has no routed layout, so whether `make pnr` passes is not yet known. With the
+  falling-edge write stage hold repair needs about 2,300 buffers instead of 10,800. Global routing
+  overflowed in a 180 um and a 200 um die (10 edges) and passed in a 210 um die with a 4 um halo
+  around every register file, whose detailed routing had not finished when this release was made
+  (`syn/pnr/README.rst`, section 3.5). `epc_top` is not laid out whole.
+* `cfg`, `tower`, `cluster` and `pid` were not routed again on release 1.2.2 for lack of time, so
+  their figures are those of release 1.2.1, before the 5 ps hold margin and, for `cfg`, before the
+  copies of its setup unit were kept apart in the flow's synthesis.
 * `make synth` times the netlist before placement and lists, without failing, every net between
   units under the 300 ps margin of section 4.3 of the microarchitecture specification. The worst
-  path runs from a BX timer flop to a flop of the spy's playback across an unbuffered net, so it
-  will cost more after placement.
-* The top-n selector is 186,742 cells in `make synth`, over four times the 40,000 planned for it,
+  path runs from the APB address input to a flop of the configuration unit, and every net between
+  units is unbuffered, so it will cost more after placement.
+* The top-n selector is 186,923 cells in `make synth`, over four times the 40,000 planned for it,
   and is laid out at 4 of its 16 sources.
 * Around a BCR that cuts a crossing, a maxima or candidate frame can carry the payload of another
   crossing behind its header, frames can be left out or sent twice, and a halo down frame can be
