@@ -21,6 +21,12 @@ export MACRO_PLACE_HALO = 4 4
 # reach is widened to 60 um.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 
+# Hold is repaired to 20 ps above zero, as in the spy and the top-n selector.
+# The routed clock tree reaches the payload write register later than the
+# estimate that repair works on, which took input paths from rx_buf_wdata_i
+# at WC under zero with a margin of 5 ps.
+export HOLD_SLACK_MARGIN    = 20
+
 # Hold repair gets a larger buffer budget (align_repair.tcl).
 export PRE_CTS_TCL          = $(PNR_HOME)/units/align_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/units/align_repair.tcl
