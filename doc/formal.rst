@@ -158,7 +158,7 @@ the tests and the mutants, so the times are wall-clock upper figures. The whole 
    * - PSLVERR only with PREADY, PREADY only in the access phase, exactly one wait state outside
        the window, window request held until answered and completed the cycle after, refused
        reads return zero, read-only writes refused, shadow bank and match LUT written only while
-       not armed and free
+       not armed and free, CONTROL with ARM refused while the commit fires
      - ``epc_cfg_apb``
      - abc pdr
      - proof
@@ -251,9 +251,10 @@ counted from the reset cycle as step 0. With several covers in a harness, every 
      - 1.2 s
    * - ``apb_reaches_window``
      - ``epc_cfg_apb``
-     - A shadow-bank write completes, and a window transfer completes without PSLVERR
+     - A shadow-bank write completes, an ARM write is refused as the commit fires, and a window
+       transfer completes without PSLVERR
      - 10
-     - 3, 4
+     - 3, 3, 4
      - pass
      - 1.8 s
    * - ``monitor_reaches_max``

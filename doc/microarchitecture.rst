@@ -258,6 +258,11 @@ The epoch rules are the following.
   the epoch counter, which happens when the first maxima frame of the new epoch has left the
   framer, because the maxima lane is the last user of every crossing.
 
+The rules on ARMED and SHADOW_FREE are applied in the register write enable. The rule that
+refuses CONTROL with ARM while the commit fires is kept out of it and applied to the CONTROL pulses
+alone (``cfg_wr_fired``), because the commit compare starts from ``bxt_left_bx`` late in the cycle
+and would otherwise lie on every write decode, the unregistered lane counter clears among them.
+
 ORBIT_LEN is held once for the configuration unit itself and once more for each of its 26 readers
 outside it (``cfg_orbit_copies``). Copies 0 to 23 go to the receivers, copy 24 to the BX timer and
 copy 25 to the spy. Every copy is written in the cycle of the register write and carries a keep

@@ -63,6 +63,7 @@ module epc_cfg_apb_formal (
   logic        pslverr;
   logic [13:0] rd_addr;
   logic        wr_en;
+  logic        wr_fired;
   logic [13:0] wr_addr;
   logic [31:0] wr_data;
   logic [31:0] wr_bits;
@@ -99,6 +100,7 @@ module epc_cfg_apb_formal (
       .cfg_commit_bx_i   (cfg_commit_bx_i),
       .cfg_active_bank_i (cfg_active_bank_i),
       .cfg_wr_en_o       (wr_en),
+      .cfg_wr_fired_o    (wr_fired),
       .cfg_wr_addr_o     (wr_addr),
       .cfg_wr_data_o     (wr_data),
       .cfg_wr_bits_o     (wr_bits),
@@ -123,6 +125,8 @@ module epc_cfg_apb_formal (
   localparam logic [13:0] WORD_COMMIT_BX = 14'h0004;
   localparam logic [13:0] WORD_DELAY = 14'h0007;
 
+  // CONTROL with ARM refused by a firing commit is dropped by the setup unit
+  wire wr_taken = wr_en && !wr_fired;
   wire [15:0] word_addr = {apb_paddr_i[15:2], 2'b00};
   wire in_shadow_bank = word_addr >= 16'h1000 && word_addr < 16'h1400;
   wire in_active_bank = word_addr >= 16'h2000 && word_addr < 16'h2400;
@@ -200,10 +204,11 @@ module epc_cfg_apb_formal (
       a_window_hlut_bank : assert (!hlut_written || (!cfg_armed_i && cfg_shadow_free_i));
 
       // writes
-      a_write_completes : assert (!wr_en || (pready && !pslverr && apb_pwrite_i));
+      a_write_completes : assert (!wr_taken || (pready && !pslverr && apb_pwrite_i));
+      a_fired_refused : assert (!(pready && wr_fired) || pslverr);
       a_shadow_free : assert (!(wr_en && in_shadow_bank) || (!cfg_armed_i && cfg_shadow_free_i));
       a_arm_free :
-      assert (!(wr_en && wr_addr == WORD_CONTROL && wr_bits[0]) ||
+      assert (!(wr_taken && wr_addr == WORD_CONTROL && wr_bits[0]) ||
                            (cfg_shadow_free_i && !cfg_commit_fire_i));
       a_commit_bx_idle : assert (!(wr_en && wr_addr == WORD_COMMIT_BX) || !cfg_armed_i);
       a_delay_free :
@@ -225,6 +230,7 @@ module epc_cfg_apb_formal (
   // shadow write and window transfer completed
   always_comb begin
     if (rst_n) c_shadow_write : cover (wr_en && in_shadow_bank);
+    if (rst_n) c_arm_fired : cover (pready && wr_en && wr_fired);
     if (rst_n && past_valid_q) begin
       c_window_done : cover (past_ext_req_q && past_ext_ready_q && pready && !pslverr);
     end

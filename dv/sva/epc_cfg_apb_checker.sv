@@ -18,6 +18,7 @@ module epc_cfg_apb_checker (
     input logic        cfg_shadow_free_i,
     input logic        cfg_commit_fire_i,
     input logic        cfg_wr_en_o,
+    input logic        cfg_wr_fired_o,
     input logic [13:0] cfg_wr_addr_o,
     // only the ARM bit is checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,6 +45,7 @@ module epc_cfg_apb_checker (
 
   wire access_phase = apb_psel_i && apb_penable_i;
   wire [15:0] word_addr = {apb_paddr_i[15:2], 2'b00};
+  wire wr_taken = cfg_wr_en_o && !cfg_wr_fired_o;
   wire in_shadow_bank = word_addr >= 16'h1000 && word_addr < 16'h1400;
   wire        read_only = word_addr == 16'h0000 || word_addr == 16'h0004 ||
                           word_addr == 16'h000C || (word_addr >= 16'h2000 && word_addr < 16'h2400);
@@ -77,14 +79,17 @@ module epc_cfg_apb_checker (
   // Writes
   // --------------------------------------------------------------------------
   a_write_completes :
-  assert property (cfg_wr_en_o |-> apb_pready_o && !apb_pslverr_o && apb_pwrite_i);
+  assert property (wr_taken |-> apb_pready_o && !apb_pslverr_o && apb_pwrite_i);
+
+  a_fired_refused :
+  assert property (apb_pready_o && cfg_wr_fired_o |-> apb_pslverr_o);
 
   a_shadow_free :
   assert property (cfg_wr_en_o && in_shadow_bank |-> !cfg_armed_i && cfg_shadow_free_i);
 
   // the register file rules that the commit proof assumes
   a_arm_free :
-  assert property (cfg_wr_en_o && cfg_wr_addr_o == WORD_CONTROL && cfg_wr_bits_o[0] |->
+  assert property (wr_taken && cfg_wr_addr_o == WORD_CONTROL && cfg_wr_bits_o[0] |->
                    cfg_shadow_free_i && !cfg_commit_fire_i);
 
   a_commit_bx_idle :
@@ -111,6 +116,7 @@ bind epc_cfg_apb epc_cfg_apb_checker u_cfg_apb_checker (
     .cfg_shadow_free_i (cfg_shadow_free_i),
     .cfg_commit_fire_i (cfg_commit_fire_i),
     .cfg_wr_en_o       (cfg_wr_en_o),
+    .cfg_wr_fired_o    (cfg_wr_fired_o),
     .cfg_wr_addr_o     (cfg_wr_addr_o),
     .cfg_wr_bits_o     (cfg_wr_bits_o),
     .cfg_ext_req_o     (cfg_ext_req_o),

@@ -106,6 +106,7 @@ module epc_cfg (
   wire [31:0] cfg_set_rdata;
   wire [31:0] cfg_bank_rdata;
   wire cfg_wr_en;
+  wire cfg_wr_fired;
   wire [13:0] cfg_wr_addr;
   wire [31:0] cfg_wr_data;
   wire [31:0] cfg_wr_bits;
@@ -161,6 +162,7 @@ module epc_cfg (
       .cfg_commit_bx_i   (cfg_commit_bx),
       .cfg_active_bank_i (cfg_epoch[0]),
       .cfg_wr_en_o       (cfg_wr_en),
+      .cfg_wr_fired_o    (cfg_wr_fired),
       .cfg_wr_addr_o     (cfg_wr_addr),
       .cfg_wr_data_o     (cfg_wr_data),
       .cfg_wr_bits_o     (cfg_wr_bits),
@@ -187,6 +189,7 @@ module epc_cfg (
       .cfg_rd_addr_i       (cfg_rd_addr),
       .cfg_rd_data_o       (cfg_set_rdata),
       .cfg_wr_en_i         (cfg_wr_en),
+      .cfg_wr_fired_i      (cfg_wr_fired),
       .cfg_wr_addr_i       (cfg_wr_addr),
       .cfg_wr_data_i       (cfg_wr_data),
       .cfg_wr_bits_i       (cfg_wr_bits),

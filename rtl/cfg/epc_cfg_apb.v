@@ -32,6 +32,7 @@ module epc_cfg_apb (
     input  wire        cfg_active_bank_i,
     // register write, second access cycle
     output wire        cfg_wr_en_o,
+    output wire        cfg_wr_fired_o,
     output reg  [13:0] cfg_wr_addr_o,
     output reg  [31:0] cfg_wr_data_o,
     output reg  [31:0] cfg_wr_bits_o,
@@ -370,10 +371,14 @@ module epc_cfg_apb (
   // --------------------------------------------------------------------------
   // ARMED and SHADOW_FREE can change under an access, so their rules are
   // applied in the cycle the write takes effect.
-  wire apb_state_err = (apb_need_idle_q & cfg_armed_i) | (apb_need_free_q & ~cfg_shadow_free_i) |
-                       (apb_need_nofire_q & cfg_commit_fire_i);
+  wire apb_state_err = (apb_need_idle_q & cfg_armed_i) | (apb_need_free_q & ~cfg_shadow_free_i);
 
-  assign apb_pslverr_o = apb_pready_o & (apb_err_q | apb_state_err);
+  // Only CONTROL with ARM set is refused while the commit fires. The enable
+  // leaves that rule out, and the setup unit applies it to the CONTROL pulses
+  // alone, so the commit compare reaches no other write.
+  assign cfg_wr_fired_o = apb_need_nofire_q & cfg_commit_fire_i;
+
+  assign apb_pslverr_o = apb_pready_o & (apb_err_q | apb_state_err | cfg_wr_fired_o);
   assign cfg_wr_en_o   = apb_pready_o & apb_write_q & ~apb_err_q & ~apb_state_err;
 
 endmodule

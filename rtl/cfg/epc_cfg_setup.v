@@ -9,6 +9,7 @@ module epc_cfg_setup (
     input  wire [ 13:0] cfg_rd_addr_i,
     output reg  [ 31:0] cfg_rd_data_o,
     input  wire         cfg_wr_en_i,
+    input  wire         cfg_wr_fired_i,
     input  wire [ 13:0] cfg_wr_addr_i,
     // Reserved bits are not stored.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -121,7 +122,9 @@ module epc_cfg_setup (
   wire [GLOBAL_WORD_W-1:0] cfg_wr_word = cfg_wr_addr_i[GLOBAL_WORD_W-1:0];
   wire [GLOBAL_WORD_W-1:0] cfg_rd_word = cfg_rd_addr_i[GLOBAL_WORD_W-1:0];
 
-  wire cfg_wr_control = cfg_wr_global && (cfg_wr_word == GW_CONTROL);
+  // A CONTROL write with ARM set that completes while the commit fires is
+  // refused, and the write enable leaves that rule to this gate.
+  wire cfg_wr_control = cfg_wr_global && (cfg_wr_word == GW_CONTROL) && !cfg_wr_fired_i;
 
   // --------------------------------------------------------------------------
   // Control pulses
