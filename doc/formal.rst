@@ -158,7 +158,8 @@ the tests and the mutants, so the times are wall-clock upper figures. The whole 
    * - PSLVERR only with PREADY, PREADY only in the access phase, exactly one wait state outside
        the window, window request held until answered and completed the cycle after, refused
        reads return zero, read-only writes refused, shadow bank and match LUT written only while
-       not armed and free, CONTROL with ARM refused while the commit fires
+       not armed and free, CONTROL with ARM refused while the commit fires and no other write refused
+       by that rule
      - ``epc_cfg_apb``
      - abc pdr
      - proof

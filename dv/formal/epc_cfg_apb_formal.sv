@@ -206,6 +206,7 @@ module epc_cfg_apb_formal (
       // writes
       a_write_completes : assert (!wr_taken || (pready && !pslverr && apb_pwrite_i));
       a_fired_refused : assert (!(pready && wr_fired) || pslverr);
+      a_fired_control : assert (!wr_fired || wr_addr == WORD_CONTROL);
       a_shadow_free : assert (!(wr_en && in_shadow_bank) || (!cfg_armed_i && cfg_shadow_free_i));
       a_arm_free :
       assert (!(wr_taken && wr_addr == WORD_CONTROL && wr_bits[0]) ||

@@ -84,6 +84,9 @@ module epc_cfg_apb_checker (
   a_fired_refused :
   assert property (apb_pready_o && cfg_wr_fired_o |-> apb_pslverr_o);
 
+  a_fired_control :
+  assert property (cfg_wr_fired_o |-> cfg_wr_addr_o == WORD_CONTROL);
+
   a_shadow_free :
   assert property (cfg_wr_en_o && in_shadow_bank |-> !cfg_armed_i && cfg_shadow_free_i);
 
